@@ -55,8 +55,10 @@ element sits at the lower address.
        8. A subnormal input is normalized exactly. Exponent 31 rejects the job.
    * - Fixed I/Q
      - A 16-bit two's-complement part v means v x 2^(-15) x 2^B, where B is
-       the descriptor's signed block exponent. The result is exact, and
-       -32768 becomes -1.0 x 2^B.
+       the descriptor's signed block exponent. The part is converted exactly
+       as v x 2^(-15) (so -32768 becomes -1.0), and B is added to the block
+       scale S below instead of to each exponent, so no value of B can
+       leave the internal exponent range.
 
 Block-exponent normalization
 ----------------------------
@@ -64,7 +66,8 @@ Block-exponent normalization
 After conversion the load unit finds the largest exponent E among all real
 and imaginary parts of the matrix and subtracts S = E - 127 from every
 nonzero exponent, so the largest part has magnitude in [1, 2). A part whose
-exponent would fall below 1 becomes zero. An all-zero matrix uses S = 0.
+exponent would fall below 1 becomes zero. An all-zero matrix uses
+S = 0. For fixed I/Q input, S is then increased by B.
 S is kept with the context and the store unit adds it back to the value
 matrix. Basis matrices are not scaled.
 
@@ -110,7 +113,11 @@ Alignment
 ~~~~~~~~~
 
 The reference exponent is R = max(ex, ey), counting a zero operand as
-exponent 0. If both operands are zero every result is zero. Each operand is
+exponent 0. If both operands of ``CVEC``, ``CROT``, ``CROTA`` or ``PRE`` are
+zero, x_o and y_o are zero, while the direction word and z_o still follow the
+stage rules below (a ``CVEC`` of two zeros therefore emits d_i = 1 in every
+stage, the word 0x0FFFFF, and z_o is the sum of the 20 angles). ``HLOG``,
+``HGM`` and ``HEXP`` have their own rules in the table of operations. Each operand is
 aligned as
 
   A = (M x 2^4 + 2^(d - 1)) >> d  for d = R - e > 0, and A = M x 2^4 for d = 0,
@@ -217,7 +224,9 @@ latency. Results that an operation does not define are zero.
      - q and d_i from the direction source (lockstep PE or stored word),
        inverted when mirrored. x_o = norm(G(X)), y_o = norm(G(Y)).
    * - ``CROTA`` rotation by angle
-     - z0 is the third operand aligned to R = 127. If z0 > PI/2 then z0 is
+     - z0 is the third operand converted like the ``HEXP`` argument and taken
+       to 26 bits (the operand must lie within [-3 PI/2, 3 PI/2]). If
+       z0 > PI/2 then z0 is
        reduced by PI and q = 1, if z0 < -PI/2 it is raised by PI and q = 1
        (PI/2 is 6588397). d_i from z. Rotates (x, y) counter-clockwise by the
        angle. x_o, y_o as for CROT. The PE is a direction source for lockstep
@@ -241,7 +250,9 @@ latency. Results that an operation does not define are zero.
        rounded half up on the magnitude and saturated to the 32-bit range. k = (Z x INVLN2 + 2^45) >>> 46 with
        INVLN2 = 24204406, r = Z - k x LN2. Hyperbolic rotation from
        X = HINV = 5064610, Y = 0, z = r, with d_j = 1 when z < 0.
-       x_o = norm(X + Y) with R = 127 + k. y is ignored.
+       x_o = norm(X + Y) with R = 127 + k. y is ignored. The zero rule of
+       the alignment does not apply, so x = 0 gives exactly what the formula
+       gives (0x1FBFFFF, which is 1 - 2^-19).
    * - ``PRE`` pre-add
      - S = X + Y and D = X - Y after alignment. With the halving option,
        S = (S + 1) >>> 1 and D = (D + 1) >>> 1. x_o = norm(S), y_o = norm(D).

@@ -1,0 +1,97 @@
+Sorted QRD, EVD and GMD
+=======================
+
+This chapter specifies the decompositions that reuse the QRD machinery of
+the compute core. The current release runs plain QRD only. A job of any
+other mode passes validation and then completes with ``ST_UNSUPPORTED``
+without touching memory.
+
+Sorted QRD
+----------
+
+Sorted QRD computes A P = Q R, where P is a column permutation. Before
+column step k, the remaining column of least squared norm becomes column k,
+and a tie goes to the lower original index. No data moves. The context keeps
+a column map, the sequencer applies it when it forms groups, and the store
+unit writes the columns of R in pivot order. Every value operation of sorted
+QRD is a row operation, so the bank rule of the compute core still holds.
+
+The initial column norms come from trees of ``CVEC`` operations whose
+partial results are kept in the right-basis memory, which sorted QRD does not
+otherwise use. After each column step the remaining norms are downdated with
+``HGM`` of the pre-added pair (sqrt(n^2 - r^2)), clamped at zero. The
+permutation is returned in the ``perm`` field of the completion record.
+
+EVD
+---
+
+EVD computes C = U Lambda U^H of the Hermitian part of the input (the load
+unit mirrors the upper triangle and clears the imaginary part of the
+diagonal). Tridiagonal reduction applies two-sided C2R and R2Z groups and
+leaves a real symmetric tridiagonal T in the value memory, with U in L.
+
+Shifted QR then runs on the active window [lo, hi]. One iteration subtracts
+the shift mu from the window's diagonal, runs a chain of R2Z groups on
+adjacent rows with their directions written to the direction store, replays
+the stored directions on the columns (RQ), and adds mu back. The shift is the
+Rayleigh quotient t_hh or, when the descriptor selects it, the Wilkinson
+shift (the eigenvalue of the trailing 2 x 2 block nearer to t_hh, from one
+``CVEC`` and pre-adds, with no divide).
+
+Deflation compares magnitudes. The off-diagonal element e_k between t_kk and
+t_(k+1)(k+1) deflates when
+
+  |e_k| <= 2^-d x (|t_kk| + |t_(k+1)(k+1)|)
+
+with d from the tolerance register. Both diagonal magnitudes are used,
+because a signed sum of two negative or opposite eigenvalues would never let
+an already diagonal window deflate. A deflated element is set to zero and
+the window shrinks. The job ends when the window is empty, or when the
+iteration count reaches the descriptor's cap (1 to 64). A job that reaches
+its cap returns its last iterate with ``FLAG_ITER_CAP``. Eigenvalues are
+returned on the diagonal in the order the iteration leaves them, and the
+record's ``iterations`` field gives the count.
+
+GMD
+---
+
+GMD computes H = Q R P^H, where R is upper triangular and every diagonal
+element equals r, the geometric mean of the singular values.
+
+Bidiagonalization alternates left groups on column k (Q in lockstep,
+mirrored as in QRD) and right groups on row k, and leaves a real
+non-negative bidiagonal B. A right group rotates columns of the value
+matrix, and P receives the same column rotation without mirroring, so that
+P holds P and not its conjugate. Then r = exp((1/N) sum ln b_kk): ``HLOG``
+of each diagonal element, a sum tree of ``PRE`` operations, a scaling by
+the constant 1/N, and ``HEXP``. For N = 2, 4 and 8 the scaling is the
+halving of the sum tree. For the other orders it needs a scaling operation
+that reuses the gain multiplier with a constant chosen by N, which is added
+to the PE together with GMD.
+
+Equalization works on adjacent pairs so R stays upper triangular. With
+l_i = ln(d_i / r) and the prefix sums S_k = l_0 + ... + l_(k-1)
+(S_0 = S_N = 0), an operation on the pair (k - 1, k) changes only S_k and
+can move it anywhere in the interval set by the block's two singular values.
+A round takes the nodes of one parity, moves each S_k to the point of its
+interval nearest zero, and skips nodes already at zero. The job ends when
+every S_k is zero within tolerance, or after 2N rounds with
+``FLAG_ROUND_CAP``. Odd N needs no special case, because the nodes and not
+the diagonal elements are paired.
+
+A zero row or column found by the load unit sends a GMD job straight to
+sorted QRD. A bidiagonal whose smallest diagonal element is below 2^-p times
+its largest (p from the tolerance register) restarts the job once as sorted
+QRD on its re-read input, keeping its context. Either way the job returns Q,
+R and the permutation matrix P with ``FLAG_RANK_FALLBACK`` (or
+``FLAG_ZERO_LINE``), still satisfying H = Q R P^H.
+
+Rate measurement
+----------------
+
+The rate of a batch is measured from the cycle in which the first producer
+index of the batch is written to the cycle in which the last completion
+record of the batch is published, divided by the number of jobs. Measuring
+from the first record instead would leave out the first wave of contexts and
+pass an engine that misses the slot. The order-8 GMD target is checked both
+as a rate over a 64-job batch and as a 546-job batch against 136,500 cycles.
