@@ -1,0 +1,1 @@
+# Urmia-MDP reference model

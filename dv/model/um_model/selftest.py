@@ -1,0 +1,375 @@
+# Model self-test against floating point
+
+import cmath
+import math
+import random
+import sys
+
+import numpy as np
+
+from . import fp, pe, qrd
+
+SEED = 20261220
+SAMPLES = 4000
+QRD_MATRICES = 100
+QRD_BOUND = 2.0 ** -12
+
+FLT_MIN = 2.0 ** (1 - fp.BIAS)
+FLT_MAX = math.ldexp(2 ** 19 - 1, 255 - fp.BIAS - 18)
+SATURATED = fp.pack(0, fp.EXP_MAX, fp.FRAC_MASK)
+
+LN2_ERROR = abs(pe.LN2 - math.log(2) * 2 ** 22)
+
+# Error bounds from the datapath analysis, in ulps of the larger operand
+# (2^(R - 145)) unless named otherwise
+BOUNDS = {
+    'CVEC magnitude': 2.5,
+    'CVEC residual': 3.0,
+    'CVEC angle (2^-22 rad)': 24.0,  # beyond the rounding of z_o
+    'CROT': 2.5,
+    'CROT mirrored': 2.5,
+    'CROTA': 4.0,
+    'BPE': 2.5,
+    'HLOG |ln x| < 1 (2^-22)': 65.0,
+    'HLOG |ln x| >= 1 (ulp)': 1.0,  # beyond 64 + |e - 127| * LN2 error
+    'HGM (ulp of result)': 2.0,
+    'HEXP |x| <= 2 (ulp)': 4.0,
+    'HEXP |x| < 88 (ulp)': 4.0 + 4 * LN2_ERROR,
+    'PRE': 1.1,
+    'PRE halved': 1.1,
+}
+
+
+class Tally:
+    def __init__(self):
+        self.worst = {name: 0.0 for name in BOUNDS}
+        self.count = {name: 0 for name in BOUNDS}
+        self.failures = []
+
+    def add(self, name, error, context):
+        self.count[name] += 1
+        if error > self.worst[name]:
+            self.worst[name] = error
+        if error > BOUNDS[name] and len(self.failures) < 20:
+            self.failures.append((name, error, context))
+
+
+def random_word(rng, exponent, sign=None):
+    if sign is None:
+        sign = rng.randrange(2)
+    return fp.pack(sign, exponent, rng.randrange(1 << fp.FRAC_W))
+
+
+def exponent_pairs(rng):
+    """Reference exponents from both extremes and the middle, with random gaps."""
+    for _ in range(SAMPLES):
+        choice = rng.random()
+        if choice < 0.1:
+            reference = rng.choice([1, 2, 3])
+        elif choice < 0.2:
+            reference = rng.choice([253, 254, 255])
+        else:
+            reference = rng.randrange(100, 155)
+        gap = rng.choice([0, 0, 1, 2, rng.randrange(31)])
+        other = max(1, reference - gap)
+        if rng.randrange(2):
+            yield reference, other
+        else:
+            yield other, reference
+
+
+def quadrant_operands(rng):
+    signs = [(0, 0), (0, 1), (1, 0), (1, 1)]
+    for index, (exp_x, exp_y) in enumerate(exponent_pairs(rng)):
+        sign_x, sign_y = signs[index % 4]
+        yield random_word(rng, exp_x, sign_x), random_word(rng, exp_y, sign_y)
+
+
+def scale_ulp(x, y):
+    reference = max(fp.unpack(x)[1], fp.unpack(y)[1])
+    return math.ldexp(1.0, reference - fp.BIAS - fp.FRAC_W)
+
+
+def result_ulp(value):
+    if value == 0:
+        return math.ldexp(1.0, -fp.BIAS - fp.FRAC_W)
+    return math.ldexp(1.0, math.frexp(abs(value))[1] - 1 - fp.FRAC_W)
+
+
+def word_error(word, expected, unit):
+    """Error in units, where a flush or saturation that the range forces counts as exact."""
+    got = fp.to_float(word)
+    if word == 0 and abs(expected) < FLT_MIN:
+        return 0.0
+    if fp.unpack(word)[1] == fp.EXP_MAX and fp.unpack(word)[2] == fp.FRAC_MASK \
+            and abs(expected) >= FLT_MAX * (1 - 2 ** -17):
+        return 0.0
+    return abs(got - expected) / unit
+
+
+def clockwise(x, y, angle):
+    return (x * math.cos(angle) + y * math.sin(angle),
+            -x * math.sin(angle) + y * math.cos(angle))
+
+
+def check_conversions(rng):
+    print("conversions: binary16 in, every pattern")
+    checked = 0
+    for bits in range(1 << 16):
+        word, nonfinite = fp.from_b16(bits)
+        value = np.array([bits], dtype=np.uint16).view(np.float16)[0]
+        if not np.isfinite(value):
+            assert nonfinite, hex(bits)
+            continue
+        assert not nonfinite and fp.to_float(word) == float(value), hex(bits)
+        checked += 1
+    print(f"  {checked} finite patterns exact")
+
+    print("conversions: binary32 in, random patterns")
+    for _ in range(50000):
+        bits = rng.getrandbits(32)
+        word, nonfinite = fp.from_b32(bits)
+        value = np.array([bits], dtype=np.uint32).view(np.float32)[0]
+        if not np.isfinite(value):
+            assert nonfinite
+        elif abs(float(value)) < 2.0 ** -126:
+            assert word == 0
+        else:
+            assert word == fp.from_float(float(value)), hex(bits)
+    print("  50000 patterns match round-to-nearest-even")
+
+    print("conversions: fixed in, every pattern at block exponents -20, 0, 7")
+    for block_exp in (-20, 0, 7):
+        for bits in range(1 << 16):
+            word, _ = fp.from_fixed(bits, block_exp & 0xFF)
+            value = (bits - 65536 if bits & 0x8000 else bits) * 2.0 ** (block_exp - 15)
+            assert fp.to_float(word) == value, (bits, block_exp)
+    print("  exact")
+
+    print("conversions: binary32 and binary16 out")
+    saturated = underflowed = 0
+    for _ in range(50000):
+        word = random_word(rng, rng.randrange(1, 256))
+        scale = rng.choice([0, 0, rng.randrange(-140, 141)])
+        value = math.ldexp(fp.to_float(word), scale)
+        bits, sat, under = fp.to_b32(word, scale)
+        exponent = fp.unpack(word)[1] + scale
+        if exponent > 254:
+            assert sat and bits & 0x7FFFFFFF == 0x7F7FFFFF
+            saturated += 1
+        elif exponent < 1:
+            assert under and bits & 0x7FFFFFFF == 0
+            underflowed += 1
+        else:
+            got = np.array([bits], dtype=np.uint32).view(np.float32)[0]
+            assert float(got) == value and not sat and not under
+        bits, sat, under = fp.to_b16(word, scale)
+        reference = np.float16(value) if abs(value) < 65520 else np.float16(np.inf)
+        if not np.isfinite(reference) or abs(float(reference)) > 65504:
+            assert sat and bits & 0x7FFF == 0x7BFF
+        elif abs(value) < 2.0 ** -14:
+            # Round to 11 bits first, so only a carry reaches the smallest normal
+            assert (under and bits & 0x7FFF == 0) or (not under and bits & 0x7FFF == 0x0400)
+        else:
+            got = np.array([bits], dtype=np.uint16).view(np.float16)[0]
+            assert got == reference and not sat and not under, (hex(word), scale)
+    assert fp.to_b32(0, 5) == (0, False, False) and fp.to_b16(0, 5) == (0, False, False)
+    print(f"  50000 words match NumPy ({saturated} saturated, {underflowed} underflowed in binary32)")
+
+    print("conversions: block normalization")
+    for _ in range(2000):
+        exponents = [rng.randrange(1, 256) for _ in range(8)]
+        words = [(random_word(rng, e), random_word(rng, max(1, e - rng.randrange(40)))) for e in exponents]
+        normalized, scale = fp.normalize_matrix(words)
+        assert scale == max(max(fp.unpack(p)[1] for p in w) for w in words) - fp.BIAS
+        top = max(max(abs(fp.to_float(p)) for p in w) for w in normalized)
+        assert 1.0 <= top < 2.0
+        for before, after in zip(words, normalized):
+            for part_before, part_after in zip(before, after):
+                if part_after:
+                    assert fp.to_float(part_after) == math.ldexp(fp.to_float(part_before), -scale)
+                else:
+                    assert fp.unpack(part_before)[1] - scale < 1
+    assert fp.normalize_matrix([[(0, 0)]]) == ([[(0, 0)]], 0)
+    print("  2000 matrices, largest part in [1, 2)")
+
+
+def check_circular(rng, tally):
+    print("PE: CVEC, CROT, CROTA, basis CROT in four quadrants")
+    for x, y in quadrant_operands(rng):
+        unit = scale_ulp(x, y)
+        fx, fy = fp.to_float(x), fp.to_float(y)
+
+        vec = pe.vpe('CVEC', x, y)
+        tally.add('CVEC magnitude', word_error(vec.x, math.hypot(fx, fy), unit), (x, y))
+        tally.add('CVEC residual', abs(fp.to_float(vec.y)) / unit, (x, y))
+        angle = math.atan2(fy, fx)
+        if angle < -math.pi / 2:
+            angle += 2 * math.pi
+        # Count the angle error beyond the rounding of z_o, whose ulp reaches 2^-16
+        angle_error = abs(fp.to_float(vec.z) - angle) - 0.5 * result_ulp(angle)
+        tally.add('CVEC angle (2^-22 rad)', max(0.0, angle_error) * 2 ** 22, (x, y))
+        assert (vec.dir >> pe.QUAD_BIT) == (1 if fx < 0 else 0)
+
+        source = pe.vpe('CVEC', random_word(rng, 127), random_word(rng, rng.randrange(110, 128)))
+        for mirror, name in ((False, 'CROT'), (True, 'CROT mirrored')):
+            rot = pe.vpe('CROT', x, y, dir_word=source.dir, mirror=mirror)
+            ex, ey = clockwise(fx, fy, pe.direction_angle(source.dir, mirror))
+            tally.add(name, max(word_error(rot.x, ex, unit), word_error(rot.y, ey, unit)), (x, y, source.dir))
+            bx, by = pe.bpe(x, y, source.dir, mirror)
+            assert (bx, by) == (rot.x, rot.y)
+            tally.add('BPE', max(word_error(bx, ex, unit), word_error(by, ey, unit)), (x, y))
+
+        theta = rng.uniform(-math.pi / 2, 3 * math.pi / 2)
+        rota = pe.vpe('CROTA', x, y, z=fp.from_float(theta))
+        theta = fp.to_float(fp.from_float(theta))
+        ex, ey = clockwise(fx, fy, -theta)
+        tally.add('CROTA', max(word_error(rota.x, ex, unit), word_error(rota.y, ey, unit)), (x, y, theta))
+        replay = pe.vpe('CROT', x, y, dir_word=rota.dir)
+        assert (replay.x, replay.y) == (rota.x, rota.y)
+
+    print("PE: C2R sweep of the unit circle")
+    for step in range(3600):
+        value = cmath.rect(1.5, math.radians(step / 10))
+        x, y = fp.from_float(value.real), fp.from_float(value.imag)
+        vec = pe.vpe('CVEC', x, y)
+        tally.add('CVEC magnitude', word_error(vec.x, abs(complex(fp.to_float(x), fp.to_float(y))),
+                                               scale_ulp(x, y)), (x, y))
+        tally.add('CVEC residual', abs(fp.to_float(vec.y)) / scale_ulp(x, y), (x, y))
+
+
+def check_hyperbolic(rng, tally):
+    print("PE: HLOG, HGM, HEXP")
+    for _ in range(SAMPLES):
+        exponent = rng.choice([1, 2, 254, 255, rng.randrange(1, 256), 126, 127, 128])
+        x = random_word(rng, exponent, 0)
+        expected = math.log(fp.to_float(x))
+        got = fp.to_float(pe.vpe('HLOG', x, 0).z)
+        if abs(expected) < 1:
+            tally.add('HLOG |ln x| < 1 (2^-22)', abs(got - expected) * 2 ** 22, x)
+        else:
+            excess = abs(got - expected) - (64 + abs(exponent - fp.BIAS) * LN2_ERROR) * 2 ** -22
+            tally.add('HLOG |ln x| >= 1 (ulp)', max(0.0, excess) / result_ulp(expected), x)
+
+        ex, ey = rng.randrange(1, 256), rng.randrange(1, 256)
+        if rng.random() < 0.5:
+            ey = max(1, min(255, ex + rng.randrange(-3, 4)))
+        x, y = random_word(rng, ex, 0), random_word(rng, ey, 0)
+        expected = math.sqrt(fp.to_float(x) * fp.to_float(y))
+        tally.add('HGM (ulp of result)', word_error(pe.vpe('HGM', x, y).x, expected, result_ulp(expected)), (x, y))
+
+        value = rng.choice([rng.uniform(-2, 2), rng.uniform(-87, 88), rng.uniform(-1e-3, 1e-3)])
+        x = fp.from_float(value)
+        value = fp.to_float(x)
+        expected = math.exp(value)
+        error = word_error(pe.vpe('HEXP', x, 0).x, expected, result_ulp(expected))
+        tally.add('HEXP |x| <= 2 (ulp)' if abs(value) <= 2 else 'HEXP |x| < 88 (ulp)', error, x)
+
+    assert pe.vpe('HLOG', fp.from_float(-1.0), 0) == pe.ZERO_RESULT
+    assert pe.vpe('HGM', fp.from_float(2.0), 0) == pe.ZERO_RESULT
+    assert pe.vpe('HEXP', fp.from_float(200.0), 0).x == SATURATED
+    assert pe.vpe('HEXP', fp.from_float(-200.0), 0).x == 0
+    assert abs(fp.to_float(pe.vpe('HEXP', 0, 0).x) - 1.0) <= 4 * 2 ** -18
+
+
+def check_pre(rng, tally):
+    print("PE: PRE and COPY")
+    for x, y in quadrant_operands(rng):
+        unit = scale_ulp(x, y)
+        fx, fy = fp.to_float(x), fp.to_float(y)
+        result = pe.vpe('PRE', x, y)
+        tally.add('PRE', max(word_error(result.x, fx + fy, unit), word_error(result.y, fx - fy, unit)), (x, y))
+        result = pe.vpe('PRE', x, y, half=True)
+        tally.add('PRE halved', max(word_error(result.x, (fx + fy) / 2, unit),
+                                    word_error(result.y, (fx - fy) / 2, unit)), (x, y))
+        assert pe.vpe('COPY', x, y) == pe.Result(x, y, 0, 0)
+
+
+def check_zero_operands():
+    print("PE: zero operands")
+    one = fp.from_float(1.0)
+    assert pe.vpe('CVEC', 0, 0) == pe.Result(0, 0, 0, pe.DIR_MASK)
+    assert pe.vpe('CROT', 0, 0, dir_word=0x12345) == pe.ZERO_RESULT
+    assert pe.vpe('PRE', 0, 0) == pe.ZERO_RESULT
+    rota = pe.vpe('CROTA', 0, 0, z=one)
+    assert rota.x == rota.y == 0 and rota.dir == pe.vpe('CROTA', one, 0, z=one).dir
+    vec = pe.vpe('CVEC', fp.from_float(-1.0), 0)
+    assert vec.dir >> pe.QUAD_BIT == 1 and abs(fp.to_float(vec.z) - math.pi) < 2 ** -18
+    assert abs(fp.to_float(vec.x) - 1.0) <= 2 ** -17 and abs(fp.to_float(vec.y)) <= 2 ** -17
+
+
+def words_from_numpy(matrix):
+    words = [[fp.cpx_from_complex(v) for v in row] for row in matrix]
+    return fp.normalize_matrix(words)[0]
+
+
+def numpy_from_words(words):
+    return np.array([[fp.cpx_to_complex(w) for w in row] for row in words])
+
+
+def qrd_errors(words, n):
+    """Reconstruction, unitarity and distance to NumPy's R for one model QRD."""
+    r_words, q_words = qrd.qrd(words, n)
+    a = numpy_from_words(words)
+    r = numpy_from_words(r_words)
+    q = numpy_from_words(q_words)
+    for i in range(n):
+        assert r_words[i][i][1] == 0 and r[i, i].real >= 0
+        for j in range(i):
+            assert r_words[i][j] == (0, 0)
+    norm_a = np.linalg.norm(a)
+    reconstruction = np.linalg.norm(a - q @ r) / norm_a
+    unitarity = np.max(np.abs(q.conj().T @ q - np.eye(n)))
+    q_ref, r_ref = np.linalg.qr(a)
+    phases = np.diag(r_ref) / np.abs(np.diag(r_ref))
+    r_ref = phases.conj()[:, None] * r_ref
+    distance = np.linalg.norm(r - r_ref) / norm_a
+    return reconstruction, unitarity, distance, np.linalg.cond(a)
+
+
+def check_qrd(seed):
+    print(f"QRD: {QRD_MATRICES} complex Gaussian matrices per order against numpy.linalg.qr")
+    generator = np.random.default_rng(seed)
+    print(f"  {'N':>2s} {'max recon':>10s} {'max unit':>10s} {'max |R-Rnp|':>12s} {'log2 worst':>11s}")
+    passed = True
+    figures = {}
+    for n in range(2, 9):
+        worst = np.zeros(3)
+        for _ in range(QRD_MATRICES):
+            a = (generator.standard_normal((n, n)) + 1j * generator.standard_normal((n, n))) / np.sqrt(2)
+            errors = qrd_errors(words_from_numpy(a), n)
+            worst = np.maximum(worst, errors[:3])
+        figures[n] = worst
+        print(f"  {n:2d} {worst[0]:10.3e} {worst[1]:10.3e} {worst[2]:12.3e} {np.log2(max(worst[:2])):11.2f}")
+        if max(worst[:2]) > QRD_BOUND:
+            passed = False
+    return passed, figures
+
+
+def main():
+    rng = random.Random(SEED)
+    pe.STRICT = True
+    tally = Tally()
+    check_conversions(rng)
+    check_zero_operands()
+    check_circular(rng, tally)
+    check_hyperbolic(rng, tally)
+    check_pre(rng, tally)
+    qrd_passed, _ = check_qrd(SEED)
+
+    print(f"{'check':28s} {'samples':>8s} {'max error':>10s} {'bound':>7s}")
+    for name in BOUNDS:
+        print(f"{name:28s} {tally.count[name]:8d} {tally.worst[name]:10.3f} {BOUNDS[name]:7.2f}")
+    for name, error, context in tally.failures:
+        print(f"FAIL {name}: error {error:.3f} for {context}")
+    if not qrd_passed:
+        print(f"FAIL QRD error above {QRD_BOUND}")
+    if tally.failures or not qrd_passed:
+        print("selftest FAILED")
+        return 1
+    print("selftest passed")
+    return 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
