@@ -1,0 +1,200 @@
+Design review
+=============
+
+Before design work, the architecture was reviewed by working concrete cases
+through it: requests that meet on the same state, full queues, errors and
+resets in mid-operation, and the budgets recomputed. Each row below is a case
+that the plan failed, with the fix now in the architecture and the interface
+specification. The last column names a test or run only once it exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A GMD job that restarts as sorted QRD keeps its context while its
+       input is read again. A ring abort frees the context at once because
+       no step is in flight, another job claims it, and the late re-read's
+       load steps overwrite the new job. A failing re-read leaks the context.
+       An aborted job's staging ID is reused while its read is outstanding,
+       so old R beats land in the new job.
+     - critical
+     - Nothing that an AXI transaction refers to (job-table entry, staging
+       slot and its ID, context) is freed before the transaction's last
+       response. A failing or rejected re-read completes the job and frees
+       its context like any other failure.
+     - not yet covered
+   * - R2
+     - Reset in mid-traffic with a write burst half sent and reads
+       outstanding. The subordinate takes the next job's W beats as the rest
+       of the old burst, and old R beats match new staging IDs.
+     - critical
+     - ``rst_ni`` is ARESETn of both AXI interfaces, so the interconnect and
+       the subordinates are reset with the block.
+     - not yet covered
+   * - R3
+     - A completion-record write returns DECERR. The ring stops, its later
+       jobs hold job-table entries for ever, an abort would have to write
+       records to the failing ring and never finishes, and only a reset
+       recovers, dropping the jobs of the other rings.
+     - critical
+     - The ring enters an error state. It latches the first unreported
+       index, stops fetching, lets its jobs finish without records and
+       raises its interrupt. An abort of such a ring writes nothing, and an
+       accepted re-enable clears its indices.
+     - ``unit/um_regs`` covers the register side (``ERR`` cause, enable
+       cleared, error counter). DECERR on a record write with other rings
+       busy is not yet covered.
+   * - R4
+     - Quotas of 32 on each ring with a 64-entry job table. Two rings whose
+       completion rings are full take every entry, and the other two rings
+       stall.
+     - major
+     - Quotas are reservations. A quota write that would make the four sum
+       to more than the 128 entries of the job table is refused and flagged.
+     - ``unit/um_regs`` covers the refused quota write. Two rings with full
+       completion rings beside two others is not yet covered.
+   * - R5
+     - A job fails its input read and waits behind a long EVD job. A ring
+       abort then reports it as aborted, so the record and the counters
+       disagree.
+     - minor
+     - Only a job that has no final status becomes ``ST_ABORTED``.
+     - not yet covered
+   * - R6
+     - Order-8 QRD. The last C2R rotates all of column 7 of Q, but the store
+       step for rows 0 and 1 checks only value rows 0 and 1, which are final
+       long before, so it reads Q before the rotation lands.
+     - critical
+     - A store step issues only when its context has no step in flight,
+       tracked by a per-context counter.
+     - not yet covered
+   * - R7
+     - C2R of an element with a negative real part (-0.8 + 0.2j, for
+       example) starts at 166 degrees, beyond the 99.9 degrees that 20
+       micro-rotations reach, so the element is not made real. Half of all
+       Gaussian elements hit this.
+     - critical
+     - A quadrant step in the alignment stage negates both operands when
+       x < 0. It travels as a 21st direction bit, in lockstep and in the
+       direction store, and angle outputs add pi.
+     - not yet covered
+   * - R8
+     - The geometric mean's leaf logs read the order-8 diagonal in one step,
+       but (0, 0) and (4, 4) share a bank. A sorted-QRD swap of columns 0
+       and 2 reads 16 words from 8 banks.
+     - critical
+     - Packing keeps a bank mask per memory and moves a conflicting group to
+       the next step. Sorted QRD pivots through a column map without moving
+       data, and the store unit applies the map.
+     - not yet covered
+   * - R9
+     - 4x4 QRD at 12 cycles per matrix. With two or three write transactions
+       per job and 16 outstanding, a write round trip above 64 to 96 cycles
+       already misses the rate. Staging and job-table lifetimes bound the
+       latency as well.
+     - major
+     - One burst per job output, up to eight records per burst, a 128-entry
+       job table, and a stated memory latency of 100 cycles at which the
+       targets are measured.
+     - not yet covered
+   * - R10
+     - The GMD diagonal moves by (1/N) Re tr(H^-1 dH), about 12.8 times the
+       bidiagonalization's backward error at condition 1,000, so an error of
+       2^-15 misses 2^-11 on about 22% of such matrices.
+     - critical (marginal)
+     - Shifted terms are rounded, not truncated. The bit-exact model runs the
+       accuracy set and matrices of condition 1,000 before the PE arithmetic
+       is frozen. A shortfall is reported, and the word widths change only
+       by decision.
+     - not yet covered
+   * - R11
+     - Select, pack and hazard update in one cycle take about 2.25 ns
+       against 1,739 ps. At two cycles per issue, 4x4 QRD needs 20 cycles per
+       matrix and 8x8 GMD 290.
+     - major
+     - Issue takes two stages, with a pre-packed next step and a registered
+       ready bit per context. The second stage masks the context that issued
+       in the previous cycle.
+     - not yet covered
+   * - R12
+     - A naive equalization round is 11 T deep, and an odd round of four
+       pairs needs 21 scalar entries where a context has 16. Four rounds
+       then give 227 to 256 cycles per 8x8 GMD.
+     - major
+     - A pair operation with a composed right angle and one left R2Z, about
+       6.5 T per round, and 32 scalar entries per context.
+     - not yet covered
+   * - R13
+     - Alignment, pre-add, 20 micro-rotations, gain, normalization and
+       rounding at one add per stage need 28 to 30 stages, not 26.
+     - minor
+     - ``L_PE`` is 30 (26 to 30 allowed) and every budget uses T of at most
+       35 cycles.
+     - not yet covered
+   * - R14
+     - Memories of 512 words hold 8 order-8 contexts, so 8x8 GMD runs at 352
+       to 466 cycles per matrix from its dependency depth alone.
+     - critical
+     - The memories hold 1,024 words, 16 order-8 contexts, with 32 contexts
+       in flight as before.
+     - not yet covered
+   * - R15
+     - The EVD deflation test compares \|e\| with 2^-d times the signed sum
+       of the two diagonal neighbours. For diag(-1, -2), e = 0 never
+       deflates, the job runs to its cap and is flagged, and in larger
+       matrices a converged negative or null eigenvalue keeps the shift and
+       the window.
+     - major
+     - Deflation compares \|e\| with 2^-d (\|d_k\| + \|d_k+1\|). EVD is not
+       built yet, so the rule stands in the architecture and the EVD test
+       plan takes indefinite, negative-definite and rank-deficient matrices.
+     - not yet covered
+   * - R16
+     - A record write fails with 20 jobs of the ring in flight. Software
+       handles the error interrupt and re-enables the ring at once. The
+       indices restart at 0 while the old jobs are still at the head of the
+       order queue, so their records land at indices 0 to 19 and read as
+       completions of new jobs.
+     - critical
+     - A 0-to-1 write of ``CTRL.ENABLE`` is refused while ``STATUS.BUSY`` or
+       ``STATUS.ABORTING`` is set. The refusal sets ``STATUS.REFUSED`` and
+       counts in ``CNT_REFUSED``.
+     - ``unit/um_regs`` covers the refusal while busy and in the cycle of a
+       record error. The top-level re-enable after a record error is not yet
+       covered.
+   * - R17
+     - Three order-8 contexts store at once with the write channel stalled.
+       Their store steps alternate and fill the output buffer with three
+       partial jobs, so no burst can finish, no context is freed and every
+       ring stops.
+     - critical
+     - A context reserves output-buffer space for its whole region (the
+       ``resv`` handshake) before its first store step issues, and the space
+       is released as the job's beats are sent.
+     - not yet covered
+   * - R18
+     - Measuring the GMD rate from the first to the last record of a 64-job
+       batch leaves out the first wave's latency. An engine that holds a
+       context for 4,900 cycles measures 237 cycles per matrix but needs
+       about 167,000 cycles for the 546-job slot.
+     - major
+     - The GMD rate is measured from the producer-index write to the last
+       record, divided by the batch size, and a 546-job batch must finish
+       within 136,500 cycles. GMD is not built yet.
+     - not yet covered
+   * - R19
+     - Records carried a phase bit that toggles on each wrap. After a failed
+       record write and a re-enable, the new pass uses the same phase, so
+       software polling slot 0 takes a stale record as new. Records of a
+       burst that returned SLVERR may be in memory and look valid while the
+       block reports them as unreported.
+     - critical
+     - The phase bit is removed. A record is valid only below ``CQ_PROD``,
+       and software never polls record memory.
+     - not yet covered

@@ -1,0 +1,6 @@
+rtl/um_pkg.sv
+rtl/um_regs_pkg.sv
+rtl/um_regs_axil.sv
+rtl/um_regs_ring.sv
+rtl/um_regs.sv
+dv/unit/um_regs/um_regs_tb.sv
