@@ -648,7 +648,9 @@ abort. The ring stops fetching. Each of its jobs that has no final status
 and has not started storing completes with ``ST_ABORTED``. A job whose
 status is already decided (rejected, screened out, read error) keeps it, and
 a job that has started storing completes with ``ST_OK`` or
-``ST_WRITE_ERROR``. Records are written in ring order, or none if the ring is
+``ST_WRITE_ERROR``. A descriptor whose beat arrives after the abort started
+has no status yet, so it completes with ``ST_ABORTED`` even if its beat
+carried an error. Records are written in ring order, or none if the ring is
 in its error state.
 
 ``STATUS.ABORTING`` is set from the cycle after the commit until the ring
