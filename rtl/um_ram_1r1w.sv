@@ -38,9 +38,9 @@ module um_ram_1r1w #(
   end
 
 `ifndef SYNTHESIS
-  ram_wr_addr_range: assert property (@(posedge clk_i) wr_en_i |-> wr_addr_i < ADDR_W'(DEPTH))
+  ram_wr_addr_range: assert property (@(posedge clk_i) wr_en_i |-> int'(wr_addr_i) < DEPTH)
     else $error("%m: write address out of range");
-  ram_rd_addr_range: assert property (@(posedge clk_i) rd_en_i |-> rd_addr_i < ADDR_W'(DEPTH))
+  ram_rd_addr_range: assert property (@(posedge clk_i) rd_en_i |-> int'(rd_addr_i) < DEPTH)
     else $error("%m: read address out of range");
 `endif
 
