@@ -1,0 +1,136 @@
+# Tool commands of the flow
+
+FLOW_HOME     ?= /opt/orfs/flow
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+SIMULATOR   := poppy
+SYNTHESIS   := gatesyn
+ROUTER      := /usr/local/bin/laypnr
+EQUIVALENCE := eqcheck
+
+SIM_INCLUDES := $(addprefix +incdir+,$(RTL_INCDIRS))
+
+# Unit testbench, compiled and run at once
+#   $(call sim_unit,FILELIST,TOP,DUT,SEED)
+# The unit under test starts from a random two-state value drawn from the seed.
+sim_unit = $(SIMULATOR) sim $(SIM_INCLUDES) -f $(1) --top $(2) --seed $(4) \
+	$(if $(strip $(3)),--two-state=random:$(4) --two-state-module $(3))
+
+# Compile only, to tell a build failure from a failing test
+#   $(call sim_build,FILELIST,TOP)
+sim_build = $(SIMULATOR) sim --lint-only $(SIM_INCLUDES) -f $(1) --top $(2)
+
+# cocotb test module under the simulator
+#   $(call sim_cocotb,FILELIST,TOPLEVEL,MODULE,PYTHONPATH,RESULTS,SEED)
+sim_cocotb = command -v cocotb-config > /dev/null || \
+	{ echo "cocotb-config not found: run make venv or activate the environment"; exit 1; }; \
+	COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) \
+	$(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+	COCOTB_RESULTS_FILE=$(5) COCOTB_RANDOM_SEED=$(6) COCOTB_ANSI_OUTPUT=0 \
+	PYTHONPATH=$(4) \
+	PYGPI_PYTHON_BIN="$$(cocotb-config --python-bin)" \
+	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	$(SIMULATOR) sim $(SIM_INCLUDES) -f $(1) --top $(2) --seed $(6) \
+	$(if $(filter 1,$(RANDOM_START)),--two-state=random:$(6) --two-state-module $(2)) \
+	--timescale 1ns/1ps -vpi "$$(cocotb-config --lib-name-path vpi icarus)"
+
+# Targets for the test runner
+.PHONY: sim-unit sim-build sim-cocotb
+
+sim-unit:
+	$(call sim_unit,$(FILELIST),$(TOP),$(DUT),$(SEED))
+
+sim-build:
+	$(call sim_build,$(FILELIST),$(TOP))
+
+sim-cocotb:
+	@mkdir -p $(dir $(RESULTS))
+	$(call sim_cocotb,$(FILELIST),$(TOPLEVEL),$(MODULE),$(TEST_PYTHONPATH),$(RESULTS),$(SEED))
+
+# Elaboration check
+# Refuses latches, combinational loops and undriven or multiply driven nets.
+ELAB_CMD = $(SYNTHESIS) lint --top $(TOP_MODULE) --rules chip --no-latches \
+	$(SIM_INCLUDES) $(addprefix --blackbox ,$(CLOCK_GATE_MODULES)) \
+	--lists $(BUILD)/elab/$(TOP_MODULE). -f $(TOP_FILELIST)
+
+# Synthesis at the slow corner
+# Registers keep their polarity so that the equivalence check can pair them.
+SYNTH_VT       ?= RVT
+SYNTH_LIBS     := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_$(SYNTH_VT)_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_$(SYNTH_VT)_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_$(SYNTH_VT)_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_$(SYNTH_VT)_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_$(SYNTH_VT)_SS_nldm_211120.lib.gz \
+	$(SYNTH_MACRO_LIBS)
+SYNTH_DONT_USE := '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'
+SYNTH_THREADS  ?= 2
+
+SYNTH_CMD = $(SYNTHESIS) --run-record $(BUILD)/synth/run.json \
+	--top $(TOP_MODULE) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
+	--sdc $(SDC_FILE) --same-polarity --reset rst_ni --threads $(SYNTH_THREADS) \
+	--stages $(BUILD)/synth/stages --stat $(BUILD)/synth/cells.txt \
+	-o $(BUILD)/synth/$(TOP_MODULE).v \
+	$(SIM_INCLUDES) -f $(TOP_FILELIST)
+
+# Reference for the equivalence check
+SYNTH_REF_CMD = $(SYNTHESIS) ref --top $(TOP_MODULE) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	--findings $(BUILD)/synth/ref.findings -o $(BUILD)/synth/ref.v \
+	$(SIM_INCLUDES) -f $(TOP_FILELIST)
+
+# Layout by the stock flow with the router in place of OpenROAD
+#   $(call pnr_cmd,RUN_DIR,NETLIST)
+pnr_cmd = cd $(1) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN_NAME=$(TOP_MODULE) DESIGN_NICKNAME=$(TOP_MODULE) \
+	OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+	NUM_CORES=$(PNR_CORES)
+
+# Equivalence of a netlist with the reference
+# The checker refuses inputs reached through a link or kept in its working
+# folder, so the job runs in the real folder with its inputs one level down.
+#   $(call eqcheck_cmd,RUN_DIR,JOB)
+eqcheck_cmd = cd $(1) && $(EQUIVALENCE) --config $(2)
+
+# Equivalence job text
+#   $(call eqcheck_job,REF,NETLIST,STAGES,LIBS)
+eqcheck_job = printf '%s\n' \
+	"input_paths:" \
+	"  - ['$(1)', '$(1).boxes']" \
+	"  - ['$(2)', '$(1).boxes']" \
+	"verilog_design1_top: '$(TOP_MODULE)'" \
+	"verilog_design2_top: '$(TOP_MODULE)'" \
+	"liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(4),'$(l)'))]" \
+	"mode: replace" \
+	"golden_x: free" \
+	"coarse_cells: true" \
+	"clock: ['clk_i']" \
+	"hints: ['$(3)']" \
+	"budget_wall_s: $(EQCHECK_WALL_S)" \
+	"report_json: eqcheck.json" \
+	"log_file: eqcheck.log"
+
+EQCHECK_WALL_S ?= 1800
+space := $(subst ,, )
+comma := ,
+
+# Routed netlist against the RTL
+PNR_RESULTS = $(BUILD)/pnr/results/asap7/$(TOP_MODULE)/base
+
+.PHONY: pnr-equivalence
+pnr-equivalence:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist in $(PNR_RESULTS)"; exit 1; }
+	rm -rf $(BUILD)/eqcheck
+	mkdir -p $(BUILD)/eqcheck/in
+	$(SYNTH_REF_CMD)
+	cp $(BUILD)/synth/ref.v $(BUILD)/synth/ref.v.boxes $(BUILD)/eqcheck/in/
+	cp $(PNR_RESULTS)/6_final.v $(BUILD)/eqcheck/in/net.v
+	cp -r $(BUILD)/synth/stages $(BUILD)/eqcheck/in/stages
+	$(call eqcheck_job,in/ref.v,in/net.v,in/stages,$(SYNTH_LIBS)) > $(BUILD)/eqcheck/job.yaml
+	$(call eqcheck_cmd,$(BUILD)/eqcheck,job.yaml)
+	@echo "pnr: routed netlist equivalent to the RTL"
+
+tool-versions:
+	@$(SIMULATOR) --version
+	@$(SYNTHESIS) --version
+	@$(ROUTER) --version
+	@$(EQUIVALENCE) --version
