@@ -1,0 +1,105 @@
+# Urmia-MDP build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -ec
+.DEFAULT_GOAL := help
+
+BUILD        := build
+TOP_MODULE   := um_mdp
+TOP_FILELIST := rtl/$(TOP_MODULE).f
+RTL_INCDIRS  := rtl
+SDC_FILE     := syn/$(TOP_MODULE).sdc
+LINT_WAIVERS := rtl/lint/waivers.vlt
+FILELISTS    := $(wildcard rtl/*.f)
+
+SEED         ?= 1
+RANDOM_START ?= 1
+JOBS         ?= 2
+PNR_CORES    ?= 2
+
+# Clock gate modules kept as black boxes by the elaboration check
+CLOCK_GATE_MODULES ?= $(if $(wildcard rtl/um_clock_gate.sv),um_clock_gate)
+
+# Python environment with the pinned packages
+VENV ?= $(BUILD)/venv
+ifneq ($(wildcard $(VENV)/bin/python3),)
+export PATH := $(abspath $(VENV))/bin:$(PATH)
+export VIRTUAL_ENV := $(abspath $(VENV))
+endif
+PYTHON ?= python3
+
+# Keep generated files out of the source folders
+export PYTHONDONTWRITEBYTECODE := 1
+
+include tools/flow.mk
+
+.PHONY: help venv lint test elab mutants coverage formal synth pnr clean
+
+help:
+	@echo "Targets: lint test elab mutants coverage formal synth pnr clean venv"
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/python3 -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
+	touch $@
+
+# Lint every shipped file list, named after its top module
+lint:
+	@test -n "$(FILELISTS)" || { echo "lint: no file list in rtl/"; exit 1; }
+	@for list in $(FILELISTS); do \
+	  top=$$(basename $$list .f); \
+	  echo "lint: verilator $$list (top $$top)"; \
+	  verilator --lint-only -Wall --top-module $$top $(addprefix +incdir+,$(RTL_INCDIRS)) \
+	    $(LINT_WAIVERS) -f $$list || exit 1; \
+	  echo "lint: slang $$list (top $$top)"; \
+	  slang --quiet -Werror --top $$top $(addprefix +incdir+,$(RTL_INCDIRS)) -f $$list || exit 1; \
+	done
+	@echo "lint: clean"
+
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(ELAB_CMD)
+	@echo "elab: clean"
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --enabled dv/mutants/enabled.txt --jobs $(JOBS)
+
+coverage:
+	$(PYTHON) dv/coverage.py --seed $(SEED) --goal 90
+
+# Prove every formal job; none found is a failure
+formal:
+	@jobs="$(wildcard formal/*.sby)"; \
+	test -n "$$jobs" || { echo "formal: no formal/*.sby"; exit 1; }; \
+	mkdir -p $(BUILD)/formal; \
+	failed=0; \
+	for job in $$jobs; do \
+	  name=$$(basename $$job .sby); \
+	  echo "formal: $$name"; \
+	  if sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
+	    echo "formal: $$name passed"; \
+	  else \
+	    echo "formal: $$name FAILED (see $(BUILD)/formal/$$name.log)"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed
+
+synth: $(SDC_FILE)
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD)
+	@echo "synth: netlist in $(BUILD)/synth/$(TOP_MODULE).v"
+
+pnr:
+	@test -s $(BUILD)/synth/$(TOP_MODULE).v || { echo "pnr: no netlist, run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(call pnr_cmd,$(BUILD)/pnr,$(BUILD)/synth/$(TOP_MODULE).v)
+	$(PYTHON) syn/check_layout.py $(BUILD)/pnr/logs/asap7/$(TOP_MODULE)/base
+	$(MAKE) --no-print-directory pnr-equivalence
+
+clean:
+	rm -rf $(filter-out $(VENV),$(wildcard $(BUILD)/*))

@@ -1,0 +1,469 @@
+"""Top-level test environment"""
+
+import collections
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
+from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
+from cocotbext.axi.axi_channels import AxiARBus, AxiAWBus, AxiBBus, AxiRBus, AxiWBus
+from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
+from cocotbext.axi.axil_channels import (AxiLiteARBus, AxiLiteAWBus, AxiLiteBBus,
+                                         AxiLiteRBus, AxiLiteWBus)
+from cocotbext.axi.constants import AxiBurstType, AxiResp
+
+DATA_WIDTH = 256
+ADDR_WIDTH = 40
+ID_WIDTH = 5
+REG_ADDR_WIDTH = 12
+REG_DATA_WIDTH = 32
+
+OKAY = 0
+EXOKAY = 1
+SLVERR = 2
+DECERR = 3
+
+# Cycles that the channel models add between a handshake and the answer; a
+# latency below this gives this.
+PIPELINE_CYCLES = 2
+
+RESPONSES = {"OKAY": OKAY, "EXOKAY": EXOKAY, "SLVERR": SLVERR, "DECERR": DECERR}
+
+
+class WatchdogTimeout(AssertionError):
+    pass
+
+
+def _channel(bus_class, entity, prefix, forward, backward):
+    # Give each signal the port suffix of its direction
+    def rename(names):
+        return {name: name + (backward if name.endswith("ready") else forward) for name in names}
+
+    named = type(bus_class.__name__, (bus_class,), {
+        "_signals": rename(bus_class._signals),
+        "_optional_signals": rename(bus_class._optional_signals),
+    })
+    return named(entity, prefix)
+
+
+def manager_bus(dut, prefix="m_axi"):
+    return AxiBus.from_channels(
+        _channel(AxiAWBus, dut, prefix, "_o", "_i"),
+        _channel(AxiWBus, dut, prefix, "_o", "_i"),
+        _channel(AxiBBus, dut, prefix, "_i", "_o"),
+        _channel(AxiARBus, dut, prefix, "_o", "_i"),
+        _channel(AxiRBus, dut, prefix, "_i", "_o"))
+
+
+def register_bus(dut, prefix="s_axil"):
+    return AxiLiteBus.from_channels(
+        _channel(AxiLiteAWBus, dut, prefix, "_i", "_o"),
+        _channel(AxiLiteWBus, dut, prefix, "_i", "_o"),
+        _channel(AxiLiteBBus, dut, prefix, "_o", "_i"),
+        _channel(AxiLiteARBus, dut, prefix, "_i", "_o"),
+        _channel(AxiLiteRBus, dut, prefix, "_o", "_i"))
+
+
+class Fault:
+    """An error response for bursts that touch [start, end)."""
+
+    def __init__(self, start, end, kind, resp, sticky):
+        if kind not in ("read", "write"):
+            raise ValueError(f"fault kind {kind!r} is not read or write")
+        if isinstance(resp, str):
+            resp = RESPONSES[resp.upper()]
+        if resp not in (SLVERR, DECERR):
+            raise ValueError("a fault answers SLVERR or DECERR")
+        self.start = start
+        self.end = end
+        self.kind = kind
+        self.resp = resp
+        self.sticky = sticky
+        self.armed = True
+        self.hits = 0
+
+    def touches(self, kind, address, length):
+        return (self.armed and kind == self.kind
+                and address < self.end and address + length > self.start)
+
+    def __repr__(self):
+        mode = "sticky" if self.sticky else "one-shot"
+        return (f"Fault({self.kind} 0x{self.start:x}-0x{self.end:x} resp {self.resp} "
+                f"{mode}, {self.hits} hits)")
+
+
+class FaultList:
+    def __init__(self):
+        self.faults = []
+
+    def add(self, fault):
+        self.faults.append(fault)
+        return fault
+
+    def clear(self):
+        self.faults.clear()
+
+    def match(self, kind, address, length):
+        for fault in self.faults:
+            if fault.touches(kind, address, length):
+                return fault
+        return None
+
+    def spend(self, fault):
+        fault.hits += 1
+        if not fault.sticky:
+            fault.armed = False
+
+
+def _beat_addresses(address, length, size, burst, lanes):
+    # Yield the aligned word address and byte address of each beat
+    count = length + 1
+    nbytes = 2 ** size
+    aligned = (address // nbytes) * nbytes
+    total = nbytes * count
+    low = (address // total) * total
+    current = aligned
+    for _ in range(count):
+        yield (current // lanes) * lanes, current
+        if burst != AxiBurstType.FIXED:
+            current += nbytes
+            if burst == AxiBurstType.WRAP and current == low + total:
+                current = low
+
+
+class _LatencyRead(AxiRamRead):
+    """Read side with a fixed delay from AR to the first R beat.
+
+    Bursts are accepted while earlier ones wait, so that outstanding reads
+    overlap as they would in a real memory, and R beats come in AR order.
+    """
+
+    def __init__(self, bus, clock, reset, reset_active_level, mem, cycle, faults):
+        self.latency = 0
+        self._cycle = cycle
+        self._faults = faults
+        self._pending = collections.deque()
+        self._wake = Event()
+        self._emit_task = None
+        super().__init__(bus, clock, reset, reset_active_level, mem=mem)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._emit_task is not None:
+                self._emit_task.cancel()
+                self._emit_task = None
+            self._pending.clear()
+        elif self._emit_task is None:
+            self._emit_task = cocotb.start_soon(self._emit())
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            self._pending.append((self._cycle() + self.latency - PIPELINE_CYCLES, ar))
+            self._wake.set()
+
+    async def _emit(self):
+        while True:
+            while not self._pending:
+                self._wake.clear()
+                await self._wake.wait()
+            due, ar = self._pending[0]
+            while self._cycle() < due:
+                await RisingEdge(self.clock)
+            await self._send_burst(ar)
+            self._pending.popleft()
+
+    async def _send_burst(self, ar):
+        arid = int(ar.arid)
+        address = int(ar.araddr)
+        length = int(ar.arlen)
+        size = int(ar.arsize)
+        burst = AxiBurstType(int(ar.arburst))
+        nbytes = 2 ** size
+        assert nbytes <= self.byte_lanes, f"arsize {size} wider than the bus"
+        if burst == AxiBurstType.INCR:
+            start = (address // nbytes) * nbytes
+            assert start // 4096 == (start + nbytes * (length + 1) - 1) // 4096, \
+                f"read burst at 0x{address:x} crosses a 4 KiB boundary"
+        fault = self._faults.match("read", address, nbytes * (length + 1))
+        if fault is not None:
+            self._faults.spend(fault)
+
+        # Send the beats; a beat inside the fault carries the error and all-ones data
+        beats = list(_beat_addresses(address, length, size, burst, self.byte_lanes))
+        for index, (word, byte) in enumerate(beats):
+            beat = self.r_channel._transaction_obj()
+            beat.rid = arid
+            beat.rlast = index == length
+            if fault is not None and byte < fault.end and byte + nbytes > fault.start:
+                beat.rresp = fault.resp
+                beat.rdata = (1 << self.width) - 1
+            else:
+                beat.rresp = AxiResp.OKAY
+                beat.rdata = int.from_bytes(self.read(word % self.size, self.byte_lanes), "little")
+            await self.r_channel.send(beat)
+
+
+class _LatencyWrite(AxiRamWrite):
+    """Write side with a fixed delay from the last W beat to B."""
+
+    def __init__(self, bus, clock, reset, reset_active_level, mem, cycle, faults):
+        self.latency = 0
+        self._cycle = cycle
+        self._faults = faults
+        self._pending = collections.deque()
+        self._wake = Event()
+        self._emit_task = None
+        super().__init__(bus, clock, reset, reset_active_level, mem=mem)
+
+    def _handle_reset(self, state):
+        super()._handle_reset(state)
+        if state:
+            if self._emit_task is not None:
+                self._emit_task.cancel()
+                self._emit_task = None
+            self._pending.clear()
+        elif self._emit_task is None:
+            self._emit_task = cocotb.start_soon(self._emit())
+
+    async def _process_write(self):
+        while True:
+            aw = await self.aw_channel.recv()
+            awid = int(aw.awid)
+            address = int(aw.awaddr)
+            length = int(aw.awlen)
+            size = int(aw.awsize)
+            burst = AxiBurstType(int(aw.awburst))
+            nbytes = 2 ** size
+            assert nbytes <= self.byte_lanes, f"awsize {size} wider than the bus"
+            if burst == AxiBurstType.INCR:
+                start = (address // nbytes) * nbytes
+                assert start // 4096 == (start + nbytes * (length + 1) - 1) // 4096, \
+                    f"write burst at 0x{address:x} crosses a 4 KiB boundary"
+            fault = self._faults.match("write", address, nbytes * (length + 1))
+            if fault is not None:
+                self._faults.spend(fault)
+
+            # Take the data beats and write the bytes that are enabled
+            beats = list(_beat_addresses(address, length, size, burst, self.byte_lanes))
+            for index, (word, byte) in enumerate(beats):
+                w = await self.w_channel.recv()
+                last = int(w.wlast)
+                assert last == (index == length), \
+                    f"wlast {last} on beat {index} of a burst of {length + 1}"
+                if fault is not None and byte < fault.end and byte + nbytes > fault.start:
+                    continue
+                data = int(w.wdata).to_bytes(self.byte_lanes, "little")
+                strobe = int(w.wstrb)
+                if strobe == self.strb_mask:
+                    self.write(word % self.size, data)
+                    continue
+                for lane in range(self.byte_lanes):
+                    if strobe >> lane & 1:
+                        self.write((word + lane) % self.size, data[lane:lane + 1])
+
+            b = self.b_channel._transaction_obj()
+            b.bid = awid
+            b.bresp = fault.resp if fault is not None else AxiResp.OKAY
+            self._pending.append((self._cycle() + self.latency - PIPELINE_CYCLES, b))
+            self._wake.set()
+
+    async def _emit(self):
+        while True:
+            while not self._pending:
+                self._wake.clear()
+                await self._wake.wait()
+            due, b = self._pending[0]
+            while self._cycle() < due:
+                await RisingEdge(self.clock)
+            await self.b_channel.send(b)
+            self._pending.popleft()
+
+
+class MemoryModel(AxiRam):
+    """AxiRam with read and write latency and injected error responses."""
+
+    def __init__(self, bus, clock, reset, cycle, size=2 ** ADDR_WIDTH):
+        self.faults = FaultList()
+        self.write_if = None
+        self.read_if = None
+        super(AxiRam, self).__init__(size)
+        self.write_if = _LatencyWrite(bus.write, clock, reset, False, self.mem, cycle, self.faults)
+        self.read_if = _LatencyRead(bus.read, clock, reset, False, self.mem, cycle, self.faults)
+
+    @property
+    def read_latency(self):
+        return self.read_if.latency
+
+    @read_latency.setter
+    def read_latency(self, cycles):
+        self.read_if.latency = cycles
+
+    @property
+    def write_latency(self):
+        return self.write_if.latency
+
+    @write_latency.setter
+    def write_latency(self, cycles):
+        self.write_if.latency = cycles
+
+    @property
+    def reads_waiting(self):
+        return len(self.read_if._pending)
+
+    @property
+    def writes_waiting(self):
+        return len(self.write_if._pending)
+
+    def channels(self):
+        return [self.write_if.aw_channel, self.write_if.w_channel, self.write_if.b_channel,
+                self.read_if.ar_channel, self.read_if.r_channel]
+
+
+def _pauses(rng, probability):
+    while True:
+        yield rng.random() < probability
+
+
+class MdpEnv:
+    """Clock, reset, memory, register port and watchdog around um_mdp."""
+
+    def __init__(self, dut, period_ns=2, read_latency=0, write_latency=0,
+                 watchdog_cycles=None, seed=1, verbose=False):
+        self.dut = dut
+        self.log = dut._log
+        self.period_ns = period_ns
+        self.seed = seed
+        self.cycle = 0
+        self.watchdog_limit = None
+        self._started = False
+
+        # Keep the bus models to warnings unless asked
+        level = logging.INFO if verbose else logging.WARNING
+        for prefix in ("m_axi", "s_axil"):
+            logging.getLogger(f"cocotb.{dut._name}.{prefix}").setLevel(level)
+
+        dut.rst_ni.value = 0
+        self.memory = MemoryModel(manager_bus(dut), dut.clk_i, dut.rst_ni, lambda: self.cycle)
+        self.memory.read_latency = read_latency
+        self.memory.write_latency = write_latency
+        self.regs = AxiLiteMaster(register_bus(dut), dut.clk_i, dut.rst_ni,
+                                  reset_active_level=False)
+        if watchdog_cycles is not None:
+            self.set_watchdog(watchdog_cycles)
+
+    # Clock and cycle count
+    async def start(self, reset_cycles=8):
+        if not self._started:
+            self._started = True
+            cocotb.start_soon(Clock(self.dut.clk_i, self.period_ns, unit="ns").start())
+            cocotb.start_soon(self._count())
+        if reset_cycles:
+            await self.reset(reset_cycles)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk_i)
+            self.cycle += 1
+            if self.watchdog_limit is not None and self.cycle >= self.watchdog_limit:
+                raise WatchdogTimeout(f"watchdog: no end after cycle {self.watchdog_limit}")
+
+    async def clocks(self, count=1):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk_i)
+
+    async def wait_until(self, condition, cycles=None, what="condition"):
+        limit = None if cycles is None else self.cycle + cycles
+        while not condition():
+            if limit is not None and self.cycle >= limit:
+                raise WatchdogTimeout(f"{what} not met within {cycles} cycles")
+            await RisingEdge(self.dut.clk_i)
+
+    # Watchdog
+    def set_watchdog(self, cycles):
+        """Fail the test once `cycles` more cycles have passed; None stops it."""
+        self.watchdog_limit = None if cycles is None else self.cycle + cycles
+
+    # Reset
+    async def reset(self, cycles=8):
+        """Assert rst_ni between edges, hold it, and release it after a rising edge.
+
+        Both AXI models watch rst_ni, so they drop their bursts in flight with it.
+        """
+        await RisingEdge(self.dut.clk_i)
+        await Timer(self.period_ns / 4, unit="ns")
+        self.dut.rst_ni.value = 0
+        self._hold_models(True)
+        await self.clocks(cycles)
+        self.dut.rst_ni.value = 1
+        self._hold_models(False)
+
+    def _hold_models(self, state):
+        # Reset the models directly too, because a random start value of
+        # rst_ni may already be 0 and then no edge reaches them
+        for model in (self.memory.write_if, self.memory.read_if,
+                      self.regs.write_if, self.regs.read_if):
+            model.assert_reset(state)
+
+    async def reset_at(self, cycle_offset_ns):
+        """Assert rst_ni at an arbitrary point of the current cycle, for mid-traffic tests."""
+        await Timer(cycle_offset_ns, unit="ns")
+        self.dut.rst_ni.value = 0
+        self._hold_models(True)
+
+    async def release_reset(self):
+        await RisingEdge(self.dut.clk_i)
+        self.dut.rst_ni.value = 1
+        self._hold_models(False)
+
+    # Backpressure
+    def set_backpressure(self, probability, seed=None, memory=True, registers=True):
+        """Pause every channel with the given probability each cycle; 0 stops it."""
+        rng = random.Random(self.seed if seed is None else seed)
+        channels = []
+        if memory:
+            channels += self.memory.channels()
+        if registers:
+            channels += [self.regs.write_if.aw_channel, self.regs.write_if.w_channel,
+                         self.regs.write_if.b_channel, self.regs.read_if.ar_channel,
+                         self.regs.read_if.r_channel]
+        for channel in channels:
+            if probability:
+                channel.set_pause_generator(_pauses(random.Random(rng.random()), probability))
+            else:
+                channel.clear_pause_generator()
+                channel.pause = False
+
+    # Fault injection
+    def add_fault(self, start, end, kind="read", resp="SLVERR", sticky=False):
+        """Answer bursts of `kind` that touch [start, end) with an error response."""
+        return self.memory.faults.add(Fault(start, end, kind, resp, sticky))
+
+    def clear_faults(self):
+        self.memory.faults.clear()
+
+    # Register access
+    async def write_reg(self, address, value, expect_resp=OKAY):
+        response = await self.regs.write(address, int(value).to_bytes(4, "little"))
+        if response is None:
+            raise AssertionError(f"register write 0x{address:03x} flushed by reset")
+        assert int(response.resp) == expect_resp, \
+            f"register write 0x{address:03x}: resp {int(response.resp)}, expected {expect_resp}"
+
+    async def read_reg(self, address, expect_resp=OKAY):
+        response = await self.regs.read(address, 4)
+        if response is None:
+            raise AssertionError(f"register read 0x{address:03x} flushed by reset")
+        assert int(response.resp) == expect_resp, \
+            f"register read 0x{address:03x}: resp {int(response.resp)}, expected {expect_resp}"
+        return int.from_bytes(response.data, "little")
+
+    # Interrupts
+    def irq(self, ring):
+        return int(self.dut.irq_o.value) >> ring & 1
+
+    async def wait_irq(self, ring, cycles=None):
+        await self.wait_until(lambda: self.irq(ring), cycles, f"irq_o[{ring}]")

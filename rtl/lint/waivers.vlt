@@ -1,0 +1,9 @@
+`verilator_config
+
+// Package constants are shared by all units, and a file list that builds one
+// unit reads only some of them.
+lint_off -rule UNUSEDPARAM -file "*/um_pkg.sv"
+
+// The disable iff of each concurrent assertion is counted as a synchronous
+// use of the asynchronous reset. No logic uses rst_ni synchronously.
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"

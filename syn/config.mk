@@ -1,0 +1,30 @@
+# Urmia-MDP layout on ASAP7
+
+export DESIGN_NAME     = um_mdp
+export DESIGN_NICKNAME = um_mdp
+export PLATFORM        = asap7
+
+SYN_DIR := $(dir $(abspath $(DESIGN_CONFIG)))
+
+# Synthesized netlist and constraints
+export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/um_mdp.v)
+export VERILOG_FILES       ?= $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(SYN_DIR)um_mdp.sdc
+
+# RAM macros, listed here once the RAM wrapper maps arrays to them
+export ADDITIONAL_LEFS ?=
+export ADDITIONAL_LIBS ?=
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY    = 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# The fakeram macros have no GDS
+export GDS_ALLOW_EMPTY = fake.*
