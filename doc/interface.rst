@@ -459,7 +459,7 @@ Flags come with ``ST_OK`` only.
      - Meaning
    * - 0
      - ``FLAG_ZERO_LINE``
-     - The input has a zero row or column after conversion
+     - The input has a zero row or column after conversion and normalization
    * - 1
      - ``FLAG_RANK_FALLBACK``
      - GMD returned sorted QR (zero line or rank deficiency)
@@ -650,7 +650,9 @@ status is already decided (rejected, screened out, read error) keeps it, and
 a job that has started storing completes with ``ST_OK`` or
 ``ST_WRITE_ERROR``. A descriptor whose beat arrives after the abort started
 has no status yet, so it completes with ``ST_ABORTED`` even if its beat
-carried an error. Records are written in ring order, or none if the ring is
+carried an error. In the same way, a job whose input read ends (last beat)
+after the abort started completes with ``ST_ABORTED``, whatever the read
+returned. Records are written in ring order, or none if the ring is
 in its error state.
 
 ``STATUS.ABORTING`` is set from the cycle after the commit until the ring

@@ -1,0 +1,3 @@
+rtl/um_pkg.sv
+rtl/um_alloc.sv
+dv/unit/um_alloc/um_alloc_tb.sv

@@ -1,0 +1,193 @@
+// Input staging buffer
+
+module um_ld_stage
+  import um_pkg::*;
+#(
+  parameter int unsigned SLOTS = STAGE_SLOTS,
+  localparam int unsigned WORD_BITS = 58,
+  localparam int unsigned ADDR_W = $clog2(SLOTS * LOAD_STEPS_MAX)
+) (
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+
+  // Writes from beat placement
+  input  logic [NUM_BANKS-1:0]                 write_en_i,
+  input  logic [NUM_BANKS-1:0][ADDR_W-1:0]     write_addr_i,
+  input  logic [NUM_BANKS-1:0][WORD_BITS-1:0]  write_data_i,
+
+  // Load-step read, three cycles ahead of its data
+  input  logic                                 read_valid_i,
+  input  um_stage_slot_t                       read_slot_i,
+  input  um_step_idx_t                         read_step_i,
+  input  um_order_t                            read_order_i,
+  input  um_scale_t                            read_scale_i,
+
+  output um_cpx_t [NUM_BANKS-1:0]              load_data_o,
+
+  // Words as stored, two cycles after their read
+  output logic [NUM_BANKS-1:0][WORD_BITS-1:0]  raw_word_o
+);
+
+  `include "um_assert.svh"
+
+  localparam int unsigned PART_W = WORD_BITS / 2;
+
+  typedef struct packed {
+    logic                  nonzero;
+    logic                  sign;
+    logic signed [8:0]     exponent;
+    logic [FLT_FRAC_W-1:0] fraction;
+  } stage_part_t;
+
+  logic [NUM_BANKS-1:0][WORD_BITS-1:0] read_word;
+  stage_part_t [NUM_BANKS-1:0]         read_re;
+  stage_part_t [NUM_BANKS-1:0]         read_im;
+  logic [NUM_BANKS-1:0][ADDR_W-1:0]    bank_addr_q;
+  logic                                addr_valid_q;
+  um_step_idx_t                        addr_step_q;
+  um_order_t                           addr_order_q;
+  um_scale_t                           addr_scale_q;
+  logic                                read_valid_q;
+  um_step_idx_t                        read_step_q;
+  um_order_t                           read_order_q;
+  um_scale_t                           read_scale_q;
+  um_cpx_t [NUM_BANKS-1:0]             load_data_d;
+
+  // Drop the block scale and flush what falls below the range
+  function automatic um_flt_t normalize(input stage_part_t part, input um_scale_t scale);
+    um_flt_t result;
+    result = FLT_ZERO;
+    if (part.nonzero && SCALE_W'(part.exponent) > scale) begin
+      result.sign = part.sign;
+      result.exponent = FLT_EXP_W'(SCALE_W'(part.exponent) - scale);
+      result.fraction = part.fraction;
+    end
+    return result;
+  endfunction
+
+  // Keep each context bank in two halves of the slots. The half is chosen
+  // after the read register, which takes one mux level off the read path.
+  // The read register runs every cycle to keep an enable off that path too,
+  // and the address only moves on a read.
+  localparam int unsigned HALF_DEPTH = SLOTS * LOAD_STEPS_MAX / 2;
+
+  logic [NUM_BANKS-1:0][1:0][WORD_BITS-1:0] half_word;
+  logic [NUM_BANKS-1:0]                     read_upper_q;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      um_ram_1r1w #(
+        .WIDTH (WORD_BITS),
+        .DEPTH (HALF_DEPTH)
+      ) u_ram (
+        .clk_i     (clk_i),
+        .rd_en_i   (1'b1),
+        .rd_addr_i (bank_addr_q[b][ADDR_W-2:0]),
+        .rd_data_o (half_word[b][h]),
+        .wr_en_i   (write_en_i[b] && write_addr_i[b][ADDR_W-1] == 1'(h)),
+        .wr_addr_i (write_addr_i[b][ADDR_W-2:0]),
+        .wr_data_i (write_data_i[b])
+      );
+    end
+
+    assign read_word[b] = half_word[b][read_upper_q[b]];
+  end
+
+  assign raw_word_o = read_word;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_split
+    assign read_re[b] = read_word[b][PART_W-1:0];
+    assign read_im[b] = read_word[b][WORD_BITS-1:PART_W];
+  end
+
+  // Register the address once per bank to keep its fan-out off the read path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_addr_q <= '0;
+      addr_valid_q <= 1'b0;
+      addr_step_q <= '0;
+      addr_order_q <= '0;
+      addr_scale_q <= '0;
+    end else begin
+      addr_valid_q <= read_valid_i;
+      if (read_valid_i) begin
+        bank_addr_q <= {NUM_BANKS{read_slot_i, read_step_i}};
+        addr_step_q <= read_step_i;
+        addr_order_q <= read_order_i;
+        addr_scale_q <= read_scale_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_upper_q <= '0;
+      read_step_q <= '0;
+      read_order_q <= '0;
+      read_scale_q <= '0;
+    end else begin
+      read_valid_q <= addr_valid_q;
+      if (addr_valid_q) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          read_upper_q[b] <= bank_addr_q[b][ADDR_W-1];
+        end
+        read_step_q <= addr_step_q;
+        read_order_q <= addr_order_q;
+        read_scale_q <= addr_scale_q;
+      end
+    end
+  end
+
+  // Clear words outside the matrix and normalize the rest
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [3:0] row;
+      logic [3:0] col;
+      logic       in_matrix;
+      if (read_order_q <= um_order_t'(4)) begin
+        row = 4'(b / 4);
+        col = 4'(b % 4);
+      end else begin
+        row = {1'b0, read_step_q, 1'(b / 8)};
+        col = {1'b0, 3'(3'(b % 8) - row[2:0])};
+      end
+      in_matrix = (row < read_order_q) && (col < read_order_q);
+      load_data_d[b] = CPX_ZERO;
+      if (read_valid_q && in_matrix) begin
+        load_data_d[b].re = normalize(read_re[b], read_scale_q);
+        load_data_d[b].im = normalize(read_im[b], read_scale_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_data_o <= '0;
+    end else begin
+      load_data_o <= load_data_d;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Normalized exponents never pass the bias
+  logic exponent_over;
+
+  always_comb begin
+    exponent_over = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (load_data_d[b].re.exponent != '0
+          && SCALE_W'(read_re[b].exponent) - read_scale_q > 10'sd127) begin
+        exponent_over = 1'b1;
+      end
+      if (load_data_d[b].im.exponent != '0
+          && SCALE_W'(read_im[b].exponent) - read_scale_q > 10'sd127) begin
+        exponent_over = 1'b1;
+      end
+    end
+  end
+
+  `UM_ASSERT(stage_exponent_range, !exponent_over)
+`endif
+
+endmodule

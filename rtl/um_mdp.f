@@ -1,0 +1,50 @@
+rtl/um_pkg.sv
+rtl/um_step_pkg.sv
+rtl/um_regs_pkg.sv
+rtl/um_st_pkg.sv
+rtl/um_fifo.sv
+rtl/um_ram_1r1w.sv
+rtl/um_regs_axil.sv
+rtl/um_regs_ring.sv
+rtl/um_regs.sv
+rtl/um_jobq_check.sv
+rtl/um_jobq_dispq.sv
+rtl/um_jobq_fetch.sv
+rtl/um_jobq_rec.sv
+rtl/um_jobq_table.sv
+rtl/um_jobq.sv
+rtl/um_alloc.sv
+rtl/um_ld_rd.sv
+rtl/um_ld_cvt.sv
+rtl/um_ld_beat.sv
+rtl/um_ld_herm_cmp.sv
+rtl/um_ld_herm.sv
+rtl/um_ld_stage.sv
+rtl/um_ld_ctl.sv
+rtl/um_ld.sv
+rtl/um_seq_pack.sv
+rtl/um_seq_issue.sv
+rtl/um_seq_write.sv
+rtl/um_seq.sv
+rtl/um_ctx_mem.sv
+rtl/um_ctx.sv
+rtl/um_pe_lzc.sv
+rtl/um_pe_align.sv
+rtl/um_pe_angle.sv
+rtl/um_pe_rot_stage.sv
+rtl/um_pe_csa_tree.sv
+rtl/um_pe_gain.sv
+rtl/um_pe_hexp.sv
+rtl/um_pe_norm.sv
+rtl/um_pe_post.sv
+rtl/um_pe_value.sv
+rtl/um_pe_basis.sv
+rtl/um_pev.sv
+rtl/um_peb.sv
+rtl/um_st_resv.sv
+rtl/um_st_buf.sv
+rtl/um_st_cvt.sv
+rtl/um_st_gen.sv
+rtl/um_st_axi.sv
+rtl/um_st.sv
+rtl/um_mdp.sv
