@@ -9,8 +9,13 @@ import subprocess
 import sys
 from pathlib import Path
 
-UNITS = ["um_regs", "um_jobq", "um_ld", "um_st", "um_ctx", "um_pev", "um_peb",
+UNITS = ["um_regs", "um_jobq", "um_alloc", "um_ld", "um_st", "um_ctx", "um_pe",
          "um_seq", "um_evd", "um_gmd"]
+
+# Files named apart from their unit
+UNIT_OF_FILE = {"um_pev": "um_pe", "um_peb": "um_pe"}
+
+CONFIG = "dv/mutants/draw.conf"
 
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "test"]
 
@@ -28,6 +33,10 @@ SKIP_LINE = re.compile(
     r"output\b|inout\b|typedef\b|logic\b|wire\b|reg\b|genvar\b|for\s*\(|end\b|begin\b|"
     r"else\s*$|default:\s*;|\)|\(|function\b|endfunction|task\b|endtask)"
     r"|\$error|\$display|\$fatal|\$info|\$warning")
+
+# Declarations of a package type, and lint sinks that drive nothing
+DECLARATION = re.compile(r"^\s*(\w+::)?\w+_[te]\b(\s*\[[^\]]*\])*\s+\w+(\s*\[[^\]]*\])*\s*[,;]")
+LINT_SINK = re.compile(r"^\s*assign\s+unused\w*\s*=")
 
 
 def op_swap(pattern, replacement):
@@ -106,16 +115,18 @@ def mutations(text):
 
 def unit_of(path):
     stem = path.stem
+    if stem in UNIT_OF_FILE:
+        return UNIT_OF_FILE[stem]
     for unit in sorted(UNITS, key=len, reverse=True):
         if stem == unit or stem.startswith(unit + "_"):
             return unit
     return stem
 
 
-def candidate_lines(rtl_dir):
+def candidate_lines(rtl_dir, exclude=()):
     candidates = []
-    for path in sorted(rtl_dir.glob("*.sv")):
-        if path.stem.endswith("_pkg"):
+    for path in sorted(rtl_dir.glob("um_*.sv")):
+        if path.stem.endswith("_pkg") or path.name in exclude:
             continue
         skipping = 0
         in_assertion = False
@@ -136,7 +147,7 @@ def candidate_lines(rtl_dir):
             if in_assertion:
                 in_assertion = ";" not in line
                 continue
-            if SKIP_LINE.search(line):
+            if SKIP_LINE.search(line) or DECLARATION.search(line) or LINT_SINK.search(line):
                 continue
             code = stripped.split("//")[0].strip()
             if not code or not mutations(code):
@@ -195,18 +206,45 @@ def write_table(path, rows):
             writer.writerow(row)
 
 
+def read_config(path):
+    settings = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            text = line.split("#")[0].strip()
+            if text:
+                key, _, value = text.partition("=")
+                settings[key.strip()] = value.split()
+    return settings
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw one-line RTL faults into the table.")
     parser.add_argument("--root", default=".")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--seed", required=True)
-    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", help=f"default: seed in {CONFIG}")
+    parser.add_argument("--count", type=int, default=None)
+    parser.add_argument("--exclude", nargs="*", default=None,
+                        help="file names under rtl/ never drawn")
     parser.add_argument("--append", action="store_true",
                         help="add rows to an existing table")
     parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
+
+    # Take what the command line leaves open from the config
+    settings = read_config(root / CONFIG)
+    if args.seed is None:
+        if not settings.get("seed"):
+            print(f"draw: no --seed and no seed in {CONFIG}")
+            return 1
+        args.seed = settings["seed"][0]
+    if args.count is None:
+        args.count = int(settings.get("count", ["30"])[0])
+    if args.exclude is None:
+        args.exclude = settings.get("exclude", [])
+    print(f"draw: seed {args.seed}, {args.count} rows, excluding {' '.join(args.exclude) or 'nothing'}")
+
     table_path = root / args.table
     rows = read_table(table_path)
     if rows and not args.append:
@@ -215,7 +253,7 @@ def main():
 
     # List the lines that an operator applies to
     taken = {(row["file"], int(row["line"])) for row in rows}
-    candidates = [c for c in candidate_lines(root / "rtl")
+    candidates = [c for c in candidate_lines(root / "rtl", set(args.exclude))
                   if (str(c[1].relative_to(root)), c[2]) not in taken]
     control = [c for c in candidates if c[4]]
     datapath = [c for c in candidates if not c[4]]

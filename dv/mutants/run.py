@@ -8,6 +8,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
@@ -119,6 +120,12 @@ def run_test(root, test, out, timeout, seed):
 
 
 def mutate_one(root, row, work_root, timeout, seed):
+    start = time.monotonic()
+    ident, status, detail = mutate(root, row, work_root, timeout, seed)
+    return ident, status, detail, time.monotonic() - start
+
+
+def mutate(root, row, work_root, timeout, seed):
     ident = row["id"]
     work = work_root / ident
     test = row["test"]
@@ -154,7 +161,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--work", default="build/mutants", help="folder for the copies")
+    parser.add_argument("--results", default=None, help="write the outcome of each row here")
     args = parser.parse_args()
+    started = time.monotonic()
 
     root = Path(args.root).resolve()
     rows = draw.read_table(root / args.table)
@@ -173,22 +183,29 @@ def main():
         print("mutants: no rows to run")
         return 1
     waivers = read_waivers(root / args.waivers)
-    work_root = root / "build" / "mutants"
+    work_root = root / args.work
 
     # Check that each named test passes on the unchanged design
     tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
     baseline_bad = set()
-    for test in tests:
+
+    def baseline(test):
         out = work_root / "baseline" / test.replace("/", "_")
-        out.mkdir(parents=True, exist_ok=True)
-        status, detail = run_test(root, test, out, args.timeout, args.seed)
-        print(f"mutants: baseline {test}: {status} {detail}".rstrip(), flush=True)
-        if status != "pass":
-            baseline_bad.add(test)
+        if out.exists():
+            shutil.rmtree(out)
+        out.mkdir(parents=True)
+        return test, run_test(root, test, out, args.timeout, args.seed)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for test, (status, detail) in pool.map(baseline, tests):
+            print(f"mutants: baseline {test}: {status} {detail}".rstrip(), flush=True)
+            if status != "pass":
+                baseline_bad.add(test)
 
     # Run the rows
     print(f"mutants: {len(rows)} rows", flush=True)
     outcomes = {}
+    seconds = {}
     runnable = [row for row in rows if row["test"] not in baseline_bad]
     for row in rows:
         if row["test"] in baseline_bad:
@@ -199,9 +216,25 @@ def main():
         futures = [pool.submit(mutate_one, root, row, work_root, args.timeout, args.seed)
                    for row in runnable]
         for future in concurrent.futures.as_completed(futures):
-            ident, status, detail = future.result()
+            ident, status, detail, spent = future.result()
             outcomes[ident] = (status, detail)
-            print(f"mutants: {ident} {status} {detail}".rstrip(), flush=True)
+            seconds[ident] = spent
+            print(f"mutants: {ident} {status} ({spent:.0f} s) {detail}".rstrip(), flush=True)
+
+    # Record each row's outcome
+    if args.results:
+        results_path = root / args.results
+        results_path.parent.mkdir(parents=True, exist_ok=True)
+        with open(results_path, "w") as results:
+            results.write("# Written by dv/mutants/run.py from dv/mutants/mutants.tsv\n")
+            results.write("id\tunit\ttest\tresult\tseconds\tdetail\n")
+            for row in rows:
+                status, detail = outcomes[row["id"]]
+                if status == "survived" and row["id"] in waivers:
+                    status = "survived, waived"
+                spent = f"{seconds[row['id']]:.0f}" if row["id"] in seconds else "-"
+                results.write(f"{row['id']}\t{row['unit']}\t{row['test']}\t{status}\t"
+                              f"{spent}\t{detail or '-'}\n")
 
     # Summarize
     counts = {}
@@ -221,6 +254,7 @@ def main():
         print("mutants: more than two survivors are waived")
     summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
     print(f"mutants: {summary}")
+    print(f"mutants: {time.monotonic() - started:.0f} s with {args.jobs} jobs")
     clean = all(outcomes[row["id"]][0] == "killed" or
                 (outcomes[row["id"]][0] == "survived" and row["id"] in waivers)
                 for row in rows)
