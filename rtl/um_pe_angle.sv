@@ -1,0 +1,95 @@
+// Angle operand alignment and reduction
+
+module um_pe_angle
+  import um_pkg::*;
+(
+  input  logic    clk_i,
+  input  um_flt_t angle_i,
+  output logic    quad_o,
+  output um_fix_t angle_o
+);
+
+  localparam int unsigned SIG_W = FLT_FRAC_W + 1;
+  localparam int unsigned T_W = FIX_W + 1;
+  localparam logic [T_W-1:0] T_PI = T_W'(FIX_PI);
+  localparam logic [T_W-1:0] T_WRAP_LIMIT = T_W'((64'd1 << T_W) - 64'(2 * FIX_HALF_PI));
+  localparam logic [T_W-1:0] T_HALF = T_W'(64'd1 << FIX_W);
+
+  // Find shift against exponent 127
+  logic [SIG_W-1:0] sig;
+  logic [8:0]       up;
+  logic [7:0]       down;
+
+  assign sig = (angle_i.exponent != '0) ? {1'b1, angle_i.fraction} : '0;
+  assign up = {1'b0, angle_i.exponent} - 9'(FLT_BIAS);
+  assign down = 8'(FLT_BIAS) - angle_i.exponent;
+
+  logic [SIG_W-1:0] sig_q1;
+  logic             sign_q1;
+  logic             left_q1;
+  logic [7:0]       up_q1;
+  logic [7:0]       down_q1;
+
+  always_ff @(posedge clk_i) begin
+    sig_q1  <= sig;
+    sign_q1 <= angle_i.sign;
+    left_q1 <= !up[8] && up != '0;
+    up_q1   <= up[7:0];
+    down_q1 <= down;
+  end
+
+  // Shift and compare with pi/2
+  // Exponents above 129 wrap modulo 2^26 like the 26-bit fixed point does, so
+  // the wrapped range also folds by pi. A wrapped magnitude of exactly 2^25
+  // reads as -2^25 whatever the sign, which moves the fold boundary with it.
+  logic [T_W-1:0] scaled;
+  logic [T_W-1:0] shifted;
+
+  assign scaled = T_W'({sig_q1, 5'b0});
+  always_comb begin
+    if (left_q1) begin
+      shifted = (up_q1 >= 8'(T_W)) ? '0 : (scaled << up_q1);
+    end else begin
+      shifted = (down_q1 >= 8'(T_W)) ? '0 : (scaled >> down_q1);
+    end
+  end
+
+  logic [T_W-1:0] shifted_q2;
+  logic           sign_q2;
+  logic           lower_q2;
+
+  always_ff @(posedge clk_i) begin
+    shifted_q2 <= shifted;
+    sign_q2    <= sign_q1;
+    quad_o     <= shifted >= T_PI && shifted < T_WRAP_LIMIT;
+    lower_q2   <= sign_q1 ? shifted <= T_HALF : shifted < T_HALF;
+  end
+
+  // Sign and fold by pi in one add
+  logic signed [T_W-1:0] fold;
+  logic [T_W-1:0]        offset;
+  logic [T_W-1:0]        sum;
+
+  always_comb begin
+    if (!quad_o) begin
+      fold = '0;
+    end else if (lower_q2) begin
+      fold = -$signed(T_PI);
+    end else begin
+      fold = $signed(T_PI);
+    end
+    offset = sign_q2 ? T_W'(1 - 2 * fold) : T_W'(1 + 2 * fold);
+  end
+
+  assign sum = (sign_q2 ? ~shifted_q2 : shifted_q2) + offset;
+
+  // Drop halved-away bit
+  logic unused_sum;
+
+  assign unused_sum = sum[0];
+
+  always_ff @(posedge clk_i) begin
+    angle_o <= sum[T_W-1:1];
+  end
+
+endmodule

@@ -1,0 +1,195 @@
+// Basis processing element
+
+module um_pe_basis
+  import um_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  um_bpe_in_t             in_i,
+  input  um_dir_t                lock_dir_i,
+  output um_pe_idx_t [DIR_W-1:0] lock_sel_o,
+  output um_bpe_out_t            out_o
+);
+
+  localparam logic [DIR_W-1:0] MIRROR_MASK = DIR_W'((1 << CORDIC_ITERS) - 1);
+
+  typedef struct packed {
+    logic       lock;
+    logic       mirror;
+    um_pe_idx_t dir_pe;
+  } ctrl_t;
+
+  // Check the fixed stage layout
+  // Alignment applies the quadrant bit in its third stage, and the gain and
+  // normalization lanes take five stages after the last micro-rotation.
+  if (PE_QUAD_STAGE != 2 || PE_ROT_STAGE != 5 || L_PE != PE_ROT_STAGE + CORDIC_ITERS + 5)
+  begin : g_layout_error
+    $error("PE stage constants do not match the PE pipeline");
+  end
+
+  // Pipeline valid and control
+  logic [L_PE:0] valid;
+  ctrl_t         ctrl [L_PE+1];
+
+  assign valid[0] = in_i.ctrl.valid;
+  assign ctrl[0] = '{
+    lock:   in_i.ctrl.dsrc == DSRC_LOCK,
+    mirror: in_i.ctrl.mirror,
+    dir_pe: in_i.ctrl.dir_pe
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid[L_PE:1] <= '0;
+    end else begin
+      valid[L_PE:1] <= valid[L_PE-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 1; s <= L_PE; s++) ctrl[s] <= ctrl[s-1];
+  end
+
+  // Mirror stored word on entry
+  logic [DIR_W-1:0] word_q [1:4];
+
+  always_ff @(posedge clk_i) begin
+    word_q[1] <= (in_i.ctrl.dsrc == DSRC_STORE)
+                 ? (in_i.dir ^ (in_i.ctrl.mirror ? MIRROR_MASK : '0)) : '0;
+    word_q[2] <= word_q[1];
+  end
+
+  // Pick quadrant bit at stage 2
+  logic quad;
+
+  assign quad = valid[PE_QUAD_STAGE] && (ctrl[PE_QUAD_STAGE].lock ? lock_dir_i[DIR_QUAD_BIT] : word_q[2][DIR_QUAD_BIT]);
+  assign lock_sel_o[DIR_QUAD_BIT] = ctrl[PE_QUAD_STAGE].dir_pe;
+
+  // Align operands
+  um_fix_t    align_x;
+  um_fix_t    align_y;
+  logic [7:0] align_ref;
+  logic [7:0] align_ref_y;
+  logic       align_zero;
+
+  um_pe_align u_align (
+    .clk_i   (clk_i),
+    .x_i     (in_i.x),
+    .y_i     (in_i.y),
+    .copy_i  (1'b0),
+    .quad_i  (quad),
+    .x_o     (align_x),
+    .y_o     (align_y),
+    .ref_x_o (align_ref),
+    .ref_y_o (align_ref_y),
+    .zero_o  (align_zero)
+  );
+
+  // Leave unused alignment outputs
+  logic [8:0] unused_align;
+
+  assign unused_align = {align_ref_y, align_zero};
+
+  // Delay to the rotation stage
+  um_fix_t    rot_x [CORDIC_ITERS+1];
+  um_fix_t    rot_y [CORDIC_ITERS+1];
+  logic [7:0] rot_ref [CORDIC_ITERS+1];
+  logic [DIR_W-1:0] rot_word [CORDIC_ITERS+1];
+  um_fix_t    align_x_q4;
+  um_fix_t    align_y_q4;
+  logic [7:0] align_ref_q4;
+
+  always_ff @(posedge clk_i) begin
+    word_q[3]    <= {quad, word_q[2][CORDIC_ITERS-1:0]};
+    word_q[4]    <= word_q[3];
+    align_x_q4   <= align_x;
+    align_y_q4   <= align_y;
+    align_ref_q4 <= align_ref;
+    rot_x[0]     <= align_x_q4;
+    rot_y[0]     <= align_y_q4;
+    rot_ref[0]   <= align_ref_q4;
+    rot_word[0]  <= word_q[4];
+  end
+
+  // Run micro-rotations
+  for (genvar i = 0; i < CORDIC_ITERS; i++) begin : g_rot
+    ctrl_t ctrl_i;
+    logic  dir;
+    logic  unused_z;
+
+    assign ctrl_i = ctrl[PE_ROT_STAGE+i];
+    assign dir = valid[PE_ROT_STAGE+i]
+                 && (ctrl_i.lock ? (lock_dir_i[i] ^ ctrl_i.mirror) : rot_word[i][i]);
+    assign lock_sel_o[i] = ctrl_i.dir_pe;
+
+    um_pe_rot_stage #(
+      .STAGE      (i),
+      .HYPERBOLIC (1'b0),
+      .ANGLE_W    (1)
+    ) u_stage (
+      .clk_i    (clk_i),
+      .x_i      (rot_x[i]),
+      .y_i      (rot_y[i]),
+      .z_i      (1'b0),
+      .dir_i    (dir),
+      .angle_dir_i (1'b0),
+      .hyp_i    (2'b00),
+      .double_i (1'b0),
+      .hold_i   (1'b0),
+      .term_x_i ('0),
+      .term_y_i ('0),
+      .term_round_i (2'b00),
+      .x_o      (rot_x[i+1]),
+      .y_o      (rot_y[i+1]),
+      .z_o      (unused_z)
+    );
+
+    always_ff @(posedge clk_i) begin
+      rot_ref[i+1]  <= rot_ref[i];
+      rot_word[i+1] <= rot_word[i];
+    end
+  end
+
+  // Compensate gain and normalize
+  um_flt_t result_x;
+  um_flt_t result_y;
+
+  um_pe_post #(
+    .WIDTH (FIX_W),
+    .GAIN  (1'b1)
+  ) u_post_x (
+    .clk_i       (clk_i),
+    .value_i     (rot_x[CORDIC_ITERS]),
+    .extra_i     ('0),
+    .coef_i      (CORDIC_KINV),
+    .sum_i       (1'b0),
+    .ref_i       (12'(rot_ref[CORDIC_ITERS])),
+    .zero_i      (1'b0),
+    .copy_i      (1'b0),
+    .copy_sign_i (1'b0),
+    .result_o    (result_x)
+  );
+
+  um_pe_post #(
+    .WIDTH (FIX_W),
+    .GAIN  (1'b1)
+  ) u_post_y (
+    .clk_i       (clk_i),
+    .value_i     (rot_y[CORDIC_ITERS]),
+    .extra_i     ('0),
+    .coef_i      (CORDIC_KINV),
+    .sum_i       (1'b0),
+    .ref_i       (12'(rot_ref[CORDIC_ITERS])),
+    .zero_i      (1'b0),
+    .copy_i      (1'b0),
+    .copy_sign_i (1'b0),
+    .result_o    (result_y)
+  );
+
+  assign out_o = '{
+    valid: valid[L_PE],
+    x:     result_x,
+    y:     result_y
+  };
+
+endmodule

@@ -1,0 +1,190 @@
+// Exponential range reduction
+
+module um_pe_hexp
+  import um_pkg::*;
+(
+  input  logic                     clk_i,
+  input  um_flt_t                  x_i,
+  output logic signed [WIDE_W-1:0] rest_o,
+  output logic signed [11:0]       ref_o
+);
+
+  localparam int unsigned SIG_W = FLT_FRAC_W + 1;
+  localparam int unsigned PROD_W = 56;
+  localparam int unsigned LOW_W = 28;
+  localparam int unsigned HIGH_W = PROD_W - LOW_W;
+  localparam int unsigned QUOT_LSB = 46;
+  localparam int unsigned QUOT_W = PROD_W - QUOT_LSB;
+  localparam int unsigned CONST_W = 25;
+  localparam int unsigned REST_W = FIX_W + 1;
+  localparam int unsigned SMALL_W = SIG_W + 1;
+
+  // Bound the exact and saturating ranges
+  localparam logic [7:0] EXP_EXACT = 8'd123;
+  localparam logic [7:0] EXP_SATURATE = 8'd136;
+
+  // Form |Z|
+  logic [SIG_W-1:0]   sig;
+  logic               exact;
+  logic               saturate;
+  logic [3:0]         up;
+  logic [7:0]         down;
+  logic [WIDE_W-1:0]  magnitude;
+  logic [SMALL_W-1:0] small_mag;
+
+  assign sig = (x_i.exponent != '0) ? {1'b1, x_i.fraction} : '0;
+  assign exact = x_i.exponent >= EXP_EXACT;
+  assign saturate = x_i.exponent >= EXP_SATURATE;
+  assign up = 4'(x_i.exponent - EXP_EXACT);
+  assign down = EXP_EXACT - x_i.exponent;
+
+  always_comb begin
+    if (saturate) begin
+      magnitude = x_i.sign ? WIDE_W'(64'd1 << (WIDE_W - 1)) : WIDE_W'((64'd1 << (WIDE_W - 1)) - 1);
+    end else if (exact) begin
+      magnitude = WIDE_W'(sig) << up;
+    end else begin
+      magnitude = '0;
+    end
+    small_mag = (exact || down >= 8'(SMALL_W)) ? '0 : ({sig, 1'b0} >> down);
+  end
+
+  logic [WIDE_W-1:0]  magnitude_q1;
+  logic [SMALL_W-1:0] small_mag_q1;
+  logic               sign_q1;
+  logic               exact_q1;
+
+  always_ff @(posedge clk_i) begin
+    magnitude_q1 <= magnitude;
+    small_mag_q1 <= small_mag;
+    sign_q1      <= x_i.sign;
+    exact_q1     <= exact;
+  end
+
+  // Compress rows of |Z| x INVLN2 and add the low half
+  // Ties round up for positive Z and down in magnitude for negative Z.
+  logic [CONST_W:0][PROD_W-1:0] rows;
+  logic [PROD_W-1:0]            prod_sum;
+  logic [PROD_W-1:0]            prod_carry;
+  logic [LOW_W:0]               low_sum;
+
+  always_comb begin
+    for (int j = 0; j < CONST_W; j++) begin
+      rows[j] = INV_LN2[j] ? (PROD_W'(magnitude_q1) << j) : '0;
+    end
+    rows[CONST_W] = PROD_W'(64'd1 << (QUOT_LSB - 1)) - PROD_W'(sign_q1);
+  end
+
+  um_pe_csa_tree #(
+    .ROWS  (CONST_W + 1),
+    .WIDTH (PROD_W)
+  ) u_product (
+    .rows_i  (rows),
+    .sum_o   (prod_sum),
+    .carry_o (prod_carry)
+  );
+
+  assign low_sum = {1'b0, prod_sum[LOW_W-1:0]} + {1'b0, prod_carry[LOW_W-1:0]};
+
+  logic [HIGH_W-1:0]  high_sum_q2;
+  logic [HIGH_W-1:0]  high_carry_q2;
+  logic               low_carry_q2;
+  logic [REST_W-1:0]  magnitude_q2;
+  logic [SMALL_W-1:0] small_mag_q2;
+  logic               sign_q2;
+  logic               exact_q2;
+
+  always_ff @(posedge clk_i) begin
+    high_sum_q2   <= prod_sum[PROD_W-1:LOW_W];
+    high_carry_q2 <= prod_carry[PROD_W-1:LOW_W];
+    low_carry_q2  <= low_sum[LOW_W];
+    magnitude_q2  <= magnitude_q1[REST_W-1:0];
+    small_mag_q2  <= small_mag_q1;
+    sign_q2       <= sign_q1;
+    exact_q2      <= exact_q1;
+  end
+
+  // Add high half for |k|
+  logic [HIGH_W-1:0] high;
+
+  assign high = high_sum_q2 + high_carry_q2 + HIGH_W'(low_carry_q2);
+
+  // Keep quotient bits
+  logic [QUOT_LSB-LOW_W-1:0] unused_high;
+
+  assign unused_high = high[QUOT_LSB-LOW_W-1:0];
+
+  logic [QUOT_W-1:0]  quot_q3;
+  logic [REST_W-1:0]  magnitude_q3;
+  logic [SMALL_W-1:0] small_mag_q3;
+  logic               sign_q3;
+  logic               exact_q3;
+
+  always_ff @(posedge clk_i) begin
+    quot_q3      <= high[HIGH_W-1:QUOT_LSB-LOW_W];
+    magnitude_q3 <= magnitude_q2;
+    small_mag_q3 <= small_mag_q2;
+    sign_q3      <= sign_q2;
+    exact_q3     <= exact_q2;
+  end
+
+  // Form rows of r = Z - k x LN2
+  logic [QUOT_W+1:0][REST_W-1:0] rest_rows;
+  logic [REST_W-1:0]             rest_sum;
+  logic [REST_W-1:0]             rest_carry;
+  logic signed [11:0]            ref_exp;
+
+  always_comb begin
+    for (int j = 0; j < QUOT_W; j++) begin
+      rest_rows[j] = quot_q3[j] ? (REST_W'(FIX_LN2) << j) : '0;
+      if (!sign_q3) rest_rows[j] = ~rest_rows[j];
+    end
+    if (!exact_q3) begin
+      for (int j = 0; j < QUOT_W; j++) rest_rows[j] = '0;
+      rest_rows[QUOT_W] = sign_q3 ? ~REST_W'(small_mag_q3) : REST_W'(small_mag_q3);
+      rest_rows[QUOT_W+1] = REST_W'(1);
+    end else if (sign_q3) begin
+      rest_rows[QUOT_W] = ~magnitude_q3;
+      rest_rows[QUOT_W+1] = REST_W'(1);
+    end else begin
+      rest_rows[QUOT_W] = magnitude_q3;
+      rest_rows[QUOT_W+1] = REST_W'(QUOT_W);
+    end
+  end
+
+  um_pe_csa_tree #(
+    .ROWS  (QUOT_W + 2),
+    .WIDTH (REST_W)
+  ) u_rest (
+    .rows_i  (rest_rows),
+    .sum_o   (rest_sum),
+    .carry_o (rest_carry)
+  );
+
+  assign ref_exp = sign_q3 ? 12'(FLT_BIAS) - 12'(quot_q3) : 12'(FLT_BIAS) + 12'(quot_q3);
+
+  logic [REST_W-1:0]  rest_sum_q4;
+  logic [REST_W-1:0]  rest_carry_q4;
+  logic               exact_q4;
+  logic signed [11:0] ref_q4;
+
+  always_ff @(posedge clk_i) begin
+    rest_sum_q4   <= rest_sum;
+    rest_carry_q4 <= rest_carry;
+    exact_q4      <= exact_q3;
+    ref_q4        <= ref_exp;
+  end
+
+  // Add remainder rows
+  // The small path still carries its rounding bit, the exact path wraps to
+  // 26 bits like the fixed-point word.
+  logic [REST_W-1:0] rest;
+
+  assign rest = rest_sum_q4 + rest_carry_q4;
+
+  always_ff @(posedge clk_i) begin
+    rest_o <= exact_q4 ? WIDE_W'($signed(rest[FIX_W-1:0])) : WIDE_W'($signed(rest[REST_W-1:1]));
+    ref_o  <= ref_q4;
+  end
+
+endmodule

@@ -1,0 +1,90 @@
+// Result normalizer
+
+module um_pe_norm
+  import um_pkg::*;
+#(
+  parameter int unsigned WIDTH = FIX_W
+) (
+  input  logic               clk_i,
+  input  logic [WIDTH-1:0]   magnitude_i,
+  input  logic               negative_i,
+  input  logic signed [11:0] ref_i,
+  input  logic               zero_i,
+  input  logic               copy_i,
+  output um_flt_t            result_o
+);
+
+  localparam int unsigned COUNT_W = $clog2(WIDTH + 1);
+  localparam int unsigned LEAD = WIDTH - 1;
+  localparam int unsigned COPY_COUNT = LEAD - FIX_FRAC;
+  localparam int unsigned GUARD = LEAD - FLT_FRAC_W - 1;
+
+  // Count leading zeros
+  logic [COUNT_W-1:0] count;
+
+  um_pe_lzc #(
+    .WIDTH (WIDTH)
+  ) u_lzc (
+    .value_i (magnitude_i),
+    .count_o (count)
+  );
+
+  logic [WIDTH-1:0]   magnitude_q1;
+  logic [COUNT_W-1:0] count_q1;
+  logic               negative_q1;
+  logic signed [11:0] ref_q1;
+  logic               zero_q1;
+  logic               copy_q1;
+
+  always_ff @(posedge clk_i) begin
+    magnitude_q1 <= magnitude_i;
+    count_q1     <= copy_i ? COUNT_W'(COPY_COUNT) : count;
+    negative_q1  <= negative_i;
+    ref_q1       <= ref_i;
+    zero_q1      <= zero_i || (!copy_i && magnitude_i == '0);
+    copy_q1      <= copy_i;
+  end
+
+  // Shift leading one to top
+  logic [WIDTH-1:0]   shifted_q2;
+  logic signed [11:0] exp_q2;
+  logic               negative_q2;
+  logic               zero_q2;
+  logic               copy_q2;
+
+  always_ff @(posedge clk_i) begin
+    shifted_q2  <= magnitude_q1 << count_q1;
+    exp_q2      <= ref_q1 + 12'(COPY_COUNT) - 12'(count_q1);
+    negative_q2 <= negative_q1;
+    zero_q2     <= zero_q1;
+    copy_q2     <= copy_q1;
+  end
+
+  // Round, flush or saturate
+  logic [FLT_FRAC_W-1:0] fraction;
+  logic                  guard;
+  logic                  sticky;
+  logic                  increment;
+  logic [FLT_FRAC_W:0]   rounded;
+  logic signed [11:0]    exp_final;
+
+  assign fraction = shifted_q2[LEAD-1 -: FLT_FRAC_W];
+  assign guard = shifted_q2[GUARD];
+  assign sticky = shifted_q2[GUARD-1:0] != '0;
+  assign increment = guard && (sticky || fraction[0]);
+  assign rounded = {1'b0, fraction} + (FLT_FRAC_W + 1)'(increment);
+  assign exp_final = exp_q2 + 12'(rounded[FLT_FRAC_W]);
+
+  always_ff @(posedge clk_i) begin
+    if (copy_q2) begin
+      result_o <= '{sign: negative_q2, exponent: exp_q2[7:0], fraction: fraction};
+    end else if (zero_q2 || exp_final < 12'sd1) begin
+      result_o <= FLT_ZERO;
+    end else if (exp_final > 12'sd255) begin
+      result_o <= '{sign: negative_q2, exponent: '1, fraction: '1};
+    end else begin
+      result_o <= '{sign: negative_q2, exponent: exp_final[7:0], fraction: rounded[FLT_FRAC_W-1:0]};
+    end
+  end
+
+endmodule

@@ -1,0 +1,59 @@
+// Value processing elements
+
+module um_pev
+  import um_pkg::*;
+(
+  input  logic                       clk_i,
+  input  logic                       rst_ni,
+  input  um_vpe_in_t  [NUM_VPE-1:0]  in_i,
+  output um_vpe_out_t [NUM_VPE-1:0]  out_o,
+  output um_dir_t     [NUM_VPE-1:0]  dir_o
+);
+
+  `include "um_assert.svh"
+
+  um_dir_t                           src_dir [NUM_VPE];
+  um_dir_t                           lock_dir [NUM_VPE];
+  um_pe_idx_t [NUM_VPE-1:0][DIR_W-1:0] lock_sel;
+
+  for (genvar p = 0; p < NUM_VPE; p++) begin : g_pe
+    um_pe_value u_pe (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_i       (in_i[p]),
+      .lock_dir_i (lock_dir[p]),
+      .lock_sel_o (lock_sel[p]),
+      .src_dir_o  (src_dir[p]),
+      .dir_o      (dir_o[p]),
+      .out_o      (out_o[p])
+    );
+
+    // Select lockstep source bits
+    // Lockstep rotations read the source bus, which carries only directions
+    // a PE decides itself. Reading dir_o here would close a loop through the
+    // selectors of two PEs locked to each other.
+    for (genvar i = 0; i < DIR_W; i++) begin : g_bit
+      assign lock_dir[p][i] = src_dir[lock_sel[p][i]][i];
+    end
+
+    // Check ops, sources and latency
+    `UM_ASSERT(a_op_legal,
+               in_i[p].ctrl.valid |-> in_i[p].ctrl.op inside {PE_NOP, PE_CVEC, PE_CROT, PE_CROTA,
+                                                               PE_HLOG, PE_HGM, PE_HEXP, PE_PRE,
+                                                               PE_COPY})
+    `UM_ASSERT(a_lock_index,
+               in_i[p].ctrl.valid && in_i[p].ctrl.op == PE_CROT && in_i[p].ctrl.dsrc == DSRC_LOCK
+               |-> 32'(in_i[p].ctrl.dir_pe) < NUM_VPE && in_i[p].ctrl.dir_pe != um_pe_idx_t'(p))
+    `UM_ASSERT(a_lock_source,
+               in_i[p].ctrl.valid && in_i[p].ctrl.op == PE_CROT && in_i[p].ctrl.dsrc == DSRC_LOCK
+               |-> in_i[in_i[p].ctrl.dir_pe].ctrl.valid
+                   && (in_i[in_i[p].ctrl.dir_pe].ctrl.op inside {PE_CVEC, PE_CROTA}
+                       || (in_i[in_i[p].ctrl.dir_pe].ctrl.op == PE_CROT
+                           && in_i[in_i[p].ctrl.dir_pe].ctrl.dsrc == DSRC_STORE)))
+    `UM_ASSERT(a_latency_out, in_i[p].ctrl.valid |-> ##L_PE out_o[p].valid)
+    /* verilator lint_off TICKCOUNT */
+    `UM_ASSERT(a_latency_in, out_o[p].valid |-> $past(in_i[p].ctrl.valid, L_PE))
+    /* verilator lint_on TICKCOUNT */
+  end
+
+endmodule
