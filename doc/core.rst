@@ -43,29 +43,238 @@ most one word per bank.
 Steps
 -----
 
-A step is issued in cycle c. Its operands are read at c + 1, its PEs start
-at c + ``STEP_PE_START``, and its results are written at
-c + ``STEP_WB_OFFSET``, the same offset for every step. An operation reads
-its two operands from real or imaginary parts of words of the step's context
-(or from scalar entries, or the constants zero and one) and writes each
-result to a part it names, or nowhere. A result that is not written leaves
-the other part of its word unchanged. A vectoring operation can also write
-its direction word to a direction-store entry.
+A step belongs to one context and is either a load step, a compute step or
+a store step. The sequencer issues at most one step per cycle, and a context
+never issues in two consecutive cycles. Every step has the same timing, so
+the writes of one step never meet the writes of another.
 
-The sequencer keeps a pending bit for every value element, scalar entry and
-direction entry of every context. Issue sets the bits of everything that the
-step writes and writeback clears them. A group issues only when nothing it
-reads or writes is pending, and the groups of a context issue in sequence
-order. A step never uses a bank of a memory twice. A group whose banks clash
-with the step under construction waits for the next step. A context never
-issues in two consecutive cycles. A store step issues only when the context
-has no step in flight.
+Step pipeline
+~~~~~~~~~~~~~
 
-A load step writes 16 value words from the staging buffer, and the matching
-identity words into both basis memories, at its own writeback slot. A small
-context has one load step. Load step j (0 to 3) of a large context writes
-word 4s + j of every bank, that is rows 2j and 2j + 1. A store step reads the
-same words of every bank from the three memories into the store unit.
+Each context keeps its next step pre-packed, with a registered ready bit.
+Issue takes two stages because selecting a context, packing its groups and
+updating the hazard state do not fit in one cycle:
+
+1. Select. One ready context is picked round robin. Its pending bits are set
+   and a compact record of the step enters the flight line. The context
+   picked in the previous cycle is masked, because its ready bit was
+   computed before that pick.
+2. Expand. The selected step is expanded into the full step register, while
+   the packer builds that context's next step.
+
+The packed step is committed to the context table in the issue cycle, and
+the context's ready bit is computed in the cycle after. A context therefore
+issues at most every fourth cycle. That costs nothing at the rates needed,
+because a dependent step waits far longer.
+
+All offsets below are counted from the issue cycle c, the cycle in which
+``step_valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - c - 2
+     - Select. Pending bits of the step are set.
+   * - c - 1
+     - Expand. The next step of the context is packed.
+   * - c
+     - Issue. Bank, scalar and direction read addresses are applied.
+   * - c + 1
+     - Read data routed to the PE operands.
+   * - c + ``STEP_PE_START`` (2)
+     - PE inputs valid (``vpe_in``, ``bpe_in``). Store data on ``store_*``
+       (``STORE_DATA_OFFSET``, store steps only).
+   * - c + ``STEP_PE_START`` + ``L_PE`` (32)
+     - PE results valid. The write half of the step arrives with them, and
+       load data is driven (``LOAD_DATA_OFFSET``).
+   * - c + ``STEP_WB_OFFSET`` (33)
+     - Banks written. ``wb`` is valid.
+
+The RAMs read before they write, so a dependent step issued at
+c + ``STEP_WB_OFFSET`` + 1 reads the new value. The issue-to-dependent-issue
+time T is therefore 34 cycles. The pending bits of a step clear, and its
+in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 2, because a step
+selected in the following cycle issues two cycles later, after the write.
+The sequencer takes this time from its own flight record, and checks that
+``wb`` arrives for the same context two cycles later.
+
+Step format
+~~~~~~~~~~~
+
+``um_step_t`` (package ``um_step_pkg``) has an issue half and a write half.
+The issue half belongs to the step issued in this cycle. The write half
+belongs to the step issued ``STEP_WB_OFFSET`` - 1 cycles earlier and carries
+its own valid bit. The sequencer keeps a compact record of each step in
+flight, including the context layout, and expands the write half from it,
+so the context memory needs no long delay line for the write controls.
+
+.. list-table:: Issue half
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``ctx``, ``kind``, ``index``, ``last``
+     - Context, step kind, load or store step number, last load or store step
+   * - ``bank[m][b]``
+     - Read enable and word of bank b of memory m (V, L, P)
+   * - ``scalar[k]``, ``dir[k]``
+     - Read enable and upper entry bits of scalar bank k and direction bank k
+       (the word is 4 ctx + hi)
+   * - ``vpe[p]``
+     - Operation controls (``um_vop_t``), operand sources x, y and z, and the
+       direction bank for stored replay
+   * - ``bpe[p]``
+     - Operation controls (``um_bop_t``), operand sources x and y, and the
+       direction bank
+
+An operand source names a memory (V, L or P) and a bank, or a scalar bank,
+or the constant zero or one, and the real or imaginary part. Because the
+step carries one word per bank, a step cannot read one bank at two words.
+
+.. list-table:: Write half
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``, ``ctx``, ``kind``
+     - The step being written
+   * - ``bank[m][b]``
+     - Word, and a result select for each of the real and imaginary parts
+   * - ``scalar[k]``
+     - Upper entry bits and a result select
+   * - ``dir[k]``
+     - Enable, upper entry bits and the value PE whose direction word is
+       written
+
+A result select names a value or basis PE and its x, y or z result, or zero,
+one or the load data of the bank. Each bank is kept as a real and an
+imaginary RAM, so a step can write one part of a word and leave the other.
+
+Packing
+~~~~~~~
+
+The pack stage takes the groups of a context in sequence order, up to four
+groups, and stops at the first group that does not fit. A group fits when:
+
+- the value PEs and basis PEs of the step so far and the group are at most
+  16 each;
+- none of its value-memory banks and none of its left-basis banks is used by
+  an earlier group of the step;
+- it touches no value element that an earlier group of the step writes.
+
+A group of ``C2R(r, k)`` uses N - k value PEs and N basis PEs. ``R2Z`` uses
+2 (N - k) - 1 value PEs and 2N basis PEs. Pending bits are not part of the
+packing. They decide only when the packed step is ready, so a step waits as
+a whole until every element it touches is clear.
+
+The sequencer keeps a pending bit for every value element of every context.
+Selecting a step sets the bits of every element it touches, and the bits
+clear with its writeback. A left-basis column is touched only by groups that
+also touch the last element of the matching value row, so the value bits
+cover the left basis too.
+
+Load and store steps
+~~~~~~~~~~~~~~~~~~~~
+
+A load step writes 16 value words from ``load_data`` and the matching
+identity words into both basis memories, in its own writeback slot. A
+context of order 2 to 4 has one load step and a context of order 5 to 8 has
+four. Load step j writes word 4s + j of every bank, that is rows 2j and
+2j + 1. The unit that owns the staging buffer drives ``load_data`` in cycle
+c + ``LOAD_DATA_OFFSET`` for a ``load_req`` in cycle c. Every load step marks
+the whole context pending and only the last one clears it, so the first
+compute step waits until every row and every basis column is written.
+
+A store step reads the same words of every bank from the three memories and
+delivers them on ``store_v``, ``store_l`` and ``store_p`` with the tag
+(context, step, last). The first store step issues only when the context has
+no step in flight.
+
+Context life cycle
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Meaning
+   * - Idle
+     - Free. ``start`` is accepted only for an idle context.
+   * - Load
+     - Load steps issue in order.
+   * - Compute
+     - Compute steps issue. The phase ends when the last group is packed.
+   * - Decide
+     - Reserved for modes that wait on the eigenvalue or GMD control.
+   * - Reserve
+     - Waiting for the store reservation to be presented.
+   * - Reserve out
+     - ``resv`` presented and waiting for ``resv_ready``.
+   * - Store
+     - Store steps issue.
+   * - Drain
+     - Aborted, waiting until no step is in flight.
+   * - Free
+     - Waiting to send ``ctx_free``.
+
+The reservation is presented as soon as the last compute step has been
+selected, while it and earlier steps are still in flight, so that the store unit's answer overlaps
+the last writeback. At most one reservation is presented at a time and the
+contexts waiting for it are served round robin. ``resv_valid`` stays high with
+a stable payload until ``resv_ready``. After the reservation is accepted the
+store steps issue, and the context is released with ``ctx_free`` after its
+last store step has read the memories. ``ctx_free`` can arrive in the same
+cycle as the last store data.
+
+When ``ring_aborting`` is high for the ring of a context in the compute or
+reserve phase, the context issues no further step, waits until nothing is in
+flight, sends ``ctx_free`` and reports ``fin`` with ``ST_ABORTED``. A step
+selected in the cycle in which the abort arrives still issues. A context
+still in its load phase finishes its load steps first, so that the last load
+request always reaches the staging buffer. A context whose reservation has
+been presented is stored normally, because ``resv_valid`` cannot be
+withdrawn.
+
+Signals
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Between
+     - Timing
+   * - ``start``
+     - load unit to sequencer
+     - valid/ready. Ready only while the named context is idle, and low in
+       reset and in the first cycle after it.
+   * - ``load_req``
+     - sequencer to load unit
+     - In the issue cycle c of a load step (slot, step, last).
+   * - ``load_data``
+     - load unit to context memory
+     - 16 words in bank order, in cycle c + ``LOAD_DATA_OFFSET``.
+   * - ``step``, ``step_valid``
+     - sequencer to context memory
+     - Issue half in cycle c, write half in cycle c + ``STEP_WB_OFFSET`` - 1.
+   * - ``wb``
+     - context memory to sequencer
+     - Cycle c + ``STEP_WB_OFFSET`` of every load and compute step.
+   * - ``resv``
+     - sequencer to store unit
+     - valid/ready, once per stored job, before its first store step.
+   * - ``store_*``
+     - context memory to store unit
+     - Cycle c + ``STORE_DATA_OFFSET`` of every store step.
+   * - ``ctx_free``
+     - sequencer to load unit
+     - One context per cycle, no earlier than the cycle after the last store
+       step issues.
+   * - ``fin``
+     - sequencer to job queue
+     - With ``ctx_free`` of an aborted context, status ``ST_ABORTED``.
 
 Packing changes only when a group runs, never what it computes, because
 every element sees its operations in sequence order.
@@ -119,4 +328,47 @@ For example, the tree of k = 0 and N = 8 runs R2Z(0, 1), R2Z(3, 2),
 R2Z(4, 5), R2Z(7, 6), then R2Z(0, 3), R2Z(7, 4), then R2Z(0, 7). For k = 5
 and N = 8 it runs R2Z(6, 7), then R2Z(5, 6).
 
-For N = 4 the sequence has 10 C2R groups and 6 R2Z groups.
+For N = 4 the sequence has 10 C2R groups and 6 R2Z groups. They pack into
+nine compute steps, and the dependency chain through them is nine steps
+long, so a 4x4 QRD takes 11 issue slots with its load and store steps.
+
+Sequencer testbench
+-------------------
+
+The unit testbench (``dv/unit/um_seq``, run by ``make test``) connects the
+sequencer, the context memory and both PE arrays, and stands in for the load
+and store units. It reads its matrices and the expected R and Q from
+``dv/tests/cases/seq_qrd.hex``, which ``dv/unit/um_seq/make_cases.py`` writes
+from the reference model. For every issued step it checks that each group is
+the next one of its context's sequence, that every operand of the group names
+the expected element of its own context (a step that used one bank for two
+groups would fail here), that no element is read before the write of an
+earlier step has landed, and that no PE is active outside a group. It
+compares R and Q bit for bit with the model when the last store step
+arrives, and checks that every started job is stored or aborted once and
+every context is released once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Jobs
+   * - Mixed orders
+     - Six matrices of every order 2 to 8 (Gaussian, a zero row, a zero
+       column, all zero), twice, with up to 32 contexts interleaved
+   * - 4x4 batch
+     - 256 matrices started as fast as contexts free up, for the rate
+   * - Abort
+     - The mixed set again, with ring 2 aborting for 600 cycles
+   * - Reset
+     - The mixed set again, with a reset after 300 cycles, a start presented
+       during the reset and the whole set run after it
+   * - Memory paths
+     - Directed steps on a second context memory with echo PEs: load, store,
+       scalar and direction-store writes and reads, stored replay, P and
+       basis-PE results
+
+The store unit model accepts a reservation in 70% of cycles, and in 20% during
+the abort phase, so that contexts queue for it. The rate figures
+of the 4x4 batch come from the testbench log of ``make test`` and depend on
+this idealized load and store timing.

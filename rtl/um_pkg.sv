@@ -94,7 +94,7 @@ package um_pkg;
 
   // PE pipeline
   localparam int unsigned L_PE = 30;
-  localparam int unsigned PE_QUAD_STAGE = 1;
+  localparam int unsigned PE_QUAD_STAGE = 2;
   localparam int unsigned PE_ROT_STAGE = 5;
 
   // Processing elements and memories
@@ -124,10 +124,10 @@ package um_pkg;
   typedef logic [STEP_IDX_W-1:0] um_step_idx_t;
 
   // Step timing relative to the issue cycle
-  localparam int unsigned STEP_PE_START = 3;
+  localparam int unsigned STEP_PE_START = 2;
   localparam int unsigned STEP_WB_OFFSET = STEP_PE_START + L_PE + 1;
   localparam int unsigned LOAD_DATA_OFFSET = STEP_WB_OFFSET - 1;
-  localparam int unsigned STORE_DATA_OFFSET = 3;
+  localparam int unsigned STORE_DATA_OFFSET = 2;
   localparam int unsigned DEP_ISSUE_MAX = 35;
 
   // PE operations

@@ -7,10 +7,10 @@ package um_step_pkg;
   // Memories
   localparam int unsigned NUM_MEMS = 3;
   localparam int unsigned ELEMS = 64;
-  localparam int unsigned SCALAR_HI_W = SCALAR_IDX_W - 3;
-  localparam int unsigned DIR_HI_W = DIR_IDX_W - 2;
-  localparam int unsigned DIR_BANK_W = 2;
   localparam int unsigned SCALAR_BANK_W = 3;
+  localparam int unsigned DIR_BANK_W = 2;
+  localparam int unsigned SCALAR_HI_W = SCALAR_IDX_W - SCALAR_BANK_W;
+  localparam int unsigned DIR_HI_W = DIR_IDX_W - DIR_BANK_W;
 
   typedef enum logic [1:0] {
     MEM_V = 2'd0,
@@ -171,7 +171,6 @@ package um_step_pkg;
   localparam int unsigned PE_COUNT_W = 5;
   localparam int unsigned NUM_ORDERS = ORDER_MAX - ORDER_MIN + 1;
   localparam int unsigned SEQ_LEN_MAX = ORDER_MAX * ORDER_MAX;
-  localparam int unsigned INFLIGHT_W = 6;
 
   typedef logic [GROUP_IDX_W-1:0] um_group_idx_t;
   typedef logic [PE_COUNT_W-1:0] um_pe_count_t;
@@ -310,8 +309,6 @@ package um_step_pkg;
     end
     return table_value;
   endfunction
-
-  localparam um_qrd_table_t QRD_TABLE = build_qrd_table();
 
   // Value elements that a group reads and writes
   function automatic um_elem_mask_t group_touch(um_group_t group, logic [3:0] order);

@@ -1,0 +1,573 @@
+// Step sequencer
+
+module um_seq
+  import um_pkg::*;
+  import um_step_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+  input  um_glob_cfg_t           glob_cfg_i,
+  input  logic [NUM_RINGS-1:0]   ring_aborting_i,
+
+  // Context start and release
+  input  logic                   start_valid_i,
+  output logic                   start_ready_o,
+  input  um_ctx_start_t          start_i,
+  output logic                   load_req_valid_o,
+  output um_load_req_t           load_req_o,
+  output logic                   ctx_free_valid_o,
+  output um_ctx_id_t             ctx_free_o,
+
+  // Steps
+  output logic                   step_valid_o,
+  output um_step_t               step_o,
+  input  um_wb_t                 wb_i,
+
+  // Store reservation
+  output logic                   resv_valid_o,
+  input  logic                   resv_ready_i,
+  output um_store_resv_t         resv_o,
+
+  // Aborted jobs
+  output logic                   fin_valid_o,
+  output um_job_fin_t            fin_o
+);
+
+  `include "um_assert.svh"
+
+  // A step is selected two cycles before it issues, and one flight entry
+  // serves its write half and its pending clear. Expanded in the cycle
+  // before issue + STEP_WB_OFFSET - 1, the write half meets the PE results.
+  // The pending bits clear in the same cycle, two cycles before the write,
+  // because a dependent step selected in the next cycle issues two cycles
+  // later and reads its banks after the write.
+  localparam int unsigned FLIGHT_DEPTH = STEP_WB_OFFSET;
+  localparam int unsigned FLIGHT_TAP = STEP_WB_OFFSET - 1;
+  localparam int unsigned LAST_STEP = LOAD_STEPS_MAX - 1;
+  localparam int unsigned INFLIGHT_W = 6;
+  localparam logic [INFLIGHT_W-1:0] INFLIGHT_MAX = '1;
+
+  typedef logic [NUM_CTX-1:0] ctx_vec_t;
+
+  // Check the dependent-issue budget
+  if (STEP_WB_OFFSET + 1 > DEP_ISSUE_MAX) begin : g_budget
+    $error("um_seq: dependent issue after %0d cycles exceeds %0d", STEP_WB_OFFSET + 1,
+           DEP_ISSUE_MAX);
+  end
+
+  // Context table
+  um_phase_e     [NUM_CTX-1:0]                 phase_q, phase_d;
+  um_ctx_start_t [NUM_CTX-1:0]                 job_q, job_d;
+  um_group_idx_t [NUM_CTX-1:0]                 index_q, index_d;
+  um_packed_t    [NUM_CTX-1:0]                 next_q, next_d;
+  um_elem_mask_t [NUM_CTX-1:0]                 pending_q, pending_d;
+  logic          [NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_q, inflight_d;
+  ctx_vec_t                                    aborted_q, aborted_d;
+  ctx_vec_t                                    live_q, live_d;
+  ctx_vec_t                                    ready_q, ready_d;
+  um_layout_t    [NUM_CTX-1:0]                 layout;
+  ctx_vec_t                                    abort_now;
+  ctx_vec_t                                    retiring;
+  um_elem_mask_t [NUM_CTX-1:0]                 cleared;
+
+  // Select stage
+  logic          sel_valid;
+  um_ctx_id_t    sel_ctx;
+  um_ctx_id_t    rr_q;
+  ctx_vec_t      request;
+  ctx_vec_t      last_sel_q;
+  um_packed_t    sel_next;
+  um_flight_t    sel_flight;
+  um_elem_mask_t sel_set;
+  logic          expand_valid_q;
+  um_flight_t    expand_q;
+  um_stage_slot_t expand_slot_q;
+  um_step_issue_t issue_d;
+  logic          issue_conflict;
+
+  // Pack stage
+  logic          pack_valid_q;
+  um_ctx_id_t    pack_ctx_q;
+  um_step_kind_e pack_kind_q;
+  um_step_idx_t  pack_index_q;
+  logic          pack_last_q;
+  logic [3:0]    pack_order_q;
+  logic          pack_wide_q;
+  um_group_idx_t pack_group_q;
+  logic          pack_done;
+  um_packed_t    pack_result;
+  um_group_idx_t pack_next_index;
+
+  // Commit stage
+  logic          commit_valid_q;
+  um_ctx_id_t    commit_ctx_q;
+  um_step_kind_e commit_kind_q;
+  um_step_idx_t  commit_index_q;
+  logic          commit_last_q;
+  logic          commit_done_q;
+  um_packed_t    commit_result_q;
+  um_group_idx_t commit_next_index_q;
+
+  // Steps in flight
+  um_flight_t    [FLIGHT_DEPTH-1:0] flight_q;
+  um_elem_mask_t [FLIGHT_DEPTH-1:0] flight_clear_q;
+  um_elem_mask_t                    sel_clear;
+  um_flight_t                       flight_tap;
+  logic                             clear_valid;
+  um_ctx_id_t                       clear_ctx;
+  um_step_kind_e                    clear_kind;
+  um_elem_mask_t                    clear_mask;
+  um_step_write_t                write_d;
+
+  // Outputs
+  logic          step_valid_q;
+  um_step_t      step_q;
+  logic          load_req_valid_q;
+  um_load_req_t  load_req_q;
+  logic          start_accept;
+  logic          active_q;
+
+  // Reservation and release
+  logic          resv_valid_q;
+  um_ctx_id_t    resv_ctx_q;
+  um_store_resv_t resv_q;
+  logic          resv_pick_valid;
+  um_ctx_id_t    resv_pick;
+  um_ctx_id_t    resv_rr_q;
+  logic          free_pick_valid;
+  um_ctx_id_t    free_pick;
+  um_ctx_id_t    free_rr_q;
+  logic          free_valid_q;
+  um_ctx_id_t    free_ctx_q;
+  logic          fin_valid_q;
+  um_job_fin_t   fin_q;
+
+  logic          unused_cfg;
+  assign unused_cfg = ^glob_cfg_i;
+
+  // Round-robin pick, first request at or after the pointer
+  function automatic logic [CTX_W:0] rr_pick(ctx_vec_t requests, um_ctx_id_t pointer);
+    logic [2*NUM_CTX-1:0] doubled;
+    doubled = {requests, requests} >> pointer;
+    for (int unsigned i = 0; i < NUM_CTX; i++) begin
+      if (doubled[i]) begin
+        return {1'b1, CTX_W'(pointer + CTX_W'(i))};
+      end
+    end
+    return '0;
+  endfunction
+
+  // Load or store step, which carries no groups
+  function automatic um_packed_t transfer_step(um_step_kind_e kind, um_step_idx_t index,
+                                               logic last);
+    um_packed_t value;
+    value = '0;
+    value.valid = 1'b1;
+    value.kind = kind;
+    value.index = index;
+    value.last = last;
+    return value;
+  endfunction
+
+  // Layout of every context
+  always_comb begin
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      layout[x].order = job_q[x].order;
+      layout[x].wide = (job_q[x].order > 4'd4);
+      layout[x].quarter = job_q[x].quarter;
+      abort_now[x] = ring_aborting_i[job_q[x].ring]
+                  && (phase_q[x] == PH_COMPUTE || phase_q[x] == PH_RESV);
+    end
+  end
+
+  // Select a ready context
+  // The context selected in the previous cycle is masked, because its ready
+  // bit was computed before that selection.
+  always_comb begin
+    logic [CTX_W:0] pick;
+    request = ready_q & ~last_sel_q;
+    pick = rr_pick(request, rr_q);
+    sel_valid = pick[CTX_W];
+    sel_ctx = pick[CTX_W-1:0];
+    sel_next = next_q[sel_ctx];
+
+    sel_flight = '0;
+    sel_flight.valid = sel_valid;
+    sel_flight.ctx = sel_ctx;
+    sel_flight.kind = sel_next.kind;
+    sel_flight.index = sel_next.index;
+    sel_flight.last = sel_next.last;
+    sel_flight.count = sel_next.count;
+    sel_flight.group = sel_next.group;
+    sel_flight.vbase = sel_next.vbase;
+    sel_flight.bbase = sel_next.bbase;
+    sel_flight.layout = layout[sel_ctx];
+
+    // Load steps hold the whole context until the last one has written
+    case (sel_next.kind)
+      STEP_LOAD: begin
+        sel_set = '1;
+        sel_clear = sel_next.last ? '1 : '0;
+      end
+      STEP_COMPUTE: begin
+        sel_set = sel_next.touch;
+        sel_clear = sel_next.touch;
+      end
+      default: begin
+        sel_set = '0;
+        sel_clear = '0;
+      end
+    endcase
+  end
+
+  // Expand the selected step
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expand_valid_q <= 1'b0;
+    end else begin
+      expand_valid_q <= sel_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    expand_q <= sel_flight;
+    expand_slot_q <= job_q[sel_ctx].slot;
+  end
+
+  um_seq_issue u_issue (
+    .step_i     (expand_q),
+    .issue_o    (issue_d),
+    .conflict_o (issue_conflict)
+  );
+
+  // Pack the next step of the context selected last cycle
+  // Its layout and group index are taken in the select stage, which already
+  // reads that context, to keep the context multiplexer off the pack path.
+  um_seq_pack u_pack (
+    .order_i      (pack_order_q),
+    .wide_i       (pack_wide_q),
+    .index_i      (pack_group_q),
+    .done_o       (pack_done),
+    .packed_o     (pack_result),
+    .next_index_o (pack_next_index)
+  );
+
+  // Steps in flight
+  assign flight_tap = flight_q[FLIGHT_TAP];
+  assign clear_valid = flight_tap.valid;
+  assign clear_ctx = flight_tap.ctx;
+  assign clear_kind = flight_tap.kind;
+  assign clear_mask = flight_clear_q[FLIGHT_TAP];
+
+  um_seq_write u_write (
+    .step_i  (flight_tap),
+    .write_o (write_d)
+  );
+
+  // Reservation and release picks
+  always_comb begin
+    ctx_vec_t       waiting;
+    ctx_vec_t       freeing;
+    logic [CTX_W:0] pick;
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      waiting[x] = (phase_q[x] == PH_RESV) && !abort_now[x];
+      freeing[x] = (phase_q[x] == PH_FREE);
+    end
+    pick = rr_pick(waiting, resv_rr_q);
+    resv_pick_valid = pick[CTX_W] && !resv_valid_q;
+    resv_pick = pick[CTX_W-1:0];
+    pick = rr_pick(freeing, free_rr_q);
+    free_pick_valid = pick[CTX_W];
+    free_pick = pick[CTX_W-1:0];
+  end
+
+  // Accept starts only out of reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign start_ready_o = active_q && (phase_q[start_i.ctx] == PH_IDLE);
+  assign start_accept = start_valid_i && start_ready_o;
+
+  // Context table update
+  always_comb begin
+    phase_d = phase_q;
+    job_d = job_q;
+    index_d = index_q;
+    next_d = next_q;
+    aborted_d = aborted_q;
+    live_d = live_q;
+
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      logic pack_now;
+      logic commit_now;
+      logic sel_now;
+      pack_now = pack_valid_q && (pack_ctx_q == CTX_W'(x));
+      commit_now = commit_valid_q && (commit_ctx_q == CTX_W'(x));
+      sel_now = sel_valid && (sel_ctx == CTX_W'(x));
+
+      // Pending bits and steps in flight
+      retiring[x] = clear_valid && (clear_ctx == CTX_W'(x));
+      cleared[x] = retiring[x] ? clear_mask : '0;
+      pending_d[x] = pending_q[x] & ~cleared[x];
+      inflight_d[x] = inflight_q[x] - INFLIGHT_W'(retiring[x]);
+      if (sel_now) begin
+        pending_d[x] |= sel_set;
+        if (sel_next.kind != STEP_STORE) begin
+          inflight_d[x] += INFLIGHT_W'(1);
+        end
+      end
+
+      // Phase
+      if (start_accept && start_i.ctx == CTX_W'(x)) begin
+        phase_d[x] = PH_LOAD;
+        job_d[x] = start_i;
+        index_d[x] = '0;
+        aborted_d[x] = 1'b0;
+        live_d[x] = 1'b1;
+        next_d[x] = transfer_step(STEP_LOAD, '0, start_i.order <= 4'd4);
+      end else if (commit_now) begin
+        case (commit_kind_q)
+          STEP_LOAD, STEP_COMPUTE: begin
+            if (commit_kind_q == STEP_LOAD && !commit_last_q) begin
+              next_d[x] = transfer_step(STEP_LOAD, commit_index_q + 2'd1,
+                                        commit_index_q + 2'd1 == STEP_IDX_W'(LAST_STEP));
+            end else if (commit_done_q) begin
+              phase_d[x] = PH_RESV;
+              next_d[x].valid = 1'b0;
+            end else begin
+              phase_d[x] = PH_COMPUTE;
+              next_d[x] = commit_result_q;
+              index_d[x] = commit_next_index_q;
+            end
+          end
+          default: begin
+            if (!commit_last_q) begin
+              next_d[x] = transfer_step(STEP_STORE, commit_index_q + 2'd1,
+                                        commit_index_q + 2'd1 == STEP_IDX_W'(LAST_STEP));
+            end else begin
+              phase_d[x] = PH_FREE;
+              next_d[x].valid = 1'b0;
+            end
+          end
+        endcase
+      end else if (abort_now[x]) begin
+        phase_d[x] = PH_DRAIN;
+        next_d[x].valid = 1'b0;
+        aborted_d[x] = 1'b1;
+      end else if (phase_q[x] == PH_DRAIN && inflight_q[x] == '0) begin
+        phase_d[x] = PH_FREE;
+      end else if (resv_pick_valid && resv_pick == CTX_W'(x)) begin
+        phase_d[x] = PH_RESV_OUT;
+      end else if (resv_valid_q && resv_ready_i && resv_ctx_q == CTX_W'(x)) begin
+        phase_d[x] = PH_STORE;
+        next_d[x] = transfer_step(STEP_STORE, '0, !layout[x].wide);
+      end else if (free_pick_valid && free_pick == CTX_W'(x)) begin
+        phase_d[x] = PH_IDLE;
+        live_d[x] = 1'b0;
+      end
+
+      // Ready for the next select
+      // A context being packed or committed is not ready, because its
+      // pre-packed step is stale. The selection of this cycle is left out of the ready bit, to
+      // keep the arbiter off this path, and is masked in the next cycle.
+      ready_d[x] = 1'b0;
+      if (next_q[x].valid && !pack_now && !commit_now) begin
+        case (next_q[x].kind)
+          STEP_LOAD:    ready_d[x] = 1'b1;
+          STEP_COMPUTE: ready_d[x] = ((next_q[x].touch & pending_q[x] & ~cleared[x]) == '0)
+                                     && !abort_now[x];
+          default:      ready_d[x] = (inflight_q[x] == INFLIGHT_W'(retiring[x]));
+        endcase
+      end
+    end
+  end
+
+  // Context table registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= {NUM_CTX{PH_IDLE}};
+      index_q <= '0;
+      pending_q <= '0;
+      inflight_q <= '0;
+      aborted_q <= '0;
+      live_q <= '0;
+      ready_q <= '0;
+      last_sel_q <= '0;
+      rr_q <= '0;
+      next_q <= '0;
+    end else begin
+      phase_q <= phase_d;
+      index_q <= index_d;
+      pending_q <= pending_d;
+      inflight_q <= inflight_d;
+      aborted_q <= aborted_d;
+      live_q <= live_d;
+      ready_q <= ready_d;
+      last_sel_q <= sel_valid ? (ctx_vec_t'(1) << sel_ctx) : '0;
+      if (sel_valid) begin
+        rr_q <= sel_ctx + CTX_W'(1);
+      end
+      next_q <= next_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    job_q <= job_d;
+  end
+
+  // Pack and commit stages and flight line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_valid_q <= 1'b0;
+      commit_valid_q <= 1'b0;
+      flight_q <= '0;
+    end else begin
+      pack_valid_q <= sel_valid;
+      commit_valid_q <= pack_valid_q;
+      flight_q[0] <= sel_flight;
+      flight_q[0].valid <= sel_valid && (sel_next.kind != STEP_STORE);
+      for (int unsigned i = 1; i < FLIGHT_DEPTH; i++) begin
+        flight_q[i] <= flight_q[i - 1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flight_clear_q <= {flight_clear_q[FLIGHT_DEPTH-2:0], sel_clear};
+    pack_ctx_q <= sel_ctx;
+    pack_kind_q <= sel_next.kind;
+    pack_index_q <= sel_next.index;
+    pack_last_q <= sel_next.last;
+    pack_order_q <= layout[sel_ctx].order;
+    pack_wide_q <= layout[sel_ctx].wide;
+    pack_group_q <= index_q[sel_ctx];
+    commit_ctx_q <= pack_ctx_q;
+    commit_kind_q <= pack_kind_q;
+    commit_index_q <= pack_index_q;
+    commit_last_q <= pack_last_q;
+    commit_done_q <= pack_done;
+    commit_result_q <= pack_result;
+    commit_next_index_q <= pack_next_index;
+  end
+
+  // Step and load request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= 1'b0;
+      step_q <= '0;
+      load_req_valid_q <= 1'b0;
+    end else begin
+      step_valid_q <= expand_valid_q;
+      step_q.issue <= issue_d;
+      step_q.write <= write_d;
+      load_req_valid_q <= expand_valid_q && (expand_q.kind == STEP_LOAD);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_req_q.slot <= expand_slot_q;
+    load_req_q.step <= expand_q.index;
+    load_req_q.last <= expand_q.last;
+  end
+
+  assign step_valid_o = step_valid_q;
+  assign step_o = step_q;
+  assign load_req_valid_o = load_req_valid_q;
+  assign load_req_o = load_req_q;
+
+  // Store reservation
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resv_valid_q <= 1'b0;
+      resv_rr_q <= '0;
+    end else begin
+      if (resv_valid_q && resv_ready_i) begin
+        resv_valid_q <= 1'b0;
+      end else if (resv_pick_valid) begin
+        resv_valid_q <= 1'b1;
+        resv_rr_q <= resv_pick + CTX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resv_pick_valid) begin
+      resv_ctx_q <= resv_pick;
+      resv_q.ctx <= resv_pick;
+      resv_q.job <= job_q[resv_pick].job;
+      resv_q.mode <= job_q[resv_pick].mode;
+      resv_q.order <= job_q[resv_pick].order;
+      resv_q.out_fmt <= job_q[resv_pick].out_fmt;
+      resv_q.scale <= job_q[resv_pick].scale;
+      resv_q.flags <= job_q[resv_pick].flags;
+      resv_q.perm <= '0;
+      resv_q.iterations <= '0;
+      resv_q.out_addr <= job_q[resv_pick].out_addr;
+    end
+  end
+
+  assign resv_valid_o = resv_valid_q;
+  assign resv_o = resv_q;
+
+  // Context release
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_valid_q <= 1'b0;
+      fin_valid_q <= 1'b0;
+      free_rr_q <= '0;
+    end else begin
+      free_valid_q <= free_pick_valid;
+      fin_valid_q <= free_pick_valid && aborted_q[free_pick];
+      if (free_pick_valid) begin
+        free_rr_q <= free_pick + CTX_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    free_ctx_q <= free_pick;
+    fin_q.job <= job_q[free_pick].job;
+    fin_q.status <= ST_ABORTED;
+    fin_q.flags <= job_q[free_pick].flags;
+    fin_q.perm <= '0;
+    fin_q.iterations <= '0;
+  end
+
+  assign ctx_free_valid_o = free_valid_q;
+  assign ctx_free_o = free_ctx_q;
+  assign fin_valid_o = fin_valid_q;
+  assign fin_o = fin_q;
+
+  // Invariants
+  `UM_ASSERT(seq_no_pending_read,
+             sel_valid && sel_next.kind == STEP_COMPUTE
+             |-> (sel_next.touch & pending_q[sel_ctx]) == '0)
+  `UM_ASSERT(seq_select_packed, sel_valid |-> sel_next.valid)
+  `UM_ASSERT(seq_store_idle, sel_valid && sel_next.kind == STEP_STORE |-> inflight_q[sel_ctx] == '0)
+  `UM_ASSERT(seq_no_bank_twice, expand_valid_q |-> !issue_conflict)
+  `UM_ASSERT(seq_not_consecutive, sel_valid && pack_valid_q |-> sel_ctx != pack_ctx_q)
+  `UM_ASSERT(seq_not_committing, sel_valid && commit_valid_q |-> sel_ctx != commit_ctx_q)
+  `UM_ASSERT(seq_start_idle, start_accept |-> !live_q[start_i.ctx])
+  `UM_ASSERT(seq_start_qrd, start_accept |-> start_i.mode == MODE_QRD)
+  `UM_ASSERT(seq_free_live, free_pick_valid |-> live_q[free_pick])
+  `UM_ASSERT(seq_free_drained,
+             free_pick_valid |-> inflight_q[free_pick] == '0 && pending_q[free_pick] == '0)
+  `UM_ASSERT(seq_writeback_slot, clear_valid |=> ##1 wb_i.valid && wb_i.ctx == $past(clear_ctx, 2))
+  `UM_ASSERT(seq_writeback_expected,
+             wb_i.valid |-> $past(clear_valid, 2) && wb_i.kind == $past(clear_kind, 2))
+  `UM_ASSERT(seq_resv_stable, resv_valid_q && !resv_ready_i |=> resv_valid_q && $stable(resv_q))
+
+  for (genvar x = 0; x < NUM_CTX; x++) begin : g_ctx_check
+    `UM_ASSERT(seq_inflight_no_wrap,
+               sel_valid && sel_ctx == CTX_W'(x) && sel_next.kind != STEP_STORE
+               |-> inflight_q[x] != INFLIGHT_MAX)
+    `UM_ASSERT(seq_inflight_no_underflow,
+               clear_valid && clear_ctx == CTX_W'(x) |-> inflight_q[x] != '0)
+  end
+
+endmodule
