@@ -1,0 +1,287 @@
+// Directed context-memory checks
+
+module um_ctx_direct
+  import um_pkg::*;
+  import um_step_pkg::*;
+(
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  logic start_i,
+  output logic done_o,
+  output int   errors_o
+);
+
+  localparam int CTX = 5;
+  localparam int QUARTER = 9;
+  localparam int STEP_GAP = 40;
+
+  logic                        step_valid;
+  um_step_t                    step;
+  um_wb_t                      wb;
+  um_cpx_t     [NUM_BANKS-1:0] load_data;
+  um_vpe_in_t  [NUM_VPE-1:0]   vpe_in;
+  um_vpe_out_t [NUM_VPE-1:0]   vpe_out;
+  um_bpe_in_t  [NUM_BPE-1:0]   bpe_in;
+  um_bpe_out_t [NUM_BPE-1:0]   bpe_out;
+  logic                        store_valid;
+  um_store_tag_t               store_tag;
+  um_cpx_t     [NUM_BANKS-1:0] store_v;
+  um_cpx_t     [NUM_BANKS-1:0] store_l;
+  um_cpx_t     [NUM_BANKS-1:0] store_p;
+
+  um_vpe_in_t  [NUM_VPE-1:0]   vpe_seen;
+  um_vpe_out_t [NUM_VPE-1:0]   vpe_pipe [L_PE];
+  um_bpe_out_t [NUM_BPE-1:0]   bpe_pipe [L_PE];
+
+  um_ctx u_ctx (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .step_valid_i  (step_valid),
+    .step_i        (step),
+    .wb_o          (wb),
+    .load_data_i   (load_data),
+    .vpe_in_o      (vpe_in),
+    .vpe_out_i     (vpe_out),
+    .bpe_in_o      (bpe_in),
+    .bpe_out_i     (bpe_out),
+    .store_valid_o (store_valid),
+    .store_tag_o   (store_tag),
+    .store_v_o     (store_v),
+    .store_l_o     (store_l),
+    .store_p_o     (store_p)
+  );
+
+  // Echo PEs: results are the operands, the direction word a pattern of x
+  function automatic um_dir_t direction_of(um_flt_t x);
+    return DIR_W'(x) ^ DIR_W'(21'h15a5a5);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_VPE; p++) begin
+      vpe_pipe[0][p].valid <= vpe_in[p].ctrl.valid;
+      vpe_pipe[0][p].x <= vpe_in[p].x;
+      vpe_pipe[0][p].y <= vpe_in[p].y;
+      vpe_pipe[0][p].z <= vpe_in[p].z;
+      vpe_pipe[0][p].dir <= direction_of(vpe_in[p].x);
+      bpe_pipe[0][p].valid <= bpe_in[p].ctrl.valid;
+      bpe_pipe[0][p].x <= bpe_in[p].x;
+      bpe_pipe[0][p].y <= bpe_in[p].y;
+    end
+    for (int s = 1; s < L_PE; s++) begin
+      vpe_pipe[s] <= vpe_pipe[s - 1];
+      bpe_pipe[s] <= bpe_pipe[s - 1];
+    end
+  end
+
+  assign vpe_out = vpe_pipe[L_PE - 1];
+  assign bpe_out = bpe_pipe[L_PE - 1];
+
+  // Pattern words
+  function automatic um_flt_t pattern(int bank, int part);
+    um_flt_t value;
+    value.sign = part[0];
+    value.exponent = 8'(100 + bank);
+    value.fraction = 18'(bank * 4099 + part * 77 + 1);
+    return value;
+  endfunction
+
+  function automatic um_flt_t identity(int bank);
+    return (bank / 4 == bank % 4) ? FLT_ONE : FLT_ZERO;
+  endfunction
+
+  function automatic um_wsel_t result(um_wsrc_e source, logic basis, int pe);
+    return '{en: 1'b1, src: source, basis: basis, pe: PE_IDX_W'(pe)};
+  endfunction
+
+  task automatic check(logic condition, string text);
+    if (condition !== 1'b1) begin
+      errors_o++;
+      $error("um_ctx_direct: %s", text);
+    end
+  endtask
+
+  // Issue one step and its write half at their own cycles
+  task automatic run_step(um_step_issue_t issue, um_step_write_t write);
+    step_valid <= 1'b1;
+    step.issue <= issue;
+    step.write <= '0;
+    @(posedge clk_i);
+    step_valid <= 1'b0;
+    step.issue <= '0;
+    repeat (STEP_WB_OFFSET - 2) @(posedge clk_i);
+    step.write <= write;
+    @(posedge clk_i);
+    step.write <= '0;
+  endtask
+
+  // Store step and a check of every word
+  task automatic check_store(string what, um_flt_t want_v [NUM_BANKS][2],
+                             um_flt_t want_l [NUM_BANKS][2], um_flt_t want_p [NUM_BANKS][2]);
+    um_step_issue_t issue;
+    issue = '0;
+    issue.ctx = CTX_W'(CTX);
+    issue.kind = STEP_STORE;
+    issue.last = 1'b1;
+    for (int m = 0; m < NUM_MEMS; m++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        issue.bank[m][b] = '{en: 1'b1, word: WORD_W'(QUARTER)};
+      end
+    end
+    step_valid <= 1'b1;
+    step.issue <= issue;
+    @(posedge clk_i);
+    step_valid <= 1'b0;
+    step.issue <= '0;
+    repeat (STORE_DATA_OFFSET - 1) @(posedge clk_i);
+    @(negedge clk_i);
+    check(store_valid && int'(store_tag.ctx) == CTX && store_tag.last, {what, ": store tag"});
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      check(store_v[b].re == want_v[b][0] && store_v[b].im == want_v[b][1],
+            $sformatf("%s: V bank %0d", what, b));
+      check(store_l[b].re == want_l[b][0] && store_l[b].im == want_l[b][1],
+            $sformatf("%s: L bank %0d", what, b));
+      check(store_p[b].re == want_p[b][0] && store_p[b].im == want_p[b][1],
+            $sformatf("%s: P bank %0d", what, b));
+    end
+    repeat (STEP_GAP) @(posedge clk_i);
+  endtask
+
+  initial begin
+    um_step_issue_t issue;
+    um_step_write_t write;
+    um_flt_t        want_v [NUM_BANKS][2];
+    um_flt_t        want_l [NUM_BANKS][2];
+    um_flt_t        want_p [NUM_BANKS][2];
+    um_dir_t        want_dir [DIR_BANKS];
+
+    done_o = 1'b0;
+    errors_o = 0;
+    step_valid = 1'b0;
+    step = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      load_data[b].re = pattern(b, 0);
+      load_data[b].im = pattern(b, 1);
+    end
+    wait (start_i);
+    @(posedge clk_i);
+    $display("um_ctx_direct: load, scalar, direction and right-basis paths");
+
+    // Load values and identity bases
+    issue = '0;
+    issue.ctx = CTX_W'(CTX);
+    issue.kind = STEP_LOAD;
+    issue.last = 1'b1;
+    write = '0;
+    write.valid = 1'b1;
+    write.ctx = CTX_W'(CTX);
+    write.kind = STEP_LOAD;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      write.bank[MEM_V][b] = '{word: WORD_W'(QUARTER), re: result(WS_LOAD, 1'b0, 0),
+                               im: result(WS_LOAD, 1'b0, 0)};
+      for (int m = 1; m < NUM_MEMS; m++) begin
+        write.bank[m][b] = '{word: WORD_W'(QUARTER),
+                             re: result(identity(b) == FLT_ONE ? WS_ONE : WS_ZERO, 1'b0, 0),
+                             im: result(WS_ZERO, 1'b0, 0)};
+      end
+      want_v[b][0] = pattern(b, 0);
+      want_v[b][1] = pattern(b, 1);
+      want_l[b][0] = identity(b);
+      want_l[b][1] = FLT_ZERO;
+      want_p[b][0] = identity(b);
+      want_p[b][1] = FLT_ZERO;
+    end
+    run_step(issue, write);
+    repeat (4) @(posedge clk_i);
+    check_store("after load", want_v, want_l, want_p);
+
+    // Write scalars, direction words, P and L from PE results
+    issue = '0;
+    issue.ctx = CTX_W'(CTX);
+    issue.kind = STEP_COMPUTE;
+    write = '0;
+    write.valid = 1'b1;
+    write.ctx = CTX_W'(CTX);
+    write.kind = STEP_COMPUTE;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int m = 0; m < NUM_MEMS; m++) begin
+        issue.bank[m][b] = '{en: 1'b1, word: WORD_W'(QUARTER)};
+        write.bank[m][b].word = WORD_W'(QUARTER);
+      end
+    end
+    for (int p = 0; p < NUM_VPE; p++) begin
+      issue.vpe[p].ctrl = '{valid: 1'b1, op: PE_COPY, dsrc: DSRC_LOCK, dir_pe: '0,
+                            mirror: 1'b0, half: 1'b0};
+      if (p < SCALAR_BANKS) begin
+        issue.vpe[p].x = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b0};
+        issue.vpe[p].y = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+        issue.vpe[p].z = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b1};
+        write.scalar[p] = '{hi: SCALAR_HI_W'(1), sel: result(WS_Z, 1'b0, p)};
+        if (p < DIR_BANKS) begin
+          write.dir[p] = '{en: 1'b1, hi: DIR_HI_W'(2), pe: PE_IDX_W'(p)};
+          want_dir[p] = direction_of(pattern(p, 0));
+        end
+      end else begin
+        issue.vpe[p].x = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b1};
+        issue.vpe[p].y = '{kind: SRC_ONE, bank: '0, im: 1'b0};
+        issue.vpe[p].z = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+        write.bank[MEM_P][p].re = result(WS_X, 1'b0, p);
+        write.bank[MEM_P][p].im = result(WS_Y, 1'b0, p);
+        want_p[p][0] = pattern(p, 1);
+        want_p[p][1] = FLT_ONE;
+      end
+    end
+    for (int q = 0; q < NUM_BPE; q++) begin
+      issue.bpe[q].ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: '0, mirror: 1'b0};
+      issue.bpe[q].x = '{kind: SRC_P, bank: BANK_W'(q), im: 1'b0};
+      issue.bpe[q].y = '{kind: SRC_L, bank: BANK_W'(q), im: 1'b0};
+      write.bank[MEM_L][q].im = result(WS_X, 1'b1, q);
+      write.bank[MEM_L][q].re = result(WS_Y, 1'b1, q);
+      want_l[q][1] = identity(q);
+      want_l[q][0] = identity(q);
+    end
+    run_step(issue, write);
+    repeat (4) @(posedge clk_i);
+    check_store("after results", want_v, want_l, want_p);
+
+    // Read scalars and stored directions back into the PEs
+    issue = '0;
+    issue.ctx = CTX_W'(CTX);
+    issue.kind = STEP_COMPUTE;
+    for (int k = 0; k < SCALAR_BANKS; k++) begin
+      issue.scalar[k] = '{en: 1'b1, hi: SCALAR_HI_W'(1)};
+    end
+    for (int k = 0; k < DIR_BANKS; k++) begin
+      issue.dir[k] = '{en: 1'b1, hi: DIR_HI_W'(2)};
+    end
+    for (int p = 0; p < SCALAR_BANKS; p++) begin
+      issue.vpe[p].ctrl = '{valid: 1'b1, op: PE_CROT, dsrc: DSRC_STORE, dir_pe: '0,
+                            mirror: 1'b0, half: 1'b0};
+      issue.vpe[p].x = '{kind: SRC_SCALAR, bank: BANK_W'(p), im: 1'b0};
+      issue.vpe[p].y = '{kind: SRC_ONE, bank: '0, im: 1'b0};
+      issue.vpe[p].dir_bank = DIR_BANK_W'(p % DIR_BANKS);
+    end
+    step_valid <= 1'b1;
+    step.issue <= issue;
+    @(posedge clk_i);
+    step_valid <= 1'b0;
+    step.issue <= '0;
+    repeat (STEP_PE_START - 1) @(posedge clk_i);
+    @(negedge clk_i);
+    vpe_seen = vpe_in;
+    for (int p = 0; p < SCALAR_BANKS; p++) begin
+      check(vpe_seen[p].ctrl.valid && vpe_seen[p].ctrl.dsrc == DSRC_STORE,
+            $sformatf("replay controls of PE %0d", p));
+      check(vpe_seen[p].x == pattern(p, 1), $sformatf("scalar %0d read back", p));
+      check(vpe_seen[p].y == FLT_ONE, $sformatf("constant one at PE %0d", p));
+      check(vpe_seen[p].dir == want_dir[p % DIR_BANKS], $sformatf("direction word at PE %0d", p));
+    end
+    for (int p = SCALAR_BANKS; p < NUM_VPE; p++) begin
+      check(!vpe_seen[p].ctrl.valid, $sformatf("idle PE %0d", p));
+    end
+    repeat (STEP_GAP) @(posedge clk_i);
+
+    $display("um_ctx_direct: done, %0d errors", errors_o);
+    done_o = 1'b1;
+  end
+
+endmodule
