@@ -257,7 +257,8 @@ latency. Results that an operation does not define are zero.
      - S = X + Y and D = X - Y after alignment. With the halving option,
        S = (S + 1) >>> 1 and D = (D + 1) >>> 1. x_o = norm(S), y_o = norm(D).
    * - ``COPY``
-     - x_o = x and y_o = y, bit for bit.
+     - x_o = x and y_o = y, bit for bit, even for a zero word with other
+       bits set.
 
 sqrt(x^2 - y^2) is issued as ``PRE`` followed by ``HGM`` of its two results.
 That costs one more dependent step than a fused operation, and it keeps the
@@ -275,3 +276,9 @@ c + ``PE_ROT_STAGE`` + i in every PE, value and basis, so a lockstep
 rotation reads the direction of stage i from its source PE in the same
 cycle. The quadrant bit of a source is valid at stage ``PE_QUAD_STAGE``.
 Both constants are in ``um_pkg``.
+
+The lockstep source of a value PE must be a direction source of its own,
+that is a ``CVEC`` or a ``CROTA``, because a value rotation that follows
+another lockstep rotation would close a combinational loop through the
+direction selectors. A basis PE can follow any value PE. The sequencer never
+builds a value chain, and an assertion in ``um_pev`` flags one.

@@ -75,6 +75,10 @@ module um_pe_rot_stage
     assign shift_y = term_y_i;
     assign round_x = term_round_i[0];
     assign round_y = term_round_i[1];
+
+    logic [2*FIX_W+1:0] unused_circ;
+
+    assign unused_circ = {circ_x, circ_y, circ_round_x, circ_round_y};
   end else if (HYPERBOLIC) begin : g_hyp
     assign shift_x = hyp_for_y ? (x_i >>> HYP_SHIFT_J) : circ_x;
     assign shift_y = hyp_for_x ? (y_i >>> HYP_SHIFT_J) : circ_y;
