@@ -331,6 +331,7 @@ module um_ctx
 
   assign wb_o = wb_q;
 
+`ifndef SYNTHESIS
   // Operands come only from banks the step reads
   // The step carries one word per bank, so a bank cannot be read at two words
   // in one step. What can go wrong is an operand that names a bank the step
@@ -367,6 +368,7 @@ module um_ctx
 
   `UM_ASSERT(ctx_operand_bank_read,
              step_valid_i && issue.kind == STEP_COMPUTE |-> !operand_bank_off)
+`endif
 
   // PE results are present when the write half selects them
   logic result_missing;

@@ -12,7 +12,9 @@ module um_seq_pack
   output um_group_idx_t next_index_o
 );
 
-  localparam um_qrd_table_t QRD_TABLE = build_qrd_table();
+  // Pad the table to a power of two so every 3-bit order index reads a row
+  typedef logic [7:0][SEQ_LEN_MAX-1:0][GROUP_W-1:0] qrd_table_padded_t;
+  localparam qrd_table_padded_t QRD_TABLE = qrd_table_padded_t'(build_qrd_table());
 
   um_group_idx_t                       length;
   um_group_t     [MAX_GROUPS-1:0]      candidate;
