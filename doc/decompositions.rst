@@ -89,9 +89,16 @@ R and the permutation matrix P with ``FLAG_RANK_FALLBACK`` (or
 Rate measurement
 ----------------
 
-The rate of a batch is measured from the cycle in which the first producer
-index of the batch is written to the cycle in which the last completion
-record of the batch is published, divided by the number of jobs. Measuring
-from the first record instead would leave out the first wave of contexts and
-pass an engine that misses the slot. The order-8 GMD target is checked both
-as a rate over a 64-job batch and as a 546-job batch against 136,500 cycles.
+A sustained rate is the interval from the first to the last completion
+record of a batch divided by the batch size minus one, with the memory model
+at 100 cycles of read and write latency. This is how the 4x4 QRD target is
+measured, and the rate test also prints the interval from the first doorbell
+write to the last record divided by the batch size, which includes the time
+to fill the contexts.
+
+For order-8 GMD the fill time matters, because a slot of 546 jobs is only
+about nine waves of 64. Measuring from the first record would leave out the
+first wave and pass an engine that misses the slot. The GMD rate is
+therefore measured from the first doorbell write of the batch to its last
+record, divided by the number of jobs, over a 64-job batch, and a 546-job
+batch is also run against 136,500 cycles.
