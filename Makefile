@@ -70,7 +70,7 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --enabled dv/mutants/enabled.txt --jobs $(JOBS)
 
 coverage:
-	$(PYTHON) dv/coverage.py --seed $(SEED) --goal 90
+	$(PYTHON) dv/coverage.py --seed $(SEED) --goal 90 --jobs $(JOBS)
 
 # Prove every formal job; none found is a failure
 formal:

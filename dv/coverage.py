@@ -2,13 +2,55 @@
 """Line and branch coverage of the top-level tests"""
 
 import argparse
+import collections
+import json
+import re
 import subprocess
 import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 TOP_MODULE = "um_mdp"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--assert"]
+# Verilator takes the carry-save tree's level array for a combinational loop,
+# though each level reads only the one before. That costs speed, not results.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--assert", "-Wno-UNOPTFLAT"]
+
+# Units, and files named apart from their unit
+UNITS = ["um_regs", "um_jobq", "um_alloc", "um_ld", "um_st", "um_ctx", "um_pe", "um_seq",
+         "um_evd", "um_gmd"]
+UNIT_OF_FILE = {"um_pev": "um_pe", "um_peb": "um_pe", "um_fifo": "shared",
+                "um_ram_1r1w": "shared", "um_mdp": "top"}
+
+# Points left out of the figures, each with its reason: file name, a regular
+# expression on the point's source line, and the reason.
+EXCLUSIONS = []
+
+# Bench cover points of the test plan, and the aims it sets
+STATUSES = ["OK", "BAD_MODE", "BAD_ORDER", "BAD_ITER_CAP", "MISALIGNED", "WINDOW", "NONFINITE",
+            "NOT_HERMITIAN", "READ_ERROR", "DESC_ERROR", "WRITE_ERROR", "ABORTED", "UNSUPPORTED"]
+PLAN_POINTS = ([f"desc_burst_{n}" for n in range(1, 9)] + [f"record_burst_{n}" for n in range(1, 9)]
+               + ["desc_burst_to_page_end", "desc_burst_to_sq_wrap", "record_burst_to_cq_wrap",
+                  "cq_wrapped", "sq_slot_rewritten", "desc_burst_error", "record_burst_error",
+                  "output_write_error", "output_out_of_ring_order"]
+               + [f"status_ST_{name}" for name in STATUSES])
+PLAN_MAXIMA = {"reads_outstanding": None, "writes_outstanding": None, "entries_held": None,
+               "contexts_in_flight_at_read_error": 31, "output_bursts_started_in_stall": None,
+               "worst_recon_log2": None, "worst_unitarity_log2": None}
+
+CHECKER_REASON = ("checker logic under `ifndef SYNTHESIS, which feeds an assertion, is not "
+                  "synthesized and takes its error branch only when the design is wrong")
+
+
+def unit_of(path):
+    stem = Path(path).stem
+    if stem.endswith("_pkg"):
+        return "packages"
+    if stem in UNIT_OF_FILE:
+        return UNIT_OF_FILE[stem]
+    for unit in sorted(UNITS, key=len, reverse=True):
+        if stem == unit or stem.startswith(unit + "_"):
+            return unit
+    return stem
 
 
 def read_filelist(root, filelist):
@@ -20,24 +62,114 @@ def read_filelist(root, filelist):
     return sources
 
 
-def read_info(path):
-    # Count lines and branches of the design from an lcov file
-    lines = {}
-    branches = {}
-    source = None
-    for line in path.read_text().splitlines():
-        if line.startswith("SF:"):
-            source = line[3:]
-        elif line.startswith("DA:"):
-            number, hits = line[3:].split(",")[:2]
-            key = (source, int(number))
-            lines[key] = max(lines.get(key, 0), int(hits))
-        elif line.startswith("BRDA:"):
-            number, block, branch, hits = line[5:].split(",")
-            key = (source, int(number), block, branch)
-            taken = 0 if hits == "-" else int(hits)
-            branches[key] = max(branches.get(key, 0), taken)
-    return lines, branches
+def read_points(paths):
+    # Sum the counters of every run, one key per point and instance
+    points = collections.Counter()
+    fields = {}
+    for path in paths:
+        for line in Path(path).read_text(errors="replace").splitlines():
+            match = re.match(r"^C '(.*)' (\d+)$", line)
+            if not match:
+                continue
+            key = match.group(1)
+            points[key] += int(match.group(2))
+            if key not in fields:
+                attributes = {}
+                for item in key.split("\x01"):
+                    if "\x02" in item:
+                        name, value = item.split("\x02", 1)
+                        attributes[name] = value
+                fields[key] = attributes
+    return points, fields
+
+
+def classify(attributes):
+    page = attributes.get("page", "")
+    kind = page.split("/")[0]
+    return {"v_line": "line", "v_branch": "branch", "v_user": "user"}.get(kind)
+
+
+def spans(text):
+    # Expand a list of line spans such as 74-77,84-86
+    lines = []
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines += range(int(first), int(last or first) + 1)
+    return lines
+
+
+def merge_instances(points, fields, rtl):
+    # Fold the instances of one source point together: hit if any instance is.
+    # Lines are those of the blocks and branch arms, from their spans.
+    merged = {}
+    for key, count in points.items():
+        attributes = fields[key]
+        kind = classify(attributes)
+        source = attributes.get("f", "")
+        if kind is None or not source:
+            continue
+        source = str(Path(source).resolve())
+        if not source.startswith(rtl):
+            continue
+        line = int(attributes.get("l", 0))
+        if kind != "line":
+            ident = (kind, source, line, attributes.get("n", ""), attributes.get("o", ""))
+            merged[ident] = max(merged.get(ident, 0), count)
+        if kind in ("line", "branch"):
+            for number in spans(attributes.get("S", "")):
+                ident = ("line", source, number, "", "")
+                merged[ident] = max(merged.get(ident, 0), count)
+    return merged
+
+
+def checker_lines(lines):
+    # Mark the lines between `ifndef SYNTHESIS and its `endif
+    marked = set()
+    depth = 0
+    for number, text in enumerate(lines, 1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            depth += 1
+        elif depth and stripped.startswith("`ifn") or depth and stripped.startswith("`ifdef"):
+            depth += 1
+        elif depth and stripped.startswith("`endif"):
+            depth -= 1
+        elif depth:
+            marked.add(number)
+    return marked
+
+
+def excluded(ident, texts):
+    _, source, line, _, _ = ident
+    name = Path(source).name
+    if source not in texts:
+        lines = Path(source).read_text().splitlines()
+        texts[source] = (lines, checker_lines(lines))
+    lines, checker = texts[source]
+    if line in checker:
+        return CHECKER_REASON
+    code = lines[line - 1] if 0 < line <= len(lines) else ""
+    for file_name, pattern, reason in EXCLUSIONS:
+        if file_name == name and re.search(pattern, code):
+            return reason
+    return None
+
+
+def read_bench_covers(paths):
+    # Sum the bench's cover points over the logs, and keep the highest maxima
+    counts = collections.Counter()
+    maxima = {}
+    for path in paths:
+        for line in Path(path).read_text(errors="replace").splitlines():
+            match = re.search(r"\bcover (\S+)\s+(max )?(-?\d+)\s*$", line)
+            if not match:
+                continue
+            name, is_max, value = match.group(1), match.group(2), int(match.group(3))
+            if is_max:
+                maxima[name] = max(maxima.get(name, value), value)
+            else:
+                counts[name] += value
+    return counts, maxima
 
 
 def percent(hit, total):
@@ -50,16 +182,131 @@ def main():
     parser.add_argument("--filelist", default=f"rtl/{TOP_MODULE}.f")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--goal", type=float, default=90.0)
+    parser.add_argument("--jobs", type=int, default=2, help="compiler jobs for the build")
+    parser.add_argument("--out", default="build/coverage", help="folder for the build and counters")
+    parser.add_argument("--report-only", action="store_true",
+                        help="report the counters of the last run without running")
     args = parser.parse_args()
 
-    from cocotb_tools.runner import get_runner
-
     root = Path(args.root).resolve()
-    out = root / "build" / "coverage"
+    out = root / args.out
     modules = sorted((root / "dv" / "tests").glob("test_*.py"))
     if not modules:
         print("coverage: no top-level tests in dv/tests")
         return 1
+
+    if args.report_only:
+        # Keep the test failures recorded by the last run
+        summary_path = out / "summary.json"
+        if not summary_path.exists():
+            print(f"coverage: no {summary_path} from an earlier run")
+            return 1
+        failed = json.loads(summary_path.read_text()).get("failed", [])
+    else:
+        failed = run_tests(root, out, modules, args)
+    data_files = sorted(out.glob("test_*/*.dat"))
+    if not data_files:
+        print("coverage: the runs wrote no coverage data")
+        return 1
+
+    # Annotate the sources
+    subprocess.run(["verilator_coverage", "--write-info", str(out / "merged.info")]
+                   + [str(path) for path in data_files], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated")]
+                   + [str(path) for path in data_files], check=True,
+                   stdout=subprocess.DEVNULL)
+
+    # Count line, branch and cover points of rtl/
+    points, fields = read_points(data_files)
+    merged = merge_instances(points, fields, str((root / "rtl").resolve()))
+    texts = {}
+    reasons = collections.Counter()
+    table = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
+    missed = []
+    covers = []
+    for ident, count in sorted(merged.items()):
+        kind, source, line, _, comment = ident
+        if kind == "user":
+            covers.append((Path(source).name, line, comment, count))
+            continue
+        reason = excluded(ident, texts)
+        if reason:
+            reasons[reason] += 1
+            continue
+        for unit in (unit_of(source), "total"):
+            table[unit][kind][1] += 1
+            table[unit][kind][0] += 1 if count else 0
+        if not count:
+            missed.append(f"{Path(source).name}:{line} {kind} {comment}".rstrip())
+
+    # Report by unit
+    print(f"coverage: {'unit':<10} {'lines':>16} {'branches':>16}")
+    summary = {}
+    for unit in sorted(table, key=lambda name: (name == "total", name)):
+        line_hit, line_total = table[unit]["line"]
+        branch_hit, branch_total = table[unit]["branch"]
+        summary[unit] = {"lines": [line_hit, line_total], "branches": [branch_hit, branch_total]}
+        print(f"coverage: {unit:<10} {line_hit:>6}/{line_total:<5} {percent(line_hit, line_total):5.1f}%"
+              f" {branch_hit:>6}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+    for reason, count in sorted(reasons.items()):
+        print(f"coverage: excluded {count} points: {reason}")
+    for name, line, comment, count in covers:
+        print(f"coverage: cover {name}:{line} {comment or '-'} hit {count}")
+    bench_counts, bench_maxima = read_bench_covers(sorted(out.glob("test_*/sim.log")))
+    for name in sorted(bench_counts):
+        print(f"coverage: bench {name} {bench_counts[name]}")
+    for name in sorted(bench_maxima):
+        print(f"coverage: bench {name} max {bench_maxima[name]}")
+    (out / "missed.txt").write_text("\n".join(missed) + "\n")
+    summary["covers"] = [list(cover) for cover in covers]
+    summary["bench_counts"] = dict(bench_counts)
+    summary["bench_maxima"] = bench_maxima
+    summary["failed"] = failed
+    (out / "summary.json").write_text(json.dumps(summary, indent=1) + "\n")
+    print(f"coverage: annotated sources in {out / 'annotated'}, missed points in {out / 'missed.txt'}")
+
+    # Check against the goal
+    line_hit, line_total = table["total"]["line"]
+    branch_hit, branch_total = table["total"]["branch"]
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+    print(f"coverage: lines {line_hit}/{line_total} ({line_percent:.1f}%), "
+          f"branches {branch_hit}/{branch_total} ({branch_percent:.1f}%), goal {args.goal:.0f}%")
+    problems = list(failed)
+    if not line_total:
+        problems.append("no line coverage points in rtl/")
+    if not branch_total:
+        problems.append("no branch coverage points in rtl/")
+    if not covers:
+        problems.append("no cover points in rtl/")
+    for name, line, comment, count in covers:
+        if not count:
+            problems.append(f"cover point {comment} ({name}:{line}) not hit")
+    if not bench_counts and not bench_maxima:
+        problems.append("no bench cover points in the logs")
+    for name in PLAN_POINTS:
+        if not bench_counts.get(name):
+            problems.append(f"plan cover point {name} not hit")
+    for name, aim in PLAN_MAXIMA.items():
+        if name not in bench_maxima:
+            problems.append(f"plan cover point {name} not reported")
+        elif aim is not None and bench_maxima[name] < aim:
+            problems.append(f"plan cover point {name} reached {bench_maxima[name]}, aim {aim}")
+    if line_percent < args.goal:
+        problems.append(f"line coverage {line_percent:.1f}% below {args.goal:.0f}%")
+    if branch_percent < args.goal:
+        problems.append(f"branch coverage {branch_percent:.1f}% below {args.goal:.0f}%")
+    for problem in problems:
+        print(f"coverage: FAIL {problem}")
+    return 1 if problems else 0
+
+
+def run_tests(root, out, modules, args):
+    import cocotb_tools.runner
+    from cocotb_tools.runner import get_runner
+
+    # Hold the compiler to the job count
+    cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
 
     # Build once with coverage counters
     sources = read_filelist(root, args.filelist)
@@ -79,7 +326,6 @@ def main():
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
     failed = []
-    data_files = []
     for module in modules:
         test_dir = out / module.stem
         test_dir.mkdir(parents=True, exist_ok=True)
@@ -88,7 +334,8 @@ def main():
         print(f"coverage: running {module.stem}", flush=True)
         results = runner.test(hdl_toplevel=TOP_MODULE, test_module=module.stem,
                               test_dir=str(test_dir), build_dir=str(out / "sim"),
-                              seed=int(args.seed), results_xml=str(test_dir / "results.xml"))
+                              seed=int(args.seed), results_xml=str(test_dir / "results.xml"),
+                              log_file=str(test_dir / "sim.log"))
         cases = []
         if Path(results).exists():
             cases = list(ElementTree.parse(results).iter("testcase"))
@@ -101,43 +348,9 @@ def main():
             print(f"coverage: known issues in {module.stem}: {', '.join(listed)}")
         if not cases or bad:
             failed.append(f"{module.stem}: {', '.join(bad) or 'no results'}")
-        data_files += sorted(test_dir.glob("*.dat"))
-
-    if not data_files:
-        print("coverage: the runs wrote no coverage data")
-        return 1
-
-    # Merge and report
-    info = out / "merged.info"
-    subprocess.run(["verilator_coverage", "--write-info", str(info)]
-                   + [str(path) for path in data_files], check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotated")]
-                   + [str(path) for path in data_files], check=True,
-                   stdout=subprocess.DEVNULL)
-    lines, branches = read_info(info)
-    rtl = str((root / "rtl").resolve())
-    lines = {key: hits for key, hits in lines.items() if key[0].startswith(rtl)}
-    branches = {key: hits for key, hits in branches.items() if key[0].startswith(rtl)}
-    line_hit = sum(1 for hits in lines.values() if hits)
-    branch_hit = sum(1 for hits in branches.values() if hits)
-    line_percent = percent(line_hit, len(lines))
-    branch_percent = percent(branch_hit, len(branches))
-    print(f"coverage: lines {line_hit}/{len(lines)} ({line_percent:.1f}%), "
-          f"branches {branch_hit}/{len(branches)} ({branch_percent:.1f}%), goal {args.goal:.0f}%")
-    print(f"coverage: annotated sources in {out / 'annotated'}")
-
-    problems = list(failed)
-    if not lines:
-        problems.append("no line coverage points in rtl/")
-    if not branches:
-        problems.append("no branch coverage points in rtl/")
-    if line_percent < args.goal:
-        problems.append(f"line coverage {line_percent:.1f}% below {args.goal:.0f}%")
-    if branch_percent < args.goal:
-        problems.append(f"branch coverage {branch_percent:.1f}% below {args.goal:.0f}%")
-    for problem in problems:
-        print(f"coverage: FAIL {problem}")
-    return 1 if problems else 0
+        if not list(test_dir.glob("*.dat")):
+            failed.append(f"{module.stem}: no coverage data")
+    return failed
 
 
 if __name__ == "__main__":

@@ -144,7 +144,14 @@ def mutate(root, row, work_root, timeout, seed):
     if status == "fail":
         return ident, "killed", detail
     if status == "pass":
-        return ident, "survived", ""
+        # Run the equivalence proof of a survivor that has one
+        import equiv
+        if equiv.job_for(ident) is None:
+            return ident, "survived", ""
+        proof, detail = equiv.prove(root, row, work_root / "equiv" / ident, timeout)
+        if proof == "equivalent":
+            return ident, "equivalent", f"proved by {detail}"
+        return ident, "survived", f"equivalence {proof}: {detail}"
     if status == "timeout":
         return ident, "timed out", "a wall-clock time-out is no kill"
     return ident, "could not run", detail
@@ -163,6 +170,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--work", default="build/mutants", help="folder for the copies")
     parser.add_argument("--results", default=None, help="write the outcome of each row here")
+    parser.add_argument("--test", default=None,
+                        help="run the chosen rows against this test instead of their own")
     args = parser.parse_args()
     started = time.monotonic()
 
@@ -174,6 +183,8 @@ def main():
     enabled = read_list(root / args.enabled)
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+        if args.test:
+            rows = [{**row, "test": args.test} for row in rows]
     elif not args.all:
         if enabled is None:
             print(f"mutants: no {args.enabled}")
@@ -226,7 +237,8 @@ def main():
         results_path = root / args.results
         results_path.parent.mkdir(parents=True, exist_ok=True)
         with open(results_path, "w") as results:
-            results.write("# Written by dv/mutants/run.py from dv/mutants/mutants.tsv\n")
+            results.write("# Written by dv/mutants/run.py --results. The rows are the deliberate\n"
+                          "# test bugs of dv/mutants/mutants.tsv, each applied to a copy of rtl/.\n")
             results.write("id\tunit\ttest\tresult\tseconds\tdetail\n")
             for row in rows:
                 status, detail = outcomes[row["id"]]
@@ -255,7 +267,7 @@ def main():
     summary = ", ".join(f"{count} {status}" for status, count in sorted(counts.items()))
     print(f"mutants: {summary}")
     print(f"mutants: {time.monotonic() - started:.0f} s with {args.jobs} jobs")
-    clean = all(outcomes[row["id"]][0] == "killed" or
+    clean = all(outcomes[row["id"]][0] in ("killed", "equivalent") or
                 (outcomes[row["id"]][0] == "survived" and row["id"] in waivers)
                 for row in rows)
     return 0 if clean and len(waivers) <= 2 else 1
