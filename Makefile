@@ -33,10 +33,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv lint test elab mutants coverage formal synth pnr clean
+.PHONY: help venv format lint test elab mutants coverage formal synth pnr clean
 
 help:
-	@echo "Targets: lint test elab mutants coverage formal synth pnr clean venv"
+	@echo "Targets: lint test elab mutants coverage formal synth pnr clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -44,6 +44,12 @@ $(VENV)/.installed: dv/requirements.txt
 	python3 -m venv $(VENV)
 	$(VENV)/bin/python3 -m pip install --quiet --disable-pip-version-check -r dv/requirements.txt
 	touch $@
+
+# Format the RTL in place
+FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
+
+format:
+	verible-verilog-format --inplace $(FORMAT_FLAGS) $(wildcard rtl/*.sv rtl/*.svh)
 
 # Lint every shipped file list, named after its top module
 lint:

@@ -54,14 +54,19 @@ def make_tree(root, work):
             (work / name).symlink_to(root / name)
 
 
+def squeeze(text):
+    # Compare code without comments or white space, so reformatting keeps rows
+    return "".join(text.split("//")[0].split())
+
+
 def locate(lines, row):
     # Find the drawn line, where it was or nearest to it
     number = int(row["line"])
-    old = row["old"]
-    if 0 < number <= len(lines) and lines[number - 1].strip().split("//")[0].strip() == old:
+    old = squeeze(row["old"])
+    if 0 < number <= len(lines) and squeeze(lines[number - 1]) == old:
         return number
     matches = [index + 1 for index, line in enumerate(lines)
-               if line.strip().split("//")[0].strip() == old]
+               if squeeze(line) == old]
     if not matches:
         return None
     return min(matches, key=lambda found: abs(found - number))
