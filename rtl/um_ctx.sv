@@ -4,29 +4,29 @@ module um_ctx
   import um_pkg::*;
   import um_step_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Steps
-  input  logic                          step_valid_i,
-  input  um_step_t                      step_i,
-  output um_wb_t                        wb_o,
+    // Steps
+    input  logic     step_valid_i,
+    input  um_step_t step_i,
+    output um_wb_t   wb_o,
 
-  // Load data
-  input  um_cpx_t     [NUM_BANKS-1:0]   load_data_i,
+    // Load data
+    input um_cpx_t [NUM_BANKS-1:0] load_data_i,
 
-  // Processing elements
-  output um_vpe_in_t  [NUM_VPE-1:0]     vpe_in_o,
-  input  um_vpe_out_t [NUM_VPE-1:0]     vpe_out_i,
-  output um_bpe_in_t  [NUM_BPE-1:0]     bpe_in_o,
-  input  um_bpe_out_t [NUM_BPE-1:0]     bpe_out_i,
+    // Processing elements
+    output um_vpe_in_t  [NUM_VPE-1:0] vpe_in_o,
+    input  um_vpe_out_t [NUM_VPE-1:0] vpe_out_i,
+    output um_bpe_in_t  [NUM_BPE-1:0] bpe_in_o,
+    input  um_bpe_out_t [NUM_BPE-1:0] bpe_out_i,
 
-  // Store data
-  output logic                          store_valid_o,
-  output um_store_tag_t                 store_tag_o,
-  output um_cpx_t     [NUM_BANKS-1:0]   store_v_o,
-  output um_cpx_t     [NUM_BANKS-1:0]   store_l_o,
-  output um_cpx_t     [NUM_BANKS-1:0]   store_p_o
+    // Store data
+    output logic                          store_valid_o,
+    output um_store_tag_t                 store_tag_o,
+    output um_cpx_t       [NUM_BANKS-1:0] store_v_o,
+    output um_cpx_t       [NUM_BANKS-1:0] store_l_o,
+    output um_cpx_t       [NUM_BANKS-1:0] store_p_o
 );
 
   `include "um_assert.svh"
@@ -43,54 +43,52 @@ module um_ctx
   assign write = step_i.write;
 
   // Read ports
-  logic    [NUM_MEMS-1:0][NUM_BANKS-1:0]             rd_en;
-  logic    [NUM_MEMS-1:0][NUM_BANKS-1:0][WORD_W-1:0] rd_word;
-  um_cpx_t [NUM_MEMS-1:0][NUM_BANKS-1:0]             rd_data;
-  logic    [SCALAR_BANKS-1:0]                        scalar_rd_en;
-  logic    [SCALAR_BANKS-1:0][SCALAR_ADDR_W-1:0]     scalar_rd_addr;
-  um_flt_t [SCALAR_BANKS-1:0]                        scalar_rd_data;
-  logic    [DIR_BANKS-1:0]                           dir_rd_en;
-  logic    [DIR_BANKS-1:0][DIR_ADDR_W-1:0]           dir_rd_addr;
-  um_dir_t [DIR_BANKS-1:0]                           dir_rd_data;
+  logic    [    NUM_MEMS-1:0][    NUM_BANKS-1:0]             rd_en;
+  logic    [    NUM_MEMS-1:0][    NUM_BANKS-1:0][WORD_W-1:0] rd_word;
+  um_cpx_t [    NUM_MEMS-1:0][    NUM_BANKS-1:0]             rd_data;
+  logic    [SCALAR_BANKS-1:0]                                scalar_rd_en;
+  logic    [SCALAR_BANKS-1:0][SCALAR_ADDR_W-1:0]             scalar_rd_addr;
+  um_flt_t [SCALAR_BANKS-1:0]                                scalar_rd_data;
+  logic    [   DIR_BANKS-1:0]                                dir_rd_en;
+  logic    [   DIR_BANKS-1:0][   DIR_ADDR_W-1:0]             dir_rd_addr;
+  um_dir_t [   DIR_BANKS-1:0]                                dir_rd_data;
 
   // Write ports
-  logic    [NUM_MEMS-1:0][NUM_BANKS-1:0]             wr_re_d, wr_re_q;
-  logic    [NUM_MEMS-1:0][NUM_BANKS-1:0]             wr_im_d, wr_im_q;
-  logic    [NUM_MEMS-1:0][NUM_BANKS-1:0][WORD_W-1:0] wr_word_d, wr_word_q;
-  um_cpx_t [NUM_MEMS-1:0][NUM_BANKS-1:0]             wr_data_d, wr_data_q;
-  logic    [SCALAR_BANKS-1:0]                        scalar_wr_d, scalar_wr_q;
-  logic    [SCALAR_BANKS-1:0][SCALAR_ADDR_W-1:0]     scalar_addr_d, scalar_addr_q;
-  um_flt_t [SCALAR_BANKS-1:0]                        scalar_data_d, scalar_data_q;
-  logic    [DIR_BANKS-1:0]                           dir_wr_d, dir_wr_q;
-  logic    [DIR_BANKS-1:0][DIR_ADDR_W-1:0]           dir_addr_d, dir_addr_q;
-  um_dir_t [DIR_BANKS-1:0]                           dir_data_d, dir_data_q;
+  logic [NUM_MEMS-1:0][NUM_BANKS-1:0] wr_re_d, wr_re_q;
+  logic [NUM_MEMS-1:0][NUM_BANKS-1:0] wr_im_d, wr_im_q;
+  logic [NUM_MEMS-1:0][NUM_BANKS-1:0][WORD_W-1:0] wr_word_d, wr_word_q;
+  um_cpx_t [NUM_MEMS-1:0][NUM_BANKS-1:0] wr_data_d, wr_data_q;
+  logic [SCALAR_BANKS-1:0] scalar_wr_d, scalar_wr_q;
+  logic [SCALAR_BANKS-1:0][SCALAR_ADDR_W-1:0] scalar_addr_d, scalar_addr_q;
+  um_flt_t [SCALAR_BANKS-1:0] scalar_data_d, scalar_data_q;
+  logic [DIR_BANKS-1:0] dir_wr_d, dir_wr_q;
+  logic [DIR_BANKS-1:0][DIR_ADDR_W-1:0] dir_addr_d, dir_addr_q;
+  um_dir_t [DIR_BANKS-1:0] dir_data_d, dir_data_q;
 
   // Operand stage
-  logic                               op_valid_q;
-  um_vpe_step_t [NUM_VPE-1:0]         vpe_step_q;
-  um_bpe_step_t [NUM_BPE-1:0]         bpe_step_q;
-  um_vpe_in_t   [NUM_VPE-1:0]         vpe_in_d, vpe_in_q;
-  um_bpe_in_t   [NUM_BPE-1:0]         bpe_in_d, bpe_in_q;
-  logic         [NUM_VPE-1:0]         vpe_valid_q;
-  logic         [NUM_BPE-1:0]         bpe_valid_q;
+  logic                       op_valid_q;
+  um_vpe_step_t [NUM_VPE-1:0] vpe_step_q;
+  um_bpe_step_t [NUM_BPE-1:0] bpe_step_q;
+  um_vpe_in_t [NUM_VPE-1:0] vpe_in_d, vpe_in_q;
+  um_bpe_in_t [NUM_BPE-1:0] bpe_in_d, bpe_in_q;
+  logic          [  NUM_VPE-1:0] vpe_valid_q;
+  logic          [  NUM_BPE-1:0] bpe_valid_q;
 
   // Store stage
-  logic          store_read_q;
-  um_store_tag_t store_read_tag_q;
-  logic          store_valid_q;
-  um_store_tag_t store_tag_q;
-  um_cpx_t [NUM_BANKS-1:0] store_v_q;
-  um_cpx_t [NUM_BANKS-1:0] store_l_q;
-  um_cpx_t [NUM_BANKS-1:0] store_p_q;
+  logic                          store_read_q;
+  um_store_tag_t                 store_read_tag_q;
+  logic                          store_valid_q;
+  um_store_tag_t                 store_tag_q;
+  um_cpx_t       [NUM_BANKS-1:0] store_v_q;
+  um_cpx_t       [NUM_BANKS-1:0] store_l_q;
+  um_cpx_t       [NUM_BANKS-1:0] store_p_q;
 
-  um_wb_t wb_q;
+  um_wb_t                        wb_q;
 
   // Operand of one PE input
-  function automatic um_flt_t pick_operand(
-    um_src_t                                src,
-    um_cpx_t [NUM_MEMS-1:0][NUM_BANKS-1:0]  data,
-    um_flt_t [SCALAR_BANKS-1:0]             scalars
-  );
+  function automatic um_flt_t pick_operand(um_src_t src,
+                                           um_cpx_t [NUM_MEMS-1:0][NUM_BANKS-1:0] data,
+                                           um_flt_t [SCALAR_BANKS-1:0] scalars);
     um_cpx_t word;
     case (src.kind)
       SRC_V:      word = data[MEM_V][src.bank];
@@ -104,14 +102,9 @@ module um_ctx
   endfunction
 
   // Result for one part of a word
-  function automatic um_flt_t pick_result(
-    um_wsrc_e                      source,
-    logic                          basis,
-    um_pe_idx_t                    pe,
-    um_vpe_out_t [NUM_VPE-1:0]     vpe_out,
-    um_bpe_out_t [NUM_BPE-1:0]     bpe_out,
-    um_flt_t                       load
-  );
+  function automatic um_flt_t pick_result(um_wsrc_e source, logic basis, um_pe_idx_t pe,
+                                          um_vpe_out_t [NUM_VPE-1:0] vpe_out,
+                                          um_bpe_out_t [NUM_BPE-1:0] bpe_out, um_flt_t load);
     case (source)
       WS_X:    return basis ? bpe_out[pe].x : vpe_out[pe].x;
       WS_Y:    return basis ? bpe_out[pe].y : vpe_out[pe].y;
@@ -126,16 +119,16 @@ module um_ctx
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        rd_en[m][b] = step_valid_i && issue.bank[m][b].en;
+        rd_en[m][b]   = step_valid_i && issue.bank[m][b].en;
         rd_word[m][b] = issue.bank[m][b].word;
       end
     end
     for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
-      scalar_rd_en[k] = step_valid_i && issue.scalar[k].en;
+      scalar_rd_en[k]   = step_valid_i && issue.scalar[k].en;
       scalar_rd_addr[k] = {issue.ctx, issue.scalar[k].hi};
     end
     for (int unsigned k = 0; k < DIR_BANKS; k++) begin
-      dir_rd_en[k] = step_valid_i && issue.dir[k].en;
+      dir_rd_en[k]   = step_valid_i && issue.dir[k].en;
       dir_rd_addr[k] = {issue.ctx, issue.dir[k].hi};
     end
   end
@@ -143,56 +136,56 @@ module um_ctx
   // Memories
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     um_ctx_mem u_mem (
-      .clk_i     (clk_i),
-      .rd_en_i   (rd_en[m]),
-      .rd_word_i (rd_word[m]),
-      .rd_data_o (rd_data[m]),
-      .wr_re_i   (wr_re_q[m]),
-      .wr_im_i   (wr_im_q[m]),
-      .wr_word_i (wr_word_q[m]),
-      .wr_data_i (wr_data_q[m])
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en[m]),
+        .rd_word_i(rd_word[m]),
+        .rd_data_o(rd_data[m]),
+        .wr_re_i  (wr_re_q[m]),
+        .wr_im_i  (wr_im_q[m]),
+        .wr_word_i(wr_word_q[m]),
+        .wr_data_i(wr_data_q[m])
     );
   end
 
   // Scalar file
   for (genvar k = 0; k < SCALAR_BANKS; k++) begin : g_scalar
     um_ram_1r1w #(
-      .WIDTH (FLT_W),
-      .DEPTH (SCALAR_WORDS)
+        .WIDTH(FLT_W),
+        .DEPTH(SCALAR_WORDS)
     ) u_bank (
-      .clk_i     (clk_i),
-      .rd_en_i   (scalar_rd_en[k]),
-      .rd_addr_i (scalar_rd_addr[k]),
-      .rd_data_o (scalar_rd_data[k]),
-      .wr_en_i   (scalar_wr_q[k]),
-      .wr_addr_i (scalar_addr_q[k]),
-      .wr_data_i (scalar_data_q[k])
+        .clk_i    (clk_i),
+        .rd_en_i  (scalar_rd_en[k]),
+        .rd_addr_i(scalar_rd_addr[k]),
+        .rd_data_o(scalar_rd_data[k]),
+        .wr_en_i  (scalar_wr_q[k]),
+        .wr_addr_i(scalar_addr_q[k]),
+        .wr_data_i(scalar_data_q[k])
     );
   end
 
   // Direction store
   for (genvar k = 0; k < DIR_BANKS; k++) begin : g_dir
     um_ram_1r1w #(
-      .WIDTH (DIR_W),
-      .DEPTH (DIR_WORDS)
+        .WIDTH(DIR_W),
+        .DEPTH(DIR_WORDS)
     ) u_bank (
-      .clk_i     (clk_i),
-      .rd_en_i   (dir_rd_en[k]),
-      .rd_addr_i (dir_rd_addr[k]),
-      .rd_data_o (dir_rd_data[k]),
-      .wr_en_i   (dir_wr_q[k]),
-      .wr_addr_i (dir_addr_q[k]),
-      .wr_data_i (dir_data_q[k])
+        .clk_i    (clk_i),
+        .rd_en_i  (dir_rd_en[k]),
+        .rd_addr_i(dir_rd_addr[k]),
+        .rd_data_o(dir_rd_data[k]),
+        .wr_en_i  (dir_wr_q[k]),
+        .wr_addr_i(dir_addr_q[k]),
+        .wr_data_i(dir_data_q[k])
     );
   end
 
   // Hold PE controls while the banks are read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_valid_q <= 1'b0;
+      op_valid_q   <= 1'b0;
       store_read_q <= 1'b0;
     end else begin
-      op_valid_q <= step_valid_i && (issue.kind == STEP_COMPUTE);
+      op_valid_q   <= step_valid_i && (issue.kind == STEP_COMPUTE);
       store_read_q <= step_valid_i && (issue.kind == STEP_STORE);
     end
   end
@@ -263,9 +256,9 @@ module um_ctx
 
   always_ff @(posedge clk_i) begin
     store_tag_q <= store_read_tag_q;
-    store_v_q <= rd_data[MEM_V];
-    store_l_q <= rd_data[MEM_L];
-    store_p_q <= rd_data[MEM_P];
+    store_v_q   <= rd_data[MEM_V];
+    store_l_q   <= rd_data[MEM_L];
+    store_p_q   <= rd_data[MEM_P];
   end
 
   assign store_valid_o = store_valid_q;
@@ -281,22 +274,38 @@ module um_ctx
         wr_re_d[m][b] = write.valid && write.bank[m][b].re.en;
         wr_im_d[m][b] = write.valid && write.bank[m][b].im.en;
         wr_word_d[m][b] = write.bank[m][b].word;
-        wr_data_d[m][b].re = pick_result(write.bank[m][b].re.src, write.bank[m][b].re.basis,
-                                         write.bank[m][b].re.pe, vpe_out_i, bpe_out_i,
-                                         load_data_i[b].re);
-        wr_data_d[m][b].im = pick_result(write.bank[m][b].im.src, write.bank[m][b].im.basis,
-                                         write.bank[m][b].im.pe, vpe_out_i, bpe_out_i,
-                                         load_data_i[b].im);
+        wr_data_d[m][b].re = pick_result(
+          write.bank[m][b].re.src,
+          write.bank[m][b].re.basis,
+          write.bank[m][b].re.pe,
+          vpe_out_i,
+          bpe_out_i,
+          load_data_i[b].re
+        );
+        wr_data_d[m][b].im = pick_result(
+          write.bank[m][b].im.src,
+          write.bank[m][b].im.basis,
+          write.bank[m][b].im.pe,
+          vpe_out_i,
+          bpe_out_i,
+          load_data_i[b].im
+        );
       end
     end
     for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
       scalar_wr_d[k] = write.valid && write.scalar[k].sel.en;
       scalar_addr_d[k] = {write.ctx, write.scalar[k].hi};
-      scalar_data_d[k] = pick_result(write.scalar[k].sel.src, write.scalar[k].sel.basis,
-                                     write.scalar[k].sel.pe, vpe_out_i, bpe_out_i, FLT_ZERO);
+      scalar_data_d[k] = pick_result(
+        write.scalar[k].sel.src,
+        write.scalar[k].sel.basis,
+        write.scalar[k].sel.pe,
+        vpe_out_i,
+        bpe_out_i,
+        FLT_ZERO
+      );
     end
     for (int unsigned k = 0; k < DIR_BANKS; k++) begin
-      dir_wr_d[k] = write.valid && write.dir[k].en;
+      dir_wr_d[k]   = write.valid && write.dir[k].en;
       dir_addr_d[k] = {write.ctx, write.dir[k].hi};
       dir_data_d[k] = vpe_out_i[write.dir[k].pe].dir;
     end
@@ -349,7 +358,7 @@ module um_ctx
         bank = (o == 0) ? issue.vpe[p].x.bank
              : (o == 1) ? issue.vpe[p].y.bank : issue.vpe[p].z.bank;
         if (issue.vpe[p].ctrl.valid && kind inside {SRC_V, SRC_L, SRC_P}) begin
-          operand_bank_off |= !issue.bank[kind - SRC_V][bank].en;
+          operand_bank_off |= !issue.bank[kind-SRC_V][bank].en;
         end
       end
     end
@@ -360,7 +369,7 @@ module um_ctx
         kind = (o == 0) ? issue.bpe[p].x.kind : issue.bpe[p].y.kind;
         bank = (o == 0) ? issue.bpe[p].x.bank : issue.bpe[p].y.bank;
         if (issue.bpe[p].ctrl.valid && kind inside {SRC_V, SRC_L, SRC_P}) begin
-          operand_bank_off |= !issue.bank[kind - SRC_V][bank].en;
+          operand_bank_off |= !issue.bank[kind-SRC_V][bank].en;
         end
       end
     end
@@ -381,8 +390,7 @@ module um_ctx
           um_wsel_t sel;
           sel = (part == 0) ? write.bank[m][b].re : write.bank[m][b].im;
           if (sel.en && sel.src inside {WS_X, WS_Y, WS_Z}) begin
-            result_missing |= sel.basis ? !bpe_out_i[sel.pe].valid
-                                        : !vpe_out_i[sel.pe].valid;
+            result_missing |= sel.basis ? !bpe_out_i[sel.pe].valid : !vpe_out_i[sel.pe].valid;
           end
         end
       end

@@ -3,14 +3,14 @@
 module um_ctx_mem
   import um_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic    [NUM_BANKS-1:0]             rd_en_i,
-  input  logic    [NUM_BANKS-1:0][WORD_W-1:0] rd_word_i,
-  output um_cpx_t [NUM_BANKS-1:0]             rd_data_o,
-  input  logic    [NUM_BANKS-1:0]             wr_re_i,
-  input  logic    [NUM_BANKS-1:0]             wr_im_i,
-  input  logic    [NUM_BANKS-1:0][WORD_W-1:0] wr_word_i,
-  input  um_cpx_t [NUM_BANKS-1:0]             wr_data_i
+    input  logic                                clk_i,
+    input  logic    [NUM_BANKS-1:0]             rd_en_i,
+    input  logic    [NUM_BANKS-1:0][WORD_W-1:0] rd_word_i,
+    output um_cpx_t [NUM_BANKS-1:0]             rd_data_o,
+    input  logic    [NUM_BANKS-1:0]             wr_re_i,
+    input  logic    [NUM_BANKS-1:0]             wr_im_i,
+    input  logic    [NUM_BANKS-1:0][WORD_W-1:0] wr_word_i,
+    input  um_cpx_t [NUM_BANKS-1:0]             wr_data_i
 );
 
   // Keep real and imaginary parts in separate RAMs
@@ -18,29 +18,29 @@ module um_ctx_mem
   // cannot read and write one word in the same cycle.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     um_ram_1r1w #(
-      .WIDTH (FLT_W),
-      .DEPTH (BANK_WORDS)
+        .WIDTH(FLT_W),
+        .DEPTH(BANK_WORDS)
     ) u_re (
-      .clk_i     (clk_i),
-      .rd_en_i   (rd_en_i[b]),
-      .rd_addr_i (rd_word_i[b]),
-      .rd_data_o (rd_data_o[b].re),
-      .wr_en_i   (wr_re_i[b]),
-      .wr_addr_i (wr_word_i[b]),
-      .wr_data_i (wr_data_i[b].re)
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i[b]),
+        .rd_addr_i(rd_word_i[b]),
+        .rd_data_o(rd_data_o[b].re),
+        .wr_en_i  (wr_re_i[b]),
+        .wr_addr_i(wr_word_i[b]),
+        .wr_data_i(wr_data_i[b].re)
     );
 
     um_ram_1r1w #(
-      .WIDTH (FLT_W),
-      .DEPTH (BANK_WORDS)
+        .WIDTH(FLT_W),
+        .DEPTH(BANK_WORDS)
     ) u_im (
-      .clk_i     (clk_i),
-      .rd_en_i   (rd_en_i[b]),
-      .rd_addr_i (rd_word_i[b]),
-      .rd_data_o (rd_data_o[b].im),
-      .wr_en_i   (wr_im_i[b]),
-      .wr_addr_i (wr_word_i[b]),
-      .wr_data_i (wr_data_i[b].im)
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i[b]),
+        .rd_addr_i(rd_word_i[b]),
+        .rd_data_o(rd_data_o[b].im),
+        .wr_en_i  (wr_im_i[b]),
+        .wr_addr_i(wr_word_i[b]),
+        .wr_data_i(wr_data_i[b].im)
     );
   end
 

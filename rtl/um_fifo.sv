@@ -1,27 +1,27 @@
 // Synchronous FIFO
 
 module um_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1),
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
-  input  logic               push_valid_i,
-  output logic               push_ready_o,
-  input  logic [WIDTH-1:0]   push_data_i,
-  output logic               pop_valid_o,
-  input  logic               pop_ready_i,
-  output logic [WIDTH-1:0]   pop_data_o,
-  output logic [COUNT_W-1:0] count_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               push_valid_i,
+    output logic               push_ready_o,
+    input  logic [  WIDTH-1:0] push_data_i,
+    output logic               pop_valid_o,
+    input  logic               pop_ready_i,
+    output logic [  WIDTH-1:0] pop_data_o,
+    output logic [COUNT_W-1:0] count_o
 );
 
   `include "um_assert.svh"
 
-  logic [WIDTH-1:0]   data_q [DEPTH];
-  logic [PTR_W-1:0]   wr_ptr_q;
-  logic [PTR_W-1:0]   rd_ptr_q;
+  logic [  WIDTH-1:0] data_q   [DEPTH];
+  logic [  PTR_W-1:0] wr_ptr_q;
+  logic [  PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
   logic               push;
   logic               pop;
@@ -38,7 +38,7 @@ module um_fifo #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;

@@ -3,45 +3,45 @@
 module um_jobq
   import um_pkg::*;
 (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Rings
-  input  um_ring_cfg_t    [NUM_RINGS-1:0]   ring_cfg_i,
-  input  logic            [NUM_RINGS-1:0]   ring_start_i,
-  input  logic            [NUM_RINGS-1:0]   ring_abort_i,
-  output um_ring_status_t [NUM_RINGS-1:0]   ring_status_o,
-  output logic            [NUM_RINGS-1:0]   ring_aborting_o,
-  output logic                              cpl_event_valid_o,
-  output um_cpl_event_t                     cpl_event_o,
-  output logic            [NUM_RINGS-1:0]   rec_error_o,
+    // Rings
+    input  um_ring_cfg_t    [NUM_RINGS-1:0] ring_cfg_i,
+    input  logic            [NUM_RINGS-1:0] ring_start_i,
+    input  logic            [NUM_RINGS-1:0] ring_abort_i,
+    output um_ring_status_t [NUM_RINGS-1:0] ring_status_o,
+    output logic            [NUM_RINGS-1:0] ring_aborting_o,
+    output logic                            cpl_event_valid_o,
+    output um_cpl_event_t                   cpl_event_o,
+    output logic            [NUM_RINGS-1:0] rec_error_o,
 
-  // Descriptor fetch
-  output logic                              desc_req_valid_o,
-  input  logic                              desc_req_ready_i,
-  output um_desc_req_t                      desc_req_o,
-  input  logic                              desc_beat_valid_i,
-  input  um_desc_beat_t                     desc_beat_i,
+    // Descriptor fetch
+    output logic          desc_req_valid_o,
+    input  logic          desc_req_ready_i,
+    output um_desc_req_t  desc_req_o,
+    input  logic          desc_beat_valid_i,
+    input  um_desc_beat_t desc_beat_i,
 
-  // Dispatch
-  output logic                              job_valid_o,
-  input  logic                              job_ready_i,
-  output um_job_t                           job_o,
+    // Dispatch
+    output logic    job_valid_o,
+    input  logic    job_ready_i,
+    output um_job_t job_o,
 
-  // Outcomes
-  input  logic                              ld_fin_valid_i,
-  input  um_job_fin_t                       ld_fin_i,
-  input  logic                              seq_fin_valid_i,
-  input  um_job_fin_t                       seq_fin_i,
-  input  logic                              st_fin_valid_i,
-  input  um_job_fin_t                       st_fin_i,
+    // Outcomes
+    input logic        ld_fin_valid_i,
+    input um_job_fin_t ld_fin_i,
+    input logic        seq_fin_valid_i,
+    input um_job_fin_t seq_fin_i,
+    input logic        st_fin_valid_i,
+    input um_job_fin_t st_fin_i,
 
-  // Completion records
-  output logic                              rec_req_valid_o,
-  input  logic                              rec_req_ready_i,
-  output um_rec_req_t                       rec_req_o,
-  input  logic                              rec_done_valid_i,
-  input  um_rec_done_t                      rec_done_i
+    // Completion records
+    output logic         rec_req_valid_o,
+    input  logic         rec_req_ready_i,
+    output um_rec_req_t  rec_req_o,
+    input  logic         rec_done_valid_i,
+    input  um_rec_done_t rec_done_i
 );
 
   `include "um_assert.svh"
@@ -53,50 +53,50 @@ module um_jobq
   localparam int unsigned OUT_W = $clog2(DESC_OUTSTANDING + 1);
 
   // Ring state
-  um_ring_idx_t [NUM_RINGS-1:0] sq_cons_q;
-  logic         [NUM_RINGS-1:0] parity_q;
-  logic         [NUM_RINGS-1:0] burst_error_q;
-  logic         [NUM_RINGS-1:0] aborting_q;
-  logic         [NUM_RINGS-1:0] busy;
-  logic         [NUM_RINGS-1:0] ring_gate;
-  logic         [NUM_RINGS-1:0] ring_error;
-  logic         [NUM_RINGS-1:0] rec_busy;
-  um_ring_idx_t [NUM_RINGS-1:0] cq_prod;
-  um_ring_idx_t [NUM_RINGS-1:0] error_index;
-  um_ring_idx_t [NUM_RINGS-1:0] issue_ptr;
-  um_ring_idx_t [NUM_RINGS-1:0] in_flight;
-  logic [HELD_W-1:0]            held     [NUM_RINGS];
-  logic [HELD_W-1:0]            reserved [NUM_RINGS];
-  logic [OUT_W-1:0]             outstanding [NUM_RINGS];
-  logic [DQ_W-1:0]              dq_count [NUM_RINGS];
+  um_ring_idx_t [  NUM_RINGS-1:0] sq_cons_q;
+  logic         [  NUM_RINGS-1:0] parity_q;
+  logic         [  NUM_RINGS-1:0] burst_error_q;
+  logic         [  NUM_RINGS-1:0] aborting_q;
+  logic         [  NUM_RINGS-1:0] busy;
+  logic         [  NUM_RINGS-1:0] ring_gate;
+  logic         [  NUM_RINGS-1:0] ring_error;
+  logic         [  NUM_RINGS-1:0] rec_busy;
+  um_ring_idx_t [  NUM_RINGS-1:0] cq_prod;
+  um_ring_idx_t [  NUM_RINGS-1:0] error_index;
+  um_ring_idx_t [  NUM_RINGS-1:0] issue_ptr;
+  um_ring_idx_t [  NUM_RINGS-1:0] in_flight;
+  logic         [     HELD_W-1:0] held            [NUM_RINGS];
+  logic         [     HELD_W-1:0] reserved        [NUM_RINGS];
+  logic         [      OUT_W-1:0] outstanding     [NUM_RINGS];
+  logic         [       DQ_W-1:0] dq_count        [NUM_RINGS];
 
   // Job table access
-  um_job_id_t             alloc_job;
-  logic                   alloc_free;
-  logic [JOB_ENTRIES-1:0] used;
-  logic [JOB_ENTRIES-1:0] done;
-  logic [JOB_ENTRIES-1:0] in_burst;
-  um_job_id_t             read_job;
-  um_status_e             read_status;
-  um_flags_t              read_flags;
-  um_perm_t               read_perm;
-  um_iter_t               read_iterations;
-  logic                   in_record_set;
-  um_job_id_t             in_record_job;
-  logic [JOB_ENTRIES-1:0] in_record_clear;
-  logic [JOB_ENTRIES-1:0] retire_set;
+  um_job_id_t                     alloc_job;
+  logic                           alloc_free;
+  logic         [JOB_ENTRIES-1:0] used;
+  logic         [JOB_ENTRIES-1:0] done;
+  logic         [JOB_ENTRIES-1:0] in_burst;
+  um_job_id_t                     read_job;
+  um_status_e                     read_status;
+  um_flags_t                      read_flags;
+  um_perm_t                       read_perm;
+  um_iter_t                       read_iterations;
+  logic                           in_record_set;
+  um_job_id_t                     in_record_job;
+  logic         [JOB_ENTRIES-1:0] in_record_clear;
+  logic         [JOB_ENTRIES-1:0] retire_set;
 
   // Check results
-  logic       result_valid;
-  um_ring_t   result_ring;
-  um_job_id_t result_job;
-  logic       result_parity;
-  logic       result_error;
-  logic       result_last;
-  um_status_e result_status;
-  um_job_t    result_job_data;
-  logic       burst_failed;
-  logic       commit_valid;
+  logic                           result_valid;
+  um_ring_t                       result_ring;
+  um_job_id_t                     result_job;
+  logic                           result_parity;
+  logic                           result_error;
+  logic                           result_last;
+  um_status_e                     result_status;
+  um_job_t                        result_job_data;
+  logic                           burst_failed;
+  logic                           commit_valid;
 
   // Fetch only from enabled, idle-state rings
   always_comb begin
@@ -107,33 +107,33 @@ module um_jobq
   end
 
   um_jobq_fetch #(
-    .DISPATCH_DEPTH   (DISPATCH_DEPTH),
-    .DESC_OUTSTANDING (DESC_OUTSTANDING)
+      .DISPATCH_DEPTH  (DISPATCH_DEPTH),
+      .DESC_OUTSTANDING(DESC_OUTSTANDING)
   ) u_fetch (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .ring_cfg_i       (ring_cfg_i),
-    .ring_start_i     (ring_start_i),
-    .ring_gate_i      (ring_gate),
-    .held_i           (held),
-    .dq_count_i       (dq_count),
-    .beat_valid_i     (desc_beat_valid_i),
-    .beat_ring_i      (desc_beat_i.ring),
-    .beat_last_i      (desc_beat_i.last),
-    .result_valid_i   (result_valid),
-    .result_ring_i    (result_ring),
-    .desc_req_valid_o (desc_req_valid_o),
-    .desc_req_ready_i (desc_req_ready_i),
-    .desc_req_o       (desc_req_o),
-    .reserved_o       (reserved),
-    .outstanding_o    (outstanding)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ring_cfg_i      (ring_cfg_i),
+      .ring_start_i    (ring_start_i),
+      .ring_gate_i     (ring_gate),
+      .held_i          (held),
+      .dq_count_i      (dq_count),
+      .beat_valid_i    (desc_beat_valid_i),
+      .beat_ring_i     (desc_beat_i.ring),
+      .beat_last_i     (desc_beat_i.last),
+      .result_valid_i  (result_valid),
+      .result_ring_i   (result_ring),
+      .desc_req_valid_o(desc_req_valid_o),
+      .desc_req_ready_i(desc_req_ready_i),
+      .desc_req_o      (desc_req_o),
+      .reserved_o      (reserved),
+      .outstanding_o   (outstanding)
   );
 
   // Consume descriptors in ring order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_cons_q <= '0;
-      parity_q <= '0;
+      parity_q  <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (ring_start_i[r]) begin
@@ -149,21 +149,21 @@ module um_jobq
   end
 
   um_jobq_check u_check (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .ring_cfg_i        (ring_cfg_i),
-    .beat_valid_i      (desc_beat_valid_i),
-    .beat_i            (desc_beat_i),
-    .beat_job_i        (alloc_job),
-    .beat_parity_i     (parity_q[desc_beat_i.ring]),
-    .result_valid_o    (result_valid),
-    .result_ring_o     (result_ring),
-    .result_job_o      (result_job),
-    .result_parity_o   (result_parity),
-    .result_error_o    (result_error),
-    .result_last_o     (result_last),
-    .result_status_o   (result_status),
-    .result_job_data_o (result_job_data)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ring_cfg_i       (ring_cfg_i),
+      .beat_valid_i     (desc_beat_valid_i),
+      .beat_i           (desc_beat_i),
+      .beat_job_i       (alloc_job),
+      .beat_parity_i    (parity_q[desc_beat_i.ring]),
+      .result_valid_o   (result_valid),
+      .result_ring_o    (result_ring),
+      .result_job_o     (result_job),
+      .result_parity_o  (result_parity),
+      .result_error_o   (result_error),
+      .result_last_o    (result_last),
+      .result_status_o  (result_status),
+      .result_job_data_o(result_job_data)
   );
 
   // Close a burst on its last beat, failing all of it on any read error
@@ -195,38 +195,38 @@ module um_jobq
     assign dq_rollback[r] = here && result_last && burst_failed;
 
     um_jobq_dispq #(
-      .DEPTH (DISPATCH_DEPTH)
+        .DEPTH(DISPATCH_DEPTH)
     ) u_dispq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (dq_push[r]),
-      .push_job_i   (result_job_data),
-      .commit_i     (dq_commit[r]),
-      .rollback_i   (dq_rollback[r]),
-      .head_valid_o (dq_head_valid[r]),
-      .head_o       (dq_head[r]),
-      .pop_i        (dq_pop[r]),
-      .count_o      (dq_count[r])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (dq_push[r]),
+        .push_job_i  (result_job_data),
+        .commit_i    (dq_commit[r]),
+        .rollback_i  (dq_rollback[r]),
+        .head_valid_o(dq_head_valid[r]),
+        .head_o      (dq_head[r]),
+        .pop_i       (dq_pop[r]),
+        .count_o     (dq_count[r])
     );
   end
 
   // Hand jobs to the load unit, round robin over rings
-  logic                 job_valid_q;
-  um_job_t              job_q;
-  um_ring_t             dispatch_rr_q;
-  logic [NUM_RINGS-1:0] dispatch_ready;
-  logic                 dispatch_any;
-  um_ring_t             dispatch_pick;
-  logic                 dispatch_load;
+  logic                     job_valid_q;
+  um_job_t                  job_q;
+  um_ring_t                 dispatch_rr_q;
+  logic     [NUM_RINGS-1:0] dispatch_ready;
+  logic                     dispatch_any;
+  um_ring_t                 dispatch_pick;
+  logic                     dispatch_load;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       dispatch_ready[r] = dq_head_valid[r] && !aborting_q[r] && !ring_abort_i[r];
     end
-    dispatch_any = |dispatch_ready;
+    dispatch_any  = |dispatch_ready;
     dispatch_pick = dispatch_rr_q;
     for (int k = NUM_RINGS - 1; k >= 0; k--) begin
-      if (dispatch_ready[2'(dispatch_rr_q + 2'(k))]) begin
+      if (dispatch_ready[2'(dispatch_rr_q+2'(k))]) begin
         dispatch_pick = 2'(dispatch_rr_q + 2'(k));
       end
     end
@@ -255,14 +255,14 @@ module um_jobq
   assign job_o = job_q;
 
   // Drain queued jobs of aborting rings as aborted, lowest ring first
-  logic [NUM_RINGS-1:0] drain_ready;
-  logic                 drain_valid;
-  um_ring_t             drain_ring;
+  logic     [NUM_RINGS-1:0] drain_ready;
+  logic                     drain_valid;
+  um_ring_t                 drain_ring;
 
   always_comb begin
     drain_ready = dq_head_valid & aborting_q;
     drain_valid = |drain_ready;
-    drain_ring = '0;
+    drain_ring  = '0;
     for (int r = NUM_RINGS - 1; r >= 0; r--) begin
       if (drain_ready[r]) begin
         drain_ring = um_ring_t'(r);
@@ -275,79 +275,79 @@ module um_jobq
   end
 
   um_jobq_table u_table (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .alloc_valid_i     (desc_beat_valid_i),
-    .alloc_ring_i      (desc_beat_i.ring),
-    .alloc_parity_i    (parity_q[desc_beat_i.ring]),
-    .alloc_job_o       (alloc_job),
-    .alloc_free_o      (alloc_free),
-    .result_valid_i    (result_valid),
-    .result_job_i      (result_job),
-    .result_status_i   (result_status),
-    .commit_valid_i    (commit_valid),
-    .commit_ring_i     (result_ring),
-    .commit_parity_i   (result_parity),
-    .commit_error_i    (burst_failed),
-    .ld_fin_valid_i    (ld_fin_valid_i),
-    .ld_fin_i          (ld_fin_i),
-    .seq_fin_valid_i   (seq_fin_valid_i),
-    .seq_fin_i         (seq_fin_i),
-    .st_fin_valid_i    (st_fin_valid_i),
-    .st_fin_i          (st_fin_i),
-    .drain_valid_i     (drain_valid),
-    .drain_job_i       (dq_head[drain_ring].job),
-    .ring_error_i      (ring_error),
-    .read_job_i        (read_job),
-    .read_status_o     (read_status),
-    .read_flags_o      (read_flags),
-    .read_perm_o       (read_perm),
-    .read_iterations_o (read_iterations),
-    .in_record_set_i   (in_record_set),
-    .in_record_job_i   (in_record_job),
-    .in_record_clear_i (in_record_clear),
-    .retire_set_i      (retire_set),
-    .used_o            (used),
-    .done_o            (done),
-    .in_burst_o        (in_burst),
-    .held_o            (held),
-    .cpl_event_valid_o (cpl_event_valid_o),
-    .cpl_event_o       (cpl_event_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (desc_beat_valid_i),
+      .alloc_ring_i     (desc_beat_i.ring),
+      .alloc_parity_i   (parity_q[desc_beat_i.ring]),
+      .alloc_job_o      (alloc_job),
+      .alloc_free_o     (alloc_free),
+      .result_valid_i   (result_valid),
+      .result_job_i     (result_job),
+      .result_status_i  (result_status),
+      .commit_valid_i   (commit_valid),
+      .commit_ring_i    (result_ring),
+      .commit_parity_i  (result_parity),
+      .commit_error_i   (burst_failed),
+      .ld_fin_valid_i   (ld_fin_valid_i),
+      .ld_fin_i         (ld_fin_i),
+      .seq_fin_valid_i  (seq_fin_valid_i),
+      .seq_fin_i        (seq_fin_i),
+      .st_fin_valid_i   (st_fin_valid_i),
+      .st_fin_i         (st_fin_i),
+      .drain_valid_i    (drain_valid),
+      .drain_job_i      (dq_head[drain_ring].job),
+      .ring_error_i     (ring_error),
+      .read_job_i       (read_job),
+      .read_status_o    (read_status),
+      .read_flags_o     (read_flags),
+      .read_perm_o      (read_perm),
+      .read_iterations_o(read_iterations),
+      .in_record_set_i  (in_record_set),
+      .in_record_job_i  (in_record_job),
+      .in_record_clear_i(in_record_clear),
+      .retire_set_i     (retire_set),
+      .used_o           (used),
+      .done_o           (done),
+      .in_burst_o       (in_burst),
+      .held_o           (held),
+      .cpl_event_valid_o(cpl_event_valid_o),
+      .cpl_event_o      (cpl_event_o)
   );
 
   um_jobq_rec u_rec (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .ring_cfg_i        (ring_cfg_i),
-    .ring_start_i      (ring_start_i),
-    .sq_cons_i         (sq_cons_q),
-    .alloc_valid_i     (desc_beat_valid_i),
-    .alloc_ring_i      (desc_beat_i.ring),
-    .alloc_job_i       (alloc_job),
-    .alloc_tag_i       (desc_beat_i.error ? 32'd0 : desc_beat_i.data[159:128]),
-    .used_i            (used),
-    .done_i            (done),
-    .read_job_o        (read_job),
-    .read_status_i     (read_status),
-    .read_flags_i      (read_flags),
-    .read_perm_i       (read_perm),
-    .read_iterations_i (read_iterations),
-    .in_record_set_o   (in_record_set),
-    .in_record_job_o   (in_record_job),
-    .in_record_clear_o (in_record_clear),
-    .retire_set_o      (retire_set),
-    .rec_req_valid_o   (rec_req_valid_o),
-    .rec_req_ready_i   (rec_req_ready_i),
-    .rec_req_o         (rec_req_o),
-    .rec_done_valid_i  (rec_done_valid_i),
-    .rec_done_i        (rec_done_i),
-    .ring_error_o      (ring_error),
-    .cq_prod_o         (cq_prod),
-    .error_index_o     (error_index),
-    .issue_ptr_o       (issue_ptr),
-    .in_flight_o       (in_flight),
-    .rec_busy_o        (rec_busy),
-    .rec_error_o       (rec_error_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ring_cfg_i       (ring_cfg_i),
+      .ring_start_i     (ring_start_i),
+      .sq_cons_i        (sq_cons_q),
+      .alloc_valid_i    (desc_beat_valid_i),
+      .alloc_ring_i     (desc_beat_i.ring),
+      .alloc_job_i      (alloc_job),
+      .alloc_tag_i      (desc_beat_i.error ? 32'd0 : desc_beat_i.data[159:128]),
+      .used_i           (used),
+      .done_i           (done),
+      .read_job_o       (read_job),
+      .read_status_i    (read_status),
+      .read_flags_i     (read_flags),
+      .read_perm_i      (read_perm),
+      .read_iterations_i(read_iterations),
+      .in_record_set_o  (in_record_set),
+      .in_record_job_o  (in_record_job),
+      .in_record_clear_o(in_record_clear),
+      .retire_set_o     (retire_set),
+      .rec_req_valid_o  (rec_req_valid_o),
+      .rec_req_ready_i  (rec_req_ready_i),
+      .rec_req_o        (rec_req_o),
+      .rec_done_valid_i (rec_done_valid_i),
+      .rec_done_i       (rec_done_i),
+      .ring_error_o     (ring_error),
+      .cq_prod_o        (cq_prod),
+      .error_index_o    (error_index),
+      .issue_ptr_o      (issue_ptr),
+      .in_flight_o      (in_flight),
+      .rec_busy_o       (rec_busy),
+      .rec_error_o      (rec_error_o)
   );
 
   // Abort until the ring holds nothing
@@ -397,8 +397,11 @@ module um_jobq
     `UM_ASSERT(records_in_order,
                !ring_error[r] |-> (RING_IDX_W'(cq_prod[r] + in_flight[r]) == issue_ptr[r]))
     `UM_ASSERT(cq_prod_moves_on_done,
-               !(rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r)))
-               |=> $stable(cq_prod[r]) || $past(ring_start_i[r]))
+               !(rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r))) |=> $stable(
+                   cq_prod[r]
+               ) || $past(
+                   ring_start_i[r]
+               ))
   end
 
   // Check reorder invariants as immediate assertions, the form the formal flow reads
@@ -417,30 +420,29 @@ module um_jobq
     if (checks_on_q) begin
       logic [HELD_W+2:0] held_sum;
       logic [HELD_W+2:0] used_count;
-      held_sum = '0;
+      held_sum   = '0;
       used_count = '0;
       for (int r = 0; r < NUM_RINGS; r++) begin
         held_sum = held_sum + (HELD_W + 3)'(held[r]) + (HELD_W + 3)'(reserved[r]);
         assert (RING_IDX_W'(sq_cons_q[r] - issue_ptr[r]) <= RING_IDX_W'(JOB_ENTRIES))
-          else $error("%m: order queue of ring %0d overflows", r);
+        else $error("%m: order queue of ring %0d overflows", r);
         assert (ring_error[r] || (RING_IDX_W'(cq_prod[r] + in_flight[r]) == issue_ptr[r]))
-          else $error("%m: ring %0d publishes out of order", r);
+        else $error("%m: ring %0d publishes out of order", r);
         assert (ring_error[r] || (in_flight[r] <= RING_IDX_W'(2 * REC_BURST_MAX)))
-          else $error("%m: ring %0d has too many records in flight", r);
-        assert (held[r] >= HELD_W'(RING_IDX_W'(sq_cons_q[r] - issue_ptr[r]))
-                || ring_error[r])
-          else $error("%m: ring %0d queues a job without an entry", r);
+        else $error("%m: ring %0d has too many records in flight", r);
+        assert (held[r] >= HELD_W'(RING_IDX_W'(sq_cons_q[r] - issue_ptr[r])) || ring_error[r])
+        else $error("%m: ring %0d queues a job without an entry", r);
       end
       for (int e = 0; e < JOB_ENTRIES; e++) begin
         used_count = used_count + (HELD_W + 3)'(used[e]);
         assert (used[e] || (!done[e] && !in_burst[e]))
-          else $error("%m: free entry %0d carries state", e);
+        else $error("%m: free entry %0d carries state", e);
       end
       assert (held_sum <= (HELD_W + 3)'(JOB_ENTRIES))
-        else $error("%m: entries over-committed");
+      else $error("%m: entries over-committed");
       assert (used_count == (HELD_W + 3)'(held[0]) + (HELD_W + 3)'(held[1])
               + (HELD_W + 3)'(held[2]) + (HELD_W + 3)'(held[3]))
-        else $error("%m: held counts disagree with the table");
+      else $error("%m: held counts disagree with the table");
     end
   end
 `endif

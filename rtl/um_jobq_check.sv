@@ -3,23 +3,23 @@
 module um_jobq_check
   import um_pkg::*;
 (
-  input  logic                           clk_i,
-  input  logic                           rst_ni,
-  input  um_ring_cfg_t [NUM_RINGS-1:0]   ring_cfg_i,
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input um_ring_cfg_t [NUM_RINGS-1:0] ring_cfg_i,
 
-  input  logic                           beat_valid_i,
-  input  um_desc_beat_t                  beat_i,
-  input  um_job_id_t                     beat_job_i,
-  input  logic                           beat_parity_i,
+    input logic          beat_valid_i,
+    input um_desc_beat_t beat_i,
+    input um_job_id_t    beat_job_i,
+    input logic          beat_parity_i,
 
-  output logic                           result_valid_o,
-  output um_ring_t                       result_ring_o,
-  output um_job_id_t                     result_job_o,
-  output logic                           result_parity_o,
-  output logic                           result_error_o,
-  output logic                           result_last_o,
-  output um_status_e                     result_status_o,
-  output um_job_t                        result_job_data_o
+    output logic       result_valid_o,
+    output um_ring_t   result_ring_o,
+    output um_job_id_t result_job_o,
+    output logic       result_parity_o,
+    output logic       result_error_o,
+    output logic       result_last_o,
+    output um_status_e result_status_o,
+    output um_job_t    result_job_data_o
 );
 
   localparam int unsigned SIZE_W = 11;
@@ -30,22 +30,24 @@ module um_jobq_check
   // Bytes of one matrix rounded up to 32
   function automatic size_t matrix_bytes(logic [3:0] order, logic wide);
     size_t bytes;
-    unique case ({wide, order})
-      {1'b0, 4'd2}: bytes = SIZE_W'(32);
-      {1'b0, 4'd3}: bytes = SIZE_W'(64);
-      {1'b0, 4'd4}: bytes = SIZE_W'(64);
-      {1'b0, 4'd5}: bytes = SIZE_W'(128);
-      {1'b0, 4'd6}: bytes = SIZE_W'(160);
-      {1'b0, 4'd7}: bytes = SIZE_W'(224);
-      {1'b0, 4'd8}: bytes = SIZE_W'(256);
-      {1'b1, 4'd2}: bytes = SIZE_W'(32);
-      {1'b1, 4'd3}: bytes = SIZE_W'(96);
-      {1'b1, 4'd4}: bytes = SIZE_W'(128);
-      {1'b1, 4'd5}: bytes = SIZE_W'(224);
-      {1'b1, 4'd6}: bytes = SIZE_W'(288);
-      {1'b1, 4'd7}: bytes = SIZE_W'(416);
-      {1'b1, 4'd8}: bytes = SIZE_W'(512);
-      default:      bytes = '0;
+    unique case ({
+      wide, order
+    })
+      {1'b0, 4'd2} : bytes = SIZE_W'(32);
+      {1'b0, 4'd3} : bytes = SIZE_W'(64);
+      {1'b0, 4'd4} : bytes = SIZE_W'(64);
+      {1'b0, 4'd5} : bytes = SIZE_W'(128);
+      {1'b0, 4'd6} : bytes = SIZE_W'(160);
+      {1'b0, 4'd7} : bytes = SIZE_W'(224);
+      {1'b0, 4'd8} : bytes = SIZE_W'(256);
+      {1'b1, 4'd2} : bytes = SIZE_W'(32);
+      {1'b1, 4'd3} : bytes = SIZE_W'(96);
+      {1'b1, 4'd4} : bytes = SIZE_W'(128);
+      {1'b1, 4'd5} : bytes = SIZE_W'(224);
+      {1'b1, 4'd6} : bytes = SIZE_W'(288);
+      {1'b1, 4'd7} : bytes = SIZE_W'(416);
+      {1'b1, 4'd8} : bytes = SIZE_W'(512);
+      default:       bytes = '0;
     endcase
     return bytes;
   endfunction
@@ -53,64 +55,66 @@ module um_jobq_check
   // Output region, two matrices or three for GMD
   function automatic size_t region_bytes(logic [3:0] order, logic wide, logic three);
     size_t bytes;
-    unique case ({three, wide, order})
-      {2'b00, 4'd2}: bytes = SIZE_W'(64);
-      {2'b00, 4'd3}: bytes = SIZE_W'(128);
-      {2'b00, 4'd4}: bytes = SIZE_W'(128);
-      {2'b00, 4'd5}: bytes = SIZE_W'(256);
-      {2'b00, 4'd6}: bytes = SIZE_W'(320);
-      {2'b00, 4'd7}: bytes = SIZE_W'(448);
-      {2'b00, 4'd8}: bytes = SIZE_W'(512);
-      {2'b01, 4'd2}: bytes = SIZE_W'(64);
-      {2'b01, 4'd3}: bytes = SIZE_W'(192);
-      {2'b01, 4'd4}: bytes = SIZE_W'(256);
-      {2'b01, 4'd5}: bytes = SIZE_W'(448);
-      {2'b01, 4'd6}: bytes = SIZE_W'(576);
-      {2'b01, 4'd7}: bytes = SIZE_W'(832);
-      {2'b01, 4'd8}: bytes = SIZE_W'(1024);
-      {2'b10, 4'd2}: bytes = SIZE_W'(96);
-      {2'b10, 4'd3}: bytes = SIZE_W'(192);
-      {2'b10, 4'd4}: bytes = SIZE_W'(192);
-      {2'b10, 4'd5}: bytes = SIZE_W'(384);
-      {2'b10, 4'd6}: bytes = SIZE_W'(480);
-      {2'b10, 4'd7}: bytes = SIZE_W'(672);
-      {2'b10, 4'd8}: bytes = SIZE_W'(768);
-      {2'b11, 4'd2}: bytes = SIZE_W'(96);
-      {2'b11, 4'd3}: bytes = SIZE_W'(288);
-      {2'b11, 4'd4}: bytes = SIZE_W'(384);
-      {2'b11, 4'd5}: bytes = SIZE_W'(672);
-      {2'b11, 4'd6}: bytes = SIZE_W'(864);
-      {2'b11, 4'd7}: bytes = SIZE_W'(1248);
-      {2'b11, 4'd8}: bytes = SIZE_W'(1536);
-      default:       bytes = '0;
+    unique case ({
+      three, wide, order
+    })
+      {2'b00, 4'd2} : bytes = SIZE_W'(64);
+      {2'b00, 4'd3} : bytes = SIZE_W'(128);
+      {2'b00, 4'd4} : bytes = SIZE_W'(128);
+      {2'b00, 4'd5} : bytes = SIZE_W'(256);
+      {2'b00, 4'd6} : bytes = SIZE_W'(320);
+      {2'b00, 4'd7} : bytes = SIZE_W'(448);
+      {2'b00, 4'd8} : bytes = SIZE_W'(512);
+      {2'b01, 4'd2} : bytes = SIZE_W'(64);
+      {2'b01, 4'd3} : bytes = SIZE_W'(192);
+      {2'b01, 4'd4} : bytes = SIZE_W'(256);
+      {2'b01, 4'd5} : bytes = SIZE_W'(448);
+      {2'b01, 4'd6} : bytes = SIZE_W'(576);
+      {2'b01, 4'd7} : bytes = SIZE_W'(832);
+      {2'b01, 4'd8} : bytes = SIZE_W'(1024);
+      {2'b10, 4'd2} : bytes = SIZE_W'(96);
+      {2'b10, 4'd3} : bytes = SIZE_W'(192);
+      {2'b10, 4'd4} : bytes = SIZE_W'(192);
+      {2'b10, 4'd5} : bytes = SIZE_W'(384);
+      {2'b10, 4'd6} : bytes = SIZE_W'(480);
+      {2'b10, 4'd7} : bytes = SIZE_W'(672);
+      {2'b10, 4'd8} : bytes = SIZE_W'(768);
+      {2'b11, 4'd2} : bytes = SIZE_W'(96);
+      {2'b11, 4'd3} : bytes = SIZE_W'(288);
+      {2'b11, 4'd4} : bytes = SIZE_W'(384);
+      {2'b11, 4'd5} : bytes = SIZE_W'(672);
+      {2'b11, 4'd6} : bytes = SIZE_W'(864);
+      {2'b11, 4'd7} : bytes = SIZE_W'(1248);
+      {2'b11, 4'd8} : bytes = SIZE_W'(1536);
+      default:        bytes = '0;
     endcase
     return bytes;
   endfunction
 
   // Reserved descriptor bits are ignored and the tag is stored by the caller
   /* verilator lint_off UNUSEDSIGNAL */
-  um_desc_t desc;
+  um_desc_t               desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     in_wide;
-  logic     gmd;
-  size_t    in_size;
-  size_t    out_size;
+  logic                   in_wide;
+  logic                   gmd;
+  size_t                  in_size;
+  size_t                  out_size;
 
   // Register the descriptor and its checks
-  logic                 valid_q;
-  um_ring_t             ring_q;
-  um_job_id_t           job_q;
-  logic                 parity_q;
-  logic                 error_q;
-  logic                 last_q;
-  um_job_t              job_data_q;
-  logic                 bad_mode_q;
-  logic                 bad_order_q;
-  logic                 bad_iter_q;
-  logic                 misaligned_q;
-  logic                 unsupported_q;
-  logic [END_W-1:0]     in_end_q;
-  logic [END_W-1:0]     out_end_q;
+  logic                   valid_q;
+  um_ring_t               ring_q;
+  um_job_id_t             job_q;
+  logic                   parity_q;
+  logic                   error_q;
+  logic                   last_q;
+  um_job_t                job_data_q;
+  logic                   bad_mode_q;
+  logic                   bad_order_q;
+  logic                   bad_iter_q;
+  logic                   misaligned_q;
+  logic                   unsupported_q;
+  logic       [END_W-1:0] in_end_q;
+  logic       [END_W-1:0] out_end_q;
 
   assign desc = um_desc_t'(beat_i.data);
   assign in_wide = (desc.in_fmt == 2'(IN_B32));

@@ -3,36 +3,36 @@
 module um_jobq_dispq
   import um_pkg::*;
 #(
-  parameter int unsigned DEPTH = 16,
-  localparam int unsigned PTR_W = $clog2(DEPTH) + 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned DEPTH   = 16,
+    localparam int unsigned PTR_W   = $clog2(DEPTH) + 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic               push_i,
-  input  um_job_t            push_job_i,
-  input  logic               commit_i,
-  input  logic               rollback_i,
+    input logic    push_i,
+    input um_job_t push_job_i,
+    input logic    commit_i,
+    input logic    rollback_i,
 
-  output logic               head_valid_o,
-  output um_job_t            head_o,
-  input  logic               pop_i,
+    output logic    head_valid_o,
+    output um_job_t head_o,
+    input  logic    pop_i,
 
-  output logic [COUNT_W-1:0] count_o
+    output logic [COUNT_W-1:0] count_o
 );
 
   `include "um_assert.svh"
 
   localparam int unsigned IDX_W = PTR_W - 1;
 
-  logic [PTR_W-1:0] wr_ptr_q;
-  logic [PTR_W-1:0] commit_ptr_q;
-  logic [PTR_W-1:0] rd_ptr_q;
-  logic             head_valid_q;
-  logic [PTR_W-1:0] wr_ptr_next;
-  logic             read;
-  um_job_t          rd_data;
+  logic    [PTR_W-1:0] wr_ptr_q;
+  logic    [PTR_W-1:0] commit_ptr_q;
+  logic    [PTR_W-1:0] rd_ptr_q;
+  logic                head_valid_q;
+  logic    [PTR_W-1:0] wr_ptr_next;
+  logic                read;
+  um_job_t             rd_data;
 
   // Pull the next committed entry into the head
   assign read = (rd_ptr_q != commit_ptr_q) && (!head_valid_q || pop_i);
@@ -63,16 +63,16 @@ module um_jobq_dispq
   end
 
   um_ram_1r1w #(
-    .WIDTH ($bits(um_job_t)),
-    .DEPTH (DEPTH)
+      .WIDTH($bits(um_job_t)),
+      .DEPTH(DEPTH)
   ) u_ram (
-    .clk_i     (clk_i),
-    .rd_en_i   (read),
-    .rd_addr_i (rd_ptr_q[IDX_W-1:0]),
-    .rd_data_o (rd_data),
-    .wr_en_i   (push_i),
-    .wr_addr_i (wr_ptr_q[IDX_W-1:0]),
-    .wr_data_i (push_job_i)
+      .clk_i    (clk_i),
+      .rd_en_i  (read),
+      .rd_addr_i(rd_ptr_q[IDX_W-1:0]),
+      .rd_data_o(rd_data),
+      .wr_en_i  (push_i),
+      .wr_addr_i(wr_ptr_q[IDX_W-1:0]),
+      .wr_data_i(push_job_i)
   );
 
   assign head_valid_o = head_valid_q;

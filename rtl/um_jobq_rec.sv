@@ -3,46 +3,46 @@
 module um_jobq_rec
   import um_pkg::*;
 (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  um_ring_cfg_t   [NUM_RINGS-1:0]      ring_cfg_i,
-  input  logic           [NUM_RINGS-1:0]      ring_start_i,
-  input  um_ring_idx_t   [NUM_RINGS-1:0]      sq_cons_i,
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input um_ring_cfg_t [NUM_RINGS-1:0] ring_cfg_i,
+    input logic         [NUM_RINGS-1:0] ring_start_i,
+    input um_ring_idx_t [NUM_RINGS-1:0] sq_cons_i,
 
-  // Order queue and tag writes on arrival
-  input  logic                                alloc_valid_i,
-  input  um_ring_t                            alloc_ring_i,
-  input  um_job_id_t                          alloc_job_i,
-  input  logic [31:0]                         alloc_tag_i,
+    // Order queue and tag writes on arrival
+    input logic              alloc_valid_i,
+    input um_ring_t          alloc_ring_i,
+    input um_job_id_t        alloc_job_i,
+    input logic       [31:0] alloc_tag_i,
 
-  // Job table access
-  input  logic           [JOB_ENTRIES-1:0]    used_i,
-  input  logic           [JOB_ENTRIES-1:0]    done_i,
-  output um_job_id_t                          read_job_o,
-  input  um_status_e                          read_status_i,
-  input  um_flags_t                           read_flags_i,
-  input  um_perm_t                            read_perm_i,
-  input  um_iter_t                            read_iterations_i,
-  output logic                                in_record_set_o,
-  output um_job_id_t                          in_record_job_o,
-  output logic           [JOB_ENTRIES-1:0]    in_record_clear_o,
-  output logic           [JOB_ENTRIES-1:0]    retire_set_o,
+    // Job table access
+    input  logic       [JOB_ENTRIES-1:0] used_i,
+    input  logic       [JOB_ENTRIES-1:0] done_i,
+    output um_job_id_t                   read_job_o,
+    input  um_status_e                   read_status_i,
+    input  um_flags_t                    read_flags_i,
+    input  um_perm_t                     read_perm_i,
+    input  um_iter_t                     read_iterations_i,
+    output logic                         in_record_set_o,
+    output um_job_id_t                   in_record_job_o,
+    output logic       [JOB_ENTRIES-1:0] in_record_clear_o,
+    output logic       [JOB_ENTRIES-1:0] retire_set_o,
 
-  // Record bursts
-  output logic                                rec_req_valid_o,
-  input  logic                                rec_req_ready_i,
-  output um_rec_req_t                         rec_req_o,
-  input  logic                                rec_done_valid_i,
-  input  um_rec_done_t                        rec_done_i,
+    // Record bursts
+    output logic         rec_req_valid_o,
+    input  logic         rec_req_ready_i,
+    output um_rec_req_t  rec_req_o,
+    input  logic         rec_done_valid_i,
+    input  um_rec_done_t rec_done_i,
 
-  // Ring state
-  output logic           [NUM_RINGS-1:0]      ring_error_o,
-  output um_ring_idx_t   [NUM_RINGS-1:0]      cq_prod_o,
-  output um_ring_idx_t   [NUM_RINGS-1:0]      error_index_o,
-  output um_ring_idx_t   [NUM_RINGS-1:0]      issue_ptr_o,
-  output um_ring_idx_t   [NUM_RINGS-1:0]      in_flight_o,
-  output logic           [NUM_RINGS-1:0]      rec_busy_o,
-  output logic           [NUM_RINGS-1:0]      rec_error_o
+    // Ring state
+    output logic         [NUM_RINGS-1:0] ring_error_o,
+    output um_ring_idx_t [NUM_RINGS-1:0] cq_prod_o,
+    output um_ring_idx_t [NUM_RINGS-1:0] error_index_o,
+    output um_ring_idx_t [NUM_RINGS-1:0] issue_ptr_o,
+    output um_ring_idx_t [NUM_RINGS-1:0] in_flight_o,
+    output logic         [NUM_RINGS-1:0] rec_busy_o,
+    output logic         [NUM_RINGS-1:0] rec_error_o
 );
 
   `include "um_assert.svh"
@@ -69,139 +69,139 @@ module um_jobq_rec
   } asm_state_e;
 
   // Ring pointers and error state
-  um_ring_idx_t [NUM_RINGS-1:0] issue_ptr_q;
-  um_ring_idx_t [NUM_RINGS-1:0] cq_prod_q;
-  um_ring_idx_t [NUM_RINGS-1:0] error_index_q;
-  um_ring_idx_t [NUM_RINGS-1:0] in_flight_q;
-  logic         [NUM_RINGS-1:0] error_q;
-  logic         [NUM_RINGS-1:0] rec_error_q;
-  logic         [NUM_RINGS-1:0] hint_valid_q;
-  um_job_id_t   [NUM_RINGS-1:0] hint_job_q;
-  count_t       [NUM_RINGS-1:0] limit_q;
-  um_addr_t     [NUM_RINGS-1:0] addr_q;
+  um_ring_idx_t [    NUM_RINGS-1:0] issue_ptr_q;
+  um_ring_idx_t [    NUM_RINGS-1:0] cq_prod_q;
+  um_ring_idx_t [    NUM_RINGS-1:0] error_index_q;
+  um_ring_idx_t [    NUM_RINGS-1:0] in_flight_q;
+  logic         [    NUM_RINGS-1:0] error_q;
+  logic         [    NUM_RINGS-1:0] rec_error_q;
+  logic         [    NUM_RINGS-1:0] hint_valid_q;
+  um_job_id_t   [    NUM_RINGS-1:0] hint_job_q;
+  count_t       [    NUM_RINGS-1:0] limit_q;
+  um_addr_t     [    NUM_RINGS-1:0] addr_q;
 
   // Assembler state
-  asm_state_e                     state_q;
-  um_ring_t                       cur_q;
-  um_ring_t                       rr_q;
-  um_ring_idx_t                   next_pos_q;
-  count_t                         issued_q;
-  count_t                         taken_q;
-  count_t                         cur_limit_q;
-  logic                           stop_q;
-  logic                           p1_valid_q;
-  logic                           p2_valid_q;
-  logic [SLOT_W-1:0]              p2_slot_q;
-  um_status_e                     p2_status_q;
-  um_flags_t                      p2_flags_q;
-  um_perm_t                       p2_perm_q;
-  um_iter_t                       p2_iter_q;
-  um_job_id_t [REC_BURST_MAX-1:0] list_q;
-  um_addr_t                       burst_addr_q;
-  um_record_t [REC_BURST_MAX-1:0] records_q;
+  asm_state_e                       state_q;
+  um_ring_t                         cur_q;
+  um_ring_t                         rr_q;
+  um_ring_idx_t                     next_pos_q;
+  count_t                           issued_q;
+  count_t                           taken_q;
+  count_t                           cur_limit_q;
+  logic                             stop_q;
+  logic                             p1_valid_q;
+  logic                             p2_valid_q;
+  logic         [       SLOT_W-1:0] p2_slot_q;
+  um_status_e                       p2_status_q;
+  um_flags_t                        p2_flags_q;
+  um_perm_t                         p2_perm_q;
+  um_iter_t                         p2_iter_q;
+  um_job_id_t   [REC_BURST_MAX-1:0] list_q;
+  um_addr_t                         burst_addr_q;
+  um_record_t   [REC_BURST_MAX-1:0] records_q;
 
   // Allow two bursts per ring in flight, because one burst per write round trip of
   // about 100 cycles would hold a ring below one record every 12 cycles
-  logic   [NUM_RINGS-1:0] fifo_push;
-  logic   [NUM_RINGS-1:0] fifo_pop;
-  logic   [NUM_RINGS-1:0] fifo_ready;
-  logic   [NUM_RINGS-1:0] fifo_valid;
-  burst_t [NUM_RINGS-1:0] fifo_data;
-  logic   [1:0]           fifo_count [NUM_RINGS];
-  burst_t                 push_burst;
+  logic         [    NUM_RINGS-1:0] fifo_push;
+  logic         [    NUM_RINGS-1:0] fifo_pop;
+  logic         [    NUM_RINGS-1:0] fifo_ready;
+  logic         [    NUM_RINGS-1:0] fifo_valid;
+  burst_t       [    NUM_RINGS-1:0] fifo_data;
+  logic         [              1:0] fifo_count    [NUM_RINGS];
+  burst_t                           push_burst;
 
   assign push_burst.count = taken_q;
-  assign push_burst.jobs = list_q;
+  assign push_burst.jobs  = list_q;
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_burst_fifo
     assign fifo_push[r] = (state_q == A_REQ) && rec_req_ready_i && (cur_q == um_ring_t'(r));
-    assign fifo_pop[r] = rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r));
+    assign fifo_pop[r]  = rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r));
 
     um_fifo #(
-      .WIDTH ($bits(burst_t)),
-      .DEPTH (REC_OUTSTANDING)
+        .WIDTH($bits(burst_t)),
+        .DEPTH(REC_OUTSTANDING)
     ) u_fifo (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_valid_i (fifo_push[r]),
-      .push_ready_o (fifo_ready[r]),
-      .push_data_i  (push_burst),
-      .pop_valid_o  (fifo_valid[r]),
-      .pop_ready_i  (fifo_pop[r]),
-      .pop_data_o   (fifo_data[r]),
-      .count_o      (fifo_count[r])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(fifo_push[r]),
+        .push_ready_o(fifo_ready[r]),
+        .push_data_i (push_burst),
+        .pop_valid_o (fifo_valid[r]),
+        .pop_ready_i (fifo_pop[r]),
+        .pop_data_o  (fifo_data[r]),
+        .count_o     (fifo_count[r])
     );
   end
 
   // Order queue and tags
-  logic                 oq_read;
-  logic [OQ_ADDR_W-1:0] oq_read_addr;
-  um_job_id_t           oq_job;
-  logic                 tag_read;
-  logic [31:0]          tag_data;
+  logic                       oq_read;
+  logic       [OQ_ADDR_W-1:0] oq_read_addr;
+  um_job_id_t                 oq_job;
+  logic                       tag_read;
+  logic       [         31:0] tag_data;
 
   um_ram_1r1w #(
-    .WIDTH (JOB_ID_W),
-    .DEPTH (NUM_RINGS * JOB_ENTRIES)
+      .WIDTH(JOB_ID_W),
+      .DEPTH(NUM_RINGS * JOB_ENTRIES)
   ) u_order (
-    .clk_i     (clk_i),
-    .rd_en_i   (oq_read),
-    .rd_addr_i (oq_read_addr),
-    .rd_data_o (oq_job),
-    .wr_en_i   (alloc_valid_i),
-    .wr_addr_i ({alloc_ring_i, sq_cons_i[alloc_ring_i][POS_W-1:0]}),
-    .wr_data_i (alloc_job_i)
+      .clk_i    (clk_i),
+      .rd_en_i  (oq_read),
+      .rd_addr_i(oq_read_addr),
+      .rd_data_o(oq_job),
+      .wr_en_i  (alloc_valid_i),
+      .wr_addr_i({alloc_ring_i, sq_cons_i[alloc_ring_i][POS_W-1:0]}),
+      .wr_data_i(alloc_job_i)
   );
 
   um_ram_1r1w #(
-    .WIDTH (32),
-    .DEPTH (JOB_ENTRIES)
+      .WIDTH(32),
+      .DEPTH(JOB_ENTRIES)
   ) u_tag (
-    .clk_i     (clk_i),
-    .rd_en_i   (tag_read),
-    .rd_addr_i (oq_job),
-    .rd_data_o (tag_data),
-    .wr_en_i   (alloc_valid_i),
-    .wr_addr_i (alloc_job_i),
-    .wr_data_i (alloc_tag_i)
+      .clk_i    (clk_i),
+      .rd_en_i  (tag_read),
+      .rd_addr_i(oq_job),
+      .rd_data_o(tag_data),
+      .wr_en_i  (alloc_valid_i),
+      .wr_addr_i(alloc_job_i),
+      .wr_data_i(alloc_tag_i)
   );
 
   // Precompute burst limit and address per ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       limit_q <= '0;
-      addr_q <= '0;
+      addr_q  <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        logic [SIZE_W-1:0] size;
-        logic [SIZE_W-1:0] used;
-        logic [SIZE_W-1:0] slot;
-        logic [SIZE_W-1:0] space;
-        logic [SIZE_W-1:0] wrap;
-        logic [7:0]        low;
-        logic [8:0]        room;
-        count_t            limit;
-        size = SIZE_W'(1) << ring_cfg_i[r].cq_log2_size;
-        used = SIZE_W'(issue_ptr_q[r] - ring_cfg_i[r].cq_cons);
-        slot = SIZE_W'(issue_ptr_q[r]) & (size - 1'b1);
+        logic   [SIZE_W-1:0] size;
+        logic   [SIZE_W-1:0] used;
+        logic   [SIZE_W-1:0] slot;
+        logic   [SIZE_W-1:0] space;
+        logic   [SIZE_W-1:0] wrap;
+        logic   [       7:0] low;
+        logic   [       8:0] room;
+        count_t              limit;
+        size  = SIZE_W'(1) << ring_cfg_i[r].cq_log2_size;
+        used  = SIZE_W'(issue_ptr_q[r] - ring_cfg_i[r].cq_cons);
+        slot  = SIZE_W'(issue_ptr_q[r]) & (size - 1'b1);
         space = (used > size) ? '0 : size - used;
-        wrap = size - slot;
-        low = ring_cfg_i[r].cq_base[11:4] + slot[7:0];
-        room = 9'd256 - 9'(low);
+        wrap  = size - slot;
+        low   = ring_cfg_i[r].cq_base[11:4] + slot[7:0];
+        room  = 9'd256 - 9'(low);
         limit = count_t'(REC_BURST_MAX);
         if (space < SIZE_W'(limit)) limit = count_t'(space);
         if (wrap < SIZE_W'(limit)) limit = count_t'(wrap);
         if (room < 9'(limit)) limit = count_t'(room);
         limit_q[r] <= limit;
-        addr_q[r] <= ring_cfg_i[r].cq_base + (AXI_ADDR_W'(slot) << 4);
+        addr_q[r]  <= ring_cfg_i[r].cq_base + (AXI_ADDR_W'(slot) << 4);
       end
     end
   end
 
   // Choose a ring with a finished head, round robin
-  logic [NUM_RINGS-1:0] candidate;
-  logic                 pick_valid;
-  um_ring_t             pick;
+  logic     [NUM_RINGS-1:0] candidate;
+  logic                     pick_valid;
+  um_ring_t                 pick;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -212,7 +212,7 @@ module um_jobq_rec
     pick_valid = |candidate;
     pick = rr_q;
     for (int k = NUM_RINGS - 1; k >= 0; k--) begin
-      if (candidate[2'(rr_q + 2'(k))]) begin
+      if (candidate[2'(rr_q+2'(k))]) begin
         pick = 2'(rr_q + 2'(k));
       end
     end
@@ -288,10 +288,10 @@ module um_jobq_rec
         A_COLLECT: begin
           if (issue) begin
             next_pos_q <= next_pos_q + 1'b1;
-            issued_q <= issued_q + 1'b1;
+            issued_q   <= issued_q + 1'b1;
           end
           if (take) begin
-            taken_q <= taken_q + 1'b1;
+            taken_q   <= taken_q + 1'b1;
             p2_slot_q <= SLOT_W'(taken_q);
           end
           // Remember a head that is not finished so the ring is not polled again
@@ -299,7 +299,7 @@ module um_jobq_rec
             stop_q <= 1'b1;
             if (taken_q == '0) begin
               hint_valid_q[cur_q] <= 1'b1;
-              hint_job_q[cur_q] <= oq_job;
+              hint_job_q[cur_q]   <= oq_job;
             end
           end
           if (abandon) begin
@@ -434,16 +434,16 @@ module um_jobq_rec
   assign rec_error_o = rec_error_q;
 
   // Check handshake and ordering rules
-  `UM_ASSERT(rec_req_stable,
-             rec_req_valid_o && !rec_req_ready_i |=> rec_req_valid_o && $stable(rec_req_o))
+  `UM_ASSERT(rec_req_stable, rec_req_valid_o && !rec_req_ready_i |=> rec_req_valid_o && $stable
+                             (rec_req_o))
   `UM_ASSERT(rec_done_expected, rec_done_valid_i |-> fifo_valid[rec_done_i.ring])
   `UM_ASSERT(rec_push_room, (fifo_push & ~fifo_ready) == '0)
-  `UM_ASSERT(rec_burst_in_order,
-             rec_req_valid_o |-> (rec_req_o.records[0].index == issue_ptr_q[rec_req_o.ring])
-             && (rec_req_o.count != '0) && (rec_req_o.count <= count_t'(REC_BURST_MAX)))
-  `UM_ASSERT(rec_burst_consecutive,
-             rec_req_valid_o |-> (rec_req_o.count < 2)
-             || (rec_req_o.records[1].index == rec_req_o.records[0].index + 1'b1))
+  `UM_ASSERT(
+      rec_burst_in_order,
+      rec_req_valid_o |-> (rec_req_o.records[0].index == issue_ptr_q[rec_req_o.ring]) && (rec_req_o.count != '0) && (rec_req_o.count <= count_t'(REC_BURST_MAX)))
+  `UM_ASSERT(
+      rec_burst_consecutive,
+      rec_req_valid_o |-> (rec_req_o.count < 2) || (rec_req_o.records[1].index == rec_req_o.records[0].index + 1'b1))
   `UM_ASSERT(rec_take_ring, take |-> used_i[oq_job])
 
 endmodule

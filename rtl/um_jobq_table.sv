@@ -3,95 +3,95 @@
 module um_jobq_table
   import um_pkg::*;
 #(
-  localparam int unsigned HELD_W = JOB_ID_W + 1,
-  localparam int unsigned STATUS_W = 4
+    localparam int unsigned HELD_W   = JOB_ID_W + 1,
+    localparam int unsigned STATUS_W = 4
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Allocation on descriptor arrival
-  input  logic                            alloc_valid_i,
-  input  um_ring_t                        alloc_ring_i,
-  input  logic                            alloc_parity_i,
-  output um_job_id_t                      alloc_job_o,
-  output logic                            alloc_free_o,
+    // Allocation on descriptor arrival
+    input  logic       alloc_valid_i,
+    input  um_ring_t   alloc_ring_i,
+    input  logic       alloc_parity_i,
+    output um_job_id_t alloc_job_o,
+    output logic       alloc_free_o,
 
-  // Check result and burst end
-  input  logic                            result_valid_i,
-  input  um_job_id_t                      result_job_i,
-  input  um_status_e                      result_status_i,
-  input  logic                            commit_valid_i,
-  input  um_ring_t                        commit_ring_i,
-  input  logic                            commit_parity_i,
-  input  logic                            commit_error_i,
+    // Check result and burst end
+    input logic       result_valid_i,
+    input um_job_id_t result_job_i,
+    input um_status_e result_status_i,
+    input logic       commit_valid_i,
+    input um_ring_t   commit_ring_i,
+    input logic       commit_parity_i,
+    input logic       commit_error_i,
 
-  // Outcomes
-  input  logic                            ld_fin_valid_i,
-  input  um_job_fin_t                     ld_fin_i,
-  input  logic                            seq_fin_valid_i,
-  input  um_job_fin_t                     seq_fin_i,
-  input  logic                            st_fin_valid_i,
-  input  um_job_fin_t                     st_fin_i,
-  input  logic                            drain_valid_i,
-  input  um_job_id_t                      drain_job_i,
+    // Outcomes
+    input logic        ld_fin_valid_i,
+    input um_job_fin_t ld_fin_i,
+    input logic        seq_fin_valid_i,
+    input um_job_fin_t seq_fin_i,
+    input logic        st_fin_valid_i,
+    input um_job_fin_t st_fin_i,
+    input logic        drain_valid_i,
+    input um_job_id_t  drain_job_i,
 
-  // Record side
-  input  logic [NUM_RINGS-1:0]            ring_error_i,
-  input  um_job_id_t                      read_job_i,
-  output um_status_e                      read_status_o,
-  output um_flags_t                       read_flags_o,
-  output um_perm_t                        read_perm_o,
-  output um_iter_t                        read_iterations_o,
-  input  logic                            in_record_set_i,
-  input  um_job_id_t                      in_record_job_i,
-  input  logic [JOB_ENTRIES-1:0]          in_record_clear_i,
-  input  logic [JOB_ENTRIES-1:0]          retire_set_i,
+    // Record side
+    input  logic       [  NUM_RINGS-1:0] ring_error_i,
+    input  um_job_id_t                   read_job_i,
+    output um_status_e                   read_status_o,
+    output um_flags_t                    read_flags_o,
+    output um_perm_t                     read_perm_o,
+    output um_iter_t                     read_iterations_o,
+    input  logic                         in_record_set_i,
+    input  um_job_id_t                   in_record_job_i,
+    input  logic       [JOB_ENTRIES-1:0] in_record_clear_i,
+    input  logic       [JOB_ENTRIES-1:0] retire_set_i,
 
-  // Entry state
-  output logic [JOB_ENTRIES-1:0]          used_o,
-  output logic [JOB_ENTRIES-1:0]          done_o,
-  output logic [JOB_ENTRIES-1:0]          in_burst_o,
-  output logic [HELD_W-1:0]               held_o [NUM_RINGS],
+    // Entry state
+    output logic [JOB_ENTRIES-1:0] used_o,
+    output logic [JOB_ENTRIES-1:0] done_o,
+    output logic [JOB_ENTRIES-1:0] in_burst_o,
+    output logic [     HELD_W-1:0] held_o    [NUM_RINGS],
 
-  // Completion events
-  output logic                            cpl_event_valid_o,
-  output um_cpl_event_t                   cpl_event_o
+    // Completion events
+    output logic          cpl_event_valid_o,
+    output um_cpl_event_t cpl_event_o
 );
 
   `include "um_assert.svh"
 
   typedef logic [STATUS_W-1:0] status_t;
 
-  logic [JOB_ENTRIES-1:0] used_q;
-  logic [JOB_ENTRIES-1:0] done_q;
-  logic [JOB_ENTRIES-1:0] in_burst_q;
-  logic [JOB_ENTRIES-1:0] in_record_q;
-  logic [JOB_ENTRIES-1:0] retire_q;
-  logic [JOB_ENTRIES-1:0] parity_q;
-  um_ring_t               ring_q   [JOB_ENTRIES];
-  status_t                status_q [JOB_ENTRIES];
-  um_flags_t              flags_q  [JOB_ENTRIES];
-  um_perm_t               perm_q   [JOB_ENTRIES];
-  um_iter_t               iter_q   [JOB_ENTRIES];
-  logic [HELD_W-1:0]      held_q   [NUM_RINGS];
+  logic      [JOB_ENTRIES-1:0] used_q;
+  logic      [JOB_ENTRIES-1:0] done_q;
+  logic      [JOB_ENTRIES-1:0] in_burst_q;
+  logic      [JOB_ENTRIES-1:0] in_record_q;
+  logic      [JOB_ENTRIES-1:0] retire_q;
+  logic      [JOB_ENTRIES-1:0] parity_q;
+  um_ring_t                    ring_q      [JOB_ENTRIES];
+  status_t                     status_q    [JOB_ENTRIES];
+  um_flags_t                   flags_q     [JOB_ENTRIES];
+  um_perm_t                    perm_q      [JOB_ENTRIES];
+  um_iter_t                    iter_q      [JOB_ENTRIES];
+  logic      [     HELD_W-1:0] held_q      [  NUM_RINGS];
 
   // Find the lowest free entry
   always_comb begin
-    alloc_job_o = '0;
+    alloc_job_o  = '0;
     alloc_free_o = 1'b0;
     for (int e = JOB_ENTRIES - 1; e >= 0; e--) begin
       if (!used_q[e]) begin
-        alloc_job_o = um_job_id_t'(e);
+        alloc_job_o  = um_job_id_t'(e);
         alloc_free_o = 1'b1;
       end
     end
   end
 
   // Pick the next entry to retire, round robin
-  logic [JOB_ENTRIES-1:0] retire_above;
-  logic                   retire_any;
-  um_job_id_t             retire_job;
-  um_job_id_t             retire_ptr_q;
+  logic       [JOB_ENTRIES-1:0] retire_above;
+  logic                         retire_any;
+  um_job_id_t                   retire_job;
+  um_job_id_t                   retire_ptr_q;
 
   always_comb begin
     for (int e = 0; e < JOB_ENTRIES; e++) begin
@@ -197,12 +197,12 @@ module um_jobq_table
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < JOB_ENTRIES; e++) begin
       if (alloc_hit[e]) begin
-        ring_q[e] <= alloc_ring_i;
+        ring_q[e]   <= alloc_ring_i;
         parity_q[e] <= alloc_parity_i;
         status_q[e] <= status_t'(ST_OK);
-        flags_q[e] <= '0;
-        perm_q[e] <= '0;
-        iter_q[e] <= '0;
+        flags_q[e]  <= '0;
+        perm_q[e]   <= '0;
+        iter_q[e]   <= '0;
       end else if (commit_hit[e] && commit_error_i) begin
         status_q[e] <= status_t'(ST_DESC_ERROR);
       end else if (result_hit[e]) begin
@@ -211,19 +211,19 @@ module um_jobq_table
         status_q[e] <= status_t'(ST_ABORTED);
       end else if (ld_hit[e]) begin
         status_q[e] <= status_t'(ld_fin_i.status);
-        flags_q[e] <= ld_fin_i.flags;
-        perm_q[e] <= ld_fin_i.perm;
-        iter_q[e] <= ld_fin_i.iterations;
+        flags_q[e]  <= ld_fin_i.flags;
+        perm_q[e]   <= ld_fin_i.perm;
+        iter_q[e]   <= ld_fin_i.iterations;
       end else if (seq_hit[e]) begin
         status_q[e] <= status_t'(seq_fin_i.status);
-        flags_q[e] <= seq_fin_i.flags;
-        perm_q[e] <= seq_fin_i.perm;
-        iter_q[e] <= seq_fin_i.iterations;
+        flags_q[e]  <= seq_fin_i.flags;
+        perm_q[e]   <= seq_fin_i.perm;
+        iter_q[e]   <= seq_fin_i.iterations;
       end else if (st_hit[e]) begin
         status_q[e] <= status_t'(st_fin_i.status);
-        flags_q[e] <= st_fin_i.flags;
-        perm_q[e] <= st_fin_i.perm;
-        iter_q[e] <= st_fin_i.iterations;
+        flags_q[e]  <= st_fin_i.flags;
+        perm_q[e]   <= st_fin_i.perm;
+        iter_q[e]   <= st_fin_i.iterations;
       end
     end
   end
@@ -280,12 +280,10 @@ module um_jobq_table
              seq_fin_valid_i |-> !done_q[seq_fin_i.job] && !in_burst_q[seq_fin_i.job])
   `UM_ASSERT(table_st_fin_once,
              st_fin_valid_i |-> !done_q[st_fin_i.job] && !in_burst_q[st_fin_i.job])
-  `UM_ASSERT(table_drain_once,
-             drain_valid_i |-> used_q[drain_job_i] && !done_q[drain_job_i])
-  `UM_ASSERT(table_fin_distinct,
-             !((ld_fin_valid_i && seq_fin_valid_i && (ld_fin_i.job == seq_fin_i.job))
-               || (ld_fin_valid_i && st_fin_valid_i && (ld_fin_i.job == st_fin_i.job))
-               || (seq_fin_valid_i && st_fin_valid_i && (seq_fin_i.job == st_fin_i.job))))
+  `UM_ASSERT(table_drain_once, drain_valid_i |-> used_q[drain_job_i] && !done_q[drain_job_i])
+  `UM_ASSERT(
+      table_fin_distinct,
+      !((ld_fin_valid_i && seq_fin_valid_i && (ld_fin_i.job == seq_fin_i.job)) || (ld_fin_valid_i && st_fin_valid_i && (ld_fin_i.job == st_fin_i.job)) || (seq_fin_valid_i && st_fin_valid_i && (seq_fin_i.job == st_fin_i.job))))
   `UM_ASSERT(table_record_done, in_record_set_i |-> done_q[in_record_job_i])
   `UM_ASSERT(table_retire_used, (retire_set_i & ~used_q) == '0)
   `UM_ASSERT(table_retire_once, (retire_set_i & retire_q) == '0)

@@ -3,40 +3,40 @@
 module um_ld_beat
   import um_pkg::*;
 #(
-  parameter int unsigned SLOTS = STAGE_SLOTS,
-  localparam int unsigned WORD_BITS = 58,
-  localparam int unsigned ADDR_W = 6
+    parameter int unsigned SLOTS = STAGE_SLOTS,
+    localparam int unsigned WORD_BITS = 58,
+    localparam int unsigned ADDR_W = 6
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Slot set-up at intake
-  input  logic                                 init_valid_i,
-  input  um_stage_slot_t                       init_slot_i,
-  input  um_in_fmt_e                           init_fmt_i,
-  input  um_order_t                            init_order_i,
-  input  logic [7:0]                           init_block_exp_i,
-  input  logic [4:0]                           init_beats_i,
+    // Slot set-up at intake
+    input logic                 init_valid_i,
+    input um_stage_slot_t       init_slot_i,
+    input um_in_fmt_e           init_fmt_i,
+    input um_order_t            init_order_i,
+    input logic           [7:0] init_block_exp_i,
+    input logic           [4:0] init_beats_i,
 
-  // Input beats from the read engine
-  input  logic                                 beat_valid_i,
-  input  um_stage_slot_t                       beat_slot_i,
-  input  um_beat_t                             beat_data_i,
-  input  logic                                 beat_error_i,
+    // Input beats from the read engine
+    input logic           beat_valid_i,
+    input um_stage_slot_t beat_slot_i,
+    input um_beat_t       beat_data_i,
+    input logic           beat_error_i,
 
-  // Staging writes, one word per bank
-  output logic [NUM_BANKS-1:0]                 write_en_o,
-  output logic [NUM_BANKS-1:0][ADDR_W-1:0]     write_addr_o,
-  output logic [NUM_BANKS-1:0][WORD_BITS-1:0]  write_data_o,
+    // Staging writes, one word per bank
+    output logic [NUM_BANKS-1:0]                write_en_o,
+    output logic [NUM_BANKS-1:0][   ADDR_W-1:0] write_addr_o,
+    output logic [NUM_BANKS-1:0][WORD_BITS-1:0] write_data_o,
 
-  // Screening result once the last beat of a slot is placed
-  output logic                                 done_valid_o,
-  output um_stage_slot_t                       done_slot_o,
-  output logic                                 done_error_o,
-  output logic                                 done_nonfinite_o,
-  output logic                                 done_zero_line_o,
-  output logic                                 done_nonzero_o,
-  output logic signed [8:0]                    done_max_exp_o
+    // Screening result once the last beat of a slot is placed
+    output logic                 done_valid_o,
+    output um_stage_slot_t       done_slot_o,
+    output logic                 done_error_o,
+    output logic                 done_nonfinite_o,
+    output logic                 done_zero_line_o,
+    output logic                 done_nonzero_o,
+    output logic signed    [8:0] done_max_exp_o
 );
 
   `include "um_assert.svh"
@@ -56,76 +56,76 @@ module um_ld_beat
   } stage_part_t;
 
   typedef struct packed {
-    logic           valid;
-    um_stage_slot_t slot;
-    logic           error;
-    logic           final_beat;
-    um_order_t      order;
+    logic                  valid;
+    um_stage_slot_t        slot;
+    logic                  error;
+    logic                  final_beat;
+    um_order_t             order;
     logic [LANES-1:0]      lane_valid;
     logic [LANES-1:0][2:0] row;
     logic [LANES-1:0][2:0] col;
   } side_t;
 
   // Slot set-up and progress
-  um_in_fmt_e           slot_fmt_q [SLOTS];
-  um_order_t            slot_order_q [SLOTS];
-  logic [7:0]           slot_block_exp_q [SLOTS];
-  logic [3:0]           slot_row_q [SLOTS];
-  logic [2:0]           slot_col_q [SLOTS];
-  logic [4:0]           slot_beats_q [SLOTS];
+  um_in_fmt_e                                slot_fmt_q       [      SLOTS];
+  um_order_t                                 slot_order_q     [      SLOTS];
+  logic           [      7:0]                slot_block_exp_q [      SLOTS];
+  logic           [      3:0]                slot_row_q       [      SLOTS];
+  logic           [      2:0]                slot_col_q       [      SLOTS];
+  logic           [      4:0]                slot_beats_q     [      SLOTS];
 
   // Screening accumulators
-  logic signed [8:0]    slot_max_q [SLOTS];
-  logic signed [8:0]    slot_row_max_q [SLOTS][LINES];
-  logic signed [8:0]    slot_col_max_q [SLOTS][LINES];
-  logic [SLOTS-1:0]     slot_nonfinite_q;
-  logic [SLOTS-1:0]     slot_error_q;
+  logic signed    [      8:0]                slot_max_q       [      SLOTS];
+  logic signed    [      8:0]                slot_row_max_q   [      SLOTS] [LINES];
+  logic signed    [      8:0]                slot_col_max_q   [      SLOTS] [LINES];
+  logic           [SLOTS-1:0]                slot_nonfinite_q;
+  logic           [SLOTS-1:0]                slot_error_q;
 
   // Beat pipeline
-  logic                 beat_valid_q;
-  um_stage_slot_t       beat_slot_q;
-  um_beat_t             beat_data_q;
-  logic                 beat_error_q;
-  side_t                side_s1;
-  side_t                side_q [CVT_LATENCY];
-  logic [LANES-1:0][NUM_BANKS-1:0] lane_bank_q;
-  logic [LANES-1:0][ADDR_W-1:0]    lane_addr_q;
-  logic [LANES-1:0][NUM_BANKS-1:0] lane_bank_d;
-  logic [LANES-1:0][ADDR_W-1:0]    lane_addr_d;
-  logic [PARTS-1:0][PART_W-1:0]    cvt_part;
-  logic [PARTS-1:0]                cvt_nonfinite;
-  stage_part_t [PARTS-1:0]         part;
-  um_in_fmt_e           beat_fmt;
-  logic [7:0]           beat_block_exp;
-  logic [3:0]           next_row;
-  logic [2:0]           next_col;
+  logic                                      beat_valid_q;
+  um_stage_slot_t                            beat_slot_q;
+  um_beat_t                                  beat_data_q;
+  logic                                      beat_error_q;
+  side_t                                     side_s1;
+  side_t                                     side_q           [CVT_LATENCY];
+  logic           [LANES-1:0][NUM_BANKS-1:0] lane_bank_q;
+  logic           [LANES-1:0][   ADDR_W-1:0] lane_addr_q;
+  logic           [LANES-1:0][NUM_BANKS-1:0] lane_bank_d;
+  logic           [LANES-1:0][   ADDR_W-1:0] lane_addr_d;
+  logic           [PARTS-1:0][   PART_W-1:0] cvt_part;
+  logic           [PARTS-1:0]                cvt_nonfinite;
+  stage_part_t    [PARTS-1:0]                part;
+  um_in_fmt_e                                beat_fmt;
+  logic           [      7:0]                beat_block_exp;
+  logic           [      3:0]                next_row;
+  logic           [      2:0]                next_col;
 
   // Reduction stage
-  logic                 red_valid_q;
-  um_stage_slot_t       red_slot_q;
-  logic                 red_error_q;
-  logic                 red_final_q;
-  um_order_t            red_order_q;
-  logic                 red_nonfinite_q;
-  logic signed [8:0]    red_row_q [LINES][4];
-  logic signed [8:0]    red_col_q [LINES][4];
-  logic signed [8:0]    red_max_q [4];
+  logic                                      red_valid_q;
+  um_stage_slot_t                            red_slot_q;
+  logic                                      red_error_q;
+  logic                                      red_final_q;
+  um_order_t                                 red_order_q;
+  logic                                      red_nonfinite_q;
+  logic signed    [      8:0]                red_row_q        [      LINES] [    4];
+  logic signed    [      8:0]                red_col_q        [      LINES] [    4];
+  logic signed    [      8:0]                red_max_q        [          4];
 
-  logic signed [8:0]    beat_row [LINES][4];
-  logic signed [8:0]    beat_col [LINES][4];
-  logic                 beat_nonfinite;
-  logic signed [8:0]    beat_max4 [4];
-  logic signed [8:0]    red_max;
-  logic signed [8:0]    merged_max;
-  logic signed [8:0]    merged_row [LINES];
-  logic signed [8:0]    merged_col [LINES];
+  logic signed    [      8:0]                beat_row         [      LINES] [    4];
+  logic signed    [      8:0]                beat_col         [      LINES] [    4];
+  logic                                      beat_nonfinite;
+  logic signed    [      8:0]                beat_max4        [          4];
+  logic signed    [      8:0]                red_max;
+  logic signed    [      8:0]                merged_max;
+  logic signed    [      8:0]                merged_row       [      LINES];
+  logic signed    [      8:0]                merged_col       [      LINES];
 
   // Screening result, one cycle after the last merge
-  logic                 final_valid_q;
-  um_stage_slot_t       final_slot_q;
-  um_order_t            final_order_q;
-  logic signed [9:0]    flush_limit;
-  logic                 zero_line;
+  logic                                      final_valid_q;
+  um_stage_slot_t                            final_slot_q;
+  um_order_t                                 final_order_q;
+  logic signed    [      9:0]                flush_limit;
+  logic                                      zero_line;
 
   function automatic logic signed [8:0] max_exp(input logic signed [8:0] a,
                                                 input logic signed [8:0] b);
@@ -136,11 +136,11 @@ module um_ld_beat
   function automatic logic [5:0] split_index(input logic [3:0] sum, input um_order_t order);
     logic [2:0] quotient;
     logic [2:0] remainder;
-    quotient = '0;
+    quotient  = '0;
     remainder = sum[2:0];
     for (int k = 1; k < 8; k++) begin
       if ({3'd0, sum} >= 7'(order) * 7'(k)) begin
-        quotient = 3'(k);
+        quotient  = 3'(k);
         remainder = 3'(7'(sum) - 7'(order) * 7'(k));
       end
     end
@@ -154,14 +154,14 @@ module um_ld_beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
-      beat_slot_q <= '0;
-      beat_data_q <= '0;
+      beat_slot_q  <= '0;
+      beat_data_q  <= '0;
       beat_error_q <= 1'b0;
     end else begin
       beat_valid_q <= beat_valid_i;
       if (beat_valid_i) begin
-        beat_slot_q <= beat_slot_i;
-        beat_data_q <= beat_data_i;
+        beat_slot_q  <= beat_slot_i;
+        beat_data_q  <= beat_data_i;
         beat_error_q <= beat_error_i;
       end
     end
@@ -173,7 +173,7 @@ module um_ld_beat
     logic [2:0] col;
     logic [3:0] per_beat;
     logic [5:0] split;
-    um_order_t  order;
+    um_order_t order;
 
     row = slot_row_q[beat_slot_q];
     col = slot_col_q[beat_slot_q];
@@ -213,8 +213,8 @@ module um_ld_beat
       end
     end else begin
       if (beat_valid_q) begin
-        slot_row_q[beat_slot_q] <= next_row;
-        slot_col_q[beat_slot_q] <= next_col;
+        slot_row_q[beat_slot_q]   <= next_row;
+        slot_col_q[beat_slot_q]   <= next_col;
         slot_beats_q[beat_slot_q] <= slot_beats_q[beat_slot_q] - 5'd1;
       end
       if (init_valid_i) begin
@@ -230,14 +230,14 @@ module um_ld_beat
 
   // Convert the parts
   um_ld_cvt u_cvt (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (beat_valid_q),
-    .fmt_i       (beat_fmt),
-    .block_exp_i (beat_block_exp),
-    .data_i      (beat_data_q),
-    .part_o      (cvt_part),
-    .nonfinite_o (cvt_nonfinite)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (beat_valid_q),
+      .fmt_i      (beat_fmt),
+      .block_exp_i(beat_block_exp),
+      .data_i     (beat_data_q),
+      .part_o     (cvt_part),
+      .nonfinite_o(cvt_nonfinite)
   );
 
   // Find bank and word of every lane
@@ -283,13 +283,13 @@ module um_ld_beat
 
   // Route converted lanes to their banks
   always_comb begin
-    write_en_o = '0;
+    write_en_o   = '0;
     write_addr_o = '0;
     write_data_o = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int j = 0; j < LANES; j++) begin
         if (side_q[CVT_LATENCY-1].valid && lane_bank_q[j][b]) begin
-          write_en_o[b] = 1'b1;
+          write_en_o[b]   = 1'b1;
           write_addr_o[b] = write_addr_o[b] | lane_addr_q[j];
           write_data_o[b] = write_data_o[b] | {part[2*j+1], part[2*j]};
         end
@@ -299,11 +299,11 @@ module um_ld_beat
 
   // Screen the lanes of the beat
   always_comb begin
-    logic signed [8:0] keys [PARTS];
-    logic signed [8:0] keys8 [8];
-    logic signed [8:0] row_key [LINES][LANES];
-    logic signed [8:0] col_key [LINES][LANES];
-    logic [LANES-1:0]  lane_valid;
+    logic signed [8:0] keys[PARTS];
+    logic signed [8:0] keys8[8];
+    logic signed [8:0] row_key[LINES][LANES];
+    logic signed [8:0] col_key[LINES][LANES];
+    logic [LANES-1:0] lane_valid;
     lane_valid = side_q[CVT_LATENCY-1].lane_valid;
     beat_nonfinite = 1'b0;
     for (int p = 0; p < PARTS; p++) begin
@@ -363,18 +363,23 @@ module um_ld_beat
   end
 
   // Merge the beat into its slot
-  assign red_max = max_exp(max_exp(red_max_q[0], red_max_q[1]),
-                           max_exp(red_max_q[2], red_max_q[3]));
+  assign red_max = max_exp(
+      max_exp(red_max_q[0], red_max_q[1]), max_exp(red_max_q[2], red_max_q[3])
+  );
   assign merged_max = max_exp(slot_max_q[red_slot_q], red_max);
 
   always_comb begin
     for (int i = 0; i < LINES; i++) begin
-      merged_row[i] = max_exp(slot_row_max_q[red_slot_q][i],
-                              max_exp(max_exp(red_row_q[i][0], red_row_q[i][1]),
-                                      max_exp(red_row_q[i][2], red_row_q[i][3])));
-      merged_col[i] = max_exp(slot_col_max_q[red_slot_q][i],
-                              max_exp(max_exp(red_col_q[i][0], red_col_q[i][1]),
-                                      max_exp(red_col_q[i][2], red_col_q[i][3])));
+      merged_row[i] = max_exp(
+        slot_row_max_q[red_slot_q][i],
+        max_exp(
+          max_exp(red_row_q[i][0], red_row_q[i][1]), max_exp(red_row_q[i][2], red_row_q[i][3]))
+      );
+      merged_col[i] = max_exp(
+        slot_col_max_q[red_slot_q][i],
+        max_exp(
+          max_exp(red_col_q[i][0], red_col_q[i][1]), max_exp(red_col_q[i][2], red_col_q[i][3]))
+      );
     end
   end
 
@@ -413,12 +418,12 @@ module um_ld_beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       final_valid_q <= 1'b0;
-      final_slot_q <= '0;
+      final_slot_q  <= '0;
       final_order_q <= '0;
     end else begin
       final_valid_q <= red_valid_q && red_final_q;
       if (red_valid_q && red_final_q) begin
-        final_slot_q <= red_slot_q;
+        final_slot_q  <= red_slot_q;
         final_order_q <= red_order_q;
       end
     end
@@ -467,13 +472,12 @@ module um_ld_beat
   `UM_ASSERT(beat_slot_expected, beat_valid_q |-> slot_beats_q[beat_slot_q] != 5'd0)
   `UM_ASSERT(beat_slot_range, beat_valid_i |-> 32'(beat_slot_i) < SLOTS)
   `UM_ASSERT(beat_init_idle, init_valid_i |-> slot_beats_q[init_slot_i] == 5'd0)
-  `UM_ASSERT(beat_init_not_placed,
-             init_valid_i && beat_valid_q |-> init_slot_i != beat_slot_q)
-  `UM_ASSERT(beat_init_order, init_valid_i |-> init_order_i >= um_order_t'(ORDER_MIN)
-                                            && init_order_i <= um_order_t'(ORDER_MAX))
+  `UM_ASSERT(beat_init_not_placed, init_valid_i && beat_valid_q |-> init_slot_i != beat_slot_q)
+  `UM_ASSERT(
+      beat_init_order,
+      init_valid_i |-> init_order_i >= um_order_t'(ORDER_MIN) && init_order_i <= um_order_t'(ORDER_MAX))
   `UM_ASSERT(beat_init_beats, init_valid_i |-> init_beats_i != 5'd0 && init_beats_i <= 5'd16)
-  `UM_ASSERT(beat_final_row,
-             red_valid_q && red_final_q |-> slot_row_q[red_slot_q] >= red_order_q)
+  `UM_ASSERT(beat_final_row, red_valid_q && red_final_q |-> slot_row_q[red_slot_q] >= red_order_q)
 
 `ifndef SYNTHESIS
   // Two lanes of one beat never share a bank

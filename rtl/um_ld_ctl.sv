@@ -3,73 +3,73 @@
 module um_ld_ctl
   import um_pkg::*;
 #(
-  parameter int unsigned SLOTS = STAGE_SLOTS
+    parameter int unsigned SLOTS = STAGE_SLOTS
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [NUM_RINGS-1:0]  ring_aborting_i,
+    input logic [NUM_RINGS-1:0] ring_aborting_i,
 
-  // Job intake
-  input  logic                  job_valid_i,
-  output logic                  job_ready_o,
-  input  um_job_t               job_i,
+    // Job intake
+    input  logic    job_valid_i,
+    output logic    job_ready_o,
+    input  um_job_t job_i,
 
-  // Input read and slot set-up
-  output logic                  in_req_valid_o,
-  input  logic                  in_req_ready_i,
-  output um_stage_slot_t        in_req_slot_o,
-  output um_addr_t              in_req_addr_o,
-  output logic [4:0]            in_req_beats_o,
-  output um_in_fmt_e            in_req_fmt_o,
-  output um_order_t             in_req_order_o,
-  output logic [7:0]            in_req_block_exp_o,
+    // Input read and slot set-up
+    output logic                 in_req_valid_o,
+    input  logic                 in_req_ready_i,
+    output um_stage_slot_t       in_req_slot_o,
+    output um_addr_t             in_req_addr_o,
+    output logic           [4:0] in_req_beats_o,
+    output um_in_fmt_e           in_req_fmt_o,
+    output um_order_t            in_req_order_o,
+    output logic           [7:0] in_req_block_exp_o,
 
-  // Screening result
-  input  logic                  done_valid_i,
-  input  um_stage_slot_t        done_slot_i,
-  input  logic                  done_error_i,
-  input  logic                  done_nonfinite_i,
-  input  logic                  done_zero_line_i,
-  input  logic                  done_nonzero_i,
-  input  logic signed [8:0]     done_max_exp_i,
+    // Screening result
+    input logic                 done_valid_i,
+    input um_stage_slot_t       done_slot_i,
+    input logic                 done_error_i,
+    input logic                 done_nonfinite_i,
+    input logic                 done_zero_line_i,
+    input logic                 done_nonzero_i,
+    input logic signed    [8:0] done_max_exp_i,
 
-  // Hermitian screen of EVD jobs
-  output logic                  check_valid_o,
-  input  logic                  check_ready_i,
-  output um_stage_slot_t        check_slot_o,
-  output um_order_t             check_order_o,
-  output um_scale_t             check_scale_o,
-  input  logic                  check_read_valid_i,
-  output logic                  check_read_grant_o,
-  input  um_stage_slot_t        check_read_slot_i,
-  input  um_step_idx_t          check_read_step_i,
-  input  logic                  check_done_valid_i,
-  input  um_stage_slot_t        check_done_slot_i,
-  input  logic                  check_done_fail_i,
+    // Hermitian screen of EVD jobs
+    output logic           check_valid_o,
+    input  logic           check_ready_i,
+    output um_stage_slot_t check_slot_o,
+    output um_order_t      check_order_o,
+    output um_scale_t      check_scale_o,
+    input  logic           check_read_valid_i,
+    output logic           check_read_grant_o,
+    input  um_stage_slot_t check_read_slot_i,
+    input  um_step_idx_t   check_read_step_i,
+    input  logic           check_done_valid_i,
+    input  um_stage_slot_t check_done_slot_i,
+    input  logic           check_done_fail_i,
 
-  // Context claim
-  output logic                  claim_valid_o,
-  input  logic                  claim_ready_i,
-  output logic                  claim_large_o,
-  input  um_ctx_id_t            claim_ctx_i,
-  input  um_quarter_t           claim_quarter_i,
+    // Context claim
+    output logic        claim_valid_o,
+    input  logic        claim_ready_i,
+    output logic        claim_large_o,
+    input  um_ctx_id_t  claim_ctx_i,
+    input  um_quarter_t claim_quarter_i,
 
-  // Sequencer start and job outcome
-  output logic                  start_valid_o,
-  input  logic                  start_ready_i,
-  output um_ctx_start_t         start_o,
-  output logic                  fin_valid_o,
-  output um_job_fin_t           fin_o,
+    // Sequencer start and job outcome
+    output logic          start_valid_o,
+    input  logic          start_ready_i,
+    output um_ctx_start_t start_o,
+    output logic          fin_valid_o,
+    output um_job_fin_t   fin_o,
 
-  // Load steps
-  input  logic                  load_req_valid_i,
-  input  um_load_req_t          load_req_i,
-  output logic                  read_valid_o,
-  output um_stage_slot_t        read_slot_o,
-  output um_step_idx_t          read_step_o,
-  output um_order_t             read_order_o,
-  output um_scale_t             read_scale_o
+    // Load steps
+    input  logic           load_req_valid_i,
+    input  um_load_req_t   load_req_i,
+    output logic           read_valid_o,
+    output um_stage_slot_t read_slot_o,
+    output um_step_idx_t   read_step_o,
+    output um_order_t      read_order_o,
+    output um_scale_t      read_scale_o
 );
 
   `include "um_assert.svh"
@@ -98,46 +98,46 @@ module um_ld_ctl
     um_addr_t    out_addr;
   } slot_job_t;
 
-  slot_state_e         state_q [SLOTS];
-  slot_job_t           job_q [SLOTS];
-  um_status_e          status_q [SLOTS];
-  um_scale_t           scale_q [SLOTS];
-  um_flags_t           flags_q [SLOTS];
-  logic [SLOTS-1:0]    older_q [SLOTS];
+  slot_state_e                    state_q       [     SLOTS];
+  slot_job_t                      job_q         [     SLOTS];
+  um_status_e                     status_q      [     SLOTS];
+  um_scale_t                      scale_q       [     SLOTS];
+  um_flags_t                      flags_q       [     SLOTS];
+  logic           [    SLOTS-1:0] older_q       [     SLOTS];
 
-  logic [SLOTS-1:0]    slot_free;
-  logic [SLOTS-1:0]    slot_fail;
-  logic [SLOTS-1:0]    slot_ready;
-  logic [SLOTS-1:0]    slot_check;
-  logic [SLOTS-1:0]    slot_aborting;
-  logic [SLOTS-1:0]    eligible;
-  logic [SLOTS-1:0]    oldest;
+  logic           [    SLOTS-1:0] slot_free;
+  logic           [    SLOTS-1:0] slot_fail;
+  logic           [    SLOTS-1:0] slot_ready;
+  logic           [    SLOTS-1:0] slot_check;
+  logic           [    SLOTS-1:0] slot_aborting;
+  logic           [    SLOTS-1:0] eligible;
+  logic           [    SLOTS-1:0] oldest;
 
-  logic                active_q;
-  logic [NUM_RINGS-1:0] aborting_q;
-  logic [SLOTS-1:0]    slot_large;
-  logic                intake;
-  um_stage_slot_t      intake_slot;
-  logic                fin_found;
-  um_stage_slot_t      fin_slot;
-  logic                head_found;
-  um_stage_slot_t      head_slot;
-  logic                start_free;
-  logic                claim;
-  um_status_e          done_status;
-  logic                done_pass;
-  um_scale_t           done_scale;
+  logic                           active_q;
+  logic           [NUM_RINGS-1:0] aborting_q;
+  logic           [    SLOTS-1:0] slot_large;
+  logic                           intake;
+  um_stage_slot_t                 intake_slot;
+  logic                           fin_found;
+  um_stage_slot_t                 fin_slot;
+  logic                           head_found;
+  um_stage_slot_t                 head_slot;
+  logic                           start_free;
+  logic                           claim;
+  um_status_e                     done_status;
+  logic                           done_pass;
+  um_scale_t                      done_scale;
 
-  logic                check_start;
-  logic                check_pass;
-  um_status_e          check_status;
-  logic                done_ready;
-  logic                load_read;
+  logic                           check_start;
+  logic                           check_pass;
+  um_status_e                     check_status;
+  logic                           done_ready;
+  logic                           load_read;
 
-  logic                delay_valid_q [LOAD_DELAY];
-  um_load_req_t        delay_req_q [LOAD_DELAY];
-  logic                release_valid;
-  um_stage_slot_t      release_slot;
+  logic                           delay_valid_q [LOAD_DELAY];
+  um_load_req_t                   delay_req_q   [LOAD_DELAY];
+  logic                           release_valid;
+  um_stage_slot_t                 release_slot;
 
   // Input beats of a job
   function automatic logic [4:0] input_beats(input um_order_t order, input um_in_fmt_e fmt);
@@ -190,7 +190,7 @@ module um_ld_ctl
       end
       if (slot_fail[s]) begin
         fin_found = 1'b1;
-        fin_slot = um_stage_slot_t'(s);
+        fin_slot  = um_stage_slot_t'(s);
       end
     end
   end
@@ -238,7 +238,7 @@ module um_ld_ctl
       done_status = ST_NONFINITE;
     end else begin
       done_status = ST_OK;
-      done_pass = 1'b1;
+      done_pass   = 1'b1;
     end
     done_scale = done_nonzero_i ? (SCALE_W'(done_max_exp_i) - SCALE_W'(FLT_BIAS)) : '0;
     done_ready = done_valid_i && done_pass && (job_q[done_slot_i].mode != MODE_EVD);
@@ -258,20 +258,19 @@ module um_ld_ctl
   assign check_start = check_valid_o && check_ready_i;
   assign check_order_o = job_q[check_slot_o].order;
   assign check_scale_o = scale_q[check_slot_o];
-  assign check_pass = check_done_valid_i && !check_done_fail_i
-                   && !slot_aborting[check_done_slot_i];
+  assign check_pass = check_done_valid_i && !check_done_fail_i && !slot_aborting[check_done_slot_i];
   assign check_status = slot_aborting[check_done_slot_i] ? ST_ABORTED : ST_NOT_HERMITIAN;
 
   // Claim in the order in which jobs passed screening
   always_comb begin
-    eligible = slot_ready & ~slot_aborting;
+    eligible   = slot_ready & ~slot_aborting;
     head_found = 1'b0;
-    head_slot = '0;
+    head_slot  = '0;
     for (int s = 0; s < SLOTS; s++) begin
       oldest[s] = eligible[s] && ((eligible & older_q[s]) == '0);
       if (oldest[s]) begin
         head_found = 1'b1;
-        head_slot = um_stage_slot_t'(s);
+        head_slot  = um_stage_slot_t'(s);
       end
     end
   end
@@ -365,8 +364,8 @@ module um_ld_ctl
       end
       if (done_valid_i) begin
         status_q[done_slot_i] <= done_status;
-        scale_q[done_slot_i] <= done_scale;
-        flags_q[done_slot_i] <= um_flags_t'(done_zero_line_i) << FLAG_ZERO_LINE;
+        scale_q[done_slot_i]  <= done_scale;
+        flags_q[done_slot_i]  <= um_flags_t'(done_zero_line_i) << FLAG_ZERO_LINE;
       end
       if (check_done_valid_i && !check_pass) begin
         status_q[check_done_slot_i] <= check_status;
@@ -452,14 +451,14 @@ module um_ld_ctl
     if (!rst_ni) begin
       for (int i = 0; i < LOAD_DELAY; i++) begin
         delay_valid_q[i] <= 1'b0;
-        delay_req_q[i] <= '0;
+        delay_req_q[i]   <= '0;
       end
     end else begin
       delay_valid_q[0] <= load_req_valid_i;
-      delay_req_q[0] <= load_req_i;
+      delay_req_q[0]   <= load_req_i;
       for (int i = 1; i < LOAD_DELAY; i++) begin
         delay_valid_q[i] <= delay_valid_q[i-1];
-        delay_req_q[i] <= delay_req_q[i-1];
+        delay_req_q[i]   <= delay_req_q[i-1];
       end
     end
   end
@@ -479,12 +478,13 @@ module um_ld_ctl
 
   // Handshakes
   `UM_ASSERT(ctl_job_stable, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
-  `UM_ASSERT(ctl_job_order, job_valid_i |-> job_i.order >= um_order_t'(ORDER_MIN)
-                                         && job_i.order <= um_order_t'(ORDER_MAX))
+  `UM_ASSERT(
+      ctl_job_order,
+      job_valid_i |-> job_i.order >= um_order_t'(ORDER_MIN) && job_i.order <= um_order_t'(ORDER_MAX))
   `UM_ASSERT(ctl_job_fmt, job_valid_i |-> job_i.in_fmt != um_in_fmt_e'(2'd3))
   `UM_ASSERT(ctl_in_req_taken, in_req_valid_o |-> in_req_ready_i)
-  `UM_ASSERT(ctl_start_stable, start_valid_o && !start_ready_i |=> start_valid_o
-             && $stable(start_o))
+  `UM_ASSERT(ctl_start_stable, start_valid_o && !start_ready_i |=> start_valid_o && $stable(start_o
+                                                                                               ))
   `UM_ASSERT_KNOWN(ctl_start_valid_known, start_valid_o)
   `UM_ASSERT_KNOWN(ctl_fin_valid_known, fin_valid_o)
 
@@ -492,12 +492,13 @@ module um_ld_ctl
   `UM_ASSERT(ctl_done_reading, done_valid_i |-> state_q[done_slot_i] == SLOT_READ)
   `UM_ASSERT(ctl_load_running, load_req_valid_i |-> state_q[load_req_i.slot] == SLOT_RUN)
   `UM_ASSERT(ctl_read_running, load_read |-> state_q[read_slot_o] == SLOT_RUN)
-  `UM_ASSERT(ctl_check_reading, check_read_valid_i && !load_read
-             |-> state_q[check_read_slot_i] == SLOT_CHECKING)
+  `UM_ASSERT(ctl_check_reading,
+             check_read_valid_i && !load_read |-> state_q[check_read_slot_i] == SLOT_CHECKING)
   `UM_ASSERT(ctl_check_done, check_done_valid_i |-> state_q[check_done_slot_i] == SLOT_CHECKING)
   `UM_ASSERT(ctl_check_ready_differ, check_pass && done_ready |-> check_done_slot_i != done_slot_i)
-  `UM_ASSERT(ctl_load_step, load_req_valid_i |-> (job_q[load_req_i.slot].order > 4'd4)
-             || (load_req_i.step == '0 && load_req_i.last))
+  `UM_ASSERT(
+      ctl_load_step,
+      load_req_valid_i |-> (job_q[load_req_i.slot].order > 4'd4) || (load_req_i.step == '0 && load_req_i.last))
   `UM_ASSERT(ctl_claim_oldest, claim |-> $onehot(oldest))
   `UM_ASSERT(ctl_fin_failed, fin_valid_o |-> fin_o.status != ST_OK)
 

@@ -3,21 +3,21 @@
 module um_ld_cvt
   import um_pkg::*;
 #(
-  localparam int unsigned PARTS = 2 * 8,
-  localparam int unsigned PART_W = 29
+    localparam int unsigned PARTS  = 2 * 8,
+    localparam int unsigned PART_W = 29
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Beat, three cycles ahead of its parts
-  input  logic                        valid_i,
-  input  um_in_fmt_e                  fmt_i,
-  input  logic [7:0]                  block_exp_i,
-  input  um_beat_t                    data_i,
+    // Beat, three cycles ahead of its parts
+    input logic             valid_i,
+    input um_in_fmt_e       fmt_i,
+    input logic       [7:0] block_exp_i,
+    input um_beat_t         data_i,
 
-  // Parts in address order, with the non-finite flag of each
-  output logic [PARTS-1:0][PART_W-1:0] part_o,
-  output logic [PARTS-1:0]            nonfinite_o
+    // Parts in address order, with the non-finite flag of each
+    output logic [PARTS-1:0][PART_W-1:0] part_o,
+    output logic [PARTS-1:0]             nonfinite_o
 );
 
   `include "um_assert.svh"
@@ -36,35 +36,35 @@ module um_ld_cvt
   localparam int unsigned SINGLES = PARTS / 2;
 
   // First stage, 16-bit parts
-  logic [HALVES-1:0]         h1_direct_q;
-  logic [HALVES-1:0]         h1_sign_q;
-  logic [HALVES-1:0]         h1_nonfinite_q;
-  logic [HALVES-1:0][15:0]   h1_mag_q;
-  logic [HALVES-1:0][8:0]    h1_offset_q;
-  logic [HALVES-1:0][8:0]    h1_dexp_q;
-  logic [HALVES-1:0][9:0]    h1_dfrac_q;
+  logic        [ HALVES-1:0]       h1_direct_q;
+  logic        [ HALVES-1:0]       h1_sign_q;
+  logic        [ HALVES-1:0]       h1_nonfinite_q;
+  logic        [ HALVES-1:0][15:0] h1_mag_q;
+  logic        [ HALVES-1:0][ 8:0] h1_offset_q;
+  logic        [ HALVES-1:0][ 8:0] h1_dexp_q;
+  logic        [ HALVES-1:0][ 9:0] h1_dfrac_q;
 
   // Second stage, 16-bit parts
-  logic [HALVES-1:0]         h2_direct_q;
-  logic [HALVES-1:0]         h2_sign_q;
-  logic [HALVES-1:0]         h2_nonfinite_q;
-  logic [HALVES-1:0][15:0]   h2_mag_q;
-  logic [HALVES-1:0][3:0]    h2_lz_q;
-  logic [HALVES-1:0][8:0]    h2_offset_q;
-  logic [HALVES-1:0][8:0]    h2_dexp_q;
-  logic [HALVES-1:0][9:0]    h2_dfrac_q;
+  logic        [ HALVES-1:0]       h2_direct_q;
+  logic        [ HALVES-1:0]       h2_sign_q;
+  logic        [ HALVES-1:0]       h2_nonfinite_q;
+  logic        [ HALVES-1:0][15:0] h2_mag_q;
+  logic        [ HALVES-1:0][ 3:0] h2_lz_q;
+  logic        [ HALVES-1:0][ 8:0] h2_offset_q;
+  logic        [ HALVES-1:0][ 8:0] h2_dexp_q;
+  logic        [ HALVES-1:0][ 9:0] h2_dfrac_q;
 
   // Binary32 parts
-  logic [SINGLES-1:0]        s1_sign_q;
-  logic [SINGLES-1:0]        s1_zero_q;
-  logic [SINGLES-1:0]        s1_nonfinite_q;
-  logic [SINGLES-1:0][7:0]   s1_exp_q;
-  logic [SINGLES-1:0][18:0]  s1_round_q;
-  stage_part_t [SINGLES-1:0] s2_part_q;
-  logic [SINGLES-1:0]        s2_nonfinite_q;
+  logic        [SINGLES-1:0]       s1_sign_q;
+  logic        [SINGLES-1:0]       s1_zero_q;
+  logic        [SINGLES-1:0]       s1_nonfinite_q;
+  logic        [SINGLES-1:0][ 7:0] s1_exp_q;
+  logic        [SINGLES-1:0][18:0] s1_round_q;
+  stage_part_t [SINGLES-1:0]       s2_part_q;
+  logic        [SINGLES-1:0]       s2_nonfinite_q;
 
-  um_in_fmt_e                fmt1_q;
-  um_in_fmt_e                fmt2_q;
+  um_in_fmt_e                      fmt1_q;
+  um_in_fmt_e                      fmt2_q;
 
   function automatic logic [3:0] leading_zeros(input logic [15:0] value);
     logic [3:0] count;
@@ -97,8 +97,8 @@ module um_ld_cvt
       fmt1_q <= fmt_i;
       for (int p = 0; p < HALVES; p++) begin
         logic [15:0] raw;
-        logic [4:0]  e16;
-        raw = data_i[16*p +: 16];
+        logic [ 4:0] e16;
+        raw = data_i[16*p+:16];
         e16 = raw[14:10];
         h1_sign_q[p] <= raw[15];
         if (fmt_i == IN_FIXED) begin
@@ -112,13 +112,13 @@ module um_ld_cvt
           h1_mag_q[p] <= {6'd0, raw[9:0]};
           h1_offset_q[p] <= 9'd103;
         end
-        h1_dexp_q[p] <= {4'd0, e16} + 9'd112;
+        h1_dexp_q[p]  <= {4'd0, e16} + 9'd112;
         h1_dfrac_q[p] <= raw[9:0];
       end
       for (int p = 0; p < SINGLES; p++) begin
         logic [31:0] raw;
         logic        round_up;
-        raw = data_i[32*p +: 32];
+        raw = data_i[32*p+:32];
         round_up = raw[4] && (raw[5] || (raw[3:0] != 4'd0));
         s1_sign_q[p] <= raw[31];
         s1_exp_q[p] <= raw[30:23];
@@ -195,8 +195,8 @@ module um_ld_cvt
         end
 
         if (fmt2_q == IN_B32) begin
-          part_o[p] <= (p < SINGLES) ? s2_part_q[p % SINGLES] : '0;
-          nonfinite_o[p] <= (p < SINGLES) ? s2_nonfinite_q[p % SINGLES] : 1'b0;
+          part_o[p] <= (p < SINGLES) ? s2_part_q[p%SINGLES] : '0;
+          nonfinite_o[p] <= (p < SINGLES) ? s2_nonfinite_q[p%SINGLES] : 1'b0;
         end else begin
           part_o[p] <= half;
           nonfinite_o[p] <= h2_nonfinite_q[p];

@@ -3,31 +3,31 @@
 module um_ld_herm
   import um_pkg::*;
 #(
-  localparam int unsigned WORD_BITS = 58
+    localparam int unsigned WORD_BITS = 58
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic [5:0]                          herm_shift_i,
+    input logic [5:0] herm_shift_i,
 
-  // Slot to check, after the rest of its screening has passed
-  input  logic                                check_valid_i,
-  output logic                                check_ready_o,
-  input  um_stage_slot_t                      check_slot_i,
-  input  um_order_t                           check_order_i,
-  input  um_scale_t                           check_scale_i,
+    // Slot to check, after the rest of its screening has passed
+    input  logic           check_valid_i,
+    output logic           check_ready_o,
+    input  um_stage_slot_t check_slot_i,
+    input  um_order_t      check_order_i,
+    input  um_scale_t      check_scale_i,
 
-  // Staging reads in cycles that load steps leave free
-  output logic                                read_valid_o,
-  input  logic                                read_grant_i,
-  output um_stage_slot_t                      read_slot_o,
-  output um_step_idx_t                        read_step_o,
-  input  logic [NUM_BANKS-1:0][WORD_BITS-1:0] read_word_i,
+    // Staging reads in cycles that load steps leave free
+    output logic                                          read_valid_o,
+    input  logic                                          read_grant_i,
+    output um_stage_slot_t                                read_slot_o,
+    output um_step_idx_t                                  read_step_o,
+    input  logic           [NUM_BANKS-1:0][WORD_BITS-1:0] read_word_i,
 
-  // Result
-  output logic                                done_valid_o,
-  output um_stage_slot_t                      done_slot_o,
-  output logic                                done_fail_o
+    // Result
+    output logic           done_valid_o,
+    output um_stage_slot_t done_slot_o,
+    output logic           done_fail_o
 );
 
   `include "um_assert.svh"
@@ -52,46 +52,46 @@ module um_ld_herm
 
   // One comparison |a - b| > 2^-h in flight
   typedef struct packed {
-    logic                  valid;
-    logic                  a_sign;
-    logic [FLT_EXP_W-1:0]  a_exp;
-    logic [FLT_FRAC_W:0]   a_mag;
-    logic                  b_sign;
-    logic [FLT_EXP_W-1:0]  b_exp;
-    logic [FLT_FRAC_W:0]   b_mag;
+    logic                 valid;
+    logic                 a_sign;
+    logic [FLT_EXP_W-1:0] a_exp;
+    logic [FLT_FRAC_W:0]  a_mag;
+    logic                 b_sign;
+    logic [FLT_EXP_W-1:0] b_exp;
+    logic [FLT_FRAC_W:0]  b_mag;
   } cmp_in_t;
 
-  herm_state_e          state_q;
-  um_stage_slot_t       slot_q;
-  um_order_t            order_q;
-  um_scale_t            scale_q;
-  logic [FLT_EXP_W-1:0] limit_exp_q;
-  um_step_idx_t         read_step_q;
-  logic                 reads_done_q;
-  logic [2:0]           captured_q;
-  logic [2:0]           steps;
-  logic [2:0]           row_q;
-  logic [2:0]           col_q;
-  logic                 fail_q;
-  logic [CMP_STAGES:0]  pending;
+  herm_state_e                    state_q;
+  um_stage_slot_t                 slot_q;
+  um_order_t                      order_q;
+  um_scale_t                      scale_q;
+  logic           [FLT_EXP_W-1:0] limit_exp_q;
+  um_step_idx_t                   read_step_q;
+  logic                           reads_done_q;
+  logic           [          2:0] captured_q;
+  logic           [          2:0] steps;
+  logic           [          2:0] row_q;
+  logic           [          2:0] col_q;
+  logic                           fail_q;
+  logic           [ CMP_STAGES:0] pending;
 
-  logic [WORD_BITS-1:0] buffer_q [LOAD_STEPS_MAX][NUM_BANKS];
-  logic                 capture_valid_q [READ_LATENCY];
-  um_step_idx_t         capture_step_q [READ_LATENCY];
+  logic           [WORD_BITS-1:0] buffer_q        [LOAD_STEPS_MAX] [NUM_BANKS];
+  logic                           capture_valid_q [  READ_LATENCY];
+  um_step_idx_t                   capture_step_q  [  READ_LATENCY];
 
   // Pair pipeline
-  logic                 pick_valid_q;
-  logic                 pick_diag_q;
-  logic [WORD_BITS-1:0] pick_upper_q;
-  logic [WORD_BITS-1:0] pick_lower_q;
-  cmp_in_t              cmp_re;
-  cmp_in_t              cmp_im;
-  cmp_in_t              cmp_re_q;
-  cmp_in_t              cmp_im_q;
-  logic                 result_valid;
-  logic                 result_re_valid;
-  logic                 result_re;
-  logic                 result_im;
+  logic                           pick_valid_q;
+  logic                           pick_diag_q;
+  logic           [WORD_BITS-1:0] pick_upper_q;
+  logic           [WORD_BITS-1:0] pick_lower_q;
+  cmp_in_t                        cmp_re;
+  cmp_in_t                        cmp_im;
+  cmp_in_t                        cmp_re_q;
+  cmp_in_t                        cmp_im_q;
+  logic                           result_valid;
+  logic                           result_re_valid;
+  logic                           result_re;
+  logic                           result_im;
 
   // Bank and step of an element
   function automatic logic [5:0] place(input logic [2:0] row, input logic [2:0] col,
@@ -114,16 +114,16 @@ module um_ld_herm
     return result;
   endfunction
 
-  function automatic cmp_in_t compare_input(input logic valid, input um_flt_t a,
-                                            input um_flt_t b, input logic negate_b);
+  function automatic cmp_in_t compare_input(input logic valid, input um_flt_t a, input um_flt_t b,
+                                            input logic negate_b);
     cmp_in_t value;
-    value.valid = valid;
+    value.valid  = valid;
     value.a_sign = a.sign;
-    value.a_exp = a.exponent;
-    value.a_mag = (a.exponent != '0) ? {1'b1, a.fraction} : '0;
+    value.a_exp  = a.exponent;
+    value.a_mag  = (a.exponent != '0) ? {1'b1, a.fraction} : '0;
     value.b_sign = b.sign ^ negate_b;
-    value.b_exp = b.exponent;
-    value.b_mag = (b.exponent != '0) ? {1'b1, b.fraction} : '0;
+    value.b_exp  = b.exponent;
+    value.b_mag  = (b.exponent != '0) ? {1'b1, b.fraction} : '0;
     return value;
   endfunction
 
@@ -162,7 +162,7 @@ module um_ld_herm
         end
         HERM_READ: begin
           if (read_valid_o && read_grant_i) begin
-            read_step_q <= read_step_q + 1'b1;
+            read_step_q  <= read_step_q + 1'b1;
             reads_done_q <= (3'(read_step_q) + 3'd1 == steps);
           end
           if (capture_valid_q[READ_LATENCY-1]) begin
@@ -170,9 +170,9 @@ module um_ld_herm
           end
           if (reads_done_q && captured_q == steps) begin
             state_q <= HERM_COMPARE;
-            row_q <= '0;
-            col_q <= '0;
-                end
+            row_q   <= '0;
+            col_q   <= '0;
+          end
         end
         HERM_COMPARE: begin
           if (4'(col_q) + 4'd1 < order_q) begin
@@ -201,14 +201,14 @@ module um_ld_herm
     if (!rst_ni) begin
       for (int i = 0; i < READ_LATENCY; i++) begin
         capture_valid_q[i] <= 1'b0;
-        capture_step_q[i] <= '0;
+        capture_step_q[i]  <= '0;
       end
     end else begin
       capture_valid_q[0] <= read_valid_o && read_grant_i;
-      capture_step_q[0] <= read_step_q;
+      capture_step_q[0]  <= read_step_q;
       for (int i = 1; i < READ_LATENCY; i++) begin
         capture_valid_q[i] <= capture_valid_q[i-1];
-        capture_step_q[i] <= capture_step_q[i-1];
+        capture_step_q[i]  <= capture_step_q[i-1];
       end
     end
   end
@@ -225,7 +225,7 @@ module um_ld_herm
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
-      pick_diag_q <= 1'b0;
+      pick_diag_q  <= 1'b0;
       pick_upper_q <= '0;
       pick_lower_q <= '0;
     end else begin
@@ -234,7 +234,7 @@ module um_ld_herm
       upper = place(row_q, col_q, order_q);
       lower = place(col_q, row_q, order_q);
       pick_valid_q <= (state_q == HERM_COMPARE);
-      pick_diag_q <= (row_q == col_q);
+      pick_diag_q  <= (row_q == col_q);
       pick_upper_q <= buffer_q[upper[5:4]][upper[3:0]];
       pick_lower_q <= buffer_q[lower[5:4]][lower[3:0]];
     end
@@ -270,33 +270,33 @@ module um_ld_herm
   end
 
   um_ld_herm_cmp u_cmp_re (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (cmp_re_q.valid),
-    .a_sign_i    (cmp_re_q.a_sign),
-    .a_exp_i     (cmp_re_q.a_exp),
-    .a_mag_i     (cmp_re_q.a_mag),
-    .b_sign_i    (cmp_re_q.b_sign),
-    .b_exp_i     (cmp_re_q.b_exp),
-    .b_mag_i     (cmp_re_q.b_mag),
-    .limit_exp_i (limit_exp_q),
-    .valid_o     (result_re_valid),
-    .over_o      (result_re)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (cmp_re_q.valid),
+      .a_sign_i   (cmp_re_q.a_sign),
+      .a_exp_i    (cmp_re_q.a_exp),
+      .a_mag_i    (cmp_re_q.a_mag),
+      .b_sign_i   (cmp_re_q.b_sign),
+      .b_exp_i    (cmp_re_q.b_exp),
+      .b_mag_i    (cmp_re_q.b_mag),
+      .limit_exp_i(limit_exp_q),
+      .valid_o    (result_re_valid),
+      .over_o     (result_re)
   );
 
   um_ld_herm_cmp u_cmp_im (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (cmp_im_q.valid),
-    .a_sign_i    (cmp_im_q.a_sign),
-    .a_exp_i     (cmp_im_q.a_exp),
-    .a_mag_i     (cmp_im_q.a_mag),
-    .b_sign_i    (cmp_im_q.b_sign),
-    .b_exp_i     (cmp_im_q.b_exp),
-    .b_mag_i     (cmp_im_q.b_mag),
-    .limit_exp_i (limit_exp_q),
-    .valid_o     (result_valid),
-    .over_o      (result_im)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (cmp_im_q.valid),
+      .a_sign_i   (cmp_im_q.a_sign),
+      .a_exp_i    (cmp_im_q.a_exp),
+      .a_mag_i    (cmp_im_q.a_mag),
+      .b_sign_i   (cmp_im_q.b_sign),
+      .b_exp_i    (cmp_im_q.b_exp),
+      .b_mag_i    (cmp_im_q.b_mag),
+      .limit_exp_i(limit_exp_q),
+      .valid_o    (result_valid),
+      .over_o     (result_im)
   );
 
   // Count pairs in flight through the comparators
@@ -322,14 +322,15 @@ module um_ld_herm
         fail_q <= 1'b1;
       end
       done_valid_o <= (state_q == HERM_DRAIN) && (pending == '0);
-      done_slot_o <= slot_q;
-      done_fail_o <= fail_q;
+      done_slot_o  <= slot_q;
+      done_fail_o  <= fail_q;
     end
   end
 
   `UM_ASSERT(herm_capture_reading, capture_valid_q[READ_LATENCY-1] |-> state_q == HERM_READ)
   `UM_ASSERT(herm_result_checking, result_valid |-> state_q inside {HERM_COMPARE, HERM_DRAIN})
-  `UM_ASSERT(herm_order, check_valid_i && check_ready_o |-> check_order_i >= um_order_t'(ORDER_MIN)
-                                                         && check_order_i <= um_order_t'(ORDER_MAX))
+  `UM_ASSERT(
+      herm_order,
+      check_valid_i && check_ready_o |-> check_order_i >= um_order_t'(ORDER_MIN) && check_order_i <= um_order_t'(ORDER_MAX))
 
 endmodule

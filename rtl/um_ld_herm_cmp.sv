@@ -3,56 +3,56 @@
 module um_ld_herm_cmp
   import um_pkg::*;
 #(
-  localparam int unsigned MAG_W = FLT_FRAC_W + 1,
-  localparam int unsigned ALIGN_W = MAG_W + 2,
-  localparam int unsigned SUM_W = ALIGN_W + 1
+    localparam int unsigned MAG_W   = FLT_FRAC_W + 1,
+    localparam int unsigned ALIGN_W = MAG_W + 2,
+    localparam int unsigned SUM_W   = ALIGN_W + 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Operands as sign, exponent and significand (zero has exponent 0)
-  input  logic                 valid_i,
-  input  logic                 a_sign_i,
-  input  logic [FLT_EXP_W-1:0] a_exp_i,
-  input  logic [MAG_W-1:0]     a_mag_i,
-  input  logic                 b_sign_i,
-  input  logic [FLT_EXP_W-1:0] b_exp_i,
-  input  logic [MAG_W-1:0]     b_mag_i,
-  input  logic [FLT_EXP_W-1:0] limit_exp_i,
+    // Operands as sign, exponent and significand (zero has exponent 0)
+    input logic                 valid_i,
+    input logic                 a_sign_i,
+    input logic [FLT_EXP_W-1:0] a_exp_i,
+    input logic [    MAG_W-1:0] a_mag_i,
+    input logic                 b_sign_i,
+    input logic [FLT_EXP_W-1:0] b_exp_i,
+    input logic [    MAG_W-1:0] b_mag_i,
+    input logic [FLT_EXP_W-1:0] limit_exp_i,
 
-  // |a - b| > 2^(limit_exp - 127), four cycles later
-  output logic                 valid_o,
-  output logic                 over_o
+    // |a - b| > 2^(limit_exp - 127), four cycles later
+    output logic valid_o,
+    output logic over_o
 );
 
   // Order the operands by exponent
-  logic                      s1_valid_q;
-  logic                      s1_sub_q;
-  logic [MAG_W-1:0]          s1_big_q;
-  logic [MAG_W-1:0]          s1_small_q;
-  logic [FLT_EXP_W-1:0]      s1_shift_q;
-  logic signed [9:0]         s1_limit_q;
+  logic                        s1_valid_q;
+  logic                        s1_sub_q;
+  logic        [    MAG_W-1:0] s1_big_q;
+  logic        [    MAG_W-1:0] s1_small_q;
+  logic        [FLT_EXP_W-1:0] s1_shift_q;
+  logic signed [          9:0] s1_limit_q;
 
   // Align the smaller one, keeping a sticky bit
-  logic                      s2_valid_q;
-  logic                      s2_sub_q;
-  logic [ALIGN_W-1:0]        s2_big_q;
-  logic [ALIGN_W-1:0]        s2_small_q;
-  logic                      s2_sticky_q;
-  logic signed [9:0]         s2_limit_q;
+  logic                        s2_valid_q;
+  logic                        s2_sub_q;
+  logic        [  ALIGN_W-1:0] s2_big_q;
+  logic        [  ALIGN_W-1:0] s2_small_q;
+  logic                        s2_sticky_q;
+  logic signed [          9:0] s2_limit_q;
 
   // Magnitude of the sum or difference
-  logic                      s3_valid_q;
-  logic                      s3_sub_q;
-  logic [SUM_W-1:0]          s3_mag_q;
-  logic                      s3_sticky_q;
-  logic signed [9:0]         s3_limit_q;
+  logic                        s3_valid_q;
+  logic                        s3_sub_q;
+  logic        [    SUM_W-1:0] s3_mag_q;
+  logic                        s3_sticky_q;
+  logic signed [          9:0] s3_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
-      s1_sub_q <= 1'b0;
-      s1_big_q <= '0;
+      s1_sub_q   <= 1'b0;
+      s1_big_q   <= '0;
       s1_small_q <= '0;
       s1_shift_q <= '0;
       s1_limit_q <= '0;
@@ -79,9 +79,9 @@ module um_ld_herm_cmp
       s2_limit_q <= '0;
     end else begin
       logic [ALIGN_W-1:0] aligned;
-      logic [4:0]         shift;
+      logic [        4:0] shift;
       aligned = {s1_small_q, 2'b00};
-      shift = (s1_shift_q > 8'd31) ? 5'd31 : s1_shift_q[4:0];
+      shift   = (s1_shift_q > 8'd31) ? 5'd31 : s1_shift_q[4:0];
       s2_valid_q <= s1_valid_q;
       s2_sub_q <= s1_sub_q;
       s2_big_q <= {s1_big_q, 2'b00};
@@ -101,17 +101,17 @@ module um_ld_herm_cmp
     end else begin
       logic [SUM_W-1:0] forward;
       logic [SUM_W-1:0] backward;
-      forward = SUM_W'(s2_big_q) - SUM_W'(s2_small_q);
+      forward  = SUM_W'(s2_big_q) - SUM_W'(s2_small_q);
       backward = SUM_W'(s2_small_q) - SUM_W'(s2_big_q);
       s3_valid_q <= s2_valid_q;
-      s3_sub_q <= s2_sub_q;
+      s3_sub_q   <= s2_sub_q;
       if (!s2_sub_q) begin
         s3_mag_q <= SUM_W'(s2_big_q) + SUM_W'(s2_small_q);
       end else begin
         s3_mag_q <= forward[SUM_W-1] ? backward : forward;
       end
       s3_sticky_q <= s2_sticky_q;
-      s3_limit_q <= s2_limit_q;
+      s3_limit_q  <= s2_limit_q;
     end
   end
 
@@ -120,7 +120,7 @@ module um_ld_herm_cmp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_o <= 1'b0;
-      over_o <= 1'b0;
+      over_o  <= 1'b0;
     end else begin
       logic [SUM_W-1:0] limit;
       limit = SUM_W'(1) << s3_limit_q[4:0];

@@ -3,49 +3,49 @@
 module um_ld_rd
   import um_pkg::*;
 #(
-  parameter int unsigned SLOTS = STAGE_SLOTS
+    parameter int unsigned SLOTS = STAGE_SLOTS
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // AXI4 manager, read address
-  output logic [AXI_ID_W-1:0]   m_axi_arid_o,
-  output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
-  output logic [7:0]            m_axi_arlen_o,
-  output logic [2:0]            m_axi_arsize_o,
-  output logic [1:0]            m_axi_arburst_o,
-  output logic [3:0]            m_axi_arcache_o,
-  output logic [2:0]            m_axi_arprot_o,
-  output logic                  m_axi_arvalid_o,
-  input  logic                  m_axi_arready_i,
+    // AXI4 manager, read address
+    output logic [  AXI_ID_W-1:0] m_axi_arid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr_o,
+    output logic [           7:0] m_axi_arlen_o,
+    output logic [           2:0] m_axi_arsize_o,
+    output logic [           1:0] m_axi_arburst_o,
+    output logic [           3:0] m_axi_arcache_o,
+    output logic [           2:0] m_axi_arprot_o,
+    output logic                  m_axi_arvalid_o,
+    input  logic                  m_axi_arready_i,
 
-  // AXI4 manager, read data
-  input  logic [AXI_ID_W-1:0]   m_axi_rid_i,
-  input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
-  input  logic [1:0]            m_axi_rresp_i,
-  input  logic                  m_axi_rlast_i,
-  input  logic                  m_axi_rvalid_i,
-  output logic                  m_axi_rready_o,
+    // AXI4 manager, read data
+    input  logic [  AXI_ID_W-1:0] m_axi_rid_i,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata_i,
+    input  logic [           1:0] m_axi_rresp_i,
+    input  logic                  m_axi_rlast_i,
+    input  logic                  m_axi_rvalid_i,
+    output logic                  m_axi_rready_o,
 
-  // Descriptor fetch
-  input  logic                  desc_req_valid_i,
-  output logic                  desc_req_ready_o,
-  input  um_desc_req_t          desc_req_i,
-  output logic                  desc_beat_valid_o,
-  output um_desc_beat_t         desc_beat_o,
+    // Descriptor fetch
+    input  logic          desc_req_valid_i,
+    output logic          desc_req_ready_o,
+    input  um_desc_req_t  desc_req_i,
+    output logic          desc_beat_valid_o,
+    output um_desc_beat_t desc_beat_o,
 
-  // Input reads, one request per staged job
-  input  logic                  in_req_valid_i,
-  output logic                  in_req_ready_o,
-  input  um_stage_slot_t        in_req_slot_i,
-  input  um_addr_t              in_req_addr_i,
-  input  logic [4:0]            in_req_beats_i,
+    // Input reads, one request per staged job
+    input  logic                 in_req_valid_i,
+    output logic                 in_req_ready_o,
+    input  um_stage_slot_t       in_req_slot_i,
+    input  um_addr_t             in_req_addr_i,
+    input  logic           [4:0] in_req_beats_i,
 
-  // Input beats
-  output logic                  in_beat_valid_o,
-  output um_stage_slot_t        in_beat_slot_o,
-  output um_beat_t              in_beat_data_o,
-  output logic                  in_beat_error_o
+    // Input beats
+    output logic           in_beat_valid_o,
+    output um_stage_slot_t in_beat_slot_o,
+    output um_beat_t       in_beat_data_o,
+    output logic           in_beat_error_o
 );
 
   `include "um_assert.svh"
@@ -62,65 +62,65 @@ module um_ld_rd
   } in_req_t;
 
   // Queued input reads
-  logic         in_fifo_valid;
-  logic         in_fifo_ready;
-  in_req_t      in_fifo_data;
-  logic [$clog2(SLOTS+1)-1:0] in_fifo_count;
+  logic                                        in_fifo_valid;
+  logic                                        in_fifo_ready;
+  in_req_t                                     in_fifo_data;
+  logic     [$clog2(SLOTS+1)-1:0]              in_fifo_count;
 
   // Request being split into bursts
-  logic                  cur_valid_q;
-  logic [AXI_ID_W-1:0]   cur_id_q;
-  um_addr_t              cur_addr_q;
-  logic [4:0]            cur_len_q;
-  logic [4:0]            cur_rest_q;
-  logic [PAGE_W-1:0]     cur_next_page;
+  logic                                        cur_valid_q;
+  logic     [       AXI_ID_W-1:0]              cur_id_q;
+  um_addr_t                                    cur_addr_q;
+  logic     [                4:0]              cur_len_q;
+  logic     [                4:0]              cur_rest_q;
+  logic     [         PAGE_W-1:0]              cur_next_page;
 
   // Read address register
-  logic                  ar_valid_q;
-  logic [AXI_ID_W-1:0]   ar_id_q;
-  um_addr_t              ar_addr_q;
-  logic [7:0]            ar_len_q;
+  logic                                        ar_valid_q;
+  logic     [       AXI_ID_W-1:0]              ar_id_q;
+  um_addr_t                                    ar_addr_q;
+  logic     [                7:0]              ar_len_q;
 
-  logic [COUNT_W-1:0]    outstanding_q;
-  logic                  rr_desc_last_q;
-  logic                  rready_q;
+  logic     [        COUNT_W-1:0]              outstanding_q;
+  logic                                        rr_desc_last_q;
+  logic                                        rready_q;
 
-  logic                  ar_free;
-  logic                  ar_load;
-  logic                  cur_take;
-  logic                  pick_desc;
-  logic                  pick_in;
-  logic [AXI_ID_W-1:0]   src_id;
-  um_addr_t              src_addr;
-  logic [4:0]            src_beats;
-  logic [7:0]            to_page_end;
-  logic [4:0]            first_len;
-  logic                  r_take;
-  logic                  r_desc;
-  logic                  r_done;
+  logic                                        ar_free;
+  logic                                        ar_load;
+  logic                                        cur_take;
+  logic                                        pick_desc;
+  logic                                        pick_in;
+  logic     [       AXI_ID_W-1:0]              src_id;
+  um_addr_t                                    src_addr;
+  logic     [                4:0]              src_beats;
+  logic     [                7:0]              to_page_end;
+  logic     [                4:0]              first_len;
+  logic                                        r_take;
+  logic                                        r_desc;
+  logic                                        r_done;
 
   // Final-burst flags of descriptor reads, per ring
-  logic [NUM_RINGS-1:0]  final_push;
-  logic [NUM_RINGS-1:0]  final_pop;
-  logic [NUM_RINGS-1:0]  final_ready;
-  logic [NUM_RINGS-1:0]  final_valid;
-  logic [NUM_RINGS-1:0]  final_flag;
-  logic [NUM_RINGS-1:0][COUNT_W-1:0] final_count;
-  logic                  r_error;
+  logic     [      NUM_RINGS-1:0]              final_push;
+  logic     [      NUM_RINGS-1:0]              final_pop;
+  logic     [      NUM_RINGS-1:0]              final_ready;
+  logic     [      NUM_RINGS-1:0]              final_valid;
+  logic     [      NUM_RINGS-1:0]              final_flag;
+  logic     [      NUM_RINGS-1:0][COUNT_W-1:0] final_count;
+  logic                                        r_error;
 
   um_fifo #(
-    .WIDTH ($bits(in_req_t)),
-    .DEPTH (SLOTS)
+      .WIDTH($bits(in_req_t)),
+      .DEPTH(SLOTS)
   ) u_in_fifo (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (in_req_valid_i),
-    .push_ready_o (in_req_ready_o),
-    .push_data_i  ({in_req_slot_i, in_req_addr_i, in_req_beats_i}),
-    .pop_valid_o  (in_fifo_valid),
-    .pop_ready_i  (in_fifo_ready),
-    .pop_data_o   (in_fifo_data),
-    .count_o      (in_fifo_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(in_req_valid_i),
+      .push_ready_o(in_req_ready_o),
+      .push_data_i ({in_req_slot_i, in_req_addr_i, in_req_beats_i}),
+      .pop_valid_o (in_fifo_valid),
+      .pop_ready_i (in_fifo_ready),
+      .pop_data_o  (in_fifo_data),
+      .count_o     (in_fifo_count)
   );
 
   // Choose the next request, alternating when both wait. A request is taken
@@ -162,7 +162,7 @@ module um_ld_rd
           cur_valid_q <= 1'b0;
         end else begin
           cur_addr_q <= {cur_next_page, 12'd0};
-          cur_len_q <= cur_rest_q;
+          cur_len_q  <= cur_rest_q;
           cur_rest_q <= '0;
         end
       end
@@ -173,8 +173,7 @@ module um_ld_rd
 
   // Issue a burst while fewer than 16 are outstanding
   assign ar_free = !ar_valid_q || m_axi_arready_i;
-  assign ar_load = cur_valid_q && ar_free
-                && (outstanding_q < COUNT_W'(AXI_MAX_OUTSTANDING));
+  assign ar_load = cur_valid_q && ar_free && (outstanding_q < COUNT_W'(AXI_MAX_OUTSTANDING));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,9 +184,9 @@ module um_ld_rd
     end else if (ar_free) begin
       ar_valid_q <= ar_load;
       if (ar_load) begin
-        ar_id_q <= cur_id_q;
+        ar_id_q   <= cur_id_q;
         ar_addr_q <= cur_addr_q;
-        ar_len_q <= 8'(cur_len_q) - 8'd1;
+        ar_len_q  <= 8'(cur_len_q) - 8'd1;
       end
     end
   end
@@ -230,21 +229,21 @@ module um_ld_rd
   // Remember which descriptor burst ends its request
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_final
     assign final_push[r] = ar_load && cur_id_q == (DESC_ID_BASE | AXI_ID_W'(r));
-    assign final_pop[r] = r_done && m_axi_rid_i == (DESC_ID_BASE | AXI_ID_W'(r));
+    assign final_pop[r]  = r_done && m_axi_rid_i == (DESC_ID_BASE | AXI_ID_W'(r));
 
     um_fifo #(
-      .WIDTH (1),
-      .DEPTH (AXI_MAX_OUTSTANDING)
+        .WIDTH(1),
+        .DEPTH(AXI_MAX_OUTSTANDING)
     ) u_final_fifo (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_valid_i (final_push[r]),
-      .push_ready_o (final_ready[r]),
-      .push_data_i  (cur_rest_q == '0),
-      .pop_valid_o  (final_valid[r]),
-      .pop_ready_i  (final_pop[r]),
-      .pop_data_o   (final_flag[r]),
-      .count_o      (final_count[r])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(final_push[r]),
+        .push_ready_o(final_ready[r]),
+        .push_data_i (cur_rest_q == '0),
+        .pop_valid_o (final_valid[r]),
+        .pop_ready_i (final_pop[r]),
+        .pop_data_o  (final_flag[r]),
+        .count_o     (final_count[r])
     );
   end
 
@@ -259,37 +258,39 @@ module um_ld_rd
       in_beat_error_o <= 1'b0;
     end else begin
       desc_beat_valid_o <= r_take && r_desc;
-      in_beat_valid_o <= r_take && !r_desc;
+      in_beat_valid_o   <= r_take && !r_desc;
       if (r_take && r_desc) begin
-        desc_beat_o.ring <= um_ring_t'(m_axi_rid_i);
-        desc_beat_o.data <= m_axi_rdata_i;
+        desc_beat_o.ring  <= um_ring_t'(m_axi_rid_i);
+        desc_beat_o.data  <= m_axi_rdata_i;
         desc_beat_o.error <= r_error;
-        desc_beat_o.last <= m_axi_rlast_i && final_flag[um_ring_t'(m_axi_rid_i)];
+        desc_beat_o.last  <= m_axi_rlast_i && final_flag[um_ring_t'(m_axi_rid_i)];
       end
       if (r_take && !r_desc) begin
-        in_beat_slot_o <= um_stage_slot_t'(m_axi_rid_i);
-        in_beat_data_o <= m_axi_rdata_i;
+        in_beat_slot_o  <= um_stage_slot_t'(m_axi_rid_i);
+        in_beat_data_o  <= m_axi_rdata_i;
         in_beat_error_o <= r_error;
       end
     end
   end
 
   // Read address channel
-  `UM_ASSERT(rd_ar_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o
-             && $stable({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
-  `UM_ASSERT(rd_ar_page, m_axi_arvalid_o |-> 13'(m_axi_araddr_o[11:0])
-             + (13'(m_axi_arlen_o) + 13'd1) * 13'd32 <= 13'd4096)
+  `UM_ASSERT(rd_ar_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
+                           ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
+  `UM_ASSERT(
+      rd_ar_page,
+      m_axi_arvalid_o |-> 13'(m_axi_araddr_o[11:0]) + (13'(m_axi_arlen_o) + 13'd1) * 13'd32 <= 13'd4096)
   `UM_ASSERT(rd_ar_aligned, m_axi_arvalid_o |-> m_axi_araddr_o[4:0] == 5'd0)
-  `UM_ASSERT(rd_ar_id, m_axi_arvalid_o |-> 32'(m_axi_arid_o) < SLOTS
-             || (m_axi_arid_o >= DESC_ID_BASE && 32'(m_axi_arid_o) < NUM_IDS))
+  `UM_ASSERT(
+      rd_ar_id,
+      m_axi_arvalid_o |-> 32'(m_axi_arid_o) < SLOTS || (m_axi_arid_o >= DESC_ID_BASE && 32'(m_axi_arid_o) < NUM_IDS))
   `UM_ASSERT(rd_outstanding_max, outstanding_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
   `UM_ASSERT_KNOWN(rd_arvalid_known, m_axi_arvalid_o)
 
   // Requests
-  `UM_ASSERT(rd_desc_req_stable, desc_req_valid_i && !desc_req_ready_o |=> desc_req_valid_i
-             && $stable(desc_req_i))
-  `UM_ASSERT(rd_desc_req_beats, desc_req_valid_i |-> desc_req_i.beats != '0
-             && desc_req_i.beats <= 4'(DESC_BURST_MAX))
+  `UM_ASSERT(rd_desc_req_stable,
+             desc_req_valid_i && !desc_req_ready_o |=> desc_req_valid_i && $stable(desc_req_i))
+  `UM_ASSERT(rd_desc_req_beats,
+             desc_req_valid_i |-> desc_req_i.beats != '0 && desc_req_i.beats <= 4'(DESC_BURST_MAX))
   `UM_ASSERT(rd_desc_req_aligned, desc_req_valid_i |-> desc_req_i.addr[4:0] == 5'd0)
   `UM_ASSERT(rd_in_req_room, in_req_valid_i |-> in_req_ready_o)
   `UM_ASSERT(rd_in_req_aligned, in_req_valid_i |-> in_req_addr_i[4:0] == 5'd0)
@@ -297,12 +298,12 @@ module um_ld_rd
   `UM_ASSERT(rd_final_known, final_pop != '0 |-> (final_pop & ~final_valid) == '0)
   `UM_ASSERT(rd_r_taken, m_axi_rvalid_i |-> m_axi_rready_o)
   `UM_ASSERT(rd_in_fifo_count, 32'(in_fifo_count) <= SLOTS)
-  `UM_ASSERT(rd_final_count, final_count[0] + final_count[1] + final_count[2] + final_count[3]
-             <= outstanding_q)
+  `UM_ASSERT(rd_final_count,
+             final_count[0] + final_count[1] + final_count[2] + final_count[3] <= outstanding_q)
 
 `ifndef SYNTHESIS
   // Bursts outstanding per read ID
-  logic [COUNT_W-1:0] id_count_q [NUM_IDS];
+  logic [COUNT_W-1:0] id_count_q[NUM_IDS];
   logic               ar_hand;
 
   assign ar_hand = m_axi_arvalid_o && m_axi_arready_i;
@@ -321,10 +322,11 @@ module um_ld_rd
     end
   end
 
-  `UM_ASSERT(rd_r_id_known, m_axi_rvalid_i |-> 32'(m_axi_rid_i) < NUM_IDS
-             && (32'(m_axi_rid_i) < SLOTS || m_axi_rid_i >= DESC_ID_BASE))
-  `UM_ASSERT(rd_r_outstanding, m_axi_rvalid_i && 32'(m_axi_rid_i) < NUM_IDS
-             |-> id_count_q[m_axi_rid_i] != '0)
+  `UM_ASSERT(
+      rd_r_id_known,
+      m_axi_rvalid_i |-> 32'(m_axi_rid_i) < NUM_IDS && (32'(m_axi_rid_i) < SLOTS || m_axi_rid_i >= DESC_ID_BASE))
+  `UM_ASSERT(rd_r_outstanding,
+             m_axi_rvalid_i && 32'(m_axi_rid_i) < NUM_IDS |-> id_count_q[m_axi_rid_i] != '0)
 `endif
 
 endmodule

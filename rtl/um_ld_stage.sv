@@ -3,29 +3,29 @@
 module um_ld_stage
   import um_pkg::*;
 #(
-  parameter int unsigned SLOTS = STAGE_SLOTS,
-  localparam int unsigned WORD_BITS = 58,
-  localparam int unsigned ADDR_W = $clog2(SLOTS * LOAD_STEPS_MAX)
+    parameter int unsigned SLOTS = STAGE_SLOTS,
+    localparam int unsigned WORD_BITS = 58,
+    localparam int unsigned ADDR_W = $clog2(SLOTS * LOAD_STEPS_MAX)
 ) (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Writes from beat placement
-  input  logic [NUM_BANKS-1:0]                 write_en_i,
-  input  logic [NUM_BANKS-1:0][ADDR_W-1:0]     write_addr_i,
-  input  logic [NUM_BANKS-1:0][WORD_BITS-1:0]  write_data_i,
+    // Writes from beat placement
+    input logic [NUM_BANKS-1:0]                write_en_i,
+    input logic [NUM_BANKS-1:0][   ADDR_W-1:0] write_addr_i,
+    input logic [NUM_BANKS-1:0][WORD_BITS-1:0] write_data_i,
 
-  // Load-step read, three cycles ahead of its data
-  input  logic                                 read_valid_i,
-  input  um_stage_slot_t                       read_slot_i,
-  input  um_step_idx_t                         read_step_i,
-  input  um_order_t                            read_order_i,
-  input  um_scale_t                            read_scale_i,
+    // Load-step read, three cycles ahead of its data
+    input logic           read_valid_i,
+    input um_stage_slot_t read_slot_i,
+    input um_step_idx_t   read_step_i,
+    input um_order_t      read_order_i,
+    input um_scale_t      read_scale_i,
 
-  output um_cpx_t [NUM_BANKS-1:0]              load_data_o,
+    output um_cpx_t [NUM_BANKS-1:0] load_data_o,
 
-  // Words as stored, two cycles after their read
-  output logic [NUM_BANKS-1:0][WORD_BITS-1:0]  raw_word_o
+    // Words as stored, two cycles after their read
+    output logic [NUM_BANKS-1:0][WORD_BITS-1:0] raw_word_o
 );
 
   `include "um_assert.svh"
@@ -39,19 +39,19 @@ module um_ld_stage
     logic [FLT_FRAC_W-1:0] fraction;
   } stage_part_t;
 
-  logic [NUM_BANKS-1:0][WORD_BITS-1:0] read_word;
-  stage_part_t [NUM_BANKS-1:0]         read_re;
-  stage_part_t [NUM_BANKS-1:0]         read_im;
-  logic [NUM_BANKS-1:0][ADDR_W-1:0]    bank_addr_q;
-  logic                                addr_valid_q;
-  um_step_idx_t                        addr_step_q;
-  um_order_t                           addr_order_q;
-  um_scale_t                           addr_scale_q;
-  logic                                read_valid_q;
-  um_step_idx_t                        read_step_q;
-  um_order_t                           read_order_q;
-  um_scale_t                           read_scale_q;
-  um_cpx_t [NUM_BANKS-1:0]             load_data_d;
+  logic         [NUM_BANKS-1:0][WORD_BITS-1:0] read_word;
+  stage_part_t  [NUM_BANKS-1:0]                read_re;
+  stage_part_t  [NUM_BANKS-1:0]                read_im;
+  logic         [NUM_BANKS-1:0][   ADDR_W-1:0] bank_addr_q;
+  logic                                        addr_valid_q;
+  um_step_idx_t                                addr_step_q;
+  um_order_t                                   addr_order_q;
+  um_scale_t                                   addr_scale_q;
+  logic                                        read_valid_q;
+  um_step_idx_t                                read_step_q;
+  um_order_t                                   read_order_q;
+  um_scale_t                                   read_scale_q;
+  um_cpx_t      [NUM_BANKS-1:0]                load_data_d;
 
   // Drop the block scale and flush what falls below the range
   function automatic um_flt_t normalize(input stage_part_t part, input um_scale_t scale);
@@ -77,16 +77,16 @@ module um_ld_stage
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     for (genvar h = 0; h < 2; h++) begin : g_half
       um_ram_1r1w #(
-        .WIDTH (WORD_BITS),
-        .DEPTH (HALF_DEPTH)
+          .WIDTH(WORD_BITS),
+          .DEPTH(HALF_DEPTH)
       ) u_ram (
-        .clk_i     (clk_i),
-        .rd_en_i   (1'b1),
-        .rd_addr_i (bank_addr_q[b][ADDR_W-2:0]),
-        .rd_data_o (half_word[b][h]),
-        .wr_en_i   (write_en_i[b] && write_addr_i[b][ADDR_W-1] == 1'(h)),
-        .wr_addr_i (write_addr_i[b][ADDR_W-2:0]),
-        .wr_data_i (write_data_i[b])
+          .clk_i    (clk_i),
+          .rd_en_i  (1'b1),
+          .rd_addr_i(bank_addr_q[b][ADDR_W-2:0]),
+          .rd_data_o(half_word[b][h]),
+          .wr_en_i  (write_en_i[b] && write_addr_i[b][ADDR_W-1] == 1'(h)),
+          .wr_addr_i(write_addr_i[b][ADDR_W-2:0]),
+          .wr_data_i(write_data_i[b])
       );
     end
 
@@ -103,16 +103,16 @@ module um_ld_stage
   // Register the address once per bank to keep its fan-out off the read path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_addr_q <= '0;
+      bank_addr_q  <= '0;
       addr_valid_q <= 1'b0;
-      addr_step_q <= '0;
+      addr_step_q  <= '0;
       addr_order_q <= '0;
       addr_scale_q <= '0;
     end else begin
       addr_valid_q <= read_valid_i;
       if (read_valid_i) begin
-        bank_addr_q <= {NUM_BANKS{read_slot_i, read_step_i}};
-        addr_step_q <= read_step_i;
+        bank_addr_q  <= {NUM_BANKS{read_slot_i, read_step_i}};
+        addr_step_q  <= read_step_i;
         addr_order_q <= read_order_i;
         addr_scale_q <= read_scale_i;
       end
@@ -123,7 +123,7 @@ module um_ld_stage
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
       read_upper_q <= '0;
-      read_step_q <= '0;
+      read_step_q  <= '0;
       read_order_q <= '0;
       read_scale_q <= '0;
     end else begin
@@ -132,7 +132,7 @@ module um_ld_stage
         for (int b = 0; b < NUM_BANKS; b++) begin
           read_upper_q[b] <= bank_addr_q[b][ADDR_W-1];
         end
-        read_step_q <= addr_step_q;
+        read_step_q  <= addr_step_q;
         read_order_q <= addr_order_q;
         read_scale_q <= addr_scale_q;
       end

@@ -3,16 +3,16 @@
 module um_pe_align
   import um_pkg::*;
 (
-  input  logic           clk_i,
-  input  um_flt_t        x_i,
-  input  um_flt_t        y_i,
-  input  logic           copy_i,
-  input  logic           quad_i,
-  output um_fix_t        x_o,
-  output um_fix_t        y_o,
-  output logic [7:0]     ref_x_o,
-  output logic [7:0]     ref_y_o,
-  output logic           zero_o
+    input  logic          clk_i,
+    input  um_flt_t       x_i,
+    input  um_flt_t       y_i,
+    input  logic          copy_i,
+    input  logic          quad_i,
+    output um_fix_t       x_o,
+    output um_fix_t       y_o,
+    output logic    [7:0] ref_x_o,
+    output logic    [7:0] ref_y_o,
+    output logic          zero_o
 );
 
   localparam int unsigned SIG_W = FLT_FRAC_W + 1;
@@ -21,14 +21,14 @@ module um_pe_align
   // Find reference exponent and shifts
   logic [SIG_W-1:0] sig_x;
   logic [SIG_W-1:0] sig_y;
-  logic [8:0]       diff_xy;
-  logic [7:0]       diff_yx;
-  logic [7:0]       dist_x;
-  logic [7:0]       dist_y;
-  logic [7:0]       ref_max;
+  logic [      8:0] diff_xy;
+  logic [      7:0] diff_yx;
+  logic [      7:0] dist_x;
+  logic [      7:0] dist_y;
+  logic [      7:0] ref_max;
 
-  assign sig_x = (x_i.exponent != '0 || copy_i) ? {x_i.exponent != '0, x_i.fraction} : '0;
-  assign sig_y = (y_i.exponent != '0 || copy_i) ? {y_i.exponent != '0, y_i.fraction} : '0;
+  assign sig_x   = (x_i.exponent != '0 || copy_i) ? {x_i.exponent != '0, x_i.fraction} : '0;
+  assign sig_y   = (y_i.exponent != '0 || copy_i) ? {y_i.exponent != '0, y_i.fraction} : '0;
   assign diff_xy = {1'b0, x_i.exponent} - {1'b0, y_i.exponent};
   assign diff_yx = y_i.exponent - x_i.exponent;
 
@@ -49,12 +49,12 @@ module um_pe_align
 
   logic [SIG_W-1:0] sig_x_q1;
   logic [SIG_W-1:0] sig_y_q1;
-  logic [7:0]       dist_x_q1;
-  logic [7:0]       dist_y_q1;
+  logic [      7:0] dist_x_q1;
+  logic [      7:0] dist_y_q1;
   logic             sign_x_q1;
   logic             sign_y_q1;
-  logic [7:0]       ref_x_q1;
-  logic [7:0]       ref_y_q1;
+  logic [      7:0] ref_x_q1;
+  logic [      7:0] ref_y_q1;
   logic             zero_q1;
 
   always_ff @(posedge clk_i) begin
@@ -80,8 +80,8 @@ module um_pe_align
   logic [SHIFTED_W-1:0] shifted_y_q2;
   logic                 sign_x_q2;
   logic                 sign_y_q2;
-  logic [7:0]           ref_x_q2;
-  logic [7:0]           ref_y_q2;
+  logic [          7:0] ref_x_q2;
+  logic [          7:0] ref_y_q2;
   logic                 zero_q2;
 
   always_ff @(posedge clk_i) begin
@@ -104,8 +104,8 @@ module um_pe_align
 
   assign wide_x = FIX_W'(shifted_x_q2);
   assign wide_y = FIX_W'(shifted_y_q2);
-  assign sum_x = ((sign_x_q2 ^ quad_i) ? ~wide_x : wide_x) + FIX_W'(1);
-  assign sum_y = ((sign_y_q2 ^ quad_i) ? ~wide_y : wide_y) + FIX_W'(1);
+  assign sum_x  = ((sign_x_q2 ^ quad_i) ? ~wide_x : wide_x) + FIX_W'(1);
+  assign sum_y  = ((sign_y_q2 ^ quad_i) ? ~wide_y : wide_y) + FIX_W'(1);
 
   always_ff @(posedge clk_i) begin
     x_o     <= {sum_x[FIX_W-1], sum_x[FIX_W-1:1]};

@@ -3,10 +3,10 @@
 module um_pe_angle
   import um_pkg::*;
 (
-  input  logic    clk_i,
-  input  um_flt_t angle_i,
-  output logic    quad_o,
-  output um_fix_t angle_o
+    input  logic    clk_i,
+    input  um_flt_t angle_i,
+    output logic    quad_o,
+    output um_fix_t angle_o
 );
 
   localparam int unsigned SIG_W = FLT_FRAC_W + 1;
@@ -17,18 +17,18 @@ module um_pe_angle
 
   // Find shift against exponent 127
   logic [SIG_W-1:0] sig;
-  logic [8:0]       up;
-  logic [7:0]       down;
+  logic [      8:0] up;
+  logic [      7:0] down;
 
-  assign sig = (angle_i.exponent != '0) ? {1'b1, angle_i.fraction} : '0;
-  assign up = {1'b0, angle_i.exponent} - 9'(FLT_BIAS);
+  assign sig  = (angle_i.exponent != '0) ? {1'b1, angle_i.fraction} : '0;
+  assign up   = {1'b0, angle_i.exponent} - 9'(FLT_BIAS);
   assign down = 8'(FLT_BIAS) - angle_i.exponent;
 
   logic [SIG_W-1:0] sig_q1;
   logic             sign_q1;
   logic             left_q1;
-  logic [7:0]       up_q1;
-  logic [7:0]       down_q1;
+  logic [      7:0] up_q1;
+  logic [      7:0] down_q1;
 
   always_ff @(posedge clk_i) begin
     sig_q1  <= sig;
@@ -67,8 +67,8 @@ module um_pe_angle
 
   // Sign and fold by pi in one add
   logic signed [T_W-1:0] fold;
-  logic [T_W-1:0]        offset;
-  logic [T_W-1:0]        sum;
+  logic        [T_W-1:0] offset;
+  logic        [T_W-1:0] sum;
 
   always_comb begin
     if (!quad_o) begin

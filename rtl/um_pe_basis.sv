@@ -3,12 +3,12 @@
 module um_pe_basis
   import um_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  um_bpe_in_t             in_i,
-  input  um_dir_t                lock_dir_i,
-  output um_pe_idx_t [DIR_W-1:0] lock_sel_o,
-  output um_bpe_out_t            out_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  um_bpe_in_t              in_i,
+    input  um_dir_t                 lock_dir_i,
+    output um_pe_idx_t  [DIR_W-1:0] lock_sel_o,
+    output um_bpe_out_t             out_o
 );
 
   localparam logic [DIR_W-1:0] MIRROR_MASK = DIR_W'((1 << CORDIC_ITERS) - 1);
@@ -28,15 +28,15 @@ module um_pe_basis
   end
 
   // Pipeline valid and control
-  logic [L_PE:0] valid;
-  ctrl_t         ctrl [L_PE+1];
+  logic  [L_PE:0] valid;
+  ctrl_t          ctrl  [L_PE+1];
 
   assign valid[0] = in_i.ctrl.valid;
   assign ctrl[0] = '{
-    lock:   in_i.ctrl.dsrc == DSRC_LOCK,
-    mirror: in_i.ctrl.mirror,
-    dir_pe: in_i.ctrl.dir_pe
-  };
+          lock: in_i.ctrl.dsrc == DSRC_LOCK,
+          mirror: in_i.ctrl.mirror,
+          dir_pe: in_i.ctrl.dir_pe
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -51,7 +51,7 @@ module um_pe_basis
   end
 
   // Mirror stored word on entry
-  logic [DIR_W-1:0] word_q [1:4];
+  logic [DIR_W-1:0] word_q[1:4];
 
   always_ff @(posedge clk_i) begin
     word_q[1] <= (in_i.ctrl.dsrc == DSRC_STORE)
@@ -66,23 +66,23 @@ module um_pe_basis
   assign lock_sel_o[DIR_QUAD_BIT] = ctrl[PE_QUAD_STAGE].dir_pe;
 
   // Align operands
-  um_fix_t    align_x;
-  um_fix_t    align_y;
-  logic [7:0] align_ref;
-  logic [7:0] align_ref_y;
-  logic       align_zero;
+  um_fix_t       align_x;
+  um_fix_t       align_y;
+  logic    [7:0] align_ref;
+  logic    [7:0] align_ref_y;
+  logic          align_zero;
 
   um_pe_align u_align (
-    .clk_i   (clk_i),
-    .x_i     (in_i.x),
-    .y_i     (in_i.y),
-    .copy_i  (1'b0),
-    .quad_i  (quad),
-    .x_o     (align_x),
-    .y_o     (align_y),
-    .ref_x_o (align_ref),
-    .ref_y_o (align_ref_y),
-    .zero_o  (align_zero)
+      .clk_i  (clk_i),
+      .x_i    (in_i.x),
+      .y_i    (in_i.y),
+      .copy_i (1'b0),
+      .quad_i (quad),
+      .x_o    (align_x),
+      .y_o    (align_y),
+      .ref_x_o(align_ref),
+      .ref_y_o(align_ref_y),
+      .zero_o (align_zero)
   );
 
   // Leave unused alignment outputs
@@ -123,25 +123,25 @@ module um_pe_basis
     assign lock_sel_o[i] = ctrl_i.dir_pe;
 
     um_pe_rot_stage #(
-      .STAGE      (i),
-      .HYPERBOLIC (1'b0),
-      .ANGLE_W    (1)
+        .STAGE     (i),
+        .HYPERBOLIC(1'b0),
+        .ANGLE_W   (1)
     ) u_stage (
-      .clk_i    (clk_i),
-      .x_i      (rot_x[i]),
-      .y_i      (rot_y[i]),
-      .z_i      (1'b0),
-      .dir_i    (dir),
-      .angle_dir_i (1'b0),
-      .hyp_i    (2'b00),
-      .double_i (1'b0),
-      .hold_i   (1'b0),
-      .term_x_i ('0),
-      .term_y_i ('0),
-      .term_round_i (2'b00),
-      .x_o      (rot_x[i+1]),
-      .y_o      (rot_y[i+1]),
-      .z_o      (unused_z)
+        .clk_i       (clk_i),
+        .x_i         (rot_x[i]),
+        .y_i         (rot_y[i]),
+        .z_i         (1'b0),
+        .dir_i       (dir),
+        .angle_dir_i (1'b0),
+        .hyp_i       (2'b00),
+        .double_i    (1'b0),
+        .hold_i      (1'b0),
+        .term_x_i    ('0),
+        .term_y_i    ('0),
+        .term_round_i(2'b00),
+        .x_o         (rot_x[i+1]),
+        .y_o         (rot_y[i+1]),
+        .z_o         (unused_z)
     );
 
     always_ff @(posedge clk_i) begin
@@ -155,41 +155,37 @@ module um_pe_basis
   um_flt_t result_y;
 
   um_pe_post #(
-    .WIDTH (FIX_W),
-    .GAIN  (1'b1)
+      .WIDTH(FIX_W),
+      .GAIN (1'b1)
   ) u_post_x (
-    .clk_i       (clk_i),
-    .value_i     (rot_x[CORDIC_ITERS]),
-    .extra_i     ('0),
-    .coef_i      (CORDIC_KINV),
-    .sum_i       (1'b0),
-    .ref_i       (12'(rot_ref[CORDIC_ITERS])),
-    .zero_i      (1'b0),
-    .copy_i      (1'b0),
-    .copy_sign_i (1'b0),
-    .result_o    (result_x)
+      .clk_i      (clk_i),
+      .value_i    (rot_x[CORDIC_ITERS]),
+      .extra_i    ('0),
+      .coef_i     (CORDIC_KINV),
+      .sum_i      (1'b0),
+      .ref_i      (12'(rot_ref[CORDIC_ITERS])),
+      .zero_i     (1'b0),
+      .copy_i     (1'b0),
+      .copy_sign_i(1'b0),
+      .result_o   (result_x)
   );
 
   um_pe_post #(
-    .WIDTH (FIX_W),
-    .GAIN  (1'b1)
+      .WIDTH(FIX_W),
+      .GAIN (1'b1)
   ) u_post_y (
-    .clk_i       (clk_i),
-    .value_i     (rot_y[CORDIC_ITERS]),
-    .extra_i     ('0),
-    .coef_i      (CORDIC_KINV),
-    .sum_i       (1'b0),
-    .ref_i       (12'(rot_ref[CORDIC_ITERS])),
-    .zero_i      (1'b0),
-    .copy_i      (1'b0),
-    .copy_sign_i (1'b0),
-    .result_o    (result_y)
+      .clk_i      (clk_i),
+      .value_i    (rot_y[CORDIC_ITERS]),
+      .extra_i    ('0),
+      .coef_i     (CORDIC_KINV),
+      .sum_i      (1'b0),
+      .ref_i      (12'(rot_ref[CORDIC_ITERS])),
+      .zero_i     (1'b0),
+      .copy_i     (1'b0),
+      .copy_sign_i(1'b0),
+      .result_o   (result_y)
   );
 
-  assign out_o = '{
-    valid: valid[L_PE],
-    x:     result_x,
-    y:     result_y
-  };
+  assign out_o = '{valid: valid[L_PE], x: result_x, y: result_y};
 
 endmodule

@@ -1,12 +1,12 @@
 // Carry-save adder tree
 
 module um_pe_csa_tree #(
-  parameter int unsigned ROWS  = 3,
-  parameter int unsigned WIDTH = 8
+    parameter int unsigned ROWS  = 3,
+    parameter int unsigned WIDTH = 8
 ) (
-  input  logic [ROWS-1:0][WIDTH-1:0] rows_i,
-  output logic [WIDTH-1:0]           sum_o,
-  output logic [WIDTH-1:0]           carry_o
+    input  logic [ ROWS-1:0][WIDTH-1:0] rows_i,
+    output logic [WIDTH-1:0]            sum_o,
+    output logic [WIDTH-1:0]            carry_o
 );
 
   // Count rows left after a number of 3:2 levels
@@ -30,7 +30,7 @@ module um_pe_csa_tree #(
 
   localparam int unsigned LEVELS = level_count(ROWS);
 
-  wire [ROWS-1:0][WIDTH-1:0] level [LEVELS+1];
+  wire [ROWS-1:0][WIDTH-1:0] level[LEVELS+1];
 
   assign level[0] = rows_i;
 
@@ -46,7 +46,7 @@ module um_pe_csa_tree #(
       wire [WIDTH-1:0] c = level[l][3*g+2];
       wire [WIDTH-1:0] majority = (a & b) | (a & c) | (b & c);
       assign level[l+1][2*g] = a ^ b ^ c;
-      wire   unused_majority = majority[WIDTH-1];
+      wire unused_majority = majority[WIDTH-1];
       assign level[l+1][2*g+1] = {majority[WIDTH-2:0], 1'b0};
     end
 

@@ -3,16 +3,16 @@
 module um_pe_gain
   import um_pkg::*;
 #(
-  parameter int unsigned WIDTH = FIX_W,
-  parameter bit          GAIN  = 1'b1
+    parameter int unsigned WIDTH = FIX_W,
+    parameter bit          GAIN  = 1'b1
 ) (
-  input  logic                    clk_i,
-  input  logic signed [WIDTH-1:0] value_i,
-  input  logic signed [WIDTH-1:0] extra_i,
-  input  logic [24:0]             coef_i,
-  input  logic                    sum_i,
-  output logic [WIDTH-1:0]        magnitude_o,
-  output logic                    negative_o
+    input  logic                    clk_i,
+    input  logic signed [WIDTH-1:0] value_i,
+    input  logic signed [WIDTH-1:0] extra_i,
+    input  logic        [     24:0] coef_i,
+    input  logic                    sum_i,
+    output logic        [WIDTH-1:0] magnitude_o,
+    output logic                    negative_o
 );
 
   localparam int unsigned SCALE = 24;
@@ -22,7 +22,7 @@ module um_pe_gain
   logic [WIDTH-1:0] folded;
 
   assign negative = value_i[WIDTH-1];
-  assign folded = negative ? ~value_i : value_i;
+  assign folded   = negative ? ~value_i : value_i;
 
   if (GAIN) begin : g_gain
     localparam int unsigned PROD_W = WIDTH + SCALE;
@@ -32,9 +32,9 @@ module um_pe_gain
     // For negative A the rows hold ~A, and the constant row adds K and moves
     // the rounding point, so the sum is already |G(A)|.
     logic [COEF_W+1:0][PROD_W-1:0] rows;
-    logic [PROD_W-1:0]              prod_sum;
-    logic [PROD_W-1:0]              prod_carry;
-    logic [SCALE:0]                 low_sum;
+    logic [PROD_W-1:0]             prod_sum;
+    logic [PROD_W-1:0]             prod_carry;
+    logic [   SCALE:0]             low_sum;
 
     always_comb begin
       for (int j = 0; j < COEF_W; j++) begin
@@ -46,12 +46,12 @@ module um_pe_gain
     end
 
     um_pe_csa_tree #(
-      .ROWS  (COEF_W + 2),
-      .WIDTH (PROD_W)
+        .ROWS (COEF_W + 2),
+        .WIDTH(PROD_W)
     ) u_tree (
-      .rows_i  (rows),
-      .sum_o   (prod_sum),
-      .carry_o (prod_carry)
+        .rows_i (rows),
+        .sum_o  (prod_sum),
+        .carry_o(prod_carry)
     );
 
     logic [PROD_W-1:0] prod_sum_q;
@@ -70,8 +70,7 @@ module um_pe_gain
 
     assign low_sum = {1'b0, prod_sum_q[SCALE-1:0]} + {1'b0, prod_carry_q[SCALE-1:0]};
     assign high_plain = prod_sum_q[PROD_W-1:SCALE] + prod_carry_q[PROD_W-1:SCALE];
-    assign high_carried = prod_sum_q[PROD_W-1:SCALE] + prod_carry_q[PROD_W-1:SCALE]
-                          + HIGH_W'(1);
+    assign high_carried = prod_sum_q[PROD_W-1:SCALE] + prod_carry_q[PROD_W-1:SCALE] + HIGH_W'(1);
 
     always_ff @(posedge clk_i) begin
       magnitude_o <= low_sum[SCALE] ? high_carried : high_plain;

@@ -3,10 +3,10 @@
 module um_pe_hexp
   import um_pkg::*;
 (
-  input  logic                     clk_i,
-  input  um_flt_t                  x_i,
-  output logic signed [WIDE_W-1:0] rest_o,
-  output logic signed [11:0]       ref_o
+    input  logic                     clk_i,
+    input  um_flt_t                  x_i,
+    output logic signed [WIDE_W-1:0] rest_o,
+    output logic signed [      11:0] ref_o
 );
 
   localparam int unsigned SIG_W = FLT_FRAC_W + 1;
@@ -24,12 +24,12 @@ module um_pe_hexp
   localparam logic [7:0] EXP_SATURATE = 8'd136;
 
   // Form |Z|
-  logic [SIG_W-1:0]   sig;
+  logic [  SIG_W-1:0] sig;
   logic               exact;
   logic               saturate;
-  logic [3:0]         up;
-  logic [7:0]         down;
-  logic [WIDE_W-1:0]  magnitude;
+  logic [        3:0] up;
+  logic [        7:0] down;
+  logic [ WIDE_W-1:0] magnitude;
   logic [SMALL_W-1:0] small_mag;
 
   assign sig = (x_i.exponent != '0) ? {1'b1, x_i.fraction} : '0;
@@ -49,7 +49,7 @@ module um_pe_hexp
     small_mag = (exact || down >= 8'(SMALL_W)) ? '0 : ({sig, 1'b0} >> down);
   end
 
-  logic [WIDE_W-1:0]  magnitude_q1;
+  logic [ WIDE_W-1:0] magnitude_q1;
   logic [SMALL_W-1:0] small_mag_q1;
   logic               sign_q1;
   logic               exact_q1;
@@ -63,10 +63,10 @@ module um_pe_hexp
 
   // Compress rows of |Z| x INVLN2 and add the low half
   // Ties round up for positive Z and down in magnitude for negative Z.
-  logic [CONST_W:0][PROD_W-1:0] rows;
-  logic [PROD_W-1:0]            prod_sum;
-  logic [PROD_W-1:0]            prod_carry;
-  logic [LOW_W:0]               low_sum;
+  logic [ CONST_W:0][PROD_W-1:0] rows;
+  logic [PROD_W-1:0]             prod_sum;
+  logic [PROD_W-1:0]             prod_carry;
+  logic [   LOW_W:0]             low_sum;
 
   always_comb begin
     for (int j = 0; j < CONST_W; j++) begin
@@ -76,20 +76,20 @@ module um_pe_hexp
   end
 
   um_pe_csa_tree #(
-    .ROWS  (CONST_W + 1),
-    .WIDTH (PROD_W)
+      .ROWS (CONST_W + 1),
+      .WIDTH(PROD_W)
   ) u_product (
-    .rows_i  (rows),
-    .sum_o   (prod_sum),
-    .carry_o (prod_carry)
+      .rows_i (rows),
+      .sum_o  (prod_sum),
+      .carry_o(prod_carry)
   );
 
   assign low_sum = {1'b0, prod_sum[LOW_W-1:0]} + {1'b0, prod_carry[LOW_W-1:0]};
 
-  logic [HIGH_W-1:0]  high_sum_q2;
-  logic [HIGH_W-1:0]  high_carry_q2;
+  logic [ HIGH_W-1:0] high_sum_q2;
+  logic [ HIGH_W-1:0] high_carry_q2;
   logic               low_carry_q2;
-  logic [REST_W-1:0]  magnitude_q2;
+  logic [ REST_W-1:0] magnitude_q2;
   logic [SMALL_W-1:0] small_mag_q2;
   logic               sign_q2;
   logic               exact_q2;
@@ -114,8 +114,8 @@ module um_pe_hexp
 
   assign unused_high = high[QUOT_LSB-LOW_W-1:0];
 
-  logic [QUOT_W-1:0]  quot_q3;
-  logic [REST_W-1:0]  magnitude_q3;
+  logic [ QUOT_W-1:0] quot_q3;
+  logic [ REST_W-1:0] magnitude_q3;
   logic [SMALL_W-1:0] small_mag_q3;
   logic               sign_q3;
   logic               exact_q3;
@@ -129,10 +129,10 @@ module um_pe_hexp
   end
 
   // Form rows of r = Z - k x LN2
-  logic [QUOT_W+1:0][REST_W-1:0] rest_rows;
-  logic [REST_W-1:0]             rest_sum;
-  logic [REST_W-1:0]             rest_carry;
-  logic signed [11:0]            ref_exp;
+  logic        [QUOT_W+1:0][REST_W-1:0] rest_rows;
+  logic        [REST_W-1:0]             rest_sum;
+  logic        [REST_W-1:0]             rest_carry;
+  logic signed [      11:0]             ref_exp;
 
   always_comb begin
     for (int j = 0; j < QUOT_W; j++) begin
@@ -141,32 +141,32 @@ module um_pe_hexp
     end
     if (!exact_q3) begin
       for (int j = 0; j < QUOT_W; j++) rest_rows[j] = '0;
-      rest_rows[QUOT_W] = sign_q3 ? ~REST_W'(small_mag_q3) : REST_W'(small_mag_q3);
+      rest_rows[QUOT_W]   = sign_q3 ? ~REST_W'(small_mag_q3) : REST_W'(small_mag_q3);
       rest_rows[QUOT_W+1] = REST_W'(1);
     end else if (sign_q3) begin
-      rest_rows[QUOT_W] = ~magnitude_q3;
+      rest_rows[QUOT_W]   = ~magnitude_q3;
       rest_rows[QUOT_W+1] = REST_W'(1);
     end else begin
-      rest_rows[QUOT_W] = magnitude_q3;
+      rest_rows[QUOT_W]   = magnitude_q3;
       rest_rows[QUOT_W+1] = REST_W'(QUOT_W);
     end
   end
 
   um_pe_csa_tree #(
-    .ROWS  (QUOT_W + 2),
-    .WIDTH (REST_W)
+      .ROWS (QUOT_W + 2),
+      .WIDTH(REST_W)
   ) u_rest (
-    .rows_i  (rest_rows),
-    .sum_o   (rest_sum),
-    .carry_o (rest_carry)
+      .rows_i (rest_rows),
+      .sum_o  (rest_sum),
+      .carry_o(rest_carry)
   );
 
   assign ref_exp = sign_q3 ? 12'(FLT_BIAS) - 12'(quot_q3) : 12'(FLT_BIAS) + 12'(quot_q3);
 
-  logic [REST_W-1:0]  rest_sum_q4;
-  logic [REST_W-1:0]  rest_carry_q4;
-  logic               exact_q4;
-  logic signed [11:0] ref_q4;
+  logic        [REST_W-1:0] rest_sum_q4;
+  logic        [REST_W-1:0] rest_carry_q4;
+  logic                     exact_q4;
+  logic signed [      11:0] ref_q4;
 
   always_ff @(posedge clk_i) begin
     rest_sum_q4   <= rest_sum;

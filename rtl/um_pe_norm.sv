@@ -3,15 +3,15 @@
 module um_pe_norm
   import um_pkg::*;
 #(
-  parameter int unsigned WIDTH = FIX_W
+    parameter int unsigned WIDTH = FIX_W
 ) (
-  input  logic               clk_i,
-  input  logic [WIDTH-1:0]   magnitude_i,
-  input  logic               negative_i,
-  input  logic signed [11:0] ref_i,
-  input  logic               zero_i,
-  input  logic               copy_i,
-  output um_flt_t            result_o
+    input  logic                    clk_i,
+    input  logic        [WIDTH-1:0] magnitude_i,
+    input  logic                    negative_i,
+    input  logic signed [     11:0] ref_i,
+    input  logic                    zero_i,
+    input  logic                    copy_i,
+    output um_flt_t                 result_o
 );
 
   localparam int unsigned COUNT_W = $clog2(WIDTH + 1);
@@ -23,18 +23,18 @@ module um_pe_norm
   logic [COUNT_W-1:0] count;
 
   um_pe_lzc #(
-    .WIDTH (WIDTH)
+      .WIDTH(WIDTH)
   ) u_lzc (
-    .value_i (magnitude_i),
-    .count_o (count)
+      .value_i(magnitude_i),
+      .count_o(count)
   );
 
-  logic [WIDTH-1:0]   magnitude_q1;
-  logic [COUNT_W-1:0] count_q1;
-  logic               negative_q1;
-  logic signed [11:0] ref_q1;
-  logic               zero_q1;
-  logic               copy_q1;
+  logic        [  WIDTH-1:0] magnitude_q1;
+  logic        [COUNT_W-1:0] count_q1;
+  logic                      negative_q1;
+  logic signed [       11:0] ref_q1;
+  logic                      zero_q1;
+  logic                      copy_q1;
 
   always_ff @(posedge clk_i) begin
     magnitude_q1 <= magnitude_i;
@@ -46,11 +46,11 @@ module um_pe_norm
   end
 
   // Shift leading one to top
-  logic [WIDTH-1:0]   shifted_q2;
-  logic signed [11:0] exp_q2;
-  logic               negative_q2;
-  logic               zero_q2;
-  logic               copy_q2;
+  logic        [WIDTH-1:0] shifted_q2;
+  logic signed [     11:0] exp_q2;
+  logic                    negative_q2;
+  logic                    zero_q2;
+  logic                    copy_q2;
 
   always_ff @(posedge clk_i) begin
     shifted_q2  <= magnitude_q1 << count_q1;
@@ -61,14 +61,14 @@ module um_pe_norm
   end
 
   // Round, flush or saturate
-  logic [FLT_FRAC_W-1:0] fraction;
-  logic                  guard;
-  logic                  sticky;
-  logic                  increment;
-  logic [FLT_FRAC_W:0]   rounded;
-  logic signed [11:0]    exp_final;
+  logic        [FLT_FRAC_W-1:0] fraction;
+  logic                         guard;
+  logic                         sticky;
+  logic                         increment;
+  logic        [  FLT_FRAC_W:0] rounded;
+  logic signed [          11:0] exp_final;
 
-  assign fraction = shifted_q2[LEAD-1 -: FLT_FRAC_W];
+  assign fraction = shifted_q2[LEAD-1-:FLT_FRAC_W];
   assign guard = shifted_q2[GUARD];
   assign sticky = shifted_q2[GUARD-1:0] != '0;
   assign increment = guard && (sticky || fraction[0]);
@@ -83,7 +83,11 @@ module um_pe_norm
     end else if (exp_final > 12'sd255) begin
       result_o <= '{sign: negative_q2, exponent: '1, fraction: '1};
     end else begin
-      result_o <= '{sign: negative_q2, exponent: exp_final[7:0], fraction: rounded[FLT_FRAC_W-1:0]};
+      result_o <= '{
+          sign: negative_q2,
+          exponent: exp_final[7:0],
+          fraction: rounded[FLT_FRAC_W-1:0]
+      };
     end
   end
 

@@ -3,39 +3,94 @@
 module um_pe_rot_stage
   import um_pkg::*;
 #(
-  parameter int unsigned STAGE      = 0,
-  parameter bit          HYPERBOLIC = 1'b1,
-  parameter int unsigned ANGLE_W    = WIDE_W,
-  parameter bit          PRESHIFTED = 1'b0
+    parameter int unsigned STAGE      = 0,
+    parameter bit          HYPERBOLIC = 1'b1,
+    parameter int unsigned ANGLE_W    = WIDE_W,
+    parameter bit          PRESHIFTED = 1'b0
 ) (
-  input  logic                      clk_i,
-  input  um_fix_t                   x_i,
-  input  um_fix_t                   y_i,
-  input  logic signed [ANGLE_W-1:0] z_i,
-  input  logic                      dir_i,
-  input  logic                      angle_dir_i,
-  input  logic [1:0]                hyp_i,
-  input  logic                      double_i,
-  input  logic                      hold_i,
-  input  um_fix_t                   term_x_i,
-  input  um_fix_t                   term_y_i,
-  input  logic [1:0]                term_round_i,
-  output um_fix_t                   x_o,
-  output um_fix_t                   y_o,
-  output logic signed [ANGLE_W-1:0] z_o
+    input  logic                      clk_i,
+    input  um_fix_t                   x_i,
+    input  um_fix_t                   y_i,
+    input  logic signed [ANGLE_W-1:0] z_i,
+    input  logic                      dir_i,
+    input  logic                      angle_dir_i,
+    input  logic        [        1:0] hyp_i,
+    input  logic                      double_i,
+    input  logic                      hold_i,
+    input  um_fix_t                   term_x_i,
+    input  um_fix_t                   term_y_i,
+    input  logic        [        1:0] term_round_i,
+    output um_fix_t                   x_o,
+    output um_fix_t                   y_o,
+    output logic signed [ANGLE_W-1:0] z_o
 );
 
   // Define shifts and angle tables
-  localparam int unsigned HYP_SHIFT [CORDIC_ITERS] = '{
-    1, 2, 3, 4, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 13, 14, 15, 16, 17, 18
+  localparam int unsigned HYP_SHIFT[CORDIC_ITERS] = '{
+      1,
+      2,
+      3,
+      4,
+      4,
+      5,
+      6,
+      7,
+      8,
+      9,
+      10,
+      11,
+      12,
+      13,
+      13,
+      14,
+      15,
+      16,
+      17,
+      18
   };
-  localparam int unsigned ATAN [CORDIC_ITERS] = '{
-    3294199, 1944679, 1027515, 521583, 261803, 131029, 65531, 32767, 16384,
-    8192, 4096, 2048, 1024, 512, 256, 128, 64, 32, 16, 8
+  localparam int unsigned ATAN[CORDIC_ITERS] = '{
+      3294199,
+      1944679,
+      1027515,
+      521583,
+      261803,
+      131029,
+      65531,
+      32767,
+      16384,
+      8192,
+      4096,
+      2048,
+      1024,
+      512,
+      256,
+      128,
+      64,
+      32,
+      16,
+      8
   };
-  localparam int unsigned ATANH [CORDIC_ITERS] = '{
-    2303957, 1071279, 527045, 262486, 262486, 131115, 65541, 32769, 16384,
-    8192, 4096, 2048, 1024, 512, 512, 256, 128, 64, 32, 16
+  localparam int unsigned ATANH[CORDIC_ITERS] = '{
+      2303957,
+      1071279,
+      527045,
+      262486,
+      262486,
+      131115,
+      65541,
+      32769,
+      16384,
+      8192,
+      4096,
+      2048,
+      1024,
+      512,
+      512,
+      256,
+      128,
+      64,
+      32,
+      16
   };
 
   localparam int unsigned CIRC_SHIFT = STAGE;
@@ -103,8 +158,8 @@ module um_pe_rot_stage
   um_fix_t next_x;
   um_fix_t next_y;
 
-  assign sub_x = hyp_for_x ? dir_i : !dir_i;
-  assign sub_y = dir_i;
+  assign sub_x  = hyp_for_x ? dir_i : !dir_i;
+  assign sub_y  = dir_i;
 
   assign next_x = x_i + (sub_x ? ~shift_y : shift_y) + FIX_W'(sub_x ^ round_y);
   assign next_y = y_i + (sub_y ? ~shift_x : shift_x) + FIX_W'(sub_y ^ round_x);

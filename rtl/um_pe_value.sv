@@ -3,14 +3,14 @@
 module um_pe_value
   import um_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  um_vpe_in_t                 in_i,
-  input  um_dir_t                    lock_dir_i,
-  output um_pe_idx_t [DIR_W-1:0]     lock_sel_o,
-  output um_dir_t                    src_dir_o,
-  output um_dir_t                    dir_o,
-  output um_vpe_out_t                out_o
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  um_vpe_in_t              in_i,
+    input  um_dir_t                 lock_dir_i,
+    output um_pe_idx_t  [DIR_W-1:0] lock_sel_o,
+    output um_dir_t                 src_dir_o,
+    output um_dir_t                 dir_o,
+    output um_vpe_out_t             out_o
 );
 
   localparam int unsigned SIG_W = FLT_FRAC_W + 1;
@@ -38,17 +38,17 @@ module um_pe_value
   end
 
   // Pipeline valid and control
-  logic [L_PE:0] valid;
-  ctrl_t         ctrl [L_PE+1];
+  logic  [L_PE:0] valid;
+  ctrl_t          ctrl  [L_PE+1];
 
   assign valid[0] = in_i.ctrl.valid;
   assign ctrl[0] = '{
-    op:     in_i.ctrl.op,
-    lock:   in_i.ctrl.op == PE_CROT && in_i.ctrl.dsrc == DSRC_LOCK,
-    mirror: in_i.ctrl.mirror,
-    dir_pe: in_i.ctrl.dir_pe,
-    half:   in_i.ctrl.half
-  };
+          op: in_i.ctrl.op,
+          lock: in_i.ctrl.op == PE_CROT && in_i.ctrl.dsrc == DSRC_LOCK,
+          mirror: in_i.ctrl.mirror,
+          dir_pe: in_i.ctrl.dir_pe,
+          half: in_i.ctrl.half
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,24 +63,24 @@ module um_pe_value
   end
 
   // Align operands
-  logic       quad;
-  um_fix_t    align_x;
-  um_fix_t    align_y;
-  logic [7:0] align_ref_x;
-  logic [7:0] align_ref_y;
-  logic       align_zero;
+  logic          quad;
+  um_fix_t       align_x;
+  um_fix_t       align_y;
+  logic    [7:0] align_ref_x;
+  logic    [7:0] align_ref_y;
+  logic          align_zero;
 
   um_pe_align u_align (
-    .clk_i   (clk_i),
-    .x_i     (in_i.x),
-    .y_i     (in_i.y),
-    .copy_i  (in_i.ctrl.op == PE_COPY),
-    .quad_i  (quad),
-    .x_o     (align_x),
-    .y_o     (align_y),
-    .ref_x_o (align_ref_x),
-    .ref_y_o (align_ref_y),
-    .zero_o  (align_zero)
+      .clk_i  (clk_i),
+      .x_i    (in_i.x),
+      .y_i    (in_i.y),
+      .copy_i (in_i.ctrl.op == PE_COPY),
+      .quad_i (quad),
+      .x_o    (align_x),
+      .y_o    (align_y),
+      .ref_x_o(align_ref_x),
+      .ref_y_o(align_ref_y),
+      .zero_o (align_zero)
   );
 
   // Align and fold angle
@@ -88,36 +88,36 @@ module um_pe_value
   um_fix_t angle;
 
   um_pe_angle u_angle (
-    .clk_i   (clk_i),
-    .angle_i (in_i.z),
-    .quad_o  (angle_quad),
-    .angle_o (angle)
+      .clk_i  (clk_i),
+      .angle_i(in_i.z),
+      .quad_o (angle_quad),
+      .angle_o(angle)
   );
 
   // Reduce exponential argument
   logic signed [WIDE_W-1:0] hexp_rest;
-  logic signed [11:0]       hexp_ref;
+  logic signed [      11:0] hexp_ref;
 
   um_pe_hexp u_hexp (
-    .clk_i  (clk_i),
-    .x_i    (in_i.x),
-    .rest_o (hexp_rest),
-    .ref_o  (hexp_ref)
+      .clk_i (clk_i),
+      .x_i   (in_i.x),
+      .rest_o(hexp_rest),
+      .ref_o (hexp_ref)
   );
 
   // Set up quadrant, stored word, log and mean
-  logic                           cvec_quad;
-  logic [DIR_W-1:0]               stored_word;
-  logic [SIG_W-1:0]               sig_x;
-  logic [SIG_W-1:0]               sig_y;
-  logic                           positive_x;
-  logic                           positive_y;
-  logic [8:0]                     exp_sum;
-  logic [EXP_ROWS-1:0][WIDE_W-1:0] log_rows;
-  logic [WIDE_W-1:0]              log_sum;
-  logic [WIDE_W-1:0]              log_carry;
-  um_fix_t                        hyp_x;
-  um_fix_t                        hyp_y;
+  logic                               cvec_quad;
+  logic    [   DIR_W-1:0]             stored_word;
+  logic    [   SIG_W-1:0]             sig_x;
+  logic    [   SIG_W-1:0]             sig_y;
+  logic                               positive_x;
+  logic                               positive_y;
+  logic    [         8:0]             exp_sum;
+  logic    [EXP_ROWS-1:0][WIDE_W-1:0] log_rows;
+  logic    [  WIDE_W-1:0]             log_sum;
+  logic    [  WIDE_W-1:0]             log_carry;
+  um_fix_t                            hyp_x;
+  um_fix_t                            hyp_y;
 
   assign cvec_quad = in_i.x.sign && in_i.x.exponent != '0;
   assign stored_word = (in_i.ctrl.op == PE_CROT && in_i.ctrl.dsrc == DSRC_STORE)
@@ -137,12 +137,12 @@ module um_pe_value
   end
 
   um_pe_csa_tree #(
-    .ROWS  (EXP_ROWS),
-    .WIDTH (WIDE_W)
+      .ROWS (EXP_ROWS),
+      .WIDTH(WIDE_W)
   ) u_log_rows (
-    .rows_i  (log_rows),
-    .sum_o   (log_sum),
-    .carry_o (log_carry)
+      .rows_i (log_rows),
+      .sum_o  (log_sum),
+      .carry_o(log_carry)
   );
 
   // Build hyperbolic start values
@@ -156,16 +156,16 @@ module um_pe_value
     end
   end
 
-  logic [2:1]        cvec_quad_q;
-  logic [DIR_W-1:0]  word_q [1:4];
-  logic [WIDE_W-1:0] log_sum_q1;
-  logic [WIDE_W-1:0] log_carry_q1;
-  um_fix_t           hyp_x_q [1:4];
-  um_fix_t           hyp_y_q [1:4];
-  logic [4:1]        positive_q;
-  logic [7:0]        mean_ref_q [1:4];
-  logic [4:1]        copy_sign_x_q;
-  logic [4:1]        copy_sign_y_q;
+  logic    [       2:1] cvec_quad_q;
+  logic    [ DIR_W-1:0] word_q        [1:4];
+  logic    [WIDE_W-1:0] log_sum_q1;
+  logic    [WIDE_W-1:0] log_carry_q1;
+  um_fix_t              hyp_x_q       [1:4];
+  um_fix_t              hyp_y_q       [1:4];
+  logic    [       4:1] positive_q;
+  logic    [       7:0] mean_ref_q    [1:4];
+  logic    [       4:1] copy_sign_x_q;
+  logic    [       4:1] copy_sign_y_q;
 
   always_ff @(posedge clk_i) begin
     cvec_quad_q[1]   <= cvec_quad;
@@ -216,7 +216,7 @@ module um_pe_value
   assign dir_o[DIR_QUAD_BIT] = quad;
   assign lock_sel_o[DIR_QUAD_BIT] = ctrl[PE_QUAD_STAGE].dir_pe;
 
-  logic [WIDE_W-1:0] log_offset_q [3:4];
+  logic [WIDE_W-1:0] log_offset_q[3:4];
 
   always_ff @(posedge clk_i) begin
     word_q[3]       <= {quad, word_q[2][CORDIC_ITERS-1:0]};
@@ -224,14 +224,14 @@ module um_pe_value
   end
 
   // Pre-add aligned operands
-  um_fix_t pre_sum_q4;
-  um_fix_t pre_diff_q4;
-  um_fix_t align_x_q4;
-  um_fix_t align_y_q4;
-  logic [7:0] align_ref_x_q4;
-  logic [7:0] align_ref_y_q4;
-  logic       align_zero_q4;
-  um_fix_t    angle_q4;
+  um_fix_t       pre_sum_q4;
+  um_fix_t       pre_diff_q4;
+  um_fix_t       align_x_q4;
+  um_fix_t       align_y_q4;
+  logic    [7:0] align_ref_x_q4;
+  logic    [7:0] align_ref_y_q4;
+  logic          align_zero_q4;
+  um_fix_t       angle_q4;
 
   always_ff @(posedge clk_i) begin
     word_q[4]       <= word_q[3];
@@ -248,8 +248,8 @@ module um_pe_value
 
   for (genvar s = 3; s <= 4; s++) begin : g_hyp_delay
     always_ff @(posedge clk_i) begin
-      hyp_x_q[s]    <= hyp_x_q[s-1];
-      hyp_y_q[s]    <= hyp_y_q[s-1];
+      hyp_x_q[s] <= hyp_x_q[s-1];
+      hyp_y_q[s] <= hyp_y_q[s-1];
     end
   end
 
@@ -266,15 +266,15 @@ module um_pe_value
   um_fix_t                  start_x;
   um_fix_t                  start_y;
   logic signed [WIDE_W-1:0] start_z;
-  logic signed [11:0]       start_ref;
+  logic signed [      11:0] start_ref;
   logic                     zero_x;
   logic                     zero_y;
   logic                     zero_z;
 
   always_comb begin
-    start_x = align_x_q4;
-    start_y = align_y_q4;
-    start_z = '0;
+    start_x   = align_x_q4;
+    start_y   = align_y_q4;
+    start_z   = '0;
     start_ref = 12'(align_ref_x_q4);
     unique case (ctrl[4].op)
       PE_CVEC:  start_z = word_q[4][DIR_QUAD_BIT] ? WIDE_W'(FIX_PI) : '0;
@@ -285,8 +285,8 @@ module um_pe_value
         start_z = log_offset_q[4];
       end
       PE_HGM: begin
-        start_x = hyp_x_q[4];
-        start_y = hyp_y_q[4];
+        start_x   = hyp_x_q[4];
+        start_y   = hyp_y_q[4];
         start_ref = 12'(mean_ref_q[4]);
       end
       PE_HEXP: begin
@@ -297,7 +297,7 @@ module um_pe_value
         start_x = ctrl[4].half ? ((pre_sum_q4 + FIX_W'(1)) >>> 1) : pre_sum_q4;
         start_y = ctrl[4].half ? ((pre_diff_q4 + FIX_W'(1)) >>> 1) : pre_diff_q4;
       end
-      default: ;
+      default:  ;
     endcase
     zero_x = ctrl[4].op inside {PE_NOP, PE_HLOG} || (ctrl[4].op == PE_HGM && !positive_q[4]);
     zero_y = !(ctrl[4].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_PRE, PE_COPY});
@@ -335,34 +335,34 @@ module um_pe_value
   rot_ctrl_t rot_start;
 
   assign rot_start = '{
-    by_y:   ctrl[4].op inside {PE_CVEC, PE_HLOG, PE_HGM},
-    by_z:   ctrl[4].op inside {PE_CROTA, PE_HEXP},
-    stored: ctrl[4].op == PE_CROT && !ctrl[4].lock,
-    locked: ctrl[4].op == PE_CROT && ctrl[4].lock,
-    hold:   !(ctrl[4].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_HLOG, PE_HGM, PE_HEXP}),
-    hyp:    {2{ctrl[4].op inside {PE_HLOG, PE_HGM, PE_HEXP}}},
-    doubled: ctrl[4].op == PE_HLOG,
-    mirror: ctrl[4].mirror,
-    dir_pe: ctrl[4].dir_pe,
-    kind_x: start_kind_x,
-    kind_y: start_kind_y
-  };
+          by_y: ctrl[4].op inside {PE_CVEC, PE_HLOG, PE_HGM},
+          by_z: ctrl[4].op inside {PE_CROTA, PE_HEXP},
+          stored: ctrl[4].op == PE_CROT && !ctrl[4].lock,
+          locked: ctrl[4].op == PE_CROT && ctrl[4].lock,
+          hold: !(ctrl[4].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_HLOG, PE_HGM, PE_HEXP}),
+          hyp: {2{ctrl[4].op inside {PE_HLOG, PE_HGM, PE_HEXP}}},
+          doubled: ctrl[4].op == PE_HLOG,
+          mirror: ctrl[4].mirror,
+          dir_pe: ctrl[4].dir_pe,
+          kind_x: start_kind_x,
+          kind_y: start_kind_y
+      };
 
   // Hold rotation chain state
-  um_fix_t                  rot_x [CORDIC_ITERS+1];
-  um_fix_t                  rot_y [CORDIC_ITERS+1];
-  logic signed [WIDE_W-1:0] rot_z [CORDIC_ITERS+1];
-  logic [DIR_W-1:0]         rot_word [CORDIC_ITERS+1];
-  logic signed [11:0]       rot_ref_x [CORDIC_ITERS+1];
-  logic [7:0]               rot_ref_y [CORDIC_ITERS+1];
-  logic [4:0]               rot_flags [CORDIC_ITERS+1];
-  rot_ctrl_t                rot_ctrl [CORDIC_ITERS+1];
+  um_fix_t                  rot_x         [CORDIC_ITERS+1];
+  um_fix_t                  rot_y         [CORDIC_ITERS+1];
+  logic signed [WIDE_W-1:0] rot_z         [CORDIC_ITERS+1];
+  logic        [ DIR_W-1:0] rot_word      [CORDIC_ITERS+1];
+  logic signed [      11:0] rot_ref_x     [CORDIC_ITERS+1];
+  logic        [       7:0] rot_ref_y     [CORDIC_ITERS+1];
+  logic        [       4:0] rot_flags     [CORDIC_ITERS+1];
+  rot_ctrl_t                rot_ctrl      [CORDIC_ITERS+1];
   um_fix_t                  term_x_q5;
   um_fix_t                  term_y_q5;
-  logic [1:0]               term_round_q5;
+  logic        [       1:0] term_round_q5;
   um_fix_t                  start_x_q5;
   logic signed [WIDE_W-1:0] start_z_q5;
-  logic signed [11:0]       start_ref_q5;
+  logic signed [      11:0] start_ref_q5;
 
   always_ff @(posedge clk_i) begin
     start_x_q5   <= start_x;
@@ -421,35 +421,35 @@ module um_pe_value
     assign lock_sel_o[i] = rot_ctrl[i].dir_pe;
 
     um_pe_rot_stage #(
-      .STAGE      (i),
-      .HYPERBOLIC (1'b1),
-      .ANGLE_W    (WIDE_W),
-      .PRESHIFTED (i == 0)
+        .STAGE     (i),
+        .HYPERBOLIC(1'b1),
+        .ANGLE_W   (WIDE_W),
+        .PRESHIFTED(i == 0)
     ) u_stage (
-      .clk_i    (clk_i),
-      .x_i      (rot_x[i]),
-      .y_i      (rot_y[i]),
-      .z_i      (rot_z[i]),
-      .dir_i    (dir),
-      .angle_dir_i (own_dir),
-      .hyp_i    (rot_ctrl[i].hyp),
-      .double_i (rot_ctrl[i].doubled),
-      .hold_i   (rot_ctrl[i].hold),
-      .term_x_i (term_x_q5),
-      .term_y_i (term_y_q5),
-      .term_round_i (term_round_q5),
-      .x_o      (rot_x[i+1]),
-      .y_o      (rot_y[i+1]),
-      .z_o      (rot_z[i+1])
+        .clk_i       (clk_i),
+        .x_i         (rot_x[i]),
+        .y_i         (rot_y[i]),
+        .z_i         (rot_z[i]),
+        .dir_i       (dir),
+        .angle_dir_i (own_dir),
+        .hyp_i       (rot_ctrl[i].hyp),
+        .double_i    (rot_ctrl[i].doubled),
+        .hold_i      (rot_ctrl[i].hold),
+        .term_x_i    (term_x_q5),
+        .term_y_i    (term_y_q5),
+        .term_round_i(term_round_q5),
+        .x_o         (rot_x[i+1]),
+        .y_o         (rot_y[i+1]),
+        .z_o         (rot_z[i+1])
     );
 
     always_ff @(posedge clk_i) begin
-      rot_word[i+1]  <= rot_word[i];
+      rot_word[i+1] <= rot_word[i];
       rot_word[i+1][i] <= dir;
       rot_ref_x[i+1] <= rot_ref_x[i];
       rot_ref_y[i+1] <= rot_ref_y[i];
       rot_flags[i+1] <= rot_flags[i];
-      rot_ctrl[i+1]  <= rot_ctrl[i];
+      rot_ctrl[i+1] <= rot_ctrl[i];
     end
   end
 
@@ -485,55 +485,55 @@ module um_pe_value
   um_flt_t result_z;
 
   um_pe_post #(
-    .WIDTH (FIX_W),
-    .GAIN  (1'b1)
+      .WIDTH(FIX_W),
+      .GAIN (1'b1)
   ) u_post_x (
-    .clk_i       (clk_i),
-    .value_i     (rot_x[CORDIC_ITERS]),
-    .extra_i     (rot_y[CORDIC_ITERS]),
-    .coef_i      (coef_x_q),
-    .sum_i       (sum_x_q),
-    .ref_i       (rot_ref_x[CORDIC_ITERS]),
-    .zero_i      (rot_flags[CORDIC_ITERS][0]),
-    .copy_i      (is_copy),
-    .copy_sign_i (rot_flags[CORDIC_ITERS][3]),
-    .result_o    (result_x)
+      .clk_i      (clk_i),
+      .value_i    (rot_x[CORDIC_ITERS]),
+      .extra_i    (rot_y[CORDIC_ITERS]),
+      .coef_i     (coef_x_q),
+      .sum_i      (sum_x_q),
+      .ref_i      (rot_ref_x[CORDIC_ITERS]),
+      .zero_i     (rot_flags[CORDIC_ITERS][0]),
+      .copy_i     (is_copy),
+      .copy_sign_i(rot_flags[CORDIC_ITERS][3]),
+      .result_o   (result_x)
   );
 
   um_pe_post #(
-    .WIDTH (FIX_W),
-    .GAIN  (1'b1)
+      .WIDTH(FIX_W),
+      .GAIN (1'b1)
   ) u_post_y (
-    .clk_i       (clk_i),
-    .value_i     (rot_y[CORDIC_ITERS]),
-    .extra_i     ('0),
-    .coef_i      (coef_y_q),
-    .sum_i       (1'b0),
-    .ref_i       (is_copy ? 12'(rot_ref_y[CORDIC_ITERS]) : rot_ref_x[CORDIC_ITERS]),
-    .zero_i      (rot_flags[CORDIC_ITERS][1]),
-    .copy_i      (is_copy),
-    .copy_sign_i (rot_flags[CORDIC_ITERS][4]),
-    .result_o    (result_y)
+      .clk_i      (clk_i),
+      .value_i    (rot_y[CORDIC_ITERS]),
+      .extra_i    ('0),
+      .coef_i     (coef_y_q),
+      .sum_i      (1'b0),
+      .ref_i      (is_copy ? 12'(rot_ref_y[CORDIC_ITERS]) : rot_ref_x[CORDIC_ITERS]),
+      .zero_i     (rot_flags[CORDIC_ITERS][1]),
+      .copy_i     (is_copy),
+      .copy_sign_i(rot_flags[CORDIC_ITERS][4]),
+      .result_o   (result_y)
   );
 
   um_pe_post #(
-    .WIDTH (WIDE_W),
-    .GAIN  (1'b0)
+      .WIDTH(WIDE_W),
+      .GAIN (1'b0)
   ) u_post_z (
-    .clk_i       (clk_i),
-    .value_i     (rot_z[CORDIC_ITERS]),
-    .extra_i     ('0),
-    .coef_i      ('0),
-    .sum_i       (1'b0),
-    .ref_i       (12'(FLT_BIAS)),
-    .zero_i      (rot_flags[CORDIC_ITERS][2]),
-    .copy_i      (1'b0),
-    .copy_sign_i (1'b0),
-    .result_o    (result_z)
+      .clk_i      (clk_i),
+      .value_i    (rot_z[CORDIC_ITERS]),
+      .extra_i    ('0),
+      .coef_i     ('0),
+      .sum_i      (1'b0),
+      .ref_i      (12'(FLT_BIAS)),
+      .zero_i     (rot_flags[CORDIC_ITERS][2]),
+      .copy_i     (1'b0),
+      .copy_sign_i(1'b0),
+      .result_o   (result_z)
   );
 
   // Emit direction word
-  um_dir_t out_word_q [POST+1:L_PE];
+  um_dir_t out_word_q[POST+1:L_PE];
 
   always_ff @(posedge clk_i) begin
     out_word_q[POST+1] <= (ctrl[POST].op inside {PE_CVEC, PE_CROTA}) ? rot_word[CORDIC_ITERS] : '0;
@@ -541,11 +541,11 @@ module um_pe_value
   end
 
   assign out_o = '{
-    valid: valid[L_PE],
-    x:     result_x,
-    y:     result_y,
-    z:     result_z,
-    dir:   out_word_q[L_PE]
-  };
+          valid: valid[L_PE],
+          x: result_x,
+          y: result_y,
+          z: result_z,
+          dir: out_word_q[L_PE]
+      };
 
 endmodule

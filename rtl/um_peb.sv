@@ -3,11 +3,11 @@
 module um_peb
   import um_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  um_bpe_in_t  [NUM_BPE-1:0]  in_i,
-  input  um_dir_t     [NUM_VPE-1:0]  vdir_i,
-  output um_bpe_out_t [NUM_BPE-1:0]  out_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  um_bpe_in_t  [NUM_BPE-1:0] in_i,
+    input  um_dir_t     [NUM_VPE-1:0] vdir_i,
+    output um_bpe_out_t [NUM_BPE-1:0] out_o
 );
 
   `include "um_assert.svh"
@@ -17,12 +17,12 @@ module um_peb
 
   for (genvar p = 0; p < NUM_BPE; p++) begin : g_pe
     um_pe_basis u_pe (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_i       (in_i[p]),
-      .lock_dir_i (lock_dir[p]),
-      .lock_sel_o (lock_sel[p]),
-      .out_o      (out_o[p])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .in_i      (in_i[p]),
+        .lock_dir_i(lock_dir[p]),
+        .lock_sel_o(lock_sel[p]),
+        .out_o     (out_o[p])
     );
 
     // Select lockstep value bits
@@ -31,9 +31,9 @@ module um_peb
     end
 
     // Check sources and latency
-    `UM_ASSERT(a_lock_index,
-               in_i[p].ctrl.valid && in_i[p].ctrl.dsrc == DSRC_LOCK
-               |-> 32'(in_i[p].ctrl.dir_pe) < NUM_VPE)
+    `UM_ASSERT(
+        a_lock_index,
+        in_i[p].ctrl.valid && in_i[p].ctrl.dsrc == DSRC_LOCK |-> 32'(in_i[p].ctrl.dir_pe) < NUM_VPE)
     `UM_ASSERT(a_latency_out, in_i[p].ctrl.valid |-> ##L_PE out_o[p].valid)
     /* verilator lint_off TICKCOUNT */
     `UM_ASSERT(a_latency_in, out_o[p].valid |-> $past(in_i[p].ctrl.valid, L_PE))

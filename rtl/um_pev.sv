@@ -3,29 +3,29 @@
 module um_pev
   import um_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  um_vpe_in_t  [NUM_VPE-1:0]  in_i,
-  output um_vpe_out_t [NUM_VPE-1:0]  out_o,
-  output um_dir_t     [NUM_VPE-1:0]  dir_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  um_vpe_in_t  [NUM_VPE-1:0] in_i,
+    output um_vpe_out_t [NUM_VPE-1:0] out_o,
+    output um_dir_t     [NUM_VPE-1:0] dir_o
 );
 
   `include "um_assert.svh"
 
-  um_dir_t                           src_dir [NUM_VPE];
-  um_dir_t                           lock_dir [NUM_VPE];
+  um_dir_t                             src_dir  [NUM_VPE];
+  um_dir_t                             lock_dir [NUM_VPE];
   um_pe_idx_t [NUM_VPE-1:0][DIR_W-1:0] lock_sel;
 
   for (genvar p = 0; p < NUM_VPE; p++) begin : g_pe
     um_pe_value u_pe (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_i       (in_i[p]),
-      .lock_dir_i (lock_dir[p]),
-      .lock_sel_o (lock_sel[p]),
-      .src_dir_o  (src_dir[p]),
-      .dir_o      (dir_o[p]),
-      .out_o      (out_o[p])
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .in_i      (in_i[p]),
+        .lock_dir_i(lock_dir[p]),
+        .lock_sel_o(lock_sel[p]),
+        .src_dir_o (src_dir[p]),
+        .dir_o     (dir_o[p]),
+        .out_o     (out_o[p])
     );
 
     // Select lockstep source bits

@@ -365,8 +365,8 @@ package um_pkg;
 
   // Completion-record burst from the job queue to the store unit
   typedef struct packed {
-    um_ring_t   ring;
-    um_addr_t   addr;
+    um_ring_t ring;
+    um_addr_t addr;
     logic [3:0] count;
     um_record_t [REC_BURST_MAX-1:0] records;
   } um_rec_req_t;

@@ -4,42 +4,42 @@ module um_regs
   import um_pkg::*;
   import um_regs_pkg::*;
 (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // AXI4-Lite subordinate
-  input  logic [AXIL_ADDR_W-1:0]          s_axil_awaddr_i,
-  input  logic [2:0]                      s_axil_awprot_i,
-  input  logic                            s_axil_awvalid_i,
-  output logic                            s_axil_awready_o,
-  input  logic [AXIL_DATA_W-1:0]          s_axil_wdata_i,
-  input  logic [AXIL_DATA_W/8-1:0]        s_axil_wstrb_i,
-  input  logic                            s_axil_wvalid_i,
-  output logic                            s_axil_wready_o,
-  output logic [1:0]                      s_axil_bresp_o,
-  output logic                            s_axil_bvalid_o,
-  input  logic                            s_axil_bready_i,
-  input  logic [AXIL_ADDR_W-1:0]          s_axil_araddr_i,
-  input  logic [2:0]                      s_axil_arprot_i,
-  input  logic                            s_axil_arvalid_i,
-  output logic                            s_axil_arready_o,
-  output logic [AXIL_DATA_W-1:0]          s_axil_rdata_o,
-  output logic [1:0]                      s_axil_rresp_o,
-  output logic                            s_axil_rvalid_o,
-  input  logic                            s_axil_rready_i,
+    // AXI4-Lite subordinate
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_awaddr_i,
+    input  logic [              2:0] s_axil_awprot_i,
+    input  logic                     s_axil_awvalid_i,
+    output logic                     s_axil_awready_o,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_wdata_i,
+    input  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb_i,
+    input  logic                     s_axil_wvalid_i,
+    output logic                     s_axil_wready_o,
+    output logic [              1:0] s_axil_bresp_o,
+    output logic                     s_axil_bvalid_o,
+    input  logic                     s_axil_bready_i,
+    input  logic [  AXIL_ADDR_W-1:0] s_axil_araddr_i,
+    input  logic [              2:0] s_axil_arprot_i,
+    input  logic                     s_axil_arvalid_i,
+    output logic                     s_axil_arready_o,
+    output logic [  AXIL_DATA_W-1:0] s_axil_rdata_o,
+    output logic [              1:0] s_axil_rresp_o,
+    output logic                     s_axil_rvalid_o,
+    input  logic                     s_axil_rready_i,
 
-  // Rings
-  output um_ring_cfg_t    [NUM_RINGS-1:0] ring_cfg_o,
-  output logic            [NUM_RINGS-1:0] ring_start_o,
-  output logic            [NUM_RINGS-1:0] ring_abort_o,
-  input  um_ring_status_t [NUM_RINGS-1:0] ring_status_i,
-  output um_glob_cfg_t                    glob_cfg_o,
+    // Rings
+    output um_ring_cfg_t    [NUM_RINGS-1:0] ring_cfg_o,
+    output logic            [NUM_RINGS-1:0] ring_start_o,
+    output logic            [NUM_RINGS-1:0] ring_abort_o,
+    input  um_ring_status_t [NUM_RINGS-1:0] ring_status_i,
+    output um_glob_cfg_t                    glob_cfg_o,
 
-  // Events
-  input  logic                            cpl_event_valid_i,
-  input  um_cpl_event_t                   cpl_event_i,
-  input  logic            [NUM_RINGS-1:0] rec_error_i,
-  output logic            [NUM_RINGS-1:0] irq_o
+    // Events
+    input  logic                          cpl_event_valid_i,
+    input  um_cpl_event_t                 cpl_event_i,
+    input  logic          [NUM_RINGS-1:0] rec_error_i,
+    output logic          [NUM_RINGS-1:0] irq_o
 );
 
   `include "um_assert.svh"
@@ -60,54 +60,54 @@ module um_regs
   } um_decode_t;
 
   // Register port
-  logic         wr_valid;
-  um_reg_addr_t wr_addr;
-  um_reg_data_t wr_data;
-  um_reg_strb_t wr_strb;
-  logic         rd_valid;
-  um_reg_addr_t rd_addr;
-  um_reg_data_t rd_data;
-  um_decode_t   wr_decode;
-  um_decode_t   rd_decode;
+  logic                                                   wr_valid;
+  um_reg_addr_t                                           wr_addr;
+  um_reg_data_t                                           wr_data;
+  um_reg_strb_t                                           wr_strb;
+  logic                                                   rd_valid;
+  um_reg_addr_t                                           rd_addr;
+  um_reg_data_t                                           rd_data;
+  um_decode_t                                             wr_decode;
+  um_decode_t                                             rd_decode;
 
   // Rings
-  logic         [NUM_RINGS-1:0] ring_wr_valid;
-  logic         [NUM_RINGS-1:0] ring_refused;
-  logic         [NUM_RINGS-1:0] ring_busy;
-  um_reg_data_t [NUM_RINGS-1:0] ring_rd_data;
-  logic         [QUOTA_SUM_W-1:0] quota_sum;
-  logic         [QUOTA_SUM_W-1:0] quota_others;
-  logic         [QUOTA_W-1:0]     quota_new;
-  logic                           quota_accept;
+  logic         [     NUM_RINGS-1:0]                      ring_wr_valid;
+  logic         [     NUM_RINGS-1:0]                      ring_refused;
+  logic         [     NUM_RINGS-1:0]                      ring_busy;
+  um_reg_data_t [     NUM_RINGS-1:0]                      ring_rd_data;
+  logic         [   QUOTA_SUM_W-1:0]                      quota_sum;
+  logic         [   QUOTA_SUM_W-1:0]                      quota_others;
+  logic         [       QUOTA_W-1:0]                      quota_new;
+  logic                                                   quota_accept;
 
   // Global registers
-  logic [TOL_SHIFT_W-1:0] herm_shift_q;
-  logic [TOL_SHIFT_W-1:0] defl_shift_q;
-  logic [TOL_SHIFT_W-1:0] rank_shift_q;
-  um_reg_data_t           tol_value;
-  um_reg_data_t           tol_write;
-  logic                   write_tol;
-  logic                   write_cnt_clear;
+  logic         [   TOL_SHIFT_W-1:0]                      herm_shift_q;
+  logic         [   TOL_SHIFT_W-1:0]                      defl_shift_q;
+  logic         [   TOL_SHIFT_W-1:0]                      rank_shift_q;
+  um_reg_data_t                                           tol_value;
+  um_reg_data_t                                           tol_write;
+  logic                                                   write_tol;
+  logic                                                   write_cnt_clear;
 
   // Counters
-  logic [CNT_LAST:CNT_FIRST][CNT_W-1:0]           count_q;
-  logic [CNT_LAST:CNT_FIRST][REC_ERROR_INC_W-1:0] count_inc;
-  logic [CNT_LAST:CNT_FIRST]                      count_clear;
-  logic [CNT_LAST:CNT_FIRST]                      clear_meets_increment;
-  logic [CNT_VIEW_WORDS-1:0][CNT_W-1:0]           count_view;
+  logic         [CNT_LAST:CNT_FIRST][          CNT_W-1:0] count_q;
+  logic         [CNT_LAST:CNT_FIRST][REC_ERROR_INC_W-1:0] count_inc;
+  logic         [CNT_LAST:CNT_FIRST]                      count_clear;
+  logic         [CNT_LAST:CNT_FIRST]                      clear_meets_increment;
+  logic         [CNT_VIEW_WORDS-1:0][          CNT_W-1:0] count_view;
 
   // Decode an address for reads and writes
   function automatic um_decode_t decode(um_reg_addr_t addr);
-    um_decode_t                          result;
-    logic [RING_OFFSET_W+RING_W-1:0] ring_addr;
+    um_decode_t                            result;
+    logic       [RING_OFFSET_W+RING_W-1:0] ring_addr;
     result = '0;
     ring_addr = (RING_OFFSET_W + RING_W)'(addr - REG_RING_BASE);
     result.offset = ring_addr[RING_OFFSET_W-1:0];
-    result.ring = ring_addr[RING_OFFSET_W +: RING_W];
+    result.ring = ring_addr[RING_OFFSET_W+:RING_W];
     if (addr[1:0] == 2'b00) begin
       if (addr >= REG_RING_BASE && addr < RING_END) begin
         result.ring_sel = 1'b1;
-        result.mapped = ring_offset_mapped(result.offset);
+        result.mapped   = ring_offset_mapped(result.offset);
       end else begin
         result.mapped = (addr == REG_ID) || (addr == REG_GSTATUS) || (addr == REG_TOL) ||
                         (addr == REG_QUOTA_SUM) || (addr == REG_CNT_CLEAR) ||
@@ -118,34 +118,34 @@ module um_regs
   endfunction
 
   um_regs_axil u_axil (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .s_axil_awaddr_i  (s_axil_awaddr_i),
-    .s_axil_awvalid_i (s_axil_awvalid_i),
-    .s_axil_awready_o (s_axil_awready_o),
-    .s_axil_wdata_i   (s_axil_wdata_i),
-    .s_axil_wstrb_i   (s_axil_wstrb_i),
-    .s_axil_wvalid_i  (s_axil_wvalid_i),
-    .s_axil_wready_o  (s_axil_wready_o),
-    .s_axil_bresp_o   (s_axil_bresp_o),
-    .s_axil_bvalid_o  (s_axil_bvalid_o),
-    .s_axil_bready_i  (s_axil_bready_i),
-    .s_axil_araddr_i  (s_axil_araddr_i),
-    .s_axil_arvalid_i (s_axil_arvalid_i),
-    .s_axil_arready_o (s_axil_arready_o),
-    .s_axil_rdata_o   (s_axil_rdata_o),
-    .s_axil_rresp_o   (s_axil_rresp_o),
-    .s_axil_rvalid_o  (s_axil_rvalid_o),
-    .s_axil_rready_i  (s_axil_rready_i),
-    .wr_valid_o       (wr_valid),
-    .wr_addr_o        (wr_addr),
-    .wr_data_o        (wr_data),
-    .wr_strb_o        (wr_strb),
-    .wr_error_i       (!wr_decode.mapped),
-    .rd_valid_o       (rd_valid),
-    .rd_addr_o        (rd_addr),
-    .rd_data_i        (rd_data),
-    .rd_error_i       (!rd_decode.mapped)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .wr_valid_o      (wr_valid),
+      .wr_addr_o       (wr_addr),
+      .wr_data_o       (wr_data),
+      .wr_strb_o       (wr_strb),
+      .wr_error_i      (!wr_decode.mapped),
+      .rd_valid_o      (rd_valid),
+      .rd_addr_o       (rd_addr),
+      .rd_data_i       (rd_data),
+      .rd_error_i      (!rd_decode.mapped)
   );
 
   assign wr_decode = decode(wr_addr);
@@ -170,22 +170,22 @@ module um_regs
     assign ring_busy[ring] = ring_status_i[ring].busy;
 
     um_regs_ring u_ring (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .wr_valid_i     (ring_wr_valid[ring]),
-      .wr_offset_i    (wr_decode.offset),
-      .wr_data_i      (wr_data),
-      .wr_strb_i      (wr_strb),
-      .quota_accept_i (quota_accept),
-      .rd_offset_i    (rd_decode.offset),
-      .rd_data_o      (ring_rd_data[ring]),
-      .status_i       (ring_status_i[ring]),
-      .rec_error_i    (rec_error_i[ring]),
-      .cfg_o          (ring_cfg_o[ring]),
-      .start_o        (ring_start_o[ring]),
-      .abort_o        (ring_abort_o[ring]),
-      .refused_o      (ring_refused[ring]),
-      .irq_o          (irq_o[ring])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .wr_valid_i    (ring_wr_valid[ring]),
+        .wr_offset_i   (wr_decode.offset),
+        .wr_data_i     (wr_data),
+        .wr_strb_i     (wr_strb),
+        .quota_accept_i(quota_accept),
+        .rd_offset_i   (rd_decode.offset),
+        .rd_data_o     (ring_rd_data[ring]),
+        .status_i      (ring_status_i[ring]),
+        .rec_error_i   (rec_error_i[ring]),
+        .cfg_o         (ring_cfg_o[ring]),
+        .start_o       (ring_start_o[ring]),
+        .abort_o       (ring_abort_o[ring]),
+        .refused_o     (ring_refused[ring]),
+        .irq_o         (irq_o[ring])
     );
   end
 
@@ -195,9 +195,9 @@ module um_regs
 
   always_comb begin
     tol_value = '0;
-    tol_value[TOL_HERM_LSB +: TOL_SHIFT_W] = herm_shift_q;
-    tol_value[TOL_DEFL_LSB +: TOL_SHIFT_W] = defl_shift_q;
-    tol_value[TOL_RANK_LSB +: TOL_SHIFT_W] = rank_shift_q;
+    tol_value[TOL_HERM_LSB+:TOL_SHIFT_W] = herm_shift_q;
+    tol_value[TOL_DEFL_LSB+:TOL_SHIFT_W] = defl_shift_q;
+    tol_value[TOL_RANK_LSB+:TOL_SHIFT_W] = rank_shift_q;
   end
 
   assign tol_write = strb_merge(tol_value, wr_data, wr_strb);
@@ -209,9 +209,9 @@ module um_regs
       defl_shift_q <= TOL_DEFL_RESET;
       rank_shift_q <= TOL_RANK_RESET;
     end else if (write_tol) begin
-      herm_shift_q <= tol_write[TOL_HERM_LSB +: TOL_SHIFT_W];
-      defl_shift_q <= tol_write[TOL_DEFL_LSB +: TOL_SHIFT_W];
-      rank_shift_q <= tol_write[TOL_RANK_LSB +: TOL_SHIFT_W];
+      herm_shift_q <= tol_write[TOL_HERM_LSB+:TOL_SHIFT_W];
+      defl_shift_q <= tol_write[TOL_DEFL_LSB+:TOL_SHIFT_W];
+      rank_shift_q <= tol_write[TOL_RANK_LSB+:TOL_SHIFT_W];
     end
   end
 
@@ -227,15 +227,15 @@ module um_regs
                                           (cpl_event_i.status == um_status_e'(index)));
     end
     count_inc[CNT_REC_ERROR] = REC_ERROR_INC_W'($countones(rec_error_i));
-    count_inc[CNT_REFUSED] = REC_ERROR_INC_W'(|ring_refused);
+    count_inc[CNT_REFUSED]   = REC_ERROR_INC_W'(|ring_refused);
   end
 
   // Apply a clear before the increment of the same cycle, so no event is lost
   for (genvar index = CNT_FIRST; index <= CNT_LAST; index++) begin : g_count
     logic [CNT_W-1:0] base;
-    logic [CNT_W:0]   sum;
+    logic [  CNT_W:0] sum;
 
-    assign count_clear[index] = write_cnt_clear && wr_strb[index / 8] && wr_data[index];
+    assign count_clear[index] = write_cnt_clear && wr_strb[index/8] && wr_data[index];
     assign base = count_clear[index] ? '0 : count_q[index];
     assign clear_meets_increment[index] = count_clear[index] && (count_inc[index] != '0);
     assign sum = {1'b0, base} + (CNT_W + 1)'(count_inc[index]);
@@ -266,14 +266,14 @@ module um_regs
       rd_data = ID_VALUE;
     end else if (rd_addr == REG_GSTATUS) begin
       rd_data[GSTATUS_IDLE_BIT] = !(|ring_busy);
-      rd_data[GSTATUS_BUSY_LSB +: NUM_RINGS] = ring_busy;
-      rd_data[GSTATUS_IRQ_LSB +: NUM_RINGS] = irq_o;
+      rd_data[GSTATUS_BUSY_LSB+:NUM_RINGS] = ring_busy;
+      rd_data[GSTATUS_IRQ_LSB+:NUM_RINGS] = irq_o;
     end else if (rd_addr == REG_TOL) begin
       rd_data = tol_value;
     end else if (rd_addr == REG_QUOTA_SUM) begin
       rd_data = 32'(quota_sum);
     end else if (rd_addr >= CNT_START) begin
-      rd_data = count_view[rd_addr[2 +: $clog2(CNT_VIEW_WORDS)]];
+      rd_data = count_view[rd_addr[2+:$clog2(CNT_VIEW_WORDS)]];
     end
   end
 

@@ -122,8 +122,7 @@ package um_regs_pkg;
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
-  function automatic um_reg_data_t strb_merge(um_reg_data_t old_value,
-                                              um_reg_data_t new_value,
+  function automatic um_reg_data_t strb_merge(um_reg_data_t old_value, um_reg_data_t new_value,
                                               um_reg_strb_t strb);
     return (old_value & ~strb_mask(strb)) | (new_value & strb_mask(strb));
   endfunction

@@ -4,28 +4,28 @@ module um_regs_ring
   import um_pkg::*;
   import um_regs_pkg::*;
 (
-  input  logic            clk_i,
-  input  logic            rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Register writes and reads
-  input  logic            wr_valid_i,
-  input  um_ring_offset_t wr_offset_i,
-  input  um_reg_data_t    wr_data_i,
-  input  um_reg_strb_t    wr_strb_i,
-  input  logic            quota_accept_i,
-  input  um_ring_offset_t rd_offset_i,
-  output um_reg_data_t    rd_data_o,
+    // Register writes and reads
+    input  logic            wr_valid_i,
+    input  um_ring_offset_t wr_offset_i,
+    input  um_reg_data_t    wr_data_i,
+    input  um_reg_strb_t    wr_strb_i,
+    input  logic            quota_accept_i,
+    input  um_ring_offset_t rd_offset_i,
+    output um_reg_data_t    rd_data_o,
 
-  // Job queue
-  input  um_ring_status_t status_i,
-  input  logic            rec_error_i,
-  output um_ring_cfg_t    cfg_o,
-  output logic            start_o,
-  output logic            abort_o,
+    // Job queue
+    input  um_ring_status_t status_i,
+    input  logic            rec_error_i,
+    output um_ring_cfg_t    cfg_o,
+    output logic            start_o,
+    output logic            abort_o,
 
-  // Events
-  output logic            refused_o,
-  output logic            irq_o
+    // Events
+    output logic refused_o,
+    output logic irq_o
 );
 
   `include "um_assert.svh"
@@ -33,89 +33,89 @@ module um_regs_ring
   localparam int unsigned BASE_LO_W = 32 - BASE_ALIGN_BITS;
 
   // Configuration
-  logic [BASE_LO_W-1:0]   sq_base_lo_q;
-  logic [ADDR_HI_W-1:0]   sq_base_hi_q;
-  logic [LOG2_SIZE_W-1:0] sq_log2_size_q;
-  um_ring_idx_t           sq_prod_q;
-  logic [BASE_LO_W-1:0]   cq_base_lo_q;
-  logic [ADDR_HI_W-1:0]   cq_base_hi_q;
-  logic [LOG2_SIZE_W-1:0] cq_log2_size_q;
-  um_ring_idx_t           cq_cons_q;
-  logic [31:0]            win_base_lo_q;
-  logic [ADDR_HI_W-1:0]   win_base_hi_q;
-  logic [31:0]            win_limit_lo_q;
-  logic [ADDR_HI_W-1:0]   win_limit_hi_q;
-  logic [WEIGHT_W-1:0]    weight_q;
-  logic [QUOTA_W-1:0]     quota_q;
-  logic                   enable_q;
-  logic                   start_q;
-  logic                   abort_q;
-  logic                   refused_q;
+  logic         [     BASE_LO_W-1:0] sq_base_lo_q;
+  logic         [     ADDR_HI_W-1:0] sq_base_hi_q;
+  logic         [   LOG2_SIZE_W-1:0] sq_log2_size_q;
+  um_ring_idx_t                      sq_prod_q;
+  logic         [     BASE_LO_W-1:0] cq_base_lo_q;
+  logic         [     ADDR_HI_W-1:0] cq_base_hi_q;
+  logic         [   LOG2_SIZE_W-1:0] cq_log2_size_q;
+  um_ring_idx_t                      cq_cons_q;
+  logic         [              31:0] win_base_lo_q;
+  logic         [     ADDR_HI_W-1:0] win_base_hi_q;
+  logic         [              31:0] win_limit_lo_q;
+  logic         [     ADDR_HI_W-1:0] win_limit_hi_q;
+  logic         [      WEIGHT_W-1:0] weight_q;
+  logic         [       QUOTA_W-1:0] quota_q;
+  logic                              enable_q;
+  logic                              start_q;
+  logic                              abort_q;
+  logic                              refused_q;
 
   // Interrupts and coalescing
-  um_int_t                   int_status_q;
-  um_int_t                   int_enable_q;
-  logic [COAL_COUNT_W-1:0]   coal_count_q;
-  logic [COAL_TIMER_W-1:0]   coal_timer_q;
-  logic [COAL_PENDING_W-1:0] pending_q;
-  logic [COAL_TIMER_W-1:0]   elapsed_q;
-  um_ring_idx_t              cq_prod_seen_q;
-  logic                      aborting_seen_q;
-  logic                      irq_q;
+  um_int_t                           int_status_q;
+  um_int_t                           int_enable_q;
+  logic         [  COAL_COUNT_W-1:0] coal_count_q;
+  logic         [  COAL_TIMER_W-1:0] coal_timer_q;
+  logic         [COAL_PENDING_W-1:0] pending_q;
+  logic         [  COAL_TIMER_W-1:0] elapsed_q;
+  um_ring_idx_t                      cq_prod_seen_q;
+  logic                              aborting_seen_q;
+  logic                              irq_q;
 
   // Register view by word offset
   localparam int unsigned VIEW_WORDS = 32;
-  um_reg_data_t view [VIEW_WORDS];
+  um_reg_data_t                      view               [VIEW_WORDS];
 
   // Write decode
-  um_reg_data_t data;
-  um_reg_data_t mask;
-  um_reg_data_t write_value;
-  logic         locked;
-  logic         write_sq_base_lo;
-  logic         write_sq_base_hi;
-  logic         write_sq_size;
-  logic         write_sq_prod;
-  logic         write_cq_base_lo;
-  logic         write_cq_base_hi;
-  logic         write_cq_size;
-  logic         write_cq_cons;
-  logic         write_win_base_lo;
-  logic         write_win_base_hi;
-  logic         write_win_limit_lo;
-  logic         write_win_limit_hi;
-  logic         write_weight;
-  logic         write_quota;
-  logic         write_ctrl;
-  logic         write_status;
-  logic         write_int_status;
-  logic         write_int_enable;
-  logic         write_coal_count;
-  logic         write_coal_timer;
-  logic         write_config;
-  logic         lock_refused;
-  logic         size_refused;
-  logic         quota_refused;
-  logic         enable_refused;
+  um_reg_data_t                      data;
+  um_reg_data_t                      mask;
+  um_reg_data_t                      write_value;
+  logic                              locked;
+  logic                              write_sq_base_lo;
+  logic                              write_sq_base_hi;
+  logic                              write_sq_size;
+  logic                              write_sq_prod;
+  logic                              write_cq_base_lo;
+  logic                              write_cq_base_hi;
+  logic                              write_cq_size;
+  logic                              write_cq_cons;
+  logic                              write_win_base_lo;
+  logic                              write_win_base_hi;
+  logic                              write_win_limit_lo;
+  logic                              write_win_limit_hi;
+  logic                              write_weight;
+  logic                              write_quota;
+  logic                              write_ctrl;
+  logic                              write_status;
+  logic                              write_int_status;
+  logic                              write_int_enable;
+  logic                              write_coal_count;
+  logic                              write_coal_timer;
+  logic                              write_config;
+  logic                              lock_refused;
+  logic                              size_refused;
+  logic                              quota_refused;
+  logic                              enable_refused;
 
   // Control
-  logic         ring_busy;
-  logic         abort_request;
-  logic         enable_value;
-  logic         enable_request;
-  logic         enable_accept;
-  logic         disable_request;
+  logic                              ring_busy;
+  logic                              abort_request;
+  logic                              enable_value;
+  logic                              enable_request;
+  logic                              enable_accept;
+  logic                              disable_request;
 
   // Coalescing
-  um_ring_idx_t              published;
-  logic [COAL_PENDING_W:0]   pending_sum;
-  logic [COAL_PENDING_W-1:0] pending_next;
-  logic                      count_hit;
-  logic                      timer_hit;
-  logic                      cpl_event;
-  logic                      abort_done;
-  um_int_t                   int_set;
-  um_int_t                   int_clear;
+  um_ring_idx_t                      published;
+  logic         [  COAL_PENDING_W:0] pending_sum;
+  logic         [COAL_PENDING_W-1:0] pending_next;
+  logic                              count_hit;
+  logic                              timer_hit;
+  logic                              cpl_event;
+  logic                              abort_done;
+  um_int_t                           int_set;
+  um_int_t                           int_clear;
 
   // Merge strobed bytes into the current value
   assign mask = strb_mask(wr_strb_i);
@@ -166,7 +166,7 @@ module um_regs_ring
         RING_INT_ENABLE:   write_int_enable = 1'b1;
         RING_COAL_COUNT:   write_coal_count = 1'b1;
         RING_COAL_TIMER:   write_coal_timer = 1'b1;
-        default: ;
+        default:           ;
       endcase
     end
   end
@@ -198,14 +198,14 @@ module um_regs_ring
   // Hold configuration
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_base_lo_q <= '0;
-      sq_base_hi_q <= '0;
+      sq_base_lo_q   <= '0;
+      sq_base_hi_q   <= '0;
       sq_log2_size_q <= LOG2_SIZE_RESET;
-      cq_base_lo_q <= '0;
-      cq_base_hi_q <= '0;
+      cq_base_lo_q   <= '0;
+      cq_base_hi_q   <= '0;
       cq_log2_size_q <= LOG2_SIZE_RESET;
-      win_base_lo_q <= '0;
-      win_base_hi_q <= '0;
+      win_base_lo_q  <= '0;
+      win_base_hi_q  <= '0;
       win_limit_lo_q <= '0;
       win_limit_hi_q <= '0;
     end else if (!locked && !size_refused) begin
@@ -246,7 +246,7 @@ module um_regs_ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weight_q <= WEIGHT_RESET;
-      quota_q <= '0;
+      quota_q  <= '0;
     end else begin
       if (write_weight) begin
         weight_q <= write_value[WEIGHT_W-1:0];
@@ -279,8 +279,8 @@ module um_regs_ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q <= 1'b0;
-      start_q <= 1'b0;
-      abort_q <= 1'b0;
+      start_q  <= 1'b0;
+      abort_q  <= 1'b0;
     end else begin
       start_q <= enable_accept;
       abort_q <= abort_request;

@@ -4,33 +4,33 @@ module um_seq
   import um_pkg::*;
   import um_step_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
-  input  um_glob_cfg_t           glob_cfg_i,
-  input  logic [NUM_RINGS-1:0]   ring_aborting_i,
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input um_glob_cfg_t                 glob_cfg_i,
+    input logic         [NUM_RINGS-1:0] ring_aborting_i,
 
-  // Context start and release
-  input  logic                   start_valid_i,
-  output logic                   start_ready_o,
-  input  um_ctx_start_t          start_i,
-  output logic                   load_req_valid_o,
-  output um_load_req_t           load_req_o,
-  output logic                   ctx_free_valid_o,
-  output um_ctx_id_t             ctx_free_o,
+    // Context start and release
+    input  logic          start_valid_i,
+    output logic          start_ready_o,
+    input  um_ctx_start_t start_i,
+    output logic          load_req_valid_o,
+    output um_load_req_t  load_req_o,
+    output logic          ctx_free_valid_o,
+    output um_ctx_id_t    ctx_free_o,
 
-  // Steps
-  output logic                   step_valid_o,
-  output um_step_t               step_o,
-  input  um_wb_t                 wb_i,
+    // Steps
+    output logic     step_valid_o,
+    output um_step_t step_o,
+    input  um_wb_t   wb_i,
 
-  // Store reservation
-  output logic                   resv_valid_o,
-  input  logic                   resv_ready_i,
-  output um_store_resv_t         resv_o,
+    // Store reservation
+    output logic           resv_valid_o,
+    input  logic           resv_ready_i,
+    output um_store_resv_t resv_o,
 
-  // Aborted jobs
-  output logic                   fin_valid_o,
-  output um_job_fin_t            fin_o
+    // Aborted jobs
+    output logic        fin_valid_o,
+    output um_job_fin_t fin_o
 );
 
   `include "um_assert.svh"
@@ -51,98 +51,99 @@ module um_seq
 
   // Check the dependent-issue budget
   if (STEP_WB_OFFSET + 1 > DEP_ISSUE_MAX) begin : g_budget
-    $error("um_seq: dependent issue after %0d cycles exceeds %0d", STEP_WB_OFFSET + 1,
-           DEP_ISSUE_MAX);
+    $error(
+        "um_seq: dependent issue after %0d cycles exceeds %0d", STEP_WB_OFFSET + 1, DEP_ISSUE_MAX
+    );
   end
 
   // Context table
-  um_phase_e     [NUM_CTX-1:0]                 phase_q, phase_d;
-  um_ctx_start_t [NUM_CTX-1:0]                 job_q, job_d;
-  um_group_idx_t [NUM_CTX-1:0]                 index_q, index_d;
-  um_packed_t    [NUM_CTX-1:0]                 next_q, next_d;
-  um_elem_mask_t [NUM_CTX-1:0]                 pending_q, pending_d;
-  logic          [NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_q, inflight_d;
-  ctx_vec_t                                    aborted_q, aborted_d;
-  ctx_vec_t                                    live_q, live_d;
-  ctx_vec_t                                    ready_q, ready_d;
-  um_layout_t    [NUM_CTX-1:0]                 layout;
-  ctx_vec_t                                    abort_now;
-  ctx_vec_t                                    retiring;
-  um_elem_mask_t [NUM_CTX-1:0]                 cleared;
+  um_phase_e [NUM_CTX-1:0] phase_q, phase_d;
+  um_ctx_start_t [NUM_CTX-1:0] job_q, job_d;
+  um_group_idx_t [NUM_CTX-1:0] index_q, index_d;
+  um_packed_t [NUM_CTX-1:0] next_q, next_d;
+  um_elem_mask_t [NUM_CTX-1:0] pending_q, pending_d;
+  logic [NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_q, inflight_d;
+  ctx_vec_t aborted_q, aborted_d;
+  ctx_vec_t live_q, live_d;
+  ctx_vec_t ready_q, ready_d;
+  um_layout_t     [     NUM_CTX-1:0] layout;
+  ctx_vec_t                          abort_now;
+  ctx_vec_t                          retiring;
+  um_elem_mask_t  [     NUM_CTX-1:0] cleared;
 
   // Select stage
-  logic          sel_valid;
-  um_ctx_id_t    sel_ctx;
-  um_ctx_id_t    rr_q;
-  ctx_vec_t      request;
-  ctx_vec_t      last_sel_q;
-  um_packed_t    sel_next;
-  um_flight_t    sel_flight;
-  um_elem_mask_t sel_set;
-  logic          expand_valid_q;
-  um_flight_t    expand_q;
-  um_stage_slot_t expand_slot_q;
-  um_step_issue_t issue_d;
-  logic          issue_conflict;
+  logic                              sel_valid;
+  um_ctx_id_t                        sel_ctx;
+  um_ctx_id_t                        rr_q;
+  ctx_vec_t                          request;
+  ctx_vec_t                          last_sel_q;
+  um_packed_t                        sel_next;
+  um_flight_t                        sel_flight;
+  um_elem_mask_t                     sel_set;
+  logic                              expand_valid_q;
+  um_flight_t                        expand_q;
+  um_stage_slot_t                    expand_slot_q;
+  um_step_issue_t                    issue_d;
+  logic                              issue_conflict;
 
   // Pack stage
-  logic          pack_valid_q;
-  um_ctx_id_t    pack_ctx_q;
-  um_step_kind_e pack_kind_q;
-  um_step_idx_t  pack_index_q;
-  logic          pack_last_q;
-  logic [3:0]    pack_order_q;
-  logic          pack_wide_q;
-  um_group_idx_t pack_group_q;
-  logic          pack_done;
-  um_packed_t    pack_result;
-  um_group_idx_t pack_next_index;
+  logic                              pack_valid_q;
+  um_ctx_id_t                        pack_ctx_q;
+  um_step_kind_e                     pack_kind_q;
+  um_step_idx_t                      pack_index_q;
+  logic                              pack_last_q;
+  logic           [             3:0] pack_order_q;
+  logic                              pack_wide_q;
+  um_group_idx_t                     pack_group_q;
+  logic                              pack_done;
+  um_packed_t                        pack_result;
+  um_group_idx_t                     pack_next_index;
 
   // Commit stage
-  logic          commit_valid_q;
-  um_ctx_id_t    commit_ctx_q;
-  um_step_kind_e commit_kind_q;
-  um_step_idx_t  commit_index_q;
-  logic          commit_last_q;
-  logic          commit_done_q;
-  um_packed_t    commit_result_q;
-  um_group_idx_t commit_next_index_q;
+  logic                              commit_valid_q;
+  um_ctx_id_t                        commit_ctx_q;
+  um_step_kind_e                     commit_kind_q;
+  um_step_idx_t                      commit_index_q;
+  logic                              commit_last_q;
+  logic                              commit_done_q;
+  um_packed_t                        commit_result_q;
+  um_group_idx_t                     commit_next_index_q;
 
   // Steps in flight
-  um_flight_t    [FLIGHT_DEPTH-1:0] flight_q;
-  um_elem_mask_t [FLIGHT_DEPTH-1:0] flight_clear_q;
-  um_elem_mask_t                    sel_clear;
-  um_flight_t                       flight_tap;
-  logic                             clear_valid;
-  um_ctx_id_t                       clear_ctx;
-  um_step_kind_e                    clear_kind;
-  um_elem_mask_t                    clear_mask;
-  um_step_write_t                write_d;
+  um_flight_t     [FLIGHT_DEPTH-1:0] flight_q;
+  um_elem_mask_t  [FLIGHT_DEPTH-1:0] flight_clear_q;
+  um_elem_mask_t                     sel_clear;
+  um_flight_t                        flight_tap;
+  logic                              clear_valid;
+  um_ctx_id_t                        clear_ctx;
+  um_step_kind_e                     clear_kind;
+  um_elem_mask_t                     clear_mask;
+  um_step_write_t                    write_d;
 
   // Outputs
-  logic          step_valid_q;
-  um_step_t      step_q;
-  logic          load_req_valid_q;
-  um_load_req_t  load_req_q;
-  logic          start_accept;
-  logic          active_q;
+  logic                              step_valid_q;
+  um_step_t                          step_q;
+  logic                              load_req_valid_q;
+  um_load_req_t                      load_req_q;
+  logic                              start_accept;
+  logic                              active_q;
 
   // Reservation and release
-  logic          resv_valid_q;
-  um_ctx_id_t    resv_ctx_q;
-  um_store_resv_t resv_q;
-  logic          resv_pick_valid;
-  um_ctx_id_t    resv_pick;
-  um_ctx_id_t    resv_rr_q;
-  logic          free_pick_valid;
-  um_ctx_id_t    free_pick;
-  um_ctx_id_t    free_rr_q;
-  logic          free_valid_q;
-  um_ctx_id_t    free_ctx_q;
-  logic          fin_valid_q;
-  um_job_fin_t   fin_q;
+  logic                              resv_valid_q;
+  um_ctx_id_t                        resv_ctx_q;
+  um_store_resv_t                    resv_q;
+  logic                              resv_pick_valid;
+  um_ctx_id_t                        resv_pick;
+  um_ctx_id_t                        resv_rr_q;
+  logic                              free_pick_valid;
+  um_ctx_id_t                        free_pick;
+  um_ctx_id_t                        free_rr_q;
+  logic                              free_valid_q;
+  um_ctx_id_t                        free_ctx_q;
+  logic                              fin_valid_q;
+  um_job_fin_t                       fin_q;
 
-  logic          unused_cfg;
+  logic                              unused_cfg;
   assign unused_cfg = ^glob_cfg_i;
 
   // Round-robin pick, first request at or after the pointer
@@ -206,15 +207,15 @@ module um_seq
     // Load steps hold the whole context until the last one has written
     case (sel_next.kind)
       STEP_LOAD: begin
-        sel_set = '1;
+        sel_set   = '1;
         sel_clear = sel_next.last ? '1 : '0;
       end
       STEP_COMPUTE: begin
-        sel_set = sel_next.touch;
+        sel_set   = sel_next.touch;
         sel_clear = sel_next.touch;
       end
       default: begin
-        sel_set = '0;
+        sel_set   = '0;
         sel_clear = '0;
       end
     endcase
@@ -235,40 +236,40 @@ module um_seq
   end
 
   um_seq_issue u_issue (
-    .step_i     (expand_q),
-    .issue_o    (issue_d),
-    .conflict_o (issue_conflict)
+      .step_i    (expand_q),
+      .issue_o   (issue_d),
+      .conflict_o(issue_conflict)
   );
 
   // Pack the next step of the context selected last cycle
   // Its layout and group index are taken in the select stage, which already
   // reads that context, to keep the context multiplexer off the pack path.
   um_seq_pack u_pack (
-    .order_i      (pack_order_q),
-    .wide_i       (pack_wide_q),
-    .index_i      (pack_group_q),
-    .done_o       (pack_done),
-    .packed_o     (pack_result),
-    .next_index_o (pack_next_index)
+      .order_i     (pack_order_q),
+      .wide_i      (pack_wide_q),
+      .index_i     (pack_group_q),
+      .done_o      (pack_done),
+      .packed_o    (pack_result),
+      .next_index_o(pack_next_index)
   );
 
   // Steps in flight
-  assign flight_tap = flight_q[FLIGHT_TAP];
+  assign flight_tap  = flight_q[FLIGHT_TAP];
   assign clear_valid = flight_tap.valid;
-  assign clear_ctx = flight_tap.ctx;
-  assign clear_kind = flight_tap.kind;
-  assign clear_mask = flight_clear_q[FLIGHT_TAP];
+  assign clear_ctx   = flight_tap.ctx;
+  assign clear_kind  = flight_tap.kind;
+  assign clear_mask  = flight_clear_q[FLIGHT_TAP];
 
   um_seq_write u_write (
-    .step_i  (flight_tap),
-    .write_o (write_d)
+      .step_i (flight_tap),
+      .write_o(write_d)
   );
 
   // Reservation and release picks
   always_comb begin
-    ctx_vec_t       waiting;
-    ctx_vec_t       freeing;
-    logic [CTX_W:0] pick;
+    ctx_vec_t           waiting;
+    ctx_vec_t           freeing;
+    logic     [CTX_W:0] pick;
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
       waiting[x] = (phase_q[x] == PH_RESV) && !abort_now[x];
       freeing[x] = (phase_q[x] == PH_FREE);
@@ -291,7 +292,7 @@ module um_seq
   end
 
   assign start_ready_o = active_q && (phase_q[start_i.ctx] == PH_IDLE);
-  assign start_accept = start_valid_i && start_ready_o;
+  assign start_accept  = start_valid_i && start_ready_o;
 
   // Context table update
   always_comb begin
@@ -341,7 +342,7 @@ module um_seq
               next_d[x].valid = 1'b0;
             end else begin
               phase_d[x] = PH_COMPUTE;
-              next_d[x] = commit_result_q;
+              next_d[x]  = commit_result_q;
               index_d[x] = commit_next_index_q;
             end
           end
@@ -365,10 +366,10 @@ module um_seq
         phase_d[x] = PH_RESV_OUT;
       end else if (resv_valid_q && resv_ready_i && resv_ctx_q == CTX_W'(x)) begin
         phase_d[x] = PH_STORE;
-        next_d[x] = transfer_step(STEP_STORE, '0, !layout[x].wide);
+        next_d[x]  = transfer_step(STEP_STORE, '0, !layout[x].wide);
       end else if (free_pick_valid && free_pick == CTX_W'(x)) begin
         phase_d[x] = PH_IDLE;
-        live_d[x] = 1'b0;
+        live_d[x]  = 1'b0;
       end
 
       // Ready for the next select
@@ -378,10 +379,10 @@ module um_seq
       ready_d[x] = 1'b0;
       if (next_q[x].valid && !pack_now && !commit_now) begin
         case (next_q[x].kind)
-          STEP_LOAD:    ready_d[x] = 1'b1;
-          STEP_COMPUTE: ready_d[x] = ((next_q[x].touch & pending_q[x] & ~cleared[x]) == '0)
-                                     && !abort_now[x];
-          default:      ready_d[x] = (inflight_q[x] == INFLIGHT_W'(retiring[x]));
+          STEP_LOAD: ready_d[x] = 1'b1;
+          STEP_COMPUTE:
+          ready_d[x] = ((next_q[x].touch & pending_q[x] & ~cleared[x]) == '0) && !abort_now[x];
+          default: ready_d[x] = (inflight_q[x] == INFLIGHT_W'(retiring[x]));
         endcase
       end
     end
@@ -432,7 +433,7 @@ module um_seq
       flight_q[0] <= sel_flight;
       flight_q[0].valid <= sel_valid && (sel_next.kind != STEP_STORE);
       for (int unsigned i = 1; i < FLIGHT_DEPTH; i++) begin
-        flight_q[i] <= flight_q[i - 1];
+        flight_q[i] <= flight_q[i-1];
       end
     end
   end
@@ -522,7 +523,7 @@ module um_seq
       free_rr_q <= '0;
     end else begin
       free_valid_q <= free_pick_valid;
-      fin_valid_q <= free_pick_valid && aborted_q[free_pick];
+      fin_valid_q  <= free_pick_valid && aborted_q[free_pick];
       if (free_pick_valid) begin
         free_rr_q <= free_pick + CTX_W'(1);
       end
@@ -544,9 +545,9 @@ module um_seq
   assign fin_o = fin_q;
 
   // Invariants
-  `UM_ASSERT(seq_no_pending_read,
-             sel_valid && sel_next.kind == STEP_COMPUTE
-             |-> (sel_next.touch & pending_q[sel_ctx]) == '0)
+  `UM_ASSERT(
+      seq_no_pending_read,
+      sel_valid && sel_next.kind == STEP_COMPUTE |-> (sel_next.touch & pending_q[sel_ctx]) == '0)
   `UM_ASSERT(seq_select_packed, sel_valid |-> sel_next.valid)
   `UM_ASSERT(seq_store_idle, sel_valid && sel_next.kind == STEP_STORE |-> inflight_q[sel_ctx] == '0)
   `UM_ASSERT(seq_no_bank_twice, expand_valid_q |-> !issue_conflict)
@@ -558,8 +559,8 @@ module um_seq
   `UM_ASSERT(seq_free_drained,
              free_pick_valid |-> inflight_q[free_pick] == '0 && pending_q[free_pick] == '0)
   `UM_ASSERT(seq_writeback_slot, clear_valid |=> ##1 wb_i.valid && wb_i.ctx == $past(clear_ctx, 2))
-  `UM_ASSERT(seq_writeback_expected,
-             wb_i.valid |-> $past(clear_valid, 2) && wb_i.kind == $past(clear_kind, 2))
+  `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, 2) && wb_i.kind == $past
+                                     (clear_kind, 2))
   `UM_ASSERT(seq_resv_stable, resv_valid_q && !resv_ready_i |=> resv_valid_q && $stable(resv_q))
 
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_ctx_check

@@ -4,8 +4,8 @@ module um_seq_write
   import um_pkg::*;
   import um_step_pkg::*;
 (
-  input  um_flight_t     step_i,
-  output um_step_write_t write_o
+    input  um_flight_t     step_i,
+    output um_step_write_t write_o
 );
 
   logic unused_last;
@@ -20,14 +20,14 @@ module um_seq_write
   endfunction
 
   always_comb begin
-    um_group_t  group;
+    um_group_t group;
     um_pe_idx_t vbase;
     um_pe_idx_t bbase;
     um_pe_idx_t pe;
-    um_bank_t   bank_s;
-    um_bank_t   bank_t;
-    um_word_t   word_s;
-    um_word_t   word_t;
+    um_bank_t bank_s;
+    um_bank_t bank_t;
+    um_word_t word_s;
+    um_word_t word_t;
     logic [2:0] col;
     logic [2:0] row;
     logic [2:0] diag;
@@ -52,16 +52,16 @@ module um_seq_write
     if (step_i.kind == STEP_LOAD) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         if (step_i.layout.wide) begin
-          row = {step_i.index, b[3]};
+          row  = {step_i.index, b[3]};
           diag = 3'(b);
-          col = diag - row;
+          col  = diag - row;
         end else begin
           row = {1'b0, b[3:2]};
           col = {1'b0, b[1:0]};
         end
         for (int unsigned m = 0; m < NUM_MEMS; m++) begin
           write_o.bank[m][b].word = step_i.layout.quarter | WORD_W'(step_i.index);
-          write_o.bank[m][b].im = SEL_ZERO;
+          write_o.bank[m][b].im   = SEL_ZERO;
           if (m == 32'(MEM_V)) begin
             write_o.bank[m][b].re = SEL_LOAD;
             write_o.bank[m][b].im = SEL_LOAD;
@@ -93,8 +93,8 @@ module um_seq_write
             write_o.bank[MEM_V][bank_s].im = SEL_ZERO;
           end else begin
             write_o.bank[MEM_V][bank_t].word = word_t;
-            write_o.bank[MEM_V][bank_t].re = SEL_ZERO;
-            write_o.bank[MEM_V][bank_t].im = SEL_ZERO;
+            write_o.bank[MEM_V][bank_t].re   = SEL_ZERO;
+            write_o.bank[MEM_V][bank_t].im   = SEL_ZERO;
           end
 
           // Active columns in place

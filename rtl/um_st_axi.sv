@@ -4,56 +4,56 @@ module um_st_axi
   import um_pkg::*;
   import um_st_pkg::*;
 (
-  input  logic                      clk_i,
-  input  logic                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // AXI4 manager, write channels
-  output logic [AXI_ID_W-1:0]       m_axi_awid_o,
-  output logic [AXI_ADDR_W-1:0]     m_axi_awaddr_o,
-  output logic [7:0]                m_axi_awlen_o,
-  output logic [2:0]                m_axi_awsize_o,
-  output logic [1:0]                m_axi_awburst_o,
-  output logic [3:0]                m_axi_awcache_o,
-  output logic [2:0]                m_axi_awprot_o,
-  output logic                      m_axi_awvalid_o,
-  input  logic                      m_axi_awready_i,
-  output logic [AXI_DATA_W-1:0]     m_axi_wdata_o,
-  output logic [AXI_STRB_W-1:0]     m_axi_wstrb_o,
-  output logic                      m_axi_wlast_o,
-  output logic                      m_axi_wvalid_o,
-  input  logic                      m_axi_wready_i,
-  input  logic [AXI_ID_W-1:0]       m_axi_bid_i,
-  input  logic [1:0]                m_axi_bresp_i,
-  input  logic                      m_axi_bvalid_i,
-  output logic                      m_axi_bready_o,
+    // AXI4 manager, write channels
+    output logic [  AXI_ID_W-1:0] m_axi_awid_o,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr_o,
+    output logic [           7:0] m_axi_awlen_o,
+    output logic [           2:0] m_axi_awsize_o,
+    output logic [           1:0] m_axi_awburst_o,
+    output logic [           3:0] m_axi_awcache_o,
+    output logic [           2:0] m_axi_awprot_o,
+    output logic                  m_axi_awvalid_o,
+    input  logic                  m_axi_awready_i,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata_o,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb_o,
+    output logic                  m_axi_wlast_o,
+    output logic                  m_axi_wvalid_o,
+    input  logic                  m_axi_wready_i,
+    input  logic [  AXI_ID_W-1:0] m_axi_bid_i,
+    input  logic [           1:0] m_axi_bresp_i,
+    input  logic                  m_axi_bvalid_i,
+    output logic                  m_axi_bready_o,
 
-  // Buffered jobs
-  input  logic                      stored_valid_i,
-  input  um_st_row_t                stored_job_i,
-  // Only the address and completion fields of the shared table are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  um_st_job_t [ST_ROWS-1:0]  jobs_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic                      txn_valid_o,
-  output um_st_txn_t                txn_o,
-  input  logic                      out_valid_i,
-  output logic                      out_ready_o,
-  input  um_beat_t                  out_data_i,
-  input  logic                      out_last_i,
-  input  logic                      flag_valid_i,
-  input  um_st_slot_t               flag_slot_i,
-  input  um_flags_t                 flag_i,
+    // Buffered jobs
+    input  logic                      stored_valid_i,
+    input  um_st_row_t                stored_job_i,
+    // Only the address and completion fields of the shared table are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  um_st_job_t  [ST_ROWS-1:0] jobs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      txn_valid_o,
+    output um_st_txn_t                txn_o,
+    input  logic                      out_valid_i,
+    output logic                      out_ready_o,
+    input  um_beat_t                  out_data_i,
+    input  logic                      out_last_i,
+    input  logic                      flag_valid_i,
+    input  um_st_slot_t               flag_slot_i,
+    input  um_flags_t                 flag_i,
 
-  // Job outcome
-  output logic                      fin_valid_o,
-  output um_job_fin_t               fin_o,
+    // Job outcome
+    output logic        fin_valid_o,
+    output um_job_fin_t fin_o,
 
-  // Completion records
-  input  logic                      rec_req_valid_i,
-  output logic                      rec_req_ready_o,
-  input  um_rec_req_t               rec_req_i,
-  output logic                      rec_done_valid_o,
-  output um_rec_done_t              rec_done_o
+    // Completion records
+    input  logic         rec_req_valid_i,
+    output logic         rec_req_ready_o,
+    input  um_rec_req_t  rec_req_i,
+    output logic         rec_done_valid_o,
+    output um_rec_done_t rec_done_o
 );
 
   `include "um_assert.svh"
@@ -69,70 +69,70 @@ module um_st_axi
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_MODIFIABLE = 4'b0011;
 
-  logic                           alive_q;
+  logic                                  alive_q;
 
   // Ready jobs, in the order their last step was written
-  logic                           ready_valid;
-  logic                           ready_pop;
-  um_st_row_t                     ready_job;
-  logic                           ready_push_ready;
-  logic [READY_COUNT_W-1:0]       ready_count;
+  logic                                  ready_valid;
+  logic                                  ready_pop;
+  um_st_row_t                            ready_job;
+  logic                                  ready_push_ready;
+  logic              [READY_COUNT_W-1:0] ready_count;
   /* verilator lint_off UNUSEDSIGNAL */
-  um_st_job_t                     head;
+  um_st_job_t                            head;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Output slots
-  logic [ST_SLOTS-1:0]            slot_busy_q;
-  um_st_slot_entry_t [ST_SLOTS-1:0] slots_q;
-  logic                           slot_avail;
-  um_st_slot_t                    slot_free;
+  logic              [     ST_SLOTS-1:0] slot_busy_q;
+  um_st_slot_entry_t [     ST_SLOTS-1:0] slots_q;
+  logic                                  slot_avail;
+  um_st_slot_t                           slot_free;
 
   // Job bursts
-  logic                           part_q;
-  um_st_slot_t                    part_slot_q;
-  logic                           job_req;
+  logic                                  part_q;
+  um_st_slot_t                           part_slot_q;
+  logic                                  job_req;
 
   // Record buffer
-  logic                           rec_valid_q;
-  logic                           rec_aw_q;
-  um_rec_req_t                    rec_q;
-  um_st_beats_t                   rec_beats;
-  logic                           rec_req;
+  logic                                  rec_valid_q;
+  logic                                  rec_aw_q;
+  um_rec_req_t                           rec_q;
+  um_st_beats_t                          rec_beats;
+  logic                                  rec_req;
 
   // Write address
-  logic                           awvalid_q;
-  um_axi_id_t                     awid_q;
-  um_addr_t                       awaddr_q;
-  logic [7:0]                     awlen_q;
-  logic [ISSUE_W-1:0]             issued_q;
-  logic                           prefer_rec_q;
-  logic                           aw_free;
-  logic                           can_load;
-  logic                           load_rec;
-  logic                           load_job;
-  logic                           aw_fire;
+  logic                                  awvalid_q;
+  um_axi_id_t                            awid_q;
+  um_addr_t                              awaddr_q;
+  logic              [              7:0] awlen_q;
+  logic              [      ISSUE_W-1:0] issued_q;
+  logic                                  prefer_rec_q;
+  logic                                  aw_free;
+  logic                                  can_load;
+  logic                                  load_rec;
+  logic                                  load_job;
+  logic                                  aw_fire;
 
   // Write data
-  logic                           order_push_ready;
-  logic                           order_valid;
-  um_st_word_t                    order_head;
-  um_st_word_t                    order_word;
-  logic [ORDER_COUNT_W-1:0]       order_count;
-  um_st_beats_t                   w_beat_q;
-  logic [3:0]                     rec_lo;
-  logic [3:0]                     rec_hi;
-  logic                           rec_lo_valid;
-  logic                           rec_hi_valid;
-  um_beat_t                       rec_data;
-  logic [AXI_STRB_W-1:0]          rec_strb;
-  logic                           w_fire;
-  logic                           w_end;
+  logic                                  order_push_ready;
+  logic                                  order_valid;
+  um_st_word_t                           order_head;
+  um_st_word_t                           order_word;
+  logic              [ORDER_COUNT_W-1:0] order_count;
+  um_st_beats_t                          w_beat_q;
+  logic              [              3:0] rec_lo;
+  logic              [              3:0] rec_hi;
+  logic                                  rec_lo_valid;
+  logic                                  rec_hi_valid;
+  um_beat_t                              rec_data;
+  logic              [   AXI_STRB_W-1:0] rec_strb;
+  logic                                  w_fire;
+  logic                                  w_end;
 
   // Write response
-  logic                           b_fire;
-  logic                           b_record;
-  um_st_slot_t                    b_slot;
-  logic                           b_error;
+  logic                                  b_fire;
+  logic                                  b_record;
+  um_st_slot_t                           b_slot;
+  logic                                  b_error;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,18 +143,18 @@ module um_st_axi
   end
 
   um_fifo #(
-    .WIDTH (ST_ROW_W),
-    .DEPTH (ST_ROWS)
+      .WIDTH(ST_ROW_W),
+      .DEPTH(ST_ROWS)
   ) u_ready_fifo (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (stored_valid_i),
-    .push_ready_o (ready_push_ready),
-    .push_data_i  (stored_job_i),
-    .pop_valid_o  (ready_valid),
-    .pop_ready_i  (ready_pop),
-    .pop_data_o   (ready_job),
-    .count_o      (ready_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(stored_valid_i),
+      .push_ready_o(ready_push_ready),
+      .push_data_i (stored_job_i),
+      .pop_valid_o (ready_valid),
+      .pop_ready_i (ready_pop),
+      .pop_data_o  (ready_job),
+      .count_o     (ready_count)
   );
 
   assign head = jobs_i[ready_job];
@@ -162,28 +162,28 @@ module um_st_axi
   // Pick the lowest free slot
   always_comb begin
     slot_avail = 1'b0;
-    slot_free = '0;
+    slot_free  = '0;
     for (int s = ST_SLOTS - 1; s >= 0; s--) begin
       if (!slot_busy_q[s]) begin
         slot_avail = 1'b1;
-        slot_free = ST_SLOT_W'(s);
+        slot_free  = ST_SLOT_W'(s);
       end
     end
   end
 
   // Send a job's one or two bursts
-  assign job_req = ready_valid && (part_q || slot_avail);
+  assign job_req   = ready_valid && (part_q || slot_avail);
 
   // Count record beats, two records a beat
   assign rec_beats = ST_BEATS_W'(({1'b0, rec_q.count} + 5'(rec_q.addr[4]) + 5'd1) >> 1);
-  assign rec_req = rec_valid_q && !rec_aw_q;
+  assign rec_req   = rec_valid_q && !rec_aw_q;
 
   // Alternate between job and record bursts when both wait
-  assign aw_free = !awvalid_q || m_axi_awready_i;
-  assign can_load = alive_q && aw_free && (issued_q < ISSUE_W'(AXI_MAX_OUTSTANDING));
-  assign load_rec = can_load && rec_req && (!job_req || prefer_rec_q);
-  assign load_job = can_load && job_req && !load_rec;
-  assign aw_fire = m_axi_awvalid_o && m_axi_awready_i;
+  assign aw_free   = !awvalid_q || m_axi_awready_i;
+  assign can_load  = alive_q && aw_free && (issued_q < ISSUE_W'(AXI_MAX_OUTSTANDING));
+  assign load_rec  = can_load && rec_req && (!job_req || prefer_rec_q);
+  assign load_job  = can_load && job_req && !load_rec;
+  assign aw_fire   = m_axi_awvalid_o && m_axi_awready_i;
   assign ready_pop = load_job && (part_q || !head.split);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,10 +208,10 @@ module um_st_axi
         awvalid_q <= 1'b1;
         prefer_rec_q <= 1'b1;
         if (part_q) begin
-          awid_q <= AXI_ID_W'(part_slot_q);
+          awid_q   <= AXI_ID_W'(part_slot_q);
           awaddr_q <= {head.out_addr[AXI_ADDR_W-1:12] + 1'b1, 12'd0};
-          awlen_q <= 8'(head.second_beats - 1'b1);
-          part_q <= 1'b0;
+          awlen_q  <= 8'(head.second_beats - 1'b1);
+          part_q   <= 1'b0;
         end else begin
           awid_q <= AXI_ID_W'(slot_free);
           awaddr_q <= head.out_addr;
@@ -247,32 +247,32 @@ module um_st_axi
   assign txn_valid_o = load_job;
 
   always_comb begin
-    txn_o.job = ready_job;
-    txn_o.slot = part_q ? part_slot_q : slot_free;
+    txn_o.job   = ready_job;
+    txn_o.slot  = part_q ? part_slot_q : slot_free;
     txn_o.beats = part_q ? head.second_beats : head.first_beats;
     txn_o.first = !part_q;
-    txn_o.last = part_q || !head.split;
+    txn_o.last  = part_q || !head.split;
   end
 
   // Keep W in AW order
   always_comb begin
     order_word.record = load_rec;
-    order_word.beats = load_rec ? rec_beats : txn_o.beats;
+    order_word.beats  = load_rec ? rec_beats : txn_o.beats;
   end
 
   um_fifo #(
-    .WIDTH (WORD_BITS),
-    .DEPTH (ST_TXN_DEPTH)
+      .WIDTH(WORD_BITS),
+      .DEPTH(ST_TXN_DEPTH)
   ) u_order_fifo (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (load_rec || load_job),
-    .push_ready_o (order_push_ready),
-    .push_data_i  (order_word),
-    .pop_valid_o  (order_valid),
-    .pop_ready_i  (w_end),
-    .pop_data_o   (order_head),
-    .count_o      (order_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(load_rec || load_job),
+      .push_ready_o(order_push_ready),
+      .push_data_i (order_word),
+      .pop_valid_o (order_valid),
+      .pop_ready_i (w_end),
+      .pop_data_o  (order_head),
+      .count_o     (order_count)
   );
 
   // Place records on their half beats
@@ -404,7 +404,7 @@ module um_st_axi
       end
       rec_done_valid_o <= b_fire && b_record;
       if (b_fire && b_record) begin
-        rec_done_o.ring <= m_axi_bid_i[RING_W-1:0];
+        rec_done_o.ring  <= m_axi_bid_i[RING_W-1:0];
         rec_done_o.error <= b_error;
       end
     end
@@ -412,20 +412,20 @@ module um_st_axi
 
 `ifndef SYNTHESIS
   // Protocol bookkeeping for the assertions below
-  logic [ST_WRITE_IDS-1:0][ISSUE_W-1:0] id_open_q;
-  logic [ISSUE_W-1:0]                   accepted_q;
-  logic signed [AHEAD_W-1:0]            w_ahead_q;
-  logic signed [AHEAD_W-1:0]            aw_beats;
-  logic signed [AHEAD_W-1:0]            pending_beats;
+  logic        [ST_WRITE_IDS-1:0][ISSUE_W-1:0] id_open_q;
+  logic        [     ISSUE_W-1:0]              accepted_q;
+  logic signed [     AHEAD_W-1:0]              w_ahead_q;
+  logic signed [     AHEAD_W-1:0]              aw_beats;
+  logic signed [     AHEAD_W-1:0]              pending_beats;
 
   assign aw_beats = $signed(AHEAD_W'({1'b0, m_axi_awlen_o}) + AHEAD_W'(1));
   assign pending_beats = m_axi_awvalid_o ? aw_beats : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      id_open_q <= '0;
+      id_open_q  <= '0;
       accepted_q <= '0;
-      w_ahead_q <= '0;
+      w_ahead_q  <= '0;
     end else begin
       for (int i = 0; i < ST_WRITE_IDS; i++) begin
         id_open_q[i] <= id_open_q[i]
@@ -433,19 +433,20 @@ module um_st_axi
                       - ISSUE_W'(b_fire && (m_axi_bid_i == AXI_ID_W'(i)));
       end
       accepted_q <= accepted_q + ISSUE_W'(aw_fire) - ISSUE_W'(b_fire);
-      w_ahead_q <= w_ahead_q + AHEAD_W'(w_fire) - (aw_fire ? aw_beats : '0);
+      w_ahead_q  <= w_ahead_q + AHEAD_W'(w_fire) - (aw_fire ? aw_beats : '0);
     end
   end
 
-  `UM_ASSERT(axi_aw_stable, m_axi_awvalid_o && !m_axi_awready_i
-             |=> m_axi_awvalid_o && $stable({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}))
-  `UM_ASSERT(axi_w_stable, m_axi_wvalid_o && !m_axi_wready_i
-             |=> m_axi_wvalid_o && $stable({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
-  `UM_ASSERT(axi_wlast_beat, m_axi_wvalid_o
-             |-> m_axi_wlast_o == (w_beat_q == order_head.beats - 1'b1))
+  `UM_ASSERT(axi_aw_stable, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
+                            ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}))
+  `UM_ASSERT(axi_w_stable, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
+                           ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
+  `UM_ASSERT(axi_wlast_beat,
+             m_axi_wvalid_o |-> m_axi_wlast_o == (w_beat_q == order_head.beats - 1'b1))
   `UM_ASSERT(axi_w_ahead, w_ahead_q <= pending_beats)
-  `UM_ASSERT(axi_b_expected, m_axi_bvalid_i
-             |-> (m_axi_bid_i < AXI_ID_W'(ST_WRITE_IDS)) && (id_open_q[m_axi_bid_i] != '0))
+  `UM_ASSERT(
+      axi_b_expected,
+      m_axi_bvalid_i |-> (m_axi_bid_i < AXI_ID_W'(ST_WRITE_IDS)) && (id_open_q[m_axi_bid_i] != '0))
   `UM_ASSERT(axi_outstanding_max,
              (accepted_q <= issued_q) && (issued_q <= ISSUE_W'(AXI_MAX_OUTSTANDING)))
   `UM_ASSERT(axi_order_room, (load_rec || load_job) |-> order_push_ready)
@@ -456,10 +457,11 @@ module um_st_axi
   `UM_ASSERT(axi_b_no_exokay, m_axi_bvalid_i |-> m_axi_bresp_i != AXI_RESP_EXOKAY)
   `UM_ASSERT(axi_rec_count,
              rec_valid_q |-> (rec_q.count != '0) && (rec_q.count <= 4'(REC_BURST_MAX)))
-  `UM_ASSERT(axi_rec_hold, rec_req_valid_i && !rec_req_ready_o
-             |=> rec_req_valid_i && $stable(rec_req_i))
-  `UM_ASSERT(axi_burst_page, m_axi_awvalid_o
-             |-> ({1'b0, m_axi_awaddr_o[11:5]} + {1'b0, m_axi_awlen_o}) < 9'(ST_PAGE_BEATS))
+  `UM_ASSERT(axi_rec_hold, rec_req_valid_i && !rec_req_ready_o |=> rec_req_valid_i && $stable
+                           (rec_req_i))
+  `UM_ASSERT(
+      axi_burst_page,
+      m_axi_awvalid_o |-> ({1'b0, m_axi_awaddr_o[11:5]} + {1'b0, m_axi_awlen_o}) < 9'(ST_PAGE_BEATS))
   `UM_ASSERT_KNOWN(axi_awvalid_known, m_axi_awvalid_o)
   `UM_ASSERT_KNOWN(axi_wvalid_known, m_axi_wvalid_o)
   `UM_ASSERT_KNOWN(axi_bready_known, m_axi_bready_o)

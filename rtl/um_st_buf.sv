@@ -4,59 +4,59 @@ module um_st_buf
   import um_pkg::*;
   import um_st_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
-  input  logic                                   store_valid_i,
-  input  um_store_tag_t                          store_tag_i,
-  input  um_cpx_t [NUM_BANKS-1:0]                store_v_i,
-  input  um_cpx_t [NUM_BANKS-1:0]                store_l_i,
-  input  um_cpx_t [NUM_BANKS-1:0]                store_p_i,
-  // Only the row and layout fields of the shared table are read here
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  um_st_job_t [ST_ROWS-1:0]               jobs_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  input  logic [ST_ROWS-1:0]                     live_i,
-  input  um_st_row_t [NUM_CTX-1:0]               ctx_job_i,
-  input  logic [ST_POOLS-1:0][NUM_BANKS-1:0]     rd_en_i,
-  input  um_st_row_t [NUM_BANKS-1:0]             rd_addr_i,
-  output um_cpx_t [ST_POOLS-1:0][NUM_BANKS-1:0]  rd_data_o,
-  output logic                                   stored_valid_o,
-  output um_st_row_t                             stored_job_o
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         store_valid_i,
+    input  um_store_tag_t                                store_tag_i,
+    input  um_cpx_t       [NUM_BANKS-1:0]                store_v_i,
+    input  um_cpx_t       [NUM_BANKS-1:0]                store_l_i,
+    input  um_cpx_t       [NUM_BANKS-1:0]                store_p_i,
+    // Only the row and layout fields of the shared table are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  um_st_job_t    [  ST_ROWS-1:0]                jobs_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [  ST_ROWS-1:0]                live_i,
+    input  um_st_row_t    [  NUM_CTX-1:0]                ctx_job_i,
+    input  logic          [ ST_POOLS-1:0][NUM_BANKS-1:0] rd_en_i,
+    input  um_st_row_t    [NUM_BANKS-1:0]                rd_addr_i,
+    output um_cpx_t       [ ST_POOLS-1:0][NUM_BANKS-1:0] rd_data_o,
+    output logic                                         stored_valid_o,
+    output um_st_row_t                                   stored_job_o
 );
 
   `include "um_assert.svh"
 
-  logic                     valid_q;
-  um_step_idx_t             step_q;
-  logic                     last_q;
-  um_st_row_t               job_q;
-  um_cpx_t [NUM_BANKS-1:0]  v_q;
-  um_cpx_t [NUM_BANKS-1:0]  l_q;
-  um_cpx_t [NUM_BANKS-1:0]  p_q;
+  logic                          valid_q;
+  um_step_idx_t                  step_q;
+  logic                          last_q;
+  um_st_row_t                    job_q;
+  um_cpx_t      [ NUM_BANKS-1:0] v_q;
+  um_cpx_t      [ NUM_BANKS-1:0] l_q;
+  um_cpx_t      [ NUM_BANKS-1:0] p_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  um_st_job_t               info;
+  um_st_job_t                    info;
   /* verilator lint_on UNUSEDSIGNAL */
-  um_st_row_t               row;
-  um_cpx_t [NUM_BANKS-1:0]  v_data;
-  logic [ST_POOLS-1:0]      pool_we;
-  logic [STEP_IDX_W-1:0]    steps_q [ST_ROWS];
-  logic                     done;
+  um_st_row_t                    row;
+  um_cpx_t      [ NUM_BANKS-1:0] v_data;
+  logic         [  ST_POOLS-1:0] pool_we;
+  logic         [STEP_IDX_W-1:0] steps_q [ST_ROWS];
+  logic                          done;
 
   // Register the store step and look up its job on arrival, so a reservation
   // for the same context in that cycle cannot redirect the step
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
-      step_q <= '0;
-      last_q <= 1'b0;
-      job_q <= '0;
+      step_q  <= '0;
+      last_q  <= 1'b0;
+      job_q   <= '0;
     end else begin
       valid_q <= store_valid_i;
       if (store_valid_i) begin
         step_q <= store_tag_i.step;
         last_q <= store_tag_i.last;
-        job_q <= ctx_job_i[store_tag_i.ctx];
+        job_q  <= ctx_job_i[store_tag_i.ctx];
       end
     end
   end
@@ -71,15 +71,15 @@ module um_st_buf
 
   // Find the row for this step
   assign info = jobs_i[job_q];
-  assign row = info.large_ctx ? info.rows[step_q] : info.rows[0];
+  assign row  = info.large_ctx ? info.rows[step_q] : info.rows[0];
 
   // Move pivoted columns of V to their output position
   for (genvar t = 0; t < NUM_BANKS; t++) begin : g_pivot
     localparam logic [BANK_W-1:0] BANK = BANK_W'(t);
-    logic [2:0]        elem_row;
-    logic [2:0]        elem_col;
-    logic [2:0]        src_col;
-    logic [2:0]        src_sum;
+    logic [       2:0] elem_row;
+    logic [       2:0] elem_col;
+    logic [       2:0] src_col;
+    logic [       2:0] src_sum;
     logic [BANK_W-1:0] src_bank;
 
     always_comb begin
@@ -109,42 +109,42 @@ module um_st_buf
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     um_ram_1r1w #(
-      .WIDTH (CPX_W),
-      .DEPTH (ST_ROWS)
+        .WIDTH(CPX_W),
+        .DEPTH(ST_ROWS)
     ) u_v_ram (
-      .clk_i     (clk_i),
-      .rd_en_i   (rd_en_i[POOL_V][b]),
-      .rd_addr_i (rd_addr_i[b]),
-      .rd_data_o (rd_data_o[POOL_V][b]),
-      .wr_en_i   (pool_we[POOL_V]),
-      .wr_addr_i (row),
-      .wr_data_i (v_data[b])
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i[POOL_V][b]),
+        .rd_addr_i(rd_addr_i[b]),
+        .rd_data_o(rd_data_o[POOL_V][b]),
+        .wr_en_i  (pool_we[POOL_V]),
+        .wr_addr_i(row),
+        .wr_data_i(v_data[b])
     );
 
     um_ram_1r1w #(
-      .WIDTH (CPX_W),
-      .DEPTH (ST_ROWS)
+        .WIDTH(CPX_W),
+        .DEPTH(ST_ROWS)
     ) u_l_ram (
-      .clk_i     (clk_i),
-      .rd_en_i   (rd_en_i[POOL_L][b]),
-      .rd_addr_i (rd_addr_i[b]),
-      .rd_data_o (rd_data_o[POOL_L][b]),
-      .wr_en_i   (pool_we[POOL_L]),
-      .wr_addr_i (row),
-      .wr_data_i (l_q[b])
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i[POOL_L][b]),
+        .rd_addr_i(rd_addr_i[b]),
+        .rd_data_o(rd_data_o[POOL_L][b]),
+        .wr_en_i  (pool_we[POOL_L]),
+        .wr_addr_i(row),
+        .wr_data_i(l_q[b])
     );
 
     um_ram_1r1w #(
-      .WIDTH (CPX_W),
-      .DEPTH (ST_ROWS)
+        .WIDTH(CPX_W),
+        .DEPTH(ST_ROWS)
     ) u_p_ram (
-      .clk_i     (clk_i),
-      .rd_en_i   (rd_en_i[POOL_P][b]),
-      .rd_addr_i (rd_addr_i[b]),
-      .rd_data_o (rd_data_o[POOL_P][b]),
-      .wr_en_i   (pool_we[POOL_P]),
-      .wr_addr_i (row),
-      .wr_data_i (p_q[b])
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i[POOL_P][b]),
+        .rd_addr_i(rd_addr_i[b]),
+        .rd_data_o(rd_data_o[POOL_P][b]),
+        .wr_en_i  (pool_we[POOL_P]),
+        .wr_addr_i(row),
+        .wr_data_i(p_q[b])
     );
   end
 
@@ -163,7 +163,7 @@ module um_st_buf
 
   // Hand the job on once every step is written
   assign stored_valid_o = valid_q && done;
-  assign stored_job_o = job_q;
+  assign stored_job_o   = job_q;
 
   `UM_ASSERT(buf_step_reserved, valid_q |-> live_i[job_q])
   `UM_ASSERT(buf_small_step, valid_q && !info.large_ctx |-> step_q == '0)

@@ -37,23 +37,23 @@ package um_st_pkg;
 
   // Buffered job, indexed by its first row
   typedef struct packed {
-    um_job_id_t                     job;
-    um_order_t                      order;
-    um_out_fmt_e                    out_fmt;
-    um_scale_t                      scale;
-    um_flags_t                      flags;
-    um_perm_t                       perm;
-    um_iter_t                       iterations;
-    um_addr_t                       out_addr;
-    um_st_row_t [ST_JOB_ROWS-1:0]   rows;
-    logic                           large_ctx;
-    logic                           pivoted;
-    logic                           perm_basis;
-    logic                           right_basis;
-    um_st_mat_beats_t               mat_beats;
-    logic                           split;
-    um_st_beats_t                   first_beats;
-    um_st_beats_t                   second_beats;
+    um_job_id_t                   job;
+    um_order_t                    order;
+    um_out_fmt_e                  out_fmt;
+    um_scale_t                    scale;
+    um_flags_t                    flags;
+    um_perm_t                     perm;
+    um_iter_t                     iterations;
+    um_addr_t                     out_addr;
+    um_st_row_t [ST_JOB_ROWS-1:0] rows;
+    logic                         large_ctx;
+    logic                         pivoted;
+    logic                         perm_basis;
+    logic                         right_basis;
+    um_st_mat_beats_t             mat_beats;
+    logic                         split;
+    um_st_beats_t                 first_beats;
+    um_st_beats_t                 second_beats;
   } um_st_job_t;
 
   // Write transaction handed to the beat generator

@@ -4,16 +4,16 @@ module um_st_resv
   import um_pkg::*;
   import um_st_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  logic                       resv_valid_i,
-  output logic                       resv_ready_o,
-  input  um_store_resv_t             resv_i,
-  input  logic                       free_valid_i,
-  input  um_st_row_t                 free_job_i,
-  output um_st_job_t [ST_ROWS-1:0]   jobs_o,
-  output logic [ST_ROWS-1:0]         live_o,
-  output um_st_row_t [NUM_CTX-1:0]   ctx_job_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         resv_valid_i,
+    output logic                         resv_ready_o,
+    input  um_store_resv_t               resv_i,
+    input  logic                         free_valid_i,
+    input  um_st_row_t                   free_job_i,
+    output um_st_job_t     [ST_ROWS-1:0] jobs_o,
+    output logic           [ST_ROWS-1:0] live_o,
+    output um_st_row_t     [NUM_CTX-1:0] ctx_job_o
 );
 
   `include "um_assert.svh"
@@ -21,28 +21,28 @@ module um_st_resv
   localparam int unsigned COUNT_W = $clog2(ST_ROWS + 1);
   localparam int unsigned PAGE_W = $clog2(ST_PAGE_BEATS) + 1;
 
-  logic                             alive_q;
-  um_st_row_t [ST_ROWS-1:0]         free_rows_q;
-  um_st_row_t                       head_q;
-  um_st_row_t                       tail_q;
-  logic [COUNT_W-1:0]               free_count_q;
-  um_st_job_t [ST_ROWS-1:0]         jobs_q;
-  logic [ST_ROWS-1:0]               live_q;
-  um_st_row_t [NUM_CTX-1:0]         ctx_job_q;
+  logic                               alive_q;
+  um_st_row_t       [    ST_ROWS-1:0] free_rows_q;
+  um_st_row_t                         head_q;
+  um_st_row_t                         tail_q;
+  logic             [    COUNT_W-1:0] free_count_q;
+  um_st_job_t       [    ST_ROWS-1:0] jobs_q;
+  logic             [    ST_ROWS-1:0] live_q;
+  um_st_row_t       [    NUM_CTX-1:0] ctx_job_q;
 
-  logic                             large_ctx;
-  logic [COUNT_W-1:0]               need;
-  logic                             take;
-  um_st_row_t [ST_JOB_ROWS-1:0]     grant_rows;
-  um_st_job_t                       entry;
+  logic                               large_ctx;
+  logic             [    COUNT_W-1:0] need;
+  logic                               take;
+  um_st_row_t       [ST_JOB_ROWS-1:0] grant_rows;
+  um_st_job_t                         entry;
   /* verilator lint_off UNUSEDSIGNAL */
-  um_st_job_t                       freed;
+  um_st_job_t                         freed;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [COUNT_W-1:0]               give;
-  um_st_mat_beats_t                 mat_beats;
-  um_st_beats_t                     region_beats;
-  logic [PAGE_W-1:0]                page_left;
-  logic                             pivoted;
+  logic             [    COUNT_W-1:0] give;
+  um_st_mat_beats_t                   mat_beats;
+  um_st_beats_t                       region_beats;
+  logic             [     PAGE_W-1:0] page_left;
+  logic                               pivoted;
 
   // Size the request
   assign large_ctx = resv_i.order > 4'(LOAD_STEPS_MAX);
@@ -52,7 +52,7 @@ module um_st_resv
 
   // Take rows from the head of the free list
   for (genvar i = 0; i < ST_JOB_ROWS; i++) begin : g_grant
-    assign grant_rows[i] = free_rows_q[head_q + ST_ROW_W'(i)];
+    assign grant_rows[i] = free_rows_q[head_q+ST_ROW_W'(i)];
   end
 
   // Sorted QRD, and GMD after its fallback, store R in pivot order
@@ -96,7 +96,7 @@ module um_st_resv
 
   // Return rows of a job that has left the buffer
   assign freed = jobs_q[free_job_i];
-  assign give = freed.large_ctx ? COUNT_W'(ST_JOB_ROWS) : COUNT_W'(1);
+  assign give  = freed.large_ctx ? COUNT_W'(ST_JOB_ROWS) : COUNT_W'(1);
 
   // Track the free list
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,7 +118,7 @@ module um_st_resv
         tail_q <= tail_q + ST_ROW_W'(give);
         for (int i = 0; i < ST_JOB_ROWS; i++) begin
           if (COUNT_W'(i) < give) begin
-            free_rows_q[tail_q + ST_ROW_W'(i)] <= freed.rows[i];
+            free_rows_q[tail_q+ST_ROW_W'(i)] <= freed.rows[i];
           end
         end
       end

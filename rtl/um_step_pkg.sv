@@ -78,30 +78,30 @@ package um_step_pkg;
   } um_dir_rd_t;
 
   typedef struct packed {
-    um_vop_t                ctrl;
-    um_src_t                x;
-    um_src_t                y;
-    um_src_t                z;
-    logic [DIR_BANK_W-1:0]  dir_bank;
+    um_vop_t               ctrl;
+    um_src_t               x;
+    um_src_t               y;
+    um_src_t               z;
+    logic [DIR_BANK_W-1:0] dir_bank;
   } um_vpe_step_t;
 
   typedef struct packed {
-    um_bop_t                ctrl;
-    um_src_t                x;
-    um_src_t                y;
-    logic [DIR_BANK_W-1:0]  dir_bank;
+    um_bop_t               ctrl;
+    um_src_t               x;
+    um_src_t               y;
+    logic [DIR_BANK_W-1:0] dir_bank;
   } um_bpe_step_t;
 
   typedef struct packed {
-    um_ctx_id_t                                  ctx;
-    um_step_kind_e                               kind;
-    um_step_idx_t                                index;
-    logic                                        last;
-    um_bank_rd_t [NUM_MEMS-1:0][NUM_BANKS-1:0]   bank;
-    um_scalar_rd_t [SCALAR_BANKS-1:0]            scalar;
-    um_dir_rd_t [DIR_BANKS-1:0]                  dir;
-    um_vpe_step_t [NUM_VPE-1:0]                  vpe;
-    um_bpe_step_t [NUM_BPE-1:0]                  bpe;
+    um_ctx_id_t                                ctx;
+    um_step_kind_e                             kind;
+    um_step_idx_t                              index;
+    logic                                      last;
+    um_bank_rd_t [NUM_MEMS-1:0][NUM_BANKS-1:0] bank;
+    um_scalar_rd_t [SCALAR_BANKS-1:0]          scalar;
+    um_dir_rd_t [DIR_BANKS-1:0]                dir;
+    um_vpe_step_t [NUM_VPE-1:0]                vpe;
+    um_bpe_step_t [NUM_BPE-1:0]                bpe;
   } um_step_issue_t;
 
   // Write half: result crossbar and write ports
@@ -123,12 +123,12 @@ package um_step_pkg;
   } um_dir_wr_t;
 
   typedef struct packed {
-    logic                                        valid;
-    um_ctx_id_t                                  ctx;
-    um_step_kind_e                               kind;
-    um_bank_wr_t [NUM_MEMS-1:0][NUM_BANKS-1:0]   bank;
-    um_scalar_wr_t [SCALAR_BANKS-1:0]            scalar;
-    um_dir_wr_t [DIR_BANKS-1:0]                  dir;
+    logic                                      valid;
+    um_ctx_id_t                                ctx;
+    um_step_kind_e                             kind;
+    um_bank_wr_t [NUM_MEMS-1:0][NUM_BANKS-1:0] bank;
+    um_scalar_wr_t [SCALAR_BANKS-1:0]          scalar;
+    um_dir_wr_t [DIR_BANKS-1:0]                dir;
   } um_step_write_t;
 
   // A step as it leaves the sequencer. The issue half belongs to the step
@@ -207,15 +207,15 @@ package um_step_pkg;
 
   // Pre-packed next step of a context
   typedef struct packed {
-    logic                                    valid;
-    um_step_kind_e                           kind;
-    um_step_idx_t                            index;
-    logic                                    last;
-    logic [2:0]                              count;
-    um_group_t [MAX_GROUPS-1:0]              group;
-    um_pe_count_t [MAX_GROUPS-1:0]           vbase;
-    um_pe_count_t [MAX_GROUPS-1:0]           bbase;
-    um_elem_mask_t                           touch;
+    logic                          valid;
+    um_step_kind_e                 kind;
+    um_step_idx_t                  index;
+    logic                          last;
+    logic [2:0]                    count;
+    um_group_t [MAX_GROUPS-1:0]    group;
+    um_pe_count_t [MAX_GROUPS-1:0] vbase;
+    um_pe_count_t [MAX_GROUPS-1:0] bbase;
+    um_elem_mask_t                 touch;
   } um_packed_t;
 
   // Layout of a context
@@ -227,33 +227,33 @@ package um_step_pkg;
 
   // Compact record of a selected step
   typedef struct packed {
-    logic                                    valid;
-    um_ctx_id_t                              ctx;
-    um_step_kind_e                           kind;
-    um_step_idx_t                            index;
-    logic                                    last;
-    logic [2:0]                              count;
-    um_group_t [MAX_GROUPS-1:0]              group;
-    um_pe_count_t [MAX_GROUPS-1:0]           vbase;
-    um_pe_count_t [MAX_GROUPS-1:0]           bbase;
-    um_layout_t                              layout;
+    logic                          valid;
+    um_ctx_id_t                    ctx;
+    um_step_kind_e                 kind;
+    um_step_idx_t                  index;
+    logic                          last;
+    logic [2:0]                    count;
+    um_group_t [MAX_GROUPS-1:0]    group;
+    um_pe_count_t [MAX_GROUPS-1:0] vbase;
+    um_pe_count_t [MAX_GROUPS-1:0] bbase;
+    um_layout_t                    layout;
   } um_flight_t;
 
   // Build the QRD group sequence of every order
   function automatic um_qrd_table_t build_qrd_table();
-    um_qrd_table_t table_value;
-    int unsigned   list [ORDER_MAX];
-    int unsigned   next [ORDER_MAX];
-    int unsigned   length;
-    int unsigned   next_length;
-    int unsigned   pairs;
-    int unsigned   carry;
-    int unsigned   position;
-    logic [2:0]    first;
-    logic [2:0]    second;
-    int unsigned   want;
-    int unsigned   count;
-    um_group_t     group;
+    um_qrd_table_t       table_value;
+    int unsigned         list        [ORDER_MAX];
+    int unsigned         next        [ORDER_MAX];
+    int unsigned         length;
+    int unsigned         next_length;
+    int unsigned         pairs;
+    int unsigned         carry;
+    int unsigned         position;
+    logic          [2:0] first;
+    logic          [2:0] second;
+    int unsigned         want;
+    int unsigned         count;
+    um_group_t           group;
     table_value = '0;
     for (int unsigned order = ORDER_MIN; order <= ORDER_MAX; order++) begin
       count = 0;
@@ -264,7 +264,7 @@ package um_step_pkg;
           group.k = 3'(k);
           group.s = 3'(r);
           group.t = 3'(r);
-          table_value[order - ORDER_MIN][count] = group;
+          table_value[order-ORDER_MIN][count] = group;
           count++;
         end
 
@@ -282,8 +282,8 @@ package um_step_pkg;
             next_length = 1;
           end
           for (int unsigned i = 0; i < pairs; i++) begin
-            first = 3'(list[2 * i + carry]);
-            second = 3'(list[2 * i + carry + 1]);
+            first = 3'(list[2*i+carry]);
+            second = 3'(list[2*i+carry+1]);
             position = next_length;
             want = (position % 2 == 0) ? (k % 2) : (1 - k % 2);
             group.kind = GROUP_R2Z;
@@ -295,7 +295,7 @@ package um_step_pkg;
               group.s = second;
               group.t = first;
             end
-            table_value[order - ORDER_MIN][count] = group;
+            table_value[order-ORDER_MIN][count] = group;
             count++;
             next[next_length] = 32'(group.s);
             next_length++;
@@ -342,9 +342,8 @@ package um_step_pkg;
   endfunction
 
   // Left-basis banks of a group (whole columns s and t)
-  function automatic logic [NUM_BANKS-1:0] group_lbanks(um_group_kind_e kind, logic [2:0] s,
-                                                        logic [2:0] t, logic [3:0] order,
-                                                        logic wide);
+  function automatic logic [NUM_BANKS-1:0] group_lbanks(
+      um_group_kind_e kind, logic [2:0] s, logic [2:0] t, logic [3:0] order, logic wide);
     logic [NUM_BANKS-1:0] mask;
     mask = '0;
     for (int unsigned i = 0; i < ORDER_MAX; i++) begin

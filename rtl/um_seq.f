@@ -1,0 +1,6 @@
+rtl/um_pkg.sv
+rtl/um_step_pkg.sv
+rtl/um_seq_pack.sv
+rtl/um_seq_issue.sv
+rtl/um_seq_write.sv
+rtl/um_seq.sv
