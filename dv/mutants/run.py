@@ -60,16 +60,25 @@ def squeeze(text):
 
 
 def locate(lines, row):
-    # Find the drawn line, where it was or nearest to it
+    # Find the drawn statement, where it was or nearest to it. A statement
+    # that the formatter split over several lines is matched as a whole.
     number = int(row["line"])
     old = squeeze(row["old"])
-    if 0 < number <= len(lines) and squeeze(lines[number - 1]) == old:
-        return number
-    matches = [index + 1 for index, line in enumerate(lines)
-               if squeeze(line) == old]
+    matches = []
+    for index in range(len(lines)):
+        joined = ""
+        for span in range(1, 7):
+            if index + span > len(lines):
+                break
+            joined += squeeze(lines[index + span - 1])
+            if joined == old:
+                matches.append((index + 1, span))
+                break
+            if not old.startswith(joined):
+                break
     if not matches:
         return None
-    return min(matches, key=lambda found: abs(found - number))
+    return min(matches, key=lambda found: abs(found[0] - number))
 
 
 def apply(work, row):
@@ -77,15 +86,16 @@ def apply(work, row):
     if not path.exists():
         return None
     lines = path.read_text().splitlines(keepends=True)
-    number = locate(lines, row)
-    if number is None:
+    found = locate(lines, row)
+    if found is None:
         return None
+    number, span = found
     line = lines[number - 1]
     indent = line[:len(line) - len(line.lstrip())]
     comment = ""
     if "//" in line:
         comment = " //" + line.split("//", 1)[1].rstrip("\n")
-    lines[number - 1] = f"{indent}{row['new']}{comment}\n"
+    lines[number - 1:number - 1 + span] = [f"{indent}{row['new']}{comment}\n"]
     path.write_text("".join(lines))
     return number
 
