@@ -45,7 +45,8 @@ module um_st_resv
   logic                               pivoted;
 
   // Size the request
-  assign large_ctx = resv_i.order > 4'(LOAD_STEPS_MAX);
+  // Gate with valid so an idle payload never reaches the ready signal
+  assign large_ctx = resv_valid_i && (resv_i.order > 4'(LOAD_STEPS_MAX));
   assign need = large_ctx ? COUNT_W'(ST_JOB_ROWS) : COUNT_W'(1);
   assign resv_ready_o = alive_q && (free_count_q >= need);
   assign take = resv_valid_i && resv_ready_o;
