@@ -1,0 +1,157 @@
+"""Ring arbitration, ordering, backpressure and wrap tests"""
+
+import cocotb
+import numpy as np
+
+from mdp import NUM_RINGS, SCALE, Bench, BenchError, RingSetup, gaussian, job
+
+FORMATS = [(i, o) for i in (job.IN_B16, job.IN_B32, job.IN_FIXED)
+           for o in (job.OUT_B16, job.OUT_B32)]
+
+
+def mixed_jobs(bench, r, rng, count, orders=range(2, 9)):
+    orders = list(orders)
+    for _ in range(count):
+        n = int(rng.choice(orders))
+        in_fmt, out_fmt = FORMATS[int(rng.integers(len(FORMATS)))]
+        bench.add_job(r, gaussian(rng, n), in_fmt, out_fmt)
+
+
+def plan_weights(bench):
+    """Jobs that end ST_UNSUPPORTED without memory access, so that the job table keeps room.
+
+    A ring is eligible only while it may take a job-table entry. With real jobs the
+    table stays full, each freed entry ends the round, and the weights cannot show.
+    """
+    weights = (0, 1, 2, 3)
+    for r, weight in enumerate(weights):
+        bench.define_ring(r, sq_log2=10, cq_log2=10, weight=weight)
+        for _ in range(160 * max(weight, 1)):
+            desc = job.Descriptor(in_addr=bench.alloc(r, 64), out_addr=bench.alloc(r, 128),
+                                  tag=0x7000_0000 | r << 24 | bench.rings[r].submitted,
+                                  mode=job.MODE_SQRD, order=2, in_fmt=job.IN_B16,
+                                  out_fmt=job.OUT_B16)
+            bench.add_descriptor(r, desc)
+    return weights
+
+
+def burst_shares(bench):
+    """Descriptor bursts of each ring while every ring still had descriptors waiting."""
+    events = []
+    for r, state in bench.rings.items():
+        for burst in state.bursts:
+            events.append((burst.done_cycle, r, burst.beats))
+    events.sort()
+    left = {r: state.submitted for r, state in bench.rings.items()}
+    bursts = {r: 0 for r in bench.rings}
+    started = set()
+    for _, r, beats in events:
+        if min(left.values()) <= 0:
+            break
+        left[r] -= beats
+
+        # Count from the first burst after every ring has had one
+        if len(started) == len(bench.rings):
+            bursts[r] += 1
+        started.add(r)
+    return bursts
+
+
+def plan_mixed(bench):
+    rng = np.random.default_rng(32)
+    for r, (weight, quota) in enumerate(((1, 16), (3, 0), (2, 32), (5, 8))):
+        bench.define_ring(r, sq_log2=6, cq_log2=5, weight=weight, quota=quota)
+        mixed_jobs(bench, r, rng, 16 * SCALE)
+
+    # Put long jobs ahead of short ones so that contexts retire out of ring order
+    for r in range(NUM_RINGS):
+        for n in (8, 2, 8, 3, 2, 8, 2, 2):
+            bench.add_job(r, gaussian(rng, n), job.IN_B32, job.OUT_B32)
+
+
+def plan_backpressure(bench):
+    rng = np.random.default_rng(33)
+    for r in range(NUM_RINGS):
+        bench.define_ring(r, sq_log2=5, cq_log2=4, weight=r + 1, quota=4 * r)
+        mixed_jobs(bench, r, rng, 10 * SCALE)
+
+
+def plan_wrap(bench):
+    rng = np.random.default_rng(34)
+
+    # Ring 0 with 4 descriptors and 2 records
+    bench.define_ring(0, sq_log2=2, cq_log2=1)
+    mixed_jobs(bench, 0, rng, 40, orders=(2, 3, 4))
+
+    # Ring 1 with both rings across a 4 KB boundary
+    base = 0x0300_0000
+    setup = RingSetup(sq_base=base + 0x1000 - 3 * 32, sq_log2=3, cq_base=base + 0x3000 - 6 * 16,
+                      cq_log2=4, win_base=base + 0x10_0000, win_limit=base + 0x80_0000,
+                      data_base=base + 0x10_0000)
+    bench.define_ring(1, setup)
+    mixed_jobs(bench, 1, rng, 70, orders=(2, 4, 5))
+
+
+@cocotb.test()
+async def test_weights(dut):
+    bench = Bench(dut, read_latency=2, write_latency=2, watchdog=3_000_000)
+    weights = plan_weights(bench)
+    bench.check_quotas = True
+    await bench.start_rings()
+    bench.log.info("weights %s, %s jobs", weights, [s.submitted for s in bench.rings.values()])
+    await bench.drain(cycles=2_500_000)
+    await bench.finish()
+
+    # Compare burst shares with the weights while every ring was backlogged
+    bursts = burst_shares(bench)
+    total = sum(bursts.values())
+    effective = [max(w, 1) for w in weights]
+    bench.log.info("descriptor bursts while all rings were backlogged: %s", bursts)
+    if total < 40:
+        raise BenchError(f"only {total} bursts while every ring was backlogged")
+    for r, weight in enumerate(effective):
+        share = bursts[r] / total
+        expected = weight / sum(effective)
+        bench.log.info("ring %d weight %d: share %.3f, expected %.3f", r, weights[r], share,
+                       expected)
+        if abs(share - expected) > 0.25 * expected + 0.02:
+            raise BenchError(f"ring {r} took {share:.3f} of the bursts, weight share "
+                             f"{expected:.3f}")
+
+
+@cocotb.test()
+async def test_mixed_rings(dut):
+    bench = Bench(dut, read_latency=60, write_latency=60, watchdog=3_000_000)
+    plan_mixed(bench)
+    bench.check_quotas = True
+    await bench.start_rings()
+    await bench.drain(cycles=2_500_000, interval=100)
+    await bench.finish()
+    if not bench.cover.points["output_out_of_ring_order"]:
+        bench.log.warning("cover: no output written out of ring order")
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    bench = Bench(dut, read_latency=30, write_latency=30, watchdog=3_000_000, seed=35)
+    plan_backpressure(bench)
+    await bench.start_rings()
+
+    # Pause every channel of both ports at random
+    bench.env.set_backpressure(0.3, seed=36)
+    bench.log.info("backpressure 0.3 on every channel")
+    await bench.drain(cycles=2_500_000, interval=100)
+    bench.env.set_backpressure(0)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_ring_wrap(dut):
+    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=2_000_000)
+    plan_wrap(bench)
+    await bench.start_rings()
+    await bench.drain(cycles=1_500_000, interval=25)
+    await bench.finish()
+    for point in ("sq_slot_rewritten", "cq_wrapped", "record_burst_to_cq_wrap"):
+        if not bench.cover.points[point]:
+            raise BenchError(f"wrap test missed cover point {point}")
