@@ -73,6 +73,17 @@ SYNTH_CMD = $(SYNTHESIS) --run-record $(BUILD)/synth/run.json \
 	-o $(BUILD)/synth/$(TOP_MODULE).v \
 	$(SIM_INCLUDES) -f $(TOP_FILELIST)
 
+# Worst endpoints of the synthesized netlist
+# The netlist is timed as written, with ideal clocks and wires by fan-out, so
+# its slack is lower than the estimate that synthesis prints in FLOW-040.
+SYNTH_PATHS_CMD = $(SYNTHESIS) tools/synth_paths.tcl $(BUILD)/synth/$(TOP_MODULE).v \
+	$(TOP_MODULE) $(SDC_FILE) $(BUILD)/synth/paths.txt $(SYNTH_LIBS)
+
+.PHONY: synth-paths
+synth-paths:
+	@test -s $(BUILD)/synth/$(TOP_MODULE).v || { echo "synth-paths: no netlist, run make synth first"; exit 1; }
+	$(SYNTH_PATHS_CMD)
+
 # Reference for the equivalence check
 SYNTH_REF_CMD = $(SYNTHESIS) ref --top $(TOP_MODULE) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	--findings $(BUILD)/synth/ref.findings -o $(BUILD)/synth/ref.v \
