@@ -11,6 +11,9 @@ export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/um_mdp.v)
 export VERILOG_FILES       ?= $(SYNTH_NETLIST_FILES)
 export SDC_FILE             = $(SYN_DIR)um_mdp.sdc
 
+# Time the reset release once layout buffers the reset net
+export UM_RESET_TIMED = 1
+
 # RAM macros, listed here once the RAM wrapper maps arrays to them
 export ADDITIONAL_LEFS ?=
 export ADDITIONAL_LIBS ?=
@@ -26,5 +29,18 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Repair margins, in ps
+# Hold buffers go on endpoints that long paths share, and routing then costs
+# those paths some 40 ps, so repair keeps setup slack in hand and fixes hold
+# with a little to spare.
+export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN  = 10
+
 # The fakeram macros have no GDS
 export GDS_ALLOW_EMPTY = fake.*
+
+# Bar don't-use cells from the first timing repair on
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)floorplan.tcl
+
+# Report slack at both corners
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)report_corners.tcl

@@ -20,10 +20,12 @@ set_output_delay -clock clk_i -max $output_max $data_outputs
 set_output_delay -clock clk_i -min $output_min $data_outputs
 
 # Reset
-# rst_ni reaches every register unbuffered until layout builds its tree, and
-# it is released in step with clk_i by the SoC's reset synchronizer, so only
-# data pins are timed here.
-set_false_path -from [get_ports rst_ni]
+# rst_ni is released in step with clk_i, so its release is timed as recovery
+# and removal. Synthesis leaves the reset net unbuffered for layout, so it is
+# cut until the layout steps, for which config.mk sets UM_RESET_TIMED.
+if {![info exists ::env(UM_RESET_TIMED)] || $::env(UM_RESET_TIMED) != 1} {
+  set_false_path -from [get_ports rst_ni]
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
