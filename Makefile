@@ -8,7 +8,7 @@ BUILD        := build
 TOP_MODULE   := um_mdp
 TOP_FILELIST := rtl/$(TOP_MODULE).f
 RTL_INCDIRS  := rtl
-SDC_FILE     := syn/$(TOP_MODULE).sdc
+SDC_FILE     := syn/um_mdp.sdc
 LINT_WAIVERS := rtl/lint/waivers.vlt
 FILELISTS    := $(wildcard rtl/*.f)
 
