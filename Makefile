@@ -33,10 +33,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test elab mutants coverage formal synth pnr clean
+.PHONY: help venv format lint test model-test gmd-study elab mutants coverage formal synth pnr clean
 
 help:
-	@echo "Targets: lint test elab mutants coverage formal synth pnr clean venv format"
+	@echo "Targets: lint test model-test gmd-study elab mutants coverage formal synth pnr clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -66,6 +66,15 @@ lint:
 
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED)
+
+# Check the reference model against NumPy
+model-test:
+	cd dv/model && $(PYTHON) -m um_model.selftest && $(PYTHON) tests/test_job_ring.py
+
+# Run the GMD diagonal accuracy study on the bit-exact model
+gmd-study:
+	@mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/studies/gmd_diag.py --csv $(BUILD)/model/gmd_diag.csv
 
 elab:
 	@mkdir -p $(BUILD)/elab
