@@ -7,4 +7,5 @@ rtl/um_jobq_fetch.sv
 rtl/um_jobq_table.sv
 rtl/um_jobq_rec.sv
 rtl/um_jobq.sv
+formal/um_jobq_props.sv
 dv/unit/um_jobq/um_jobq_tb.sv

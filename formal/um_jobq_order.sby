@@ -1,0 +1,24 @@
+[options]
+mode bmc
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-implicit-memories -D FORMAL um_pkg.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+prep -top um_jobq_formal
+
+[files]
+rtl/um_pkg.sv
+rtl/um_assert.svh
+rtl/um_fifo.sv
+rtl/um_ram_1r1w.sv
+rtl/um_jobq_check.sv
+rtl/um_jobq_dispq.sv
+rtl/um_jobq_fetch.sv
+rtl/um_jobq_rec.sv
+rtl/um_jobq_table.sv
+rtl/um_jobq.sv
+formal/um_jobq_props.sv
+formal/um_jobq_formal.sv
