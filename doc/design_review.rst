@@ -28,7 +28,12 @@ specification. The last column names a test or run only once it exists.
        slot and its ID, context) is freed before the transaction's last
        response. A failing or rejected re-read completes the job and frees
        its context like any other failure.
-     - not yet covered
+     - ``tests/test_errors.test_read_error_in_flight`` (SLVERR with 36 to
+       43 jobs in flight) and ``tests/test_abort.test_abort_mid_traffic``,
+       with the bench's ID-reuse check in every test. ``make formal`` proves
+       that the allocator never holds an ID or quarter twice. The re-read
+       cases (abort and SLVERR during a GMD re-read, no context freed with a
+       re-read pending) are not yet covered, because GMD is not built.
    * - R2
      - Reset in mid-traffic with a write burst half sent and reads
        outstanding. The subordinate takes the next job's W beats as the rest
@@ -36,7 +41,7 @@ specification. The last column names a test or run only once it exists.
      - critical
      - ``rst_ni`` is ARESETn of both AXI interfaces, so the interconnect and
        the subordinates are reset with the block.
-     - not yet covered
+     - ``tests/test_reset.test_reset_mid_traffic``
    * - R3
      - A completion-record write returns DECERR. The ring stops, its later
        jobs hold job-table entries for ever, an abort would have to write
@@ -47,9 +52,9 @@ specification. The last column names a test or run only once it exists.
        index, stops fetching, lets its jobs finish without records and
        raises its interrupt. An abort of such a ring writes nothing, and an
        accepted re-enable clears its indices.
-     - ``unit/um_regs`` covers the register side (``ERR`` cause, enable
-       cleared, error counter). DECERR on a record write with other rings
-       busy is not yet covered.
+     - ``tests/test_errors.test_record_error``,
+       ``tests/test_abort.test_abort_error_state``, ``unit/um_jobq`` and
+       ``unit/um_regs``
    * - R4
      - Quotas of 32 on each ring with a 64-entry job table. Two rings whose
        completion rings are full take every entry, and the other two rings
@@ -57,15 +62,15 @@ specification. The last column names a test or run only once it exists.
      - major
      - Quotas are reservations. A quota write that would make the four sum
        to more than the 128 entries of the job table is refused and flagged.
-     - ``unit/um_regs`` covers the refused quota write. Two rings with full
-       completion rings beside two others is not yet covered.
+     - ``tests/test_flow.test_full_completion_rings``,
+       ``tests/test_regs.test_quota`` and ``unit/um_regs``
    * - R5
      - A job fails its input read and waits behind a long EVD job. A ring
        abort then reports it as aborted, so the record and the counters
        disagree.
      - minor
      - Only a job that has no final status becomes ``ST_ABORTED``.
-     - not yet covered
+     - ``tests/test_abort.test_abort_reordering`` and ``unit/um_jobq``
    * - R6
      - Order-8 QRD. The last C2R rotates all of column 7 of Q, but the store
        step for rows 0 and 1 checks only value rows 0 and 1, which are final
@@ -73,7 +78,9 @@ specification. The last column names a test or run only once it exists.
      - critical
      - A store step issues only when its context has no step in flight,
        tracked by a per-context counter.
-     - not yet covered
+     - ``tests/test_qrd.test_orders_and_formats`` (Q of every order compared bit for
+       bit with the model), ``unit/um_seq``, and an assertion in ``um_seq``
+       that no store step issues with steps in flight
    * - R7
      - C2R of an element with a negative real part (-0.8 + 0.2j, for
        example) starts at 166 degrees, beyond the 99.9 degrees that 20
@@ -83,7 +90,9 @@ specification. The last column names a test or run only once it exists.
      - A quadrant step in the alignment stage negates both operands when
        x < 0. It travels as a 21st direction bit, in lockstep and in the
        direction store, and angle outputs add pi.
-     - not yet covered
+     - ``unit/um_pe/test_pe`` (``test_cvec_quadrants``, ``test_lockstep_chains``,
+       ``test_stored_replay``). The EVD replay of a quadrant-flipped rotation
+       is not yet covered, because EVD is not built.
    * - R8
      - The geometric mean's leaf logs read the order-8 diagonal in one step,
        but (0, 0) and (4, 4) share a bank. A sorted-QRD swap of columns 0
@@ -92,7 +101,9 @@ specification. The last column names a test or run only once it exists.
      - Packing keeps a bank mask per memory and moves a conflicting group to
        the next step. Sorted QRD pivots through a column map without moving
        data, and the store unit applies the map.
-     - not yet covered
+     - ``unit/um_seq`` (every operand of every step checked against its element and
+       bank) and the bank assertions of ``um_ctx``. Sorted QRD of order 5 to
+       8 is not yet covered, because it is not built.
    * - R9
      - 4x4 QRD at 12 cycles per matrix. With two or three write transactions
        per job and 16 outstanding, a write round trip above 64 to 96 cycles
@@ -102,7 +113,8 @@ specification. The last column names a test or run only once it exists.
      - One burst per job output, up to eight records per burst, a 128-entry
        job table, and a stated memory latency of 100 cycles at which the
        targets are measured.
-     - not yet covered
+     - ``tests/test_rate.test_qrd4_rate``: 11.21 cycles per matrix from the first to
+       the last record at 100 cycles of memory latency
    * - R10
      - The GMD diagonal moves by (1/N) Re tr(H^-1 dH), about 12.8 times the
        bidiagonalization's backward error at condition 1,000, so an error of
@@ -112,7 +124,9 @@ specification. The last column names a test or run only once it exists.
        accuracy set and matrices of condition 1,000 before the PE arithmetic
        is frozen. A shortfall is reported, and the word widths change only
        by decision.
-     - not yet covered
+     - ``dv/model/studies/gmd_diag.py``: 300 of 300 matrices within 2^-11 (99th
+       percentile 2^-16.58), and 50 of 50 at condition 1,000. The top-level
+       GMD accuracy test is not yet covered, because GMD is not built.
    * - R11
      - Select, pack and hazard update in one cycle take about 2.25 ns
        against 1,739 ps. At two cycles per issue, 4x4 QRD needs 20 cycles per
@@ -121,7 +135,8 @@ specification. The last column names a test or run only once it exists.
      - Issue takes two stages, with a pre-packed next step and a registered
        ready bit per context. The second stage masks the context that issued
        in the previous cycle.
-     - not yet covered
+     - ``tests/test_rate.test_qrd4_rate`` and the synthesis of ``um_seq`` alone
+       (``doc/implementation.rst``)
    * - R12
      - A naive equalization round is 11 T deep, and an odd round of four
        pairs needs 21 scalar entries where a context has 16. Four rounds
@@ -129,21 +144,24 @@ specification. The last column names a test or run only once it exists.
      - major
      - A pair operation with a composed right angle and one left R2Z, about
        6.5 T per round, and 32 scalar entries per context.
-     - not yet covered
+     - not yet covered, because GMD is not built. The 32 scalar entries per context
+       are built in ``um_ctx``.
    * - R13
      - Alignment, pre-add, 20 micro-rotations, gain, normalization and
        rounding at one add per stage need 28 to 30 stages, not 26.
      - minor
      - ``L_PE`` is 30 (26 to 30 allowed) and every budget uses T of at most
        35 cycles.
-     - not yet covered
+     - ``unit/um_pe/test_pe`` (latency of every operation) and the synthesis of
+       ``um_pev`` alone (``doc/implementation.rst``)
    * - R14
      - Memories of 512 words hold 8 order-8 contexts, so 8x8 GMD runs at 352
        to 466 cycles per matrix from its dependency depth alone.
      - critical
      - The memories hold 1,024 words, 16 order-8 contexts, with 32 contexts
        in flight as before.
-     - not yet covered
+     - not yet covered, because GMD is not built. The 1,024-word memories are built
+       in ``um_ctx``.
    * - R15
      - The EVD deflation test compares \|e\| with 2^-d times the signed sum
        of the two diagonal neighbours. For diag(-1, -2), e = 0 never
@@ -152,9 +170,10 @@ specification. The last column names a test or run only once it exists.
        the window.
      - major
      - Deflation compares \|e\| with 2^-d (\|d_k\| + \|d_k+1\|). EVD is not
-       built yet, so the rule stands in the architecture and the EVD test
-       plan takes indefinite, negative-definite and rank-deficient matrices.
-     - not yet covered
+       built yet, so the rule stands in ``doc/decompositions.rst``, and the
+       EVD tests are to take indefinite, negative-definite and
+       rank-deficient matrices.
+     - not yet covered, because EVD is not built
    * - R16
      - A record write fails with 20 jobs of the ring in flight. Software
        handles the error interrupt and re-enables the ring at once. The
@@ -165,9 +184,8 @@ specification. The last column names a test or run only once it exists.
      - A 0-to-1 write of ``CTRL.ENABLE`` is refused while ``STATUS.BUSY`` or
        ``STATUS.ABORTING`` is set. The refusal sets ``STATUS.REFUSED`` and
        counts in ``CNT_REFUSED``.
-     - ``unit/um_regs`` covers the refusal while busy and in the cycle of a
-       record error. The top-level re-enable after a record error is not yet
-       covered.
+     - ``tests/test_errors.test_record_error``,
+       ``tests/test_regs.test_locked_and_enable`` and ``unit/um_regs``
    * - R17
      - Three order-8 contexts store at once with the write channel stalled.
        Their store steps alternate and fill the output buffer with three
@@ -177,7 +195,7 @@ specification. The last column names a test or run only once it exists.
      - A context reserves output-buffer space for its whole region (the
        ``resv`` handshake) before its first store step issues, and the space
        is released as the job's beats are sent.
-     - not yet covered
+     - ``tests/test_flow.test_store_stall``
    * - R18
      - Measuring the GMD rate from the first to the last record of a 64-job
        batch leaves out the first wave's latency. An engine that holds a
@@ -187,7 +205,7 @@ specification. The last column names a test or run only once it exists.
      - The GMD rate is measured from the producer-index write to the last
        record, divided by the batch size, and a 546-job batch must finish
        within 136,500 cycles. GMD is not built yet.
-     - not yet covered
+     - not yet covered, because GMD is not built
    * - R19
      - Records carried a phase bit that toggles on each wrap. After a failed
        record write and a re-enable, the new pass uses the same phase, so
@@ -197,4 +215,5 @@ specification. The last column names a test or run only once it exists.
      - critical
      - The phase bit is removed. A record is valid only below ``CQ_PROD``,
        and software never polls record memory.
-     - not yet covered
+     - ``tests/test_errors.test_record_error`` and the record check of every
+       top-level test, which takes records as valid only below ``CQ_PROD``
