@@ -456,10 +456,11 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
 The same 28 tests also passed with ``UM_LONG=1``, in eleven minutes, with
 all 300 matrices of the accuracy set within 2^-12.
 
-A run started from X (``RANDOM_START=0``) ends with a failed assertion of the
-store unit on every cycle after reset, because its reservation ready signal
-is unknown. CI starts from random values, so this run is not part of
-``make test``.
+A run started from X (``RANDOM_START=0``) first ended with a failed
+assertion of the store unit on every cycle after reset, because its
+reservation ready signal was unknown. After the store unit's fix, all 28
+tests passed from X as well. CI starts from random values, so the run from
+X is not part of ``make test``.
 
 Checks not yet run
 ------------------

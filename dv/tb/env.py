@@ -359,7 +359,7 @@ class MdpEnv:
     async def start(self, reset_cycles=8):
         if not self._started:
             self._started = True
-            cocotb.start_soon(Clock(self.dut.clk_i, self.period_ns, unit="ns").start())
+            cocotb.start_soon(Clock(self.dut.clk_i, self.period_ns, unit="ns").start(start_high=False))
             cocotb.start_soon(self._count())
         if reset_cycles:
             await self.reset(reset_cycles)
