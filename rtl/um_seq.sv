@@ -555,6 +555,8 @@ module um_seq
   `UM_ASSERT(seq_not_committing, sel_valid && commit_valid_q |-> sel_ctx != commit_ctx_q)
   `UM_ASSERT(seq_start_idle, start_accept |-> !live_q[start_i.ctx])
   `UM_ASSERT(seq_start_qrd, start_accept |-> start_i.mode == MODE_QRD)
+  `UM_ASSERT(seq_start_order,
+             start_accept |-> start_i.order >= 4'(ORDER_MIN) && start_i.order <= 4'(ORDER_MAX))
   `UM_ASSERT(seq_free_live, free_pick_valid |-> live_q[free_pick])
   `UM_ASSERT(seq_free_drained,
              free_pick_valid |-> inflight_q[free_pick] == '0 && pending_q[free_pick] == '0)

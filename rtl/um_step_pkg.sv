@@ -218,6 +218,19 @@ package um_step_pkg;
     um_elem_mask_t                 touch;
   } um_packed_t;
 
+  // Groups that one pack takes, with their PE bases and touched elements
+  typedef struct packed {
+    logic [2:0]                    count;
+    um_group_t [MAX_GROUPS-1:0]    group;
+    um_pe_count_t [MAX_GROUPS-1:0] vbase;
+    um_pe_count_t [MAX_GROUPS-1:0] bbase;
+    um_elem_mask_t                 touch;
+    um_group_idx_t                 next_index;
+  } um_pack_entry_t;
+
+  // Rows by order less ORDER_MIN (padded to eight), then width, then group index
+  typedef um_pack_entry_t [7:0][1:0][SEQ_LEN_MAX-1:0] um_pack_table_t;
+
   // Layout of a context
   typedef struct packed {
     logic [3:0]  order;
@@ -374,6 +387,86 @@ package um_step_pkg;
       return {order, 1'b0};
     end
     return {1'b0, order};
+  endfunction
+
+  // Take groups in order from index while they fit and are independent
+  function automatic um_pack_entry_t pack_groups(logic [SEQ_LEN_MAX-1:0][GROUP_W-1:0] groups,
+                                                 logic [3:0] order, logic wide,
+                                                 um_group_idx_t index);
+    um_pack_entry_t                 entry;
+    um_group_idx_t                  length;
+    um_group_idx_t                  position;
+    um_group_t                      candidate;
+    logic                           open;
+    logic           [ PE_COUNT_W:0] vused;
+    logic           [ PE_COUNT_W:0] bused;
+    logic           [ PE_COUNT_W:0] vnext;
+    logic           [ PE_COUNT_W:0] bnext;
+    logic           [NUM_BANKS-1:0] vbanks;
+    logic           [NUM_BANKS-1:0] lbanks;
+    logic           [NUM_BANKS-1:0] vclaimed;
+    logic           [NUM_BANKS-1:0] lclaimed;
+    um_elem_mask_t                  touch;
+    um_elem_mask_t                  written;
+    logic                           fits;
+    entry = '0;
+    length = GROUP_IDX_W'(order) * GROUP_IDX_W'(order);
+    open = 1'b1;
+    vused = '0;
+    bused = '0;
+    vclaimed = '0;
+    lclaimed = '0;
+    written = '0;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      position = index + GROUP_IDX_W'(g);
+      candidate = groups[position[5:0]];
+      touch = group_touch(candidate, order);
+      vbanks = group_vbanks(candidate, order, wide);
+      lbanks = group_lbanks(candidate.kind, candidate.s, candidate.t, order, wide);
+      vnext = vused + {1'b0, group_vpes(candidate.kind, candidate.k, order)};
+      bnext = bused + {1'b0, group_bpes(candidate.kind, order)};
+      fits = (position < length)
+          && (vnext <= (PE_COUNT_W + 1)'(NUM_VPE))
+          && (bnext <= (PE_COUNT_W + 1)'(NUM_BPE))
+          && ((vbanks & vclaimed) == '0)
+          && ((lbanks & lclaimed) == '0)
+          && ((touch & written) == '0);
+      if (open && fits) begin
+        entry.group[g] = candidate;
+        entry.vbase[g] = vused[PE_COUNT_W-1:0];
+        entry.bbase[g] = bused[PE_COUNT_W-1:0];
+        entry.count = 3'(g + 1);
+        vused = vnext;
+        bused = bnext;
+        vclaimed |= vbanks;
+        lclaimed |= lbanks;
+        written |= touch;
+      end else begin
+        open = 1'b0;
+      end
+    end
+    entry.touch = written;
+    entry.next_index = index + GROUP_IDX_W'(entry.count);
+    return entry;
+  endfunction
+
+  // Pack every group index of every order and width
+  function automatic um_pack_table_t build_pack_table();
+    um_pack_table_t table_value;
+    um_qrd_table_t  qrd;
+    qrd = build_qrd_table();
+    for (int unsigned row = 0; row < 8; row++) begin
+      for (int unsigned wide = 0; wide < 2; wide++) begin
+        for (int unsigned index = 0; index < SEQ_LEN_MAX; index++) begin
+          table_value[row][wide][index] = '0;
+          if (row < NUM_ORDERS) begin
+            table_value[row][wide][index] =
+                pack_groups(qrd[row], 4'(row + ORDER_MIN), wide[0], GROUP_IDX_W'(index));
+          end
+        end
+      end
+    end
+    return table_value;
   endfunction
 
 endpackage
