@@ -18,7 +18,7 @@ sys.path.insert(0, str(HERE.parent))
 import draw  # noqa: E402
 import run_tests  # noqa: E402
 
-LINKED = ["Makefile", "tools", "dv", "syn"]
+LINKED = ["Makefile", "tools", "dv", "syn", "formal"]
 
 
 def read_list(path):
