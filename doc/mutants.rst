@@ -112,6 +112,24 @@ The command of ``make mutants`` (``run.py --enabled dv/mutants/enabled.txt
 --jobs 2``) ran the 18 enabled rows in 157 s, baseline runs included, on a
 shared 8-core machine at a load of 9 to 13.
 
+Changes since the draw
+----------------------
+
+Two things changed the table after the results below were taken. The
+Verible formatting split the line of M19 over several lines, so ``run.py``
+now matches a row's statement without white space and across the lines of
+one statement, and M19 still applies. The packing of ``um_seq`` then moved
+into a constant table, and the line of M17 (``open = 1'b0;`` in
+``um_seq_pack.sv``) left that file, so M17 left the table. A second draw
+(seed 3720, two rows, one of each class, noted in ``draw.conf``) added M31
+in ``um_ld_ctl.sv``, killed by ``tests/test_qrd.test_special_inputs``, and
+M32 in ``um_seq_issue.sv``, which survives. M32 only weakens the input of
+the assertion ``seq_no_bank_twice``, and the pack table never builds a step
+that uses a bank twice, so no test can reach it. It is the second waiver.
+With these changes the table has 31 rows: 28 killed, 1 proved equivalent by
+eqy (M19), 1 proved equivalent by a SymbiYosys miter (M26) and 2 waived (M13
+and M32), the figures of the last run of each row.
+
 Results
 -------
 
