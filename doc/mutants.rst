@@ -126,7 +126,7 @@ in ``um_ld_ctl.sv``, killed by ``tests/test_qrd.test_special_inputs``, and
 M32 in ``um_seq_issue.sv``, which survives. M32 only weakens the input of
 the assertion ``seq_no_bank_twice``, and the pack table never builds a step
 that uses a bank twice, so no test can reach it. It is the second waiver.
-With these changes the table has 31 rows: 28 killed, 1 proved equivalent by
+With these changes the table has 31 rows: 27 killed, 1 proved equivalent by
 eqy (M19), 1 proved equivalent by a SymbiYosys miter (M26) and 2 waived (M13
 and M32), the figures of the last run of each row.
 
