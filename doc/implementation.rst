@@ -117,11 +117,13 @@ Whole design
    * - Area
      - 240,514.2 um²
    * - Worst setup slack, slow corner, synthesis estimate
-     - -126 ps, from ``u_seq.pack_order_q[0]`` to ``u_seq.step_q[1770]``
+     - -10 ps, from ``u_seq.expand_q[54]`` to ``u_seq.step_q[2327]``, after
+       the fix of path P1 (-126 ps before it)
    * - Worst setup slack, slow corner, written netlist
-     - -555.0 ps
+     - -523.8 ps after the fix of P1 (-555.0 ps before it)
    * - Clock relaxed by synthesis
-     - No. The miss is 7.3% and the netlist was built at 1,739 ps.
+     - No. The miss was 7.3% before the fix of P1 and is 0.6% after it,
+       and the netlist was built at 1,739 ps.
    * - Register bits found constant
      - 8,560 (for example ``angle_q4[0]`` of the value PEs)
 
@@ -440,7 +442,14 @@ layout of those units was not run. The fixes are proposals for the owners.
    * - P1, ``pack_order_q`` and ``pack_group_q`` to ``commit_next_index_q``,
        ``commit_result_q`` and ``step_q``
      - ``um_seq``
-     - Fails: -126 ps by the estimate of ``make synth`` on ``um_mdp``
+     - Fixed. The pack stage now reads a constant table built at
+       elaboration over order, width and group position, and the whole
+       design moved from -126 ps to -10 ps (``make synth``, 9.5 minutes with
+       four threads). The remaining -10 ps is the issue expansion of
+       ``um_seq_issue`` (``expand_q`` to the bank-read fields of
+       ``step_q``), where later groups overwrite the bank fields of earlier
+       ones in a priority chain. ``um_seq`` alone then measures +3 ps. Before
+       the fix: -126 ps by the estimate of ``make synth`` on ``um_mdp``
        (to ``step_q``), -448.2 ps and 46 cells in the written netlist (to
        ``commit_next_index_q``). The unit alone meets
        its estimate (+60 ps) and its layout (+103.3 ps). Why the two
