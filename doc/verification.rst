@@ -472,7 +472,10 @@ Checks not yet run
   without memory access.
 - The GMD re-read cases of R1 (abort and SLVERR during the re-read) need
   GMD. The ID-reuse check of the bench runs in every test.
-- ``ST_NOT_HERMITIAN`` and the ``TOL`` thresholds need EVD.
+- ``ST_NOT_HERMITIAN`` and the ``TOL`` thresholds need EVD. The EVD tests
+  are to include indefinite, negative-definite and rank-deficient matrices,
+  which check that deflation compares magnitudes (for example diag(-1, -2)
+  must deflate at once and not run to its cap).
 - The accuracy requirement on the full set of 300 matrices runs only with
   ``UM_LONG=1``, which CI does not set. The default run takes 16 of them.
 - The synthesized netlist has not been run against these tests.
