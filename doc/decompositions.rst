@@ -10,17 +10,102 @@ Sorted QRD
 ----------
 
 Sorted QRD computes A P = Q R, where P is a column permutation. Before
-column step k, the remaining column of least squared norm becomes column k,
-and a tie goes to the lower original index. No data moves. The context keeps
-a column map, the sequencer applies it when it forms groups, and the store
-unit writes the columns of R in pivot order. Every value operation of sorted
-QRD is a row operation, so the bank rule of the compute core still holds.
+column step k, the remaining column of least norm becomes column k, and a
+tie goes to the lower original column index. The context keeps a column map
+m, where m[j] is the original column at position j. The map starts as the
+identity, and no data ever moves: every group names columns by position and
+reaches memory column m[j]. All value operations of sorted QRD are row
+operations, so the bank rule of the compute core holds for every map.
 
-The initial column norms come from trees of ``CVEC`` operations whose
-partial results are kept in the right-basis memory, which sorted QRD does not
-otherwise use. After each column step the remaining norms are downdated with
-``HGM`` of the pre-added pair (sqrt(n^2 - r^2)), clamped at zero. The
-permutation is returned in the ``perm`` field of the completion record.
+Groups
+~~~~~~
+
+Sorted QRD uses the ``C2R`` and ``R2Z`` groups of QRD and five groups of its
+own. Each of the five is one group with one value PE per column it names, no
+basis PE, and no direction output that anything replays. Their results go
+to the right-basis memory P, which sorted QRD uses as scratch space, and to
+scalar entries 0 to 7, where entry c holds the norm of original column c.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Columns c (original index)
+     - Operation and result
+   * - ``MAG(r)``
+     - every column 0 to N - 1
+     - ``CVEC`` on (Re v_rc, Im v_rc), x_o to Re p_rc
+   * - ``NRM(s, t)``
+     - every column 0 to N - 1
+     - ``CVEC`` on (Re p_sc, Re p_tc), x_o to Re p_sc
+   * - ``NRMF(s, t)``
+     - every column 0 to N - 1
+     - ``CVEC`` on (Re p_sc, Re p_tc), x_o to scalar entry c
+   * - ``DMAG(k)``
+     - m[k + 1] to m[N - 1]
+     - ``CVEC`` on (Re v_kc, Im v_kc), x_o to Re p_kc
+   * - ``DPRE(k)``
+     - m[k + 1] to m[N - 1]
+     - ``PRE`` without halving on (scalar entry c, Re p_kc), x_o to Re p_kc
+       and y_o to Im p_kc
+   * - ``DHGM(k)``
+     - m[k + 1] to m[N - 1]
+     - ``HGM`` on (Re p_kc, Im p_kc), x_o to scalar entry c
+
+A write to P touches only the part that the table names. ``DPRE`` gives
+n + r and n - r, and ``HGM`` returns zero when either is not positive, so a
+downdated norm is clamped at zero. Every column of ``NRMF`` and ``DHGM`` is
+written in one step, because the pivot choice takes all of its candidates
+from one writeback.
+
+Sequence
+~~~~~~~~
+
+The sequence of order N is:
+
+1. ``MAG(r)`` for r = 0 to N - 1.
+2. The norm tree. Its rounds, pairs and pivots are those of the R2Z tree of
+   QRD for column 0, that is over the row list (0, 1, ..., N - 1). Each pair
+   (s, t) runs ``NRM(s, t)``, except the single pair of the last round,
+   which runs ``NRMF(s, t)``. The survivor is always row 0.
+3. Pivot choice for position 0.
+4. For k = 0 to N - 1, column step k: the ``C2R`` groups and the R2Z tree of
+   QRD column step k, with pivot column m[k] and active columns m[k + 1] to
+   m[N - 1]. The basis memory L takes the same row operations as in QRD.
+   Then, if k is at most N - 3, ``DMAG(k)``, ``DPRE(k)``, ``DHGM(k)`` and
+   the pivot choice for position k + 1.
+
+Position N - 1 needs no choice, because one column is left. For N = 2 the
+sequence is ``MAG(0)``, ``MAG(1)``, ``NRMF(0, 1)``, the pivot choice for
+position 0, and the two column steps.
+
+Pivot choice
+~~~~~~~~~~~~
+
+The pivot choice for position j takes the norms written by the ``NRMF`` or
+``DHGM`` group just before it, that is the scalar entries of the original
+columns m[j] to m[N - 1]. Norms are never negative, so they are compared as
+unsigned 26-bit integers made of the exponent and fraction fields. The
+column p with the least norm wins, and on equal norms the lower original
+index wins. The map then swaps the entries at position j and at the
+position that holds p. The context issues nothing while it waits for the
+choice.
+
+Results
+~~~~~~~
+
+R is written with its columns in pivot order. Element (r, j) of the output
+R is element (r, m[j]) of the value memory after the last column step. Q is
+the left-basis memory, as in QRD. The ``perm`` field of the completion
+record holds m[j] in bits 3j + 2 to 3j for j below N, and zero in the
+positions from N to 7, so that column j of A P is column m[j] of A.
+
+An all-zero matrix, or any zero column, gives zero norms. Ties then keep
+the lower original index, so the all-zero matrix returns the identity
+permutation, a zero R, the Q that the QRD groups produce from zero operands,
+and ``FLAG_ZERO_LINE`` from the load unit's screening. A rank-deficient
+matrix needs no special case: its last diagonal elements of R come out zero
+or near zero.
 
 EVD
 ---
