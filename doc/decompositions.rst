@@ -104,8 +104,8 @@ An all-zero matrix, or any zero column, gives zero norms. Ties then keep
 the lower original index, so the all-zero matrix returns the identity
 permutation, a zero R, the Q that the QRD groups produce from zero operands,
 and ``FLAG_ZERO_LINE`` from the load unit's screening. A rank-deficient
-matrix needs no special case: its last diagonal elements of R come out zero
-or near zero.
+matrix needs no special case. Its R is singular, with zero or near-zero
+diagonal elements wherever the pivot order places the dependent columns.
 
 EVD
 ---

@@ -78,7 +78,7 @@ def test_validation_precedence():
         (dict(out_addr=WINDOW[1] - 2 * 96 + 32), job.ST_WINDOW),
         (dict(mode=job.MODE_GMD, out_addr=WINDOW[1] - 2 * 96), job.ST_WINDOW),
         (dict(mode=job.MODE_GMD, out_addr=WINDOW[1] - 3 * 96), job.ST_UNSUPPORTED),
-        (dict(mode=job.MODE_SQRD), job.ST_UNSUPPORTED),
+        (dict(mode=job.MODE_SQRD), job.ST_OK),
         (dict(mode=job.MODE_EVD, iter_cap=1), job.ST_UNSUPPORTED),
         (dict(mode=job.MODE_SQRD, in_addr=0x8000), job.ST_WINDOW),
     ]

@@ -6,7 +6,7 @@ from fractions import Fraction
 
 import numpy as np
 
-from . import fp, qrd
+from . import fp, qrd, sqrd
 
 BEAT_BYTES = 32
 DESC_BYTES = 32
@@ -48,7 +48,7 @@ FLAG_ROUND_CAP = 3
 FLAG_SATURATED = 4
 FLAG_UNDERFLOW = 5
 
-SUPPORTED_MODES = frozenset({MODE_QRD})
+SUPPORTED_MODES = frozenset({MODE_QRD, MODE_SQRD})
 HERM_SHIFT_RESET = 12
 
 
@@ -391,7 +391,18 @@ def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESE
         return JobResult(desc, index, loaded.status, reads=reads,
                          record=failed_record(desc.tag, index, loaded.status))
 
-    r_words, q_words = qrd.qrd(loaded.words, desc.order)
+    # Decompose
+    perm = 0
+    factors = {}
+    if desc.mode == MODE_SQRD:
+        sorted_result = sqrd.run(loaded.words, desc.order)
+        r_words, q_words = sorted_result.r, sorted_result.left
+        perm = sorted_result.perm
+        factors['map'] = sorted_result.column_map
+    else:
+        r_words, q_words = qrd.qrd(loaded.words, desc.order)
+    factors.update({'R': r_words, 'Q': q_words})
+
     region, store_flags = store_region([r_words, q_words], desc.out_fmt, loaded.scale)
     flags = loaded.flags | store_flags
     writes = []
@@ -400,8 +411,8 @@ def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESE
         writes.append((addr, region[offset:offset + length]))
         offset += length
     return JobResult(desc, index, ST_OK, flags, loaded.words, loaded.scale,
-                     {'R': r_words, 'Q': q_words}, region, reads, writes,
-                     Record(tag=desc.tag, index=index, status=ST_OK, flags=flags))
+                     factors, region, reads, writes,
+                     Record(tag=desc.tag, index=index, status=ST_OK, flags=flags, perm=perm))
 
 
 # Test-input helpers

@@ -7,12 +7,17 @@ import sys
 
 import numpy as np
 
-from . import fp, pe, qrd
+from . import fp, pe, qrd, sqrd
 
 SEED = 20261220
 SAMPLES = 4000
 QRD_MATRICES = 100
 QRD_BOUND = 2.0 ** -12
+SQRD_MATRICES = 50
+# Pivot order may break by the rounding of the downdated norms, relative to the column norm
+PIVOT_SLACK = 2.0 ** -10
+# Diagonal elements that rank deficiency makes zero, relative to the matrix norm
+RANK_BOUND = 2.0 ** -14
 
 FLT_MIN = 2.0 ** (1 - fp.BIAS)
 FLT_MAX = math.ldexp(2 ** 19 - 1, 255 - fp.BIAS - 18)
@@ -346,6 +351,209 @@ def check_qrd(seed):
     return passed, figures
 
 
+def reference_order(a):
+    """Pivot order of sorted QRD in double precision, with residual norms recomputed."""
+    n = a.shape[0]
+    remaining = list(range(n))
+    order = []
+    basis = np.zeros((n, 0), dtype=complex)
+    for _ in range(n):
+        residual = a[:, remaining] - basis @ (basis.conj().T @ a[:, remaining])
+        norms = np.linalg.norm(residual, axis=0)
+        position = int(np.argmin(norms))
+        order.append(remaining.pop(position))
+        column = residual[:, position]
+        if np.linalg.norm(column) > 0:
+            basis = np.column_stack([basis, column / np.linalg.norm(column)])
+    return order, norms
+
+
+class SortedTally:
+    def __init__(self):
+        self.worst = np.zeros(2)
+        self.pivot_slips = 0
+        self.checked = 0
+        self.pivot_worst = 0.0
+        self.order_differs = 0
+        self.order_gap = 0.0
+        self.decreasing = 0
+        self.increasing = 0
+        self.failures = []
+
+    def fail(self, message):
+        if len(self.failures) < 20:
+            self.failures.append(message)
+
+
+def sqrd_check(words, n, tally, label):
+    """Structure, reconstruction, unitarity and pivot order of one model sorted QRD."""
+    result = sqrd.run(words, n)
+    column_map = result.column_map
+    if sorted(column_map) != list(range(n)):
+        tally.fail(f"{label}: map {column_map} is not a permutation")
+        return result
+    if result.perm >> (3 * n) or sqrd.decode_perm(result.perm, n) != column_map:
+        tally.fail(f"{label}: perm 0x{result.perm:06x} does not encode {column_map}")
+
+    # Check the structure of R bit for bit
+    r_words = result.r
+    for i in range(n):
+        if r_words[i][i][1] != 0 or fp.unpack(r_words[i][i][0])[0]:
+            tally.fail(f"{label}: diagonal element {i} is not real and non-negative")
+        if any(r_words[i][j] != (0, 0) for j in range(i)):
+            tally.fail(f"{label}: row {i} of R is not zero below the diagonal")
+
+    # Reconstruct A P and check Q
+    a = numpy_from_words(words)
+    r = numpy_from_words(r_words)
+    q = numpy_from_words(result.left)
+    norm_a = np.linalg.norm(a)
+    reconstruction = np.linalg.norm(a[:, column_map] - q @ r) / norm_a if norm_a else \
+        np.linalg.norm(r)
+    unitarity = np.max(np.abs(q.conj().T @ q - np.eye(n)))
+    tally.worst = np.maximum(tally.worst, [reconstruction, unitarity])
+    if max(reconstruction, unitarity) > QRD_BOUND:
+        tally.fail(f"{label}: reconstruction {reconstruction:.3g} unitarity {unitarity:.3g}")
+
+    # Check that each pivot had the least remaining norm
+    slipped = False
+    for k in range(n - 1):
+        for j in range(k + 1, n):
+            rest = np.linalg.norm(r[k:, j])
+            if abs(r[k, k]) > rest:
+                slipped = True
+                excess = (abs(r[k, k]) - rest) / np.linalg.norm(r[:, j])
+                tally.pivot_worst = max(tally.pivot_worst, excess)
+                if excess > PIVOT_SLACK:
+                    tally.fail(f"{label}: pivot {k} exceeds the rest of position {j} by "
+                               f"{excess:.3g} of its norm")
+    tally.pivot_slips += slipped
+    tally.checked += 1
+    return result
+
+
+def order_gap(a, column_map):
+    """Relative norm gap between the model's pivot and double precision's, where they first differ."""
+    order, _ = reference_order(a)
+    if order == column_map:
+        return None
+    j = next(i for i in range(len(order)) if order[i] != column_map[i])
+    taken = column_map[:j]
+    basis, _ = np.linalg.qr(a[:, taken]) if taken else (np.zeros((a.shape[0], 0)), None)
+    residual = lambda c: np.linalg.norm(a[:, c] - basis @ (basis.conj().T @ a[:, c]))
+    return abs(residual(column_map[j]) - residual(order[j])) / np.linalg.norm(a[:, order[j]])
+
+
+def tie_matrices(generator, n):
+    """Copies, sign flips and i-multiples of a column, each as a pair of equal norms."""
+    for kind in ('copy', 'negated', 'times i'):
+        a = (generator.standard_normal((n, n)) + 1j * generator.standard_normal((n, n))) / np.sqrt(2)
+        low, high = sorted(generator.choice(n, 2, replace=False))
+        factor = {'copy': 1, 'negated': -1, 'times i': 1j}[kind]
+        a[:, high] = factor * a[:, low]
+        yield kind, a, int(low), int(high)
+
+
+def rank_deficient(generator, n, rank):
+    left = generator.standard_normal((n, rank)) + 1j * generator.standard_normal((n, rank))
+    right = generator.standard_normal((rank, n)) + 1j * generator.standard_normal((rank, n))
+    return left @ right / np.sqrt(2 * rank)
+
+
+def check_sqrd_special(generator, tally):
+    print("sorted QRD: ties, zero columns, the zero matrix and rank deficiency")
+    counts = {'tie': 0, 'zero column': 0, 'zero': 0, 'rank': 0}
+    for n in range(2, 9):
+        # Ties between exact copies go to the lower index
+        for kind, a, low, high in tie_matrices(generator, n):
+            words = words_from_numpy(a)
+            result = sqrd_check(words, n, tally, f"N={n} {kind} tie {low},{high}")
+            column_map = result.column_map
+            first, second = column_map.index(low), column_map.index(high)
+            if kind == 'copy' and first > second:
+                tally.fail(f"N={n} copy tie: column {high} before {low} in {column_map}")
+            counts['tie'] += 1
+
+        # Zero columns are chosen first, lower index first
+        a = (generator.standard_normal((n, n)) + 1j * generator.standard_normal((n, n))) / np.sqrt(2)
+        zeros = sorted(int(c) for c in generator.choice(n, min(2, n - 1), replace=False))
+        a[:, zeros] = 0
+        result = sqrd_check(words_from_numpy(a), n, tally, f"N={n} zero columns {zeros}")
+        if result.column_map[:len(zeros)] != zeros:
+            tally.fail(f"N={n} zero columns {zeros}: map {result.column_map}")
+        if any(result.r[i][j] != (0, 0) for i in range(n) for j in range(len(zeros))):
+            tally.fail(f"N={n} zero columns {zeros}: R columns not zero")
+        counts['zero column'] += 1
+
+        # The zero matrix keeps the identity map and the Q of zero operands
+        zero = [[(0, 0)] * n for _ in range(n)]
+        result = sqrd_check(zero, n, tally, f"N={n} zero matrix")
+        if result.column_map != list(range(n)) or result.perm != sqrd.encode_perm(range(n)):
+            tally.fail(f"N={n} zero matrix: map {result.column_map}")
+        if any(word != (0, 0) for row in result.r for word in row):
+            tally.fail(f"N={n} zero matrix: R not zero")
+        if result.left != qrd.qrd(zero, n)[1]:
+            tally.fail(f"N={n} zero matrix: Q differs from that of QRD")
+        counts['zero'] += 1
+
+        # Rank deficiency leaves the last diagonal elements near zero
+        for rank in (n - 1, n - 2):
+            if rank < 1:
+                continue
+            for _ in range(4):
+                a = rank_deficient(generator, n, rank)
+                words = words_from_numpy(a)
+                result = sqrd_check(words, n, tally, f"N={n} rank {rank}")
+                r = numpy_from_words(result.r)
+                tail = np.abs(np.diag(r)[rank:])
+                limit = RANK_BOUND * np.linalg.norm(numpy_from_words(words))
+                if np.any(tail > limit):
+                    tally.fail(f"N={n} rank {rank}: diagonal tail {tail} above {limit:.3g}")
+                counts['rank'] += 1
+    print(f"  {counts['tie']} tie, {counts['zero column']} zero-column, {counts['zero']} zero and "
+          f"{counts['rank']} rank-deficient matrices")
+
+
+def check_sqrd(seed):
+    print(f"sorted QRD: {SQRD_MATRICES} complex Gaussian matrices per order, A P = Q R")
+    generator = np.random.default_rng(seed + 1)
+    tally = SortedTally()
+    print(f"  {'N':>2s} {'max recon':>10s} {'max unit':>10s} {'log2 worst':>11s}")
+    for n in range(2, 9):
+        before = tally.worst
+        tally.worst = np.zeros(2)
+        for index in range(SQRD_MATRICES):
+            a = (generator.standard_normal((n, n)) + 1j * generator.standard_normal((n, n))) / np.sqrt(2)
+            words = words_from_numpy(a)
+            result = sqrd_check(words, n, tally, f"N={n} Gaussian {index}")
+            diagonal = np.abs(np.diag(numpy_from_words(result.r)))
+            tally.decreasing += bool(np.all(np.diff(diagonal) <= 0))
+            tally.increasing += bool(np.all(np.diff(diagonal) >= 0))
+            gap = order_gap(numpy_from_words(words), result.column_map)
+            if gap is not None:
+                tally.order_differs += 1
+                tally.order_gap = max(tally.order_gap, gap)
+                if gap > PIVOT_SLACK:
+                    tally.fail(f"N={n} Gaussian {index}: order {result.column_map} against "
+                               f"double precision with a norm gap of {gap:.3g}")
+        print(f"  {n:2d} {tally.worst[0]:10.3e} {tally.worst[1]:10.3e} "
+              f"{np.log2(max(tally.worst)):11.2f}")
+        tally.worst = np.maximum(before, tally.worst)
+    check_sqrd_special(generator, tally)
+    total = 7 * SQRD_MATRICES
+    print(f"  pivot order against double precision: {tally.order_differs} of {total} Gaussian "
+          f"matrices differ, largest norm gap {tally.order_gap:.3g} of the column norm")
+    # Least-norm pivoting bounds each pivot by the remaining norms, not by the next pivot
+    print(f"  diagonal magnitudes non-increasing in {tally.decreasing} and non-decreasing in "
+          f"{tally.increasing} of {total} Gaussian matrices (not required)")
+    print(f"  matrices with a pivot above a later remaining norm: {tally.pivot_slips} of "
+          f"{tally.checked}, worst "
+          f"{tally.pivot_worst:.3g} of the column norm (slack {PIVOT_SLACK:.3g})")
+    for message in tally.failures:
+        print(f"FAIL sorted QRD {message}")
+    return not tally.failures
+
+
 def main():
     rng = random.Random(SEED)
     pe.STRICT = True
@@ -356,6 +564,7 @@ def main():
     check_hyperbolic(rng, tally)
     check_pre(rng, tally)
     qrd_passed, _ = check_qrd(SEED)
+    sqrd_passed = check_sqrd(SEED)
 
     print(f"{'check':28s} {'samples':>8s} {'max error':>10s} {'bound':>7s}")
     for name in BOUNDS:
@@ -364,7 +573,9 @@ def main():
         print(f"FAIL {name}: error {error:.3f} for {context}")
     if not qrd_passed:
         print(f"FAIL QRD error above {QRD_BOUND}")
-    if tally.failures or not qrd_passed:
+    if not sqrd_passed:
+        print("FAIL sorted QRD")
+    if tally.failures or not qrd_passed or not sqrd_passed:
         print("selftest FAILED")
         return 1
     print("selftest passed")
