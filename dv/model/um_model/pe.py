@@ -285,3 +285,19 @@ def bpe(x, y, dir_word, mirror):
     """Basis PE: replayed circular rotation."""
     result = _crot(x, y, dir_word, mirror)
     return result.x, result.y
+
+
+# Constants of the SCALE operation by order, 2^(L - 1) / N x 2^24 with
+# L = ceil(log2 N)
+SCALE_CONSTANTS = {3: 11184811, 5: 13421773, 6: 11184811, 7: 9586981}
+
+
+def scale(x, y, order):
+    """SCALE: (x + y) times 2^(L - 1) / N through the gain multiplier (N = 3, 5, 6, 7)."""
+    constant = SCALE_CONSTANTS[order]
+    reference = _reference(x, y)
+    if reference == 0:
+        return ZERO_RESULT
+    total = _fix(align(x, reference) + align(y, reference))
+    scaled = _fix((total * constant + (1 << 23)) >> 24)
+    return Result(norm(scaled, reference), 0, 0, 0)
