@@ -66,6 +66,7 @@ module um_st_gen
   // Issue control
   logic             [OUT_COUNT_W-1:0]             out_count;
   logic             [   CREDIT_W-1:0]             inflight;
+  logic             [   CREDIT_W-1:0]             credit_q;
   logic                                           issue;
   logic                                           txn_end;
 
@@ -145,12 +146,22 @@ module um_st_gen
       .count_o     (txn_count)
   );
 
-  // Issue a beat while the output queue has room for everything in flight
+  // Issue a beat while the output queue has room for everything in flight.
+  // Count the room in a register, so that issue does not wait on a sum of
+  // the pipeline's valid bits.
   assign inflight = CREDIT_W'(g1_valid_q) + CREDIT_W'(rd_valid_q) + CREDIT_W'(x_valid_q)
                   + CREDIT_W'(c1_valid_q) + CREDIT_W'(c2_valid_q);
-  assign issue = active_q && ((inflight + CREDIT_W'(out_count)) < CREDIT_W'(ST_OUT_DEPTH));
-  assign txn_end = issue && (left_q == ST_BEATS_W'(1));
-  assign txn_pop = txn_head_valid && (!active_q || txn_end);
+  assign issue = active_q && (credit_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CREDIT_W'(ST_OUT_DEPTH);
+    end else begin
+      credit_q <= credit_q - CREDIT_W'(issue) + CREDIT_W'(out_valid_o && out_ready_i);
+    end
+  end
+  assign txn_end   = issue && (left_q == ST_BEATS_W'(1));
+  assign txn_pop   = txn_head_valid && (!active_q || txn_end);
   assign head_info = jobs_i[txn_head.job];
 
   // Step through the transaction
@@ -446,6 +457,7 @@ module um_st_gen
   `UM_ASSERT(gen_txn_room, txn_valid_i |-> txn_push_ready)
   `UM_ASSERT(gen_txn_count, txn_count <= TXN_COUNT_W'(ST_TXN_DEPTH))
   `UM_ASSERT(gen_out_room, c2_valid_q |-> out_push_ready)
+  `UM_ASSERT(gen_credit, credit_q + inflight + CREDIT_W'(out_count) == CREDIT_W'(ST_OUT_DEPTH))
   `UM_ASSERT(gen_matrix_range, active_q |-> matrix_q != 2'd3)
   `UM_ASSERT(gen_bank_once,
              g1_valid_q && !((g1_matrix_q == 2'(POOL_P)) && g1_perm_basis_q) |-> $countones

@@ -81,6 +81,49 @@ package um_st_pkg;
     um_st_beats_t beats;
   } um_st_word_t;
 
+  // Head of the ready queue, copied from the job table
+  typedef struct packed {
+    um_job_id_t   job;
+    um_flags_t    flags;
+    um_perm_t     perm;
+    um_iter_t     iterations;
+    um_addr_t     out_addr;
+    logic         split;
+    um_st_beats_t first_beats;
+    um_st_beats_t second_beats;
+  } um_st_head_t;
+
+  // Record bursts held from rec_req to rec_done
+  localparam int unsigned ST_REC_BURSTS = 4;
+  localparam int unsigned ST_REC_IDX_W = $clog2(ST_REC_BURSTS);
+  localparam int unsigned ST_REC_PTR_W = ST_REC_IDX_W + 1;
+  localparam int unsigned ST_REC_BEATS = (REC_BURST_MAX + 2) / 2;
+  localparam int unsigned ST_REC_HALVES = 2 * ST_REC_BEATS;
+
+  typedef logic [ST_REC_PTR_W-1:0] um_st_rec_ptr_t;
+
+  // Record burst laid out on its beats, a record per half beat
+  typedef struct packed {
+    um_ring_t                       ring;
+    logic [AXI_ADDR_W-1:5]          beat_addr;
+    logic [2:0]                     beats;
+    logic [ST_REC_HALVES-1:0]       strobe;
+    um_record_t [ST_REC_HALVES-1:0] halves;
+  } um_st_rec_t;
+
+  // Write address and data at the ports
+  typedef struct packed {
+    um_axi_id_t id;
+    um_addr_t   addr;
+    logic [7:0] len;
+  } um_st_aw_t;
+
+  typedef struct packed {
+    um_beat_t              data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } um_st_w_t;
+
   // Elements of an N x N matrix
   function automatic logic [6:0] order_square(um_order_t order);
     case (order)

@@ -35,6 +35,7 @@ module um_st_resv
   logic                               take;
   um_st_row_t       [ST_JOB_ROWS-1:0] grant_rows;
   um_st_job_t                         entry;
+  um_st_job_t                         sized;
   /* verilator lint_off UNUSEDSIGNAL */
   um_st_job_t                         freed;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -43,6 +44,11 @@ module um_st_resv
   um_st_beats_t                       region_beats;
   logic             [     PAGE_W-1:0] page_left;
   logic                               pivoted;
+
+  // Table entry, written one cycle after the reservation
+  logic                               write_valid_q;
+  um_st_row_t                         write_row_q;
+  um_st_job_t                         entry_q;
 
   // Size the request
   // Gate with valid so an idle payload never reaches the ready signal
@@ -60,18 +66,6 @@ module um_st_resv
   assign pivoted = (resv_i.mode == MODE_SQRD)
                 || ((resv_i.mode == MODE_GMD)
                     && (resv_i.flags[FLAG_RANK_FALLBACK] || resv_i.flags[FLAG_ZERO_LINE]));
-  assign mat_beats = matrix_beats(resv_i.order, resv_i.out_fmt);
-
-  // Size the region and split it at a 4 KB boundary
-  always_comb begin
-    if (resv_i.mode == MODE_GMD) begin
-      region_beats = ST_BEATS_W'(mat_beats) + ST_BEATS_W'(mat_beats) + ST_BEATS_W'(mat_beats);
-    end else begin
-      region_beats = ST_BEATS_W'(mat_beats) + ST_BEATS_W'(mat_beats);
-    end
-  end
-
-  assign page_left = PAGE_W'(ST_PAGE_BEATS) - PAGE_W'(resv_i.out_addr[11:5]);
 
   // Build the table entry
   always_comb begin
@@ -89,10 +83,48 @@ module um_st_resv
     entry.pivoted = pivoted;
     entry.right_basis = resv_i.mode == MODE_GMD;
     entry.perm_basis = (resv_i.mode == MODE_GMD) && pivoted;
-    entry.mat_beats = mat_beats;
-    entry.split = PAGE_W'(region_beats) > page_left;
-    entry.first_beats = entry.split ? ST_BEATS_W'(page_left) : region_beats;
-    entry.second_beats = region_beats - ST_BEATS_W'(page_left);
+  end
+
+  // Write the entry a cycle after the reservation, to keep the reservation
+  // inputs off the table's write enables and the region arithmetic. Nothing
+  // reads the entry before the job's first store step has been registered,
+  // two cycles after the reservation at the earliest.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= take;
+    end
+  end
+
+  // Capture on valid alone, so that the ready logic drives no enables here
+  always_ff @(posedge clk_i) begin
+    if (resv_valid_i) begin
+      write_row_q <= grant_rows[0];
+      entry_q <= entry;
+    end
+  end
+
+  assign mat_beats = matrix_beats(entry_q.order, entry_q.out_fmt);
+
+  // Split the region at a 4 KB boundary
+  always_comb begin
+    if (entry_q.right_basis) begin
+      region_beats = ST_BEATS_W'(mat_beats) + ST_BEATS_W'(mat_beats) + ST_BEATS_W'(mat_beats);
+    end else begin
+      region_beats = ST_BEATS_W'(mat_beats) + ST_BEATS_W'(mat_beats);
+    end
+  end
+
+  assign page_left = PAGE_W'(ST_PAGE_BEATS) - PAGE_W'(entry_q.out_addr[11:5]);
+
+  // Fill in the region size
+  always_comb begin
+    sized = entry_q;
+    sized.mat_beats = mat_beats;
+    sized.split = PAGE_W'(region_beats) > page_left;
+    sized.first_beats = sized.split ? ST_BEATS_W'(page_left) : region_beats;
+    sized.second_beats = region_beats - ST_BEATS_W'(page_left);
   end
 
   // Return rows of a job that has left the buffer
@@ -136,8 +168,10 @@ module um_st_resv
   // Write the job and context tables
   always_ff @(posedge clk_i) begin
     if (take) begin
-      jobs_q[grant_rows[0]] <= entry;
       ctx_job_q[resv_i.ctx] <= grant_rows[0];
+    end
+    if (write_valid_q) begin
+      jobs_q[write_row_q] <= sized;
     end
   end
 
@@ -151,6 +185,9 @@ module um_st_resv
              free_valid_i |-> (free_count_q + give) <= COUNT_W'(ST_ROWS) + (take ? need : '0))
   `UM_ASSERT(resv_free_live, free_valid_i |-> live_q[free_job_i])
   `UM_ASSERT(resv_take_unused, take |-> !live_q[grant_rows[0]])
+  `UM_ASSERT(
+      resv_write_live,
+      write_valid_q |-> live_q[write_row_q] && !(free_valid_i && (free_job_i == write_row_q)))
   `UM_ASSERT(resv_hold, resv_valid_i && !resv_ready_o |=> resv_valid_i && $stable(resv_i))
   `UM_ASSERT(resv_order_range,
              resv_valid_i |-> resv_i.order >= 4'(ORDER_MIN) && resv_i.order <= 4'(ORDER_MAX))
