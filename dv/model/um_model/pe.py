@@ -301,3 +301,14 @@ def scale(x, y, order):
     total = _fix(align(x, reference) + align(y, reference))
     scaled = _fix((total * constant + (1 << 23)) >> 24)
     return Result(norm(scaled, reference), 0, 0, 0)
+
+
+def crotz(x, y, dir_word, mirror=False):
+    """CROTZ: CROT that passes its aligned operands when the source vectored two zeros."""
+    if dir_word != DIR_MASK:
+        return _crot(x, y, dir_word, mirror)
+    reference = _reference(x, y)
+    if reference == 0:
+        return ZERO_RESULT
+    return Result(norm(align(x, reference), reference), norm(align(y, reference), reference),
+                  0, 0)
