@@ -70,8 +70,8 @@ SYNTH_CMD = $(SYNTHESIS) --run-record $(BUILD)/synth/run.json \
 	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
 	--sdc $(SDC_FILE) --same-polarity --reset rst_ni --threads $(SYNTH_THREADS) \
 	--stages $(BUILD)/synth/stages --stat $(BUILD)/synth/cells.txt \
-	-o $(BUILD)/synth/$(TOP_MODULE).v \
-	$(SIM_INCLUDES) -f $(TOP_FILELIST)
+	--removed $(BUILD)/synth/removed.txt -o $(BUILD)/synth/$(TOP_MODULE).v \
+	$(SIM_INCLUDES) -f $(TOP_FILELIST) 2>&1 | tee $(BUILD)/synth/synth.log
 
 # Worst endpoints of the synthesized netlist
 # The netlist is timed as written, with ideal clocks and wires by fan-out, so
@@ -83,6 +83,12 @@ SYNTH_PATHS_CMD = $(SYNTHESIS) tools/synth_paths.tcl $(BUILD)/synth/$(TOP_MODULE
 synth-paths:
 	@test -s $(BUILD)/synth/$(TOP_MODULE).v || { echo "synth-paths: no netlist, run make synth first"; exit 1; }
 	$(SYNTH_PATHS_CMD)
+
+# Both worst slacks at the slow corner, from the synthesis log and the netlist timing
+# Either figure missing or unparsed fails the target.
+SYNTH_SLACK_CMD = $(PYTHON) tools/synth_slack.py --top $(TOP_MODULE) \
+	--log $(BUILD)/synth/synth.log --paths $(BUILD)/synth/paths.txt \
+	--out $(BUILD)/synth/slack.txt
 
 # Reference for the equivalence check
 SYNTH_REF_CMD = $(SYNTHESIS) ref --top $(TOP_MODULE) $(addprefix --lib ,$(SYNTH_LIBS)) \
