@@ -104,10 +104,14 @@ formal:
 	done; \
 	exit $$failed
 
+# Synthesize, then time the written netlist and report both slacks
 synth: $(SDC_FILE)
 	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/synth.log $(BUILD)/synth/paths.txt $(BUILD)/synth/slack.txt
 	$(SYNTH_CMD)
 	@echo "synth: netlist in $(BUILD)/synth/$(TOP_MODULE).v"
+	$(SYNTH_PATHS_CMD)
+	$(SYNTH_SLACK_CMD)
 
 pnr:
 	@test -s $(BUILD)/synth/$(TOP_MODULE).v || { echo "pnr: no netlist, run make synth first"; exit 1; }
