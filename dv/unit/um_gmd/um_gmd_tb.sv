@@ -1,0 +1,595 @@
+// GMD decision testbench
+
+module um_gmd_tb;
+
+  import um_pkg::*;
+  import um_step_pkg::*;
+  import um_gmd_pkg::*;
+
+  localparam string CASE_FILE = "dv/tests/cases/gmd_decisions.hex";
+  localparam string FIX_FILE = "dv/tests/cases/gmd_fix.hex";
+  localparam int FIX_MAX = 8192;
+  localparam int MAX_WORDS = 65536;
+  localparam int ITEM_WORDS = 5;
+  localparam int LANES = 12;
+  localparam int EARLY_MAX = 3;
+  localparam int RESTART_ROUNDS = 8;
+  localparam int MEAN_GAP = 3;
+  localparam int ANSWER_LIMIT = 64;
+  localparam longint WATCHDOG = 200000;
+
+  localparam string LABEL_NAMES[8] = '{
+      "gaussian",
+      "flat",
+      "graded",
+      "deficient",
+      "lone",
+      "spread",
+      "rising",
+      "boundary"
+  };
+  localparam int ITEM_WRITE = 1;
+  localparam int ITEM_REQUEST = 2;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  um_glob_cfg_t  glob_cfg;
+  logic          start_valid;
+  um_ctx_start_t start;
+  um_gmd_snoop_t snoop;
+  logic          req_valid;
+  um_dec_req_t   req;
+  logic          rsp_valid;
+  um_dec_rsp_t   rsp;
+
+  um_gmd u_gmd (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .glob_cfg_i   (glob_cfg),
+      .start_valid_i(start_valid),
+      .start_i      (start),
+      .snoop_i      (snoop),
+      .req_valid_i  (req_valid),
+      .req_i        (req),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_o        (rsp)
+  );
+
+  // Fixed conversion on its own
+  um_flt_t              fix_in;
+  logic    [WIDE_W-1:0] fix_magnitude;
+  logic                 fix_sign;
+  logic    [      63:0] fix_cases       [FIX_MAX];
+  int                   fix_checked = 0;
+
+  um_gmd_fix u_fix_check (
+      .clk_i      (clk),
+      .x_i        (fix_in),
+      .magnitude_o(fix_magnitude),
+      .sign_o     (fix_sign)
+  );
+
+  // Cases
+  logic [63:0] cases     [MAX_WORDS];
+  int          job_count;
+  int          job_base  [        $];
+  int          job_items [        $];
+  int          job_order [        $];
+  int          job_shift [        $];
+  int          job_label [        $];
+
+  // One job on a lane
+  typedef struct {
+    bit busy;
+    int job;
+    int ctx;
+    int item;
+    int gap;
+    bit asked;
+    bit answered;
+    int early;
+    int plan;
+    int waited;
+    longint asked_at;
+    longint wrote_at;
+  } lane_t;
+
+  lane_t  lanes                [  LANES];
+  bit     ctx_busy             [NUM_CTX];
+  longint cycle = 0;
+  int     errors = 0;
+  int     next_job = 0;
+  int     phase_end = 0;
+  int     jobs_done = 0;
+  int     writes_sent = 0;
+  int     answers = 0;
+  int     rank_pass = 0;
+  int     rank_fallback = 0;
+  int     starts = 0;
+  int     rounds_planned = 0;
+  int     ends = 0;
+  int     capped = 0;
+  int     targets              [      3] = '{0, 0, 0};
+  int     early_requests = 0;
+  int     busy_peak = 0;
+  bit     restarts_on = 1'b0;
+  int     restart_ctx = -1;
+  bit     ctx_abandoned        [NUM_CTX];
+  int     abandoned = 0;
+  int     stale_answers = 0;
+  int     inside_restarts = 0;
+  longint latency_min = 1000;
+  longint latency_max = 0;
+  longint write_latency = 1000;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) begin
+      $error("um_gmd_tb: cycle %0d: %s", cycle, text);
+    end
+  endtask
+
+  function automatic int item_word(int job, int item, int offset);
+    return job_base[job] + item * ITEM_WORDS + offset;
+  endfunction
+
+  function automatic int item_kind(int job, int item);
+    return int'(cases[item_word(job, item, 0)][63:60]);
+  endfunction
+
+  // Read the cases
+  task automatic read_cases();
+    int position;
+    $readmemh(CASE_FILE, cases);
+    job_count = int'(cases[0]);
+    position  = 1;
+    for (int j = 0; j < job_count; j++) begin
+      job_order.push_back(int'(cases[position][3:0]));
+      job_shift.push_back(int'(cases[position][13:8]));
+      job_label.push_back(int'(cases[position][23:16]));
+      job_items.push_back(int'(cases[position][47:32]));
+      job_base.push_back(position + 1);
+      position += 1 + job_items[j] * ITEM_WORDS;
+    end
+    if (job_count == 0 || position > MAX_WORDS || $isunknown(cases[position-1])) begin
+      $fatal(1, "um_gmd_tb: unreadable case file %s", CASE_FILE);
+    end
+    $display("um_gmd_tb: read %0d jobs, %0d words from %s", job_count, position, CASE_FILE);
+  endtask
+
+  function automatic string describe(logic [15:0] payload, logic done, logic fallback,
+                                     logic [7:0] flags, logic [7:0] iterations);
+    return $sformatf(
+        "payload %h done %0d fallback %0d flags %h iterations %0d",
+        payload,
+        done,
+        fallback,
+        flags,
+        iterations
+    );
+  endfunction
+
+  // Check an answer against the model
+  task automatic check_answer();
+    bit           start;
+    int           lane;
+    int           job;
+    string        got;
+    string        wanted;
+    logic  [63:0] expect_word;
+    lane = -1;
+    for (int l = 0; l < LANES; l++) begin
+      if (lanes[l].busy && lanes[l].ctx == int'(rsp.ctx) && lanes[l].asked &&
+          !lanes[l].answered) begin
+        lane = l;
+      end
+    end
+    if (lane < 0 && ctx_abandoned[rsp.ctx]) begin
+      stale_answers++;
+      return;
+    end
+    if (lane < 0) begin
+      fail($sformatf("answer for context %0d, which has not asked", rsp.ctx));
+      return;
+    end
+    answers++;
+    expect_word = cases[item_word(lanes[lane].job, lanes[lane].item+lanes[lane].early, 1)];
+    got = describe(rsp.payload, rsp.done, rsp.fallback, rsp.flags, rsp.iterations);
+    wanted = describe(expect_word[15:0], expect_word[16], expect_word[17], expect_word[31:24],
+                      expect_word[39:32]);
+    job = lanes[lane].job;
+    if (got != wanted) begin
+      fail($sformatf(
+           "job %0d (%s, N=%0d) context %0d item %0d: %s, expected %s",
+           job,
+           LABEL_NAMES[job_label[job]],
+           job_order[job],
+           rsp.ctx,
+           lanes[lane].item + lanes[lane].early,
+           got,
+           wanted
+           ));
+    end
+    lanes[lane].answered = 1'b1;
+    latency_min = (cycle - lanes[lane].asked_at < latency_min) ? cycle - lanes[lane].asked_at
+        : latency_min;
+    latency_max = (cycle - lanes[lane].asked_at > latency_max) ? cycle - lanes[lane].asked_at
+        : latency_max;
+    count_answer(lanes[lane].job, lanes[lane].item + lanes[lane].early, expect_word, start);
+    if (!start && lanes[lane].wrote_at > lanes[lane].asked_at &&
+        cycle - lanes[lane].wrote_at < write_latency) begin
+      write_latency = cycle - lanes[lane].wrote_at;
+    end
+  endtask
+
+  // Count what was checked
+  // A job asks for the rank, then for round plans and starts in turn.
+  task automatic count_answer(int job, int item, logic [63:0] expect_word, output bit start);
+    int asked_before;
+    asked_before = 0;
+    for (int i = 0; i < item; i++) begin
+      if (item_kind(job, i) == ITEM_REQUEST) asked_before++;
+    end
+    start = asked_before > 0 && asked_before % 2 == 0;
+    if (asked_before == 0) begin
+      if (expect_word[17]) rank_fallback++;
+      else rank_pass++;
+    end else if (asked_before % 2 == 0) begin
+      starts++;
+    end else if (expect_word[16]) begin
+      ends++;
+      if (expect_word[24+FLAG_ROUND_CAP]) capped++;
+    end else begin
+      rounds_planned++;
+      for (int k = 1; k < ORDER_MAX; k++) begin
+        if (expect_word[k]) targets[expect_word[8+2*((k-1)/2)+:2]]++;
+      end
+    end
+  endtask
+
+  // Drive one write
+  task automatic send_write(int job, int item, int ctx);
+    logic [31:0] bank_word;
+    snoop.valid = 1'b1;
+    snoop.ctx   = CTX_W'(ctx);
+    for (int b = 0; b < SCALAR_BANKS; b++) begin
+      bank_word = cases[item_word(job, item, 1+b/2)][32*(b%2)+:32];
+      snoop.scalar[b].src = um_gmd_src_e'(bank_word[31:29]);
+      snoop.scalar[b].hi = bank_word[28:27];
+      snoop.scalar[b].data = bank_word[26:0];
+    end
+    writes_sent++;
+  endtask
+
+  function automatic bit writes_diagonal();
+    for (int b = 0; b < SCALAR_BANKS; b++) begin
+      if (snoop.scalar[b].src == GMD_SRC_G) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Drive one request
+  task automatic send_request(int job, int item, int ctx);
+    req_valid = 1'b1;
+    req = '0;
+    req.ctx = CTX_W'(ctx);
+    req.mode = MODE_GMD;
+    req.order = um_order_t'(job_order[job]);
+    req.point = um_dec_point_e'(cases[item_word(job, item, 0)][2:0]);
+  endtask
+
+  // Next request within a few writes, or -1
+  function automatic int request_ahead(int job, int item);
+    for (int i = item; i < job_items[job] && i <= item + EARLY_MAX; i++) begin
+      if (item_kind(job, i) == ITEM_REQUEST) return i - item;
+    end
+    return -1;
+  endfunction
+
+  // Start a job on a free lane
+  task automatic try_start();
+    int lane;
+    int ctx;
+    int tries;
+    if (next_job >= phase_end) begin
+      if (restart_ctx >= 0) ctx_busy[restart_ctx] = 1'b0;
+      restart_ctx = -1;
+      return;
+    end
+    lane = -1;
+    for (int l = 0; l < LANES; l++) begin
+      if (!lanes[l].busy) lane = l;
+    end
+    if (lane < 0 || (restart_ctx < 0 && $urandom_range(0, 3) == 0)) return;
+    if (restart_ctx >= 0) begin
+      ctx = restart_ctx;
+      restart_ctx = -1;
+    end else begin
+      tries = 0;
+      do begin
+        ctx = $urandom_range(0, NUM_CTX - 1);
+        tries++;
+      end while (ctx_busy[ctx] && tries < 200);
+      if (ctx_busy[ctx]) return;
+    end
+    ctx_abandoned[ctx] = 1'b0;
+    lanes[lane] = '{
+        busy: 1'b1,
+        job: next_job,
+        ctx: ctx,
+        item: 0,
+        gap: $urandom_range(1, 6),
+        asked: 1'b0,
+        answered: 1'b0,
+        early: 0,
+        plan: -1,
+        waited: 0,
+        asked_at: 0,
+        wrote_at: 0
+    };
+    ctx_busy[ctx] = 1'b1;
+    start_valid = 1'b1;
+    start = '0;
+    start.ctx = CTX_W'(ctx);
+    start.mode = MODE_GMD;
+    start.order = um_order_t'(job_order[next_job]);
+    next_job++;
+  endtask
+
+  // Drop the job of a lane and start its context again next
+  task automatic drop_job(int l);
+    lanes[l].busy = 1'b0;
+    ctx_abandoned[lanes[l].ctx] = 1'b1;
+    restart_ctx = lanes[l].ctx;
+    abandoned++;
+  endtask
+
+  // Restart a context while its writes or its decision are inside the unit
+  task automatic restart_inside();
+    bit         valid[11];
+    um_ctx_id_t ctx  [11];
+    int         pick;
+    valid = '{
+        u_gmd.u_track.snoop_valid_q,
+        u_gmd.u_track.tol_valid_q[1],
+        u_gmd.u_track.tol_valid_q[2],
+        u_gmd.u_track.tol_valid_q[3],
+        u_gmd.pick,
+        u_gmd.pick_valid_q,
+        u_gmd.view_valid_q,
+        u_gmd.plan_valid_q,
+        u_gmd.choice_valid_q,
+        u_gmd.choice_valid_q2,
+        u_gmd.choice_valid_q3
+    };
+    ctx = '{
+        u_gmd.u_track.snoop_q.ctx,
+        u_gmd.u_track.tol_q1.ctx,
+        u_gmd.u_track.tol_q2.ctx,
+        u_gmd.u_track.tol_q3.ctx,
+        u_gmd.pick_ctx,
+        u_gmd.pick_ctx_q,
+        u_gmd.view_q.ctx,
+        u_gmd.plan_q.view.ctx,
+        u_gmd.choice_q.view.ctx,
+        u_gmd.choice_q2.view.ctx,
+        u_gmd.choice_q3.view.ctx
+    };
+    pick = $urandom_range(0, 10);
+    if (!valid[pick] || $urandom_range(0, 11) != 0) return;
+    for (int l = 0; l < LANES; l++) begin
+      if (lanes[l].busy && lanes[l].ctx == int'(ctx[pick])) begin
+        drop_job(l);
+        inside_restarts++;
+        return;
+      end
+    end
+  endtask
+
+  // Move a lane on by one item
+  task automatic step_lane(int l);
+    int job;
+    int ahead;
+    int drop_odds;
+    job = lanes[l].job;
+
+    // Drop a job now and then, most often while it waits, and start its context again
+    drop_odds = (lanes[l].asked && !lanes[l].answered) ? 600 : 20000;
+    if (restarts_on && restart_ctx < 0 && $urandom_range(0, drop_odds) == 0) begin
+      drop_job(l);
+      return;
+    end
+
+    // Pass an answered request
+    if (lanes[l].asked && lanes[l].early == 0) begin
+      if (!lanes[l].answered) begin
+        lanes[l].waited++;
+        if (lanes[l].waited == ANSWER_LIMIT) begin
+          fail($sformatf(
+               "job %0d context %0d: no answer after %0d cycles", job, lanes[l].ctx, ANSWER_LIMIT));
+        end
+        return;
+      end
+      lanes[l].asked = 1'b0;
+      lanes[l].answered = 1'b0;
+      lanes[l].item++;
+      lanes[l].plan = -1;
+      lanes[l].gap  = $urandom_range(0, 4);
+    end
+    if (lanes[l].item >= job_items[job]) begin
+      lanes[l].busy = 1'b0;
+      ctx_busy[lanes[l].ctx] = 1'b0;
+      jobs_done++;
+      return;
+    end
+    if (lanes[l].gap > 0) begin
+      lanes[l].gap--;
+      return;
+    end
+
+    // Ask before up to three of the last writes, as after the commit of a marked step
+    ahead = request_ahead(job, lanes[l].item);
+    if (ahead >= 0 && lanes[l].plan < 0) lanes[l].plan = $urandom_range(0, EARLY_MAX);
+    if (!lanes[l].asked && ahead >= 0 && !req_valid && ahead <= lanes[l].plan) begin
+      send_request(job, lanes[l].item + ahead, lanes[l].ctx);
+      lanes[l].asked = 1'b1;
+      lanes[l].answered = 1'b0;
+      lanes[l].early = ahead;
+      lanes[l].waited = 0;
+      lanes[l].asked_at = cycle;
+      if (ahead > 0) early_requests++;
+      return;
+    end
+    if (item_kind(job, lanes[l].item) == ITEM_WRITE && !snoop.valid) begin
+      send_write(job, lanes[l].item, lanes[l].ctx);
+      lanes[l].wrote_at = cycle;
+
+      // Drop the job right after some diagonal writes, which are still on their way
+      if (restarts_on && restart_ctx < 0 && writes_diagonal() && $urandom_range(0, 15) == 0) begin
+        drop_job(l);
+        return;
+      end
+      lanes[l].item++;
+      if (lanes[l].asked) lanes[l].early--;
+      lanes[l].gap = ($urandom_range(0, 9) == 0) ? $urandom_range(10, 40) : $urandom_range(0, 3);
+
+      // Keep the mean ahead of GMW, which depends on it in the design
+      if (snoop.scalar[0].src == GMD_SRC_MEAN && lanes[l].gap < MEAN_GAP) lanes[l].gap = MEAN_GAP;
+    end
+  endtask
+
+  // Check the conversion against the model, two cycles per word
+  task automatic check_conversion();
+    int                 count;
+    logic signed [32:0] value;
+    logic signed [32:0] expected;
+    $readmemh(FIX_FILE, fix_cases);
+    count = int'(fix_cases[0]);
+    if (count == 0 || count >= FIX_MAX || $isunknown(fix_cases[count])) begin
+      $fatal(1, "um_gmd_tb: unreadable case file %s", FIX_FILE);
+    end
+    for (int i = 1; i <= count; i++) begin
+      @(negedge clk);
+      fix_in = fix_cases[i][26:0];
+      repeat (2) @(posedge clk);
+      #0.5;
+      value = fix_sign ? -$signed({1'b0, fix_magnitude}) : $signed({1'b0, fix_magnitude});
+      expected = 33'($signed(fix_cases[i][63:32]));
+      if (value !== expected) begin
+        fail($sformatf(
+             "conversion of %h gives %0d, expected %0d", fix_cases[i][26:0], value, expected));
+      end
+      fix_checked++;
+    end
+    $display("um_gmd_tb: %0d conversions matched the model", fix_checked);
+  endtask
+
+  // Drive on the falling edge
+  int busy_now;
+  int order_list[LANES];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (rsp_valid) check_answer();
+      start_valid = 1'b0;
+      snoop.valid = 1'b0;
+      req_valid   = 1'b0;
+      if (restarts_on && restart_ctx < 0 && next_job < phase_end) restart_inside();
+      try_start();
+      for (int l = 0; l < LANES; l++) order_list[l] = l;
+      order_list.shuffle();
+      busy_now = 0;
+      for (int i = 0; i < LANES; i++) begin
+        if (lanes[order_list[i]].busy) step_lane(order_list[i]);
+        if (lanes[order_list[i]].busy) busy_now++;
+      end
+      if (busy_now > busy_peak) busy_peak = busy_now;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (cycle > WATCHDOG) begin
+        $error("um_gmd_tb: watchdog after %0d cycles", cycle);
+        $finish;
+      end
+    end
+  end
+
+  // Run the jobs of one rank shift, the register being global
+  task automatic run_phase(int first, bit restarts);
+    int shift;
+    bit busy;
+    shift = job_shift[first];
+    next_job = first;
+    phase_end = first;
+    while (phase_end < job_count && job_shift[phase_end] == shift) phase_end++;
+    @(negedge clk);
+    glob_cfg.rank_shift = 6'(shift);
+    restarts_on = restarts;
+    $display("um_gmd_tb: rank shift %0d, jobs %0d to %0d%s", shift, first, phase_end - 1,
+             restarts ? ", some dropped and their contexts started again" : "");
+    do begin
+      @(posedge clk);
+      busy = 1'b0;
+      for (int l = 0; l < LANES; l++) busy |= lanes[l].busy;
+    end while (next_job < phase_end || busy);
+    repeat (20) @(posedge clk);
+    restarts_on = 1'b0;
+    $display("um_gmd_tb: rank shift %0d done at cycle %0d, %0d jobs finished, %0d dropped", shift,
+             cycle, jobs_done, abandoned);
+  endtask
+
+  initial begin
+    glob_cfg = '0;
+    glob_cfg.rank_shift = 6'd16;
+    start_valid = 1'b0;
+    start = '0;
+    snoop = '0;
+    req_valid = 1'b0;
+    req = '0;
+    for (int l = 0; l < LANES; l++) lanes[l].busy = 1'b0;
+    for (int x = 0; x < NUM_CTX; x++) begin
+      ctx_busy[x] = 1'b0;
+      ctx_abandoned[x] = 1'b0;
+    end
+    fix_in = '0;
+    read_cases();
+    check_conversion();
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    while (next_job < job_count) run_phase(next_job, 1'b0);
+    repeat (RESTART_ROUNDS) run_phase(0, 1'b1);
+
+    $display("um_gmd_tb: %0d jobs, %0d writes, %0d answers checked, %0d requests sent early",
+             jobs_done, writes_sent, answers, early_requests);
+    $display("um_gmd_tb: rank %0d passed and %0d fell back, %0d starts, %0d round plans,",
+             rank_pass, rank_fallback, starts, rounds_planned, " %0d ends (%0d at the cap)", ends,
+             capped);
+    $display("um_gmd_tb: targets T0 %0d, T1 %0d, T4 %0d, up to %0d contexts at once", targets[0],
+             targets[1], targets[2], busy_peak);
+    $display("um_gmd_tb: %0d jobs dropped, %0d of them inside the unit, %0d late answers ignored",
+             abandoned, inside_restarts, stale_answers);
+    $display("um_gmd_tb: answers %0d to %0d cycles after their requests, %0d after the last write",
+             latency_min, latency_max, write_latency);
+    if (answers == 0 || abandoned == 0 || ends + rank_fallback != jobs_done) begin
+      fail($sformatf(
+           "%0d jobs ended or fell back, %0d finished, %0d dropped",
+           ends + rank_fallback,
+           jobs_done,
+           abandoned
+           ));
+    end
+    if (errors == 0) begin
+      $display("um_gmd_tb: PASS");
+    end else begin
+      $error("um_gmd_tb: FAIL, %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+rtl/um_pkg.sv
+rtl/um_step_pkg.sv
+rtl/um_gmd_pkg.sv
+rtl/um_ram_1r1w.sv
+rtl/um_gmd_fix.sv
+rtl/um_gmd_track.sv
+rtl/um_gmd.sv

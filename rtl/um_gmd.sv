@@ -1,0 +1,515 @@
+// GMD decisions
+
+module um_gmd
+  import um_pkg::*;
+  import um_step_pkg::*;
+  import um_gmd_pkg::*;
+(
+    input logic         clk_i,
+    input logic         rst_ni,
+    input um_glob_cfg_t glob_cfg_i,
+
+    // Accepted context starts
+    input logic          start_valid_i,
+    input um_ctx_start_t start_i,
+
+    // Scalar writes with their sources
+    input um_gmd_snoop_t snoop_i,
+
+    // Requests and answers
+    input  logic        req_valid_i,
+    input  um_dec_req_t req_i,
+    output logic        rsp_valid_o,
+    output um_dec_rsp_t rsp_o
+);
+
+  `include "um_assert.svh"
+
+  localparam int unsigned KEY_W = FLT_W - 1;
+
+  typedef logic [NUM_CTX-1:0] ctx_vec_t;
+  typedef logic [SCALAR_BANKS-1:0] bank_vec_t;
+
+  // Smallest and largest diagonal element of a subtree
+  typedef struct packed {
+    logic             valid;
+    logic [KEY_W-1:0] low;
+    logic [KEY_W-1:0] high;
+  } span_t;
+
+  function automatic span_t merge(span_t first, span_t second);
+    span_t joined;
+    if (!first.valid) begin
+      return second;
+    end
+    if (!second.valid) begin
+      return first;
+    end
+    joined.valid = 1'b1;
+    joined.low   = (second.low < first.low) ? second.low : first.low;
+    joined.high  = (second.high > first.high) ? second.high : first.high;
+    return joined;
+  endfunction
+
+  // Signed order of two internal floats
+  function automatic logic float_greater(um_flt_t a, um_flt_t b);
+    logic             zero_a;
+    logic             zero_b;
+    logic             neg_a;
+    logic             neg_b;
+    logic [KEY_W-1:0] mag_a;
+    logic [KEY_W-1:0] mag_b;
+    logic             less;
+    logic             equal;
+    zero_a = (a.exponent == '0);
+    zero_b = (b.exponent == '0);
+    neg_a  = a.sign && !zero_a;
+    neg_b  = b.sign && !zero_b;
+    mag_a  = zero_a ? '0 : {a.exponent, a.fraction};
+    mag_b  = zero_b ? '0 : {b.exponent, b.fraction};
+    less   = mag_a < mag_b;
+    equal  = mag_a == mag_b;
+    case ({
+      neg_a, neg_b
+    })
+      2'b00:   return !less && !equal;
+      2'b01:   return 1'b1;
+      2'b10:   return 1'b0;
+      default: return less;
+    endcase
+  endfunction
+
+  // Per-context state
+  ctx_vec_t                    known_q;
+  ctx_vec_t                    asked_q;
+  ctx_vec_t                    waiting_q;
+  um_gmd_stage_e               stage_q     [NUM_CTX];
+  um_order_t                   order_q     [NUM_CTX];
+  logic          [NUM_CTX-1:0] odd_q;
+  um_gmd_round_t               round_q     [NUM_CTX];
+  um_gmd_nodes_t               active_q    [NUM_CTX];
+  um_gmd_nodes_t               last_q      [NUM_CTX];
+  um_gmd_nodes_t               settled_q   [NUM_CTX];
+  bank_vec_t                   g_wait_q    [NUM_CTX];
+  um_gmd_slots_t               s1_wait_q   [NUM_CTX];
+  um_gmd_slots_t               s2_wait_q   [NUM_CTX];
+  um_gmd_nodes_t               t0_wait_q   [NUM_CTX];
+  um_gmd_nodes_t               v_wait_q    [NUM_CTX];
+
+  logic                        start_valid;
+  um_ctx_id_t                  start_ctx;
+
+  assign start_valid = start_valid_i;
+  assign start_ctx   = start_i.ctx;
+
+  // Track the writes
+  logic                               pick_valid_q;
+  um_ctx_id_t                         pick_ctx_q;
+  um_flt_t         [SCALAR_BANKS-1:0] node_word;
+  um_flt_t         [   GMD_SLOTS-1:0] s1_word;
+  um_flt_t         [   GMD_SLOTS-1:0] s2_word;
+  logic                               arrived_valid;
+  um_gmd_arrived_t                    arrived;
+
+  um_gmd_track u_track (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_valid_i  (start_valid),
+      .start_ctx_i    (start_ctx),
+      .snoop_i        (snoop_i),
+      .rd_en_i        (pick_valid_q),
+      .rd_ctx_i       (pick_ctx_q),
+      .node_word_o    (node_word),
+      .s1_word_o      (s1_word),
+      .s2_word_o      (s2_word),
+      .arrived_valid_o(arrived_valid),
+      .arrived_o      (arrived)
+  );
+
+  // A start drops the answer of the context's previous job
+  function automatic logic killed(logic valid, um_ctx_id_t ctx);
+    return valid && start_valid && start_ctx == ctx;
+  endfunction
+
+  // Pick a waiting context whose writes have all arrived
+  ctx_vec_t   ready;
+  logic       pick;
+  um_ctx_id_t pick_ctx;
+
+  always_comb begin
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      ready[x] = waiting_q[x] && g_wait_q[x] == '0 && s1_wait_q[x] == '0 &&
+          s2_wait_q[x] == '0 && t0_wait_q[x] == '0 && v_wait_q[x] == '0;
+    end
+    pick = 1'b0;
+    pick_ctx = '0;
+    for (int x = NUM_CTX - 1; x >= 0; x--) begin
+      if (ready[x]) begin
+        pick = 1'b1;
+        pick_ctx = CTX_W'(x);
+      end
+    end
+  end
+
+  // Read the context state
+  typedef struct packed {
+    um_ctx_id_t    ctx;
+    um_gmd_stage_e stage;
+    um_order_t     order;
+    logic          odd;
+    um_gmd_round_t round;
+    um_gmd_nodes_t active;
+    um_gmd_nodes_t settled;
+  } view_t;
+
+  view_t view_q;
+  logic  view_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q <= 1'b0;
+      view_valid_q <= 1'b0;
+    end else begin
+      pick_valid_q <= pick && !killed(pick, pick_ctx);
+      view_valid_q <= pick_valid_q && !killed(pick_valid_q, pick_ctx_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pick_ctx_q    <= pick_ctx;
+    view_q.ctx    <= pick_ctx_q;
+    view_q.stage  <= stage_q[pick_ctx_q];
+    view_q.order  <= order_q[pick_ctx_q];
+    view_q.odd    <= odd_q[pick_ctx_q];
+    view_q.round  <= round_q[pick_ctx_q];
+    view_q.active <= active_q[pick_ctx_q];
+    view_q.settled <= settled_q[pick_ctx_q];
+  end
+
+  // Compare t0 with s1 and s2, and take the diagonal's first spans
+  typedef struct packed {
+    view_t                 view;
+    um_gmd_nodes_t         next_set;
+    logic                  finished;
+    logic                  capped;
+    logic [GMD_SLOTS-1:0]  above;
+    logic [GMD_SLOTS-1:0]  below;
+    span_t [GMD_SLOTS-1:0] pair;
+  } plan_t;
+
+  plan_t                            plan;
+  plan_t                            plan_q;
+  um_gmd_nodes_t                    nodes;
+  um_flt_t                          t0_word;
+  span_t         [SCALAR_BANKS-1:0] leaf;
+
+  always_comb begin
+    nodes = order_nodes(view_q.order);
+    plan.view = view_q;
+    plan.next_set = parity_nodes(view_q.odd) & nodes & ~view_q.settled;
+    plan.finished = (nodes & ~view_q.settled) == '0;
+    plan.capped = 6'(view_q.round) == 6'({view_q.order, 1'b0});
+    for (int unsigned j = 0; j < GMD_SLOTS; j++) begin
+      t0_word = view_q.odd ? node_word[2*j+1] : ((j < GMD_SLOTS - 1) ? node_word[(2*j+2)%8] : '0);
+      plan.above[j] = float_greater(t0_word, s1_word[j]);
+      plan.below[j] = float_greater(s2_word[j], t0_word);
+    end
+
+    // Entry 8 + b holds G_i with i = b - 1 mod 8
+    for (int unsigned b = 0; b < SCALAR_BANKS; b++) begin
+      leaf[b].valid = ((b + SCALAR_BANKS - 1) % SCALAR_BANKS) < 32'(view_q.order);
+      leaf[b].low   = node_word[b][KEY_W-1:0];
+      leaf[b].high  = node_word[b][KEY_W-1:0];
+    end
+    for (int unsigned i = 0; i < GMD_SLOTS; i++) begin
+      plan.pair[i] = merge(leaf[2*i], leaf[2*i+1]);
+    end
+  end
+
+  logic plan_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plan_valid_q <= 1'b0;
+    end else begin
+      plan_valid_q <= view_valid_q && !killed(view_valid_q, view_q.ctx);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    plan_q <= plan;
+  end
+
+  // Choose the targets and join the spans
+  typedef struct packed {
+    view_t                    view;
+    um_gmd_nodes_t            next_set;
+    logic                     finished;
+    logic                     capped;
+    logic [DEC_PAYLOAD_W-1:0] payload;
+    span_t [1:0]              quad;
+    span_t                    span;
+  } choice_t;
+
+  choice_t choice;
+  choice_t choice_q;
+
+  always_comb begin
+    choice.view = plan_q.view;
+    choice.next_set = plan_q.next_set;
+    choice.finished = plan_q.finished;
+    choice.capped = plan_q.capped;
+    choice.payload = '0;
+    choice.payload[GMD_SET_LSB+:ORDER_MAX] = plan_q.view.active;
+    for (int unsigned j = 0; j < GMD_SLOTS; j++) begin
+      if (plan_q.view.active[plan_q.view.odd?2*j+1 : (2*j+2)%8]) begin
+        if (plan_q.above[j]) begin
+          choice.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T0;
+        end else if (plan_q.below[j]) begin
+          choice.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T1;
+        end else begin
+          choice.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T4;
+        end
+      end
+    end
+    for (int unsigned i = 0; i < 2; i++) begin
+      choice.quad[i] = merge(plan_q.pair[2*i], plan_q.pair[2*i+1]);
+    end
+    choice.span = '0;
+  end
+
+  logic choice_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_valid_q <= 1'b0;
+    end else begin
+      choice_valid_q <= plan_valid_q && !killed(plan_valid_q, plan_q.view.ctx);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    choice_q <= choice;
+  end
+
+  // Find the smallest and largest diagonal element
+  choice_t joined;
+  choice_t choice_q2;
+  logic    choice_valid_q2;
+
+  always_comb begin
+    joined = choice_q;
+    joined.span = merge(choice_q.quad[0], choice_q.quad[1]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_valid_q2 <= 1'b0;
+    end else begin
+      choice_valid_q2 <= choice_valid_q && !killed(choice_valid_q, choice_q.view.ctx);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    choice_q2 <= joined;
+  end
+
+  // Raise the smallest exponent by the rank shift
+  localparam int unsigned RAISED_W = FLT_EXP_W + 1;
+
+  choice_t                choice_q3;
+  logic                   choice_valid_q3;
+  logic    [RAISED_W-1:0] raised_q3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      choice_valid_q3 <= 1'b0;
+    end else begin
+      choice_valid_q3 <= choice_valid_q2 && !killed(choice_valid_q2, choice_q2.view.ctx);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    choice_q3 <= choice_q2;
+    raised_q3 <= RAISED_W'(choice_q2.span.low[KEY_W-1:FLT_FRAC_W]) +
+        RAISED_W'(glob_cfg_i.rank_shift);
+  end
+
+  // Test the rank and answer
+  logic          answer;
+  um_ctx_id_t    answer_ctx;
+  um_gmd_stage_e answer_stage;
+  logic          deficient;
+  logic          ending;
+  um_dec_rsp_t   rsp;
+
+  assign answer = choice_valid_q3 && !killed(choice_valid_q3, choice_q3.view.ctx);
+  assign answer_ctx = choice_q3.view.ctx;
+  assign answer_stage = choice_q3.view.stage;
+  assign deficient = choice_q3.span.low[KEY_W-1:FLT_FRAC_W] == '0 ||
+      {raised_q3, choice_q3.span.low[FLT_FRAC_W-1:0]} < {1'b0, choice_q3.span.high};
+  assign ending = choice_q3.finished || choice_q3.capped;
+
+  always_comb begin
+    rsp = '0;
+    rsp.ctx = answer_ctx;
+    rsp.iterations = um_iter_t'(choice_q3.view.round);
+    case (answer_stage)
+      GMD_AT_RANK: begin
+        rsp.fallback = deficient;
+        rsp.flags[FLAG_RANK_FALLBACK] = deficient;
+      end
+      GMD_AT_START: begin
+        rsp.payload[GMD_SET_LSB+:ORDER_MAX] = choice_q3.next_set;
+      end
+      default: begin
+        rsp.done = ending;
+        rsp.flags[FLAG_ROUND_CAP] = !choice_q3.finished && choice_q3.capped;
+        rsp.payload = ending ? '0 : choice_q3.payload;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_o <= 1'b0;
+    end else begin
+      rsp_valid_o <= answer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_o <= rsp;
+  end
+
+  // Update the context state
+  logic take_req;
+
+  assign take_req = req_valid_i && (req_i.point == DEC_RANK || req_i.point == DEC_ROUND);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q   <= '0;
+      asked_q   <= '0;
+      waiting_q <= '0;
+    end else begin
+      for (int unsigned x = 0; x < NUM_CTX; x++) begin
+        if (start_valid && start_ctx == CTX_W'(x)) begin
+          known_q[x]   <= start_i.mode == MODE_GMD;
+          asked_q[x]   <= 1'b0;
+          waiting_q[x] <= 1'b0;
+        end else begin
+          if (take_req && req_i.ctx == CTX_W'(x)) begin
+            asked_q[x]   <= 1'b1;
+            waiting_q[x] <= 1'b1;
+          end else if (pick && pick_ctx == CTX_W'(x)) begin
+            waiting_q[x] <= 1'b0;
+          end
+          if (answer && answer_ctx == CTX_W'(x)) begin
+            asked_q[x] <= 1'b0;
+            if ((answer_stage == GMD_AT_RANK && deficient) ||
+                ((answer_stage == GMD_AT_FIRST || answer_stage == GMD_AT_ROUND) && ending)) begin
+              known_q[x] <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      if (start_valid && start_ctx == CTX_W'(x)) begin
+        stage_q[x]   <= GMD_AT_RANK;
+        order_q[x]   <= start_i.order;
+        odd_q[x]     <= 1'b1;
+        round_q[x]   <= '0;
+        active_q[x]  <= '0;
+        last_q[x]    <= '0;
+        settled_q[x] <= '0;
+        s1_wait_q[x] <= '0;
+        s2_wait_q[x] <= '0;
+        t0_wait_q[x] <= '0;
+        v_wait_q[x]  <= '0;
+        for (int unsigned b = 0; b < SCALAR_BANKS; b++) begin
+          g_wait_q[x][b] <= ((b + SCALAR_BANKS - 1) % SCALAR_BANKS) < 32'(start_i.order);
+        end
+      end else begin
+        // Clear what the writes brought
+        if (arrived_valid && arrived.ctx == CTX_W'(x)) begin
+          g_wait_q[x]  <= g_wait_q[x] & ~arrived.g;
+          s1_wait_q[x] <= s1_wait_q[x] & ~arrived.s1;
+          s2_wait_q[x] <= s2_wait_q[x] & ~arrived.s2;
+          t0_wait_q[x] <= t0_wait_q[x] & ~arrived.t0;
+          v_wait_q[x]  <= v_wait_q[x] & ~arrived.v;
+          for (int unsigned b = 1; b < SCALAR_BANKS; b++) begin
+            if (arrived.v[b]) begin
+              settled_q[x][b] <= arrived.settled[b];
+            end
+          end
+        end
+
+        // Plan the next round and wait for its writes
+        if (answer && answer_ctx == CTX_W'(x)) begin
+          case (answer_stage)
+            GMD_AT_RANK: begin
+              stage_q[x]   <= GMD_AT_FIRST;
+              active_q[x]  <= parity_nodes(1'b1) & order_nodes(order_q[x]);
+              s1_wait_q[x] <= node_slots(parity_nodes(1'b1) & order_nodes(order_q[x]));
+              s2_wait_q[x] <= node_slots(parity_nodes(1'b1) & order_nodes(order_q[x]));
+              t0_wait_q[x] <= parity_nodes(1'b1) & order_nodes(order_q[x]);
+            end
+            GMD_AT_START: begin
+              stage_q[x]   <= GMD_AT_ROUND;
+              active_q[x]  <= choice_q3.next_set;
+              s1_wait_q[x] <= node_slots(choice_q3.next_set);
+              s2_wait_q[x] <= node_slots(choice_q3.next_set);
+              t0_wait_q[x] <= choice_q3.next_set;
+              v_wait_q[x]  <= last_q[x];
+            end
+            default: begin
+              stage_q[x] <= GMD_AT_START;
+              odd_q[x]   <= !odd_q[x];
+              last_q[x]  <= active_q[x];
+              if (active_q[x] != '0) begin
+                round_q[x] <= round_q[x] + 1'b1;
+              end
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // Handshakes
+  logic unused_inputs;
+  assign unused_inputs = ^{req_i.mode, req_i.order, req_i.k, req_i.pair, req_i.round, start_i,
+                           glob_cfg_i.herm_shift, glob_cfg_i.defl_shift,
+                           choice_q3.quad};
+
+  `UM_ASSERT(gmd_req_known, take_req |-> known_q[req_i.ctx])
+  `UM_ASSERT(gmd_req_once, take_req |-> !asked_q[req_i.ctx])
+  `UM_ASSERT(gmd_req_mode, take_req |-> req_i.mode == MODE_GMD)
+  `UM_ASSERT(gmd_req_point,
+             take_req |-> (req_i.point == DEC_RANK) == (stage_q[req_i.ctx] == GMD_AT_RANK))
+  `UM_ASSERT(gmd_answer_asked, answer |-> asked_q[answer_ctx] && known_q[answer_ctx])
+  `UM_ASSERT(gmd_answer_once, answer |-> !waiting_q[answer_ctx])
+  `UM_ASSERT_KNOWN(gmd_rsp_valid_known, rsp_valid_o)
+  `UM_ASSERT_KNOWN(gmd_rsp_known, rsp_valid_o ? rsp_o : '0)
+
+  // Nothing the context waits for arrives once it is ready or picked
+  logic tracked_write;
+
+  assign tracked_write = arrived_valid &&
+      ({arrived.g, arrived.t0, arrived.v, arrived.s1, arrived.s2} != '0);
+
+  `UM_ASSERT(
+      gmd_no_late_write,
+      tracked_write |-> !asked_q[arrived.ctx] || (waiting_q[arrived.ctx] && !ready[arrived.ctx]))
+
+  // Round count never passes 2N
+  for (genvar x = 0; x < NUM_CTX; x++) begin : g_round_bound
+    `UM_ASSERT(gmd_round_cap, known_q[x] |-> 6'(round_q[x]) <= 6'({order_q[x], 1'b0}))
+  end
+
+endmodule

@@ -1,0 +1,62 @@
+// Float to 32-bit fixed magnitude
+
+module um_gmd_fix
+  import um_pkg::*;
+(
+    input  logic                 clk_i,
+    input  um_flt_t              x_i,
+    output logic    [WIDE_W-1:0] magnitude_o,
+    output logic                 sign_o
+);
+
+  localparam int unsigned SIG_W = FLT_FRAC_W + 1;
+  localparam int unsigned ALIGN_W = WIDE_W + 1;
+
+  // Bound the exact and saturating ranges
+  localparam logic [FLT_EXP_W-1:0] EXP_EXACT = 8'd123;
+  localparam logic [FLT_EXP_W-1:0] EXP_SATURATE = 8'd136;
+
+  // Align the significand with one rounding bit
+  logic [SIG_W-1:0] sig;
+  logic [ALIGN_W-1:0] aligned;
+  logic [FLT_EXP_W-1:0] down;
+
+  assign sig  = (x_i.exponent != '0) ? {1'b1, x_i.fraction} : '0;
+  assign down = EXP_EXACT - x_i.exponent;
+
+  always_comb begin
+    if (x_i.exponent >= EXP_EXACT) begin
+      aligned = ALIGN_W'({sig, 1'b0}) << (x_i.exponent - EXP_EXACT);
+    end else if (down > FLT_EXP_W'(SIG_W)) begin
+      aligned = '0;
+    end else begin
+      aligned = ALIGN_W'({sig, 1'b0}) >> down;
+    end
+  end
+
+  logic [ALIGN_W-1:0] aligned_q;
+  logic               saturate_q;
+  logic               sign_q;
+
+  always_ff @(posedge clk_i) begin
+    aligned_q  <= aligned;
+    saturate_q <= x_i.exponent >= EXP_SATURATE;
+    sign_q     <= x_i.sign;
+  end
+
+  // Round half up on the magnitude and saturate
+  // A negative value saturates at -2^31, one step further than a positive one.
+  logic [WIDE_W-1:0] rounded;
+
+  assign rounded = aligned_q[ALIGN_W-1:1] + WIDE_W'(aligned_q[0]);
+
+  always_ff @(posedge clk_i) begin
+    if (saturate_q) begin
+      magnitude_o <= {1'b1, {(WIDE_W - 1) {1'b0}}} - WIDE_W'(!sign_q);
+    end else begin
+      magnitude_o <= rounded;
+    end
+    sign_o <= sign_q;
+  end
+
+endmodule
