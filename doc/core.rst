@@ -38,7 +38,8 @@ Each context also owns 32 scalar entries (internal floats) and 16
 direction-store entries (21-bit direction words). Scalar entry k of context
 x sits in scalar bank k mod 8 at word 4x + (k >> 3). Direction entry k sits
 in direction bank k mod 4 at word 4x + (k >> 2). A step reads and writes at
-most one word per bank.
+most one word per bank. Sorted QRD keeps the norm of original column c in
+scalar entry c and uses P as scratch space.
 
 Steps
 -----
@@ -52,20 +53,53 @@ Step pipeline
 ~~~~~~~~~~~~~
 
 Each context keeps its next step pre-packed, with a registered ready bit.
-Issue takes two stages because selecting a context, packing its groups and
-updating the hazard state do not fit in one cycle:
+Issue takes two stages because selecting a context and expanding its groups
+do not fit in one cycle:
 
 1. Select. One ready context is picked round robin. Its pending bits are set
    and a compact record of the step enters the flight line. The context
    picked in the previous cycle is masked, because its ready bit was
    computed before that pick.
-2. Expand. The selected step is expanded into the full step register, while
-   the packer builds that context's next step.
+2. Expand. The selected step is expanded into the full step register.
 
-The packed step is committed to the context table in the issue cycle, and
-the context's ready bit is computed in the cycle after. A context therefore
-issues at most every fourth cycle. That costs nothing at the rates needed,
-because a dependent step waits far longer.
+The select is followed by a hold and a commit stage, which move the context
+to its next phase and, for a compute step, ask the packer for the next step.
+A context in the hold or commit stage is not ready, so a context issues at
+most every fourth cycle. That costs nothing at the rates needed, because a
+dependent step waits far longer.
+
+The packer works in the background, one context per cycle, and refills the
+pre-packed step of a context that has none:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - Pick
+     - A context that needs a step is picked round robin, and its generator
+       state, column map and layout are registered.
+   * - Generate 1 and 2
+     - The generator produces the next four groups and the state after each,
+       two groups per stage.
+   * - Use
+     - The banks, PEs, elements and scalar entries of each group are found
+       through the column map.
+   * - Fit
+     - The groups are taken in order while they fit.
+   * - Hand-over
+     - The packed step and the generator state after it are written to the
+       context table.
+
+A packed step is therefore ready six cycles after the pick at the earliest.
+A compute step is asked for in the commit stage of the step before it, two
+cycles after its select, so the packer adds nothing to a dependent step,
+which waits for a writeback 34 cycles after its predecessor issues. A
+context whose steps are independent, such as the first C2R steps of an
+order-8 column, issues every tenth cycle instead of every fourth. The pick
+takes no context that is already being packed, and the pre-packed step of a
+context is written only by the packer, so no stage searches the context
+table.
 
 All offsets below are counted from the issue cycle c, the cycle in which
 ``step_valid`` is high.
@@ -140,6 +174,9 @@ step carries one word per bank, a step cannot read one bank at two words.
      - Meaning
    * - ``valid``, ``ctx``, ``kind``
      - The step being written
+   * - ``decide``
+     - The step is the last before a decision, and its writeback carries
+       the data that the decision needs
    * - ``bank[m][b]``
      - Word, and a result select for each of the real and imaginary parts
    * - ``scalar[k]``
@@ -155,25 +192,74 @@ imaginary RAM, so a step can write one part of a word and leave the other.
 Packing
 ~~~~~~~
 
-The pack stage takes the groups of a context in sequence order, up to four
+The packer takes the groups of a context in sequence order, up to four
 groups, and stops at the first group that does not fit. A group fits when:
 
 - the value PEs and basis PEs of the step so far and the group are at most
   16 each;
-- none of its value-memory banks and none of its left-basis banks is used by
-  an earlier group of the step;
-- it touches no value element that an earlier group of the step writes.
+- none of its value, left-basis, right-basis or scalar banks is used by an
+  earlier group of the step;
+- it touches no element and no scalar entry that an earlier group of the
+  step touches.
 
-A group of ``C2R(r, k)`` uses N - k value PEs and N basis PEs. ``R2Z`` uses
-2 (N - k) - 1 value PEs and 2N basis PEs. Pending bits are not part of the
-packing. They decide only when the packed step is ready, so a step waits as
-a whole until every element it touches is clear.
+A bank is used by a group when the group reads or writes it, so two groups
+never meet on a read port or a write port. Every figure is computed at run
+time from the groups as mapped through the column map, for every order from
+2 to 8. The PE sums and bank masks of the fit are prefixes over the four
+candidates, because groups are taken without gaps.
 
-The sequencer keeps a pending bit for every value element of every context.
-Selecting a step sets the bits of every element it touches, and the bits
-clear with its writeback. A left-basis column is touched only by groups that
-also touch the last element of the matching value row, so the value bits
-cover the left basis too.
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Value PEs
+     - Basis PEs
+     - Banks
+   * - ``C2R(r, k)``
+     - N - k
+     - N
+     - V row r, L column r
+   * - ``R2Z(s, t, k)``
+     - 2 (N - k) - 1
+     - 2N
+     - V rows s and t, L columns s and t
+   * - ``MAG(r)``
+     - N
+     - 0
+     - V row r, P row r
+   * - ``NRM(s, t)``
+     - N
+     - 0
+     - P rows s and t
+   * - ``NRMF(s, t)``
+     - N
+     - 0
+     - P rows s and t, scalar banks 0 to N - 1
+   * - ``DMAG(k)``
+     - N - k - 1
+     - 0
+     - V row k, P row k
+   * - ``DPRE(k)``, ``DHGM(k)``
+     - N - k - 1
+     - 0
+     - P row k, scalar banks m[k + 1] to m[N - 1]
+
+A row of a group covers only the memory columns at its positions, that is
+m[k] to m[N - 1] for ``C2R`` and ``R2Z``, m[k + 1] to m[N - 1] for the
+downdate groups and every column for ``MAG``, ``NRM`` and ``NRMF``.
+
+Pending bits are not part of the packing. They decide only when the packed
+step is ready, so a step waits as a whole until every element and entry it
+touches is clear. The sequencer keeps a pending bit for every value element,
+every scalar entry and every direction-store entry of every context.
+Selecting a step sets the bits of everything it touches, and the bits clear
+with its writeback. Element (r, c) of P shares the bit of element (r, c) of
+V, because no sequence needs them apart. Left-basis column r is touched
+only by the C2R and R2Z groups on row r, and each of them touches row r of
+V at every column not yet placed at its column step. The columns not yet
+placed at a later step are among those of an earlier step and never run
+out, so two groups on one left-basis column always share a value element,
+and the value bits cover the left basis too.
 
 Load and store steps
 ~~~~~~~~~~~~~~~~~~~~
@@ -205,9 +291,11 @@ Context life cycle
    * - Load
      - Load steps issue in order.
    * - Compute
-     - Compute steps issue. The phase ends when the last group is packed.
+     - Compute steps issue. The phase ends when the last step of the
+       sequence, or the last step before a decision, is committed.
    * - Decide
-     - Reserved for modes that wait on the eigenvalue or GMD control.
+     - Waiting for the answer of a deciding unit. Nothing of the context
+       issues.
    * - Reserve
      - Waiting for the store reservation to be presented.
    * - Reserve out
@@ -228,14 +316,128 @@ store steps issue, and the context is released with ``ctx_free`` after its
 last store step has read the memories. ``ctx_free`` can arrive in the same
 cycle as the last store data.
 
-When ``ring_aborting`` is high for the ring of a context in the compute or
-reserve phase, the context issues no further step, waits until nothing is in
-flight, sends ``ctx_free`` and reports ``fin`` with ``ST_ABORTED``. A step
+When ``ring_aborting`` is high for the ring of a context in the compute,
+decide or reserve phase, the context issues no further step, waits until
+nothing is in flight and no pack is under way, sends ``ctx_free`` and reports
+``fin`` with ``ST_ABORTED``. A step
 selected in the cycle in which the abort arrives still issues. A context
 still in its load phase finishes its load steps first, so that the last load
 request always reaches the staging buffer. A context whose reservation has
 been presented is stored normally, because ``resv_valid`` cannot be
 withdrawn.
+
+Decisions
+~~~~~~~~~
+
+Some sequences depend on values that the steps compute, such as the pivot
+of sorted QRD. The generator then stops at a decision point. The step that
+holds the last group before it is marked ``decide``, and when that step is
+committed the context enters the decide phase and sends a request. The
+deciding unit takes its data from the writeback data bus, when the marked
+step writes back, and answers with the context and a payload. The sequencer
+applies the answer in the cycle after it arrives and asks for the next
+step, and the context returns to the compute phase.
+
+While a context waits, nothing of it issues and every other context keeps
+issuing. An abort of a waiting context drains it, frees it and reports
+``ST_ABORTED`` as for a computing one. Its marked step still writes back, so
+the deciding unit still answers, and the sequencer drops an answer for a
+context that is not in the decide phase. A context aborted between the
+select and the commit of its marked step sends its request all the same,
+so that every marked step has exactly one request and one answer. A freed
+context cannot reach a decision again before the late answer has arrived,
+because it must first load and compute.
+
+.. list-table:: Request ``um_dec_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``ctx``, ``mode``, ``order``
+     - Context and its job
+   * - ``point``
+     - Decision point: ``DEC_PIVOT``, and ``DEC_RANK``, ``DEC_ROUND``,
+       ``DEC_WINDOW`` and ``DEC_SHIFT`` for GMD and EVD
+   * - ``k``, ``pair``, ``round``
+     - Loop counters of the generator (the position being chosen for
+       ``DEC_PIVOT``)
+
+.. list-table:: Answer ``um_dec_rsp_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``ctx``
+     - Context
+   * - ``payload``
+     - 16 bits: the pivot's original column in bits 2:0, an EVD window
+       (lo in bits 2:0, hi in bits 5:3) or a GMD round plan
+   * - ``done``, ``fallback``
+     - The job ends, or restarts as sorted QRD
+   * - ``flags``, ``iterations``
+     - Flags and iteration count for the completion record
+
+The deciding units accept a request in every cycle, and the sequencer
+accepts an answer in every cycle. The writeback data bus
+(``um_wb_data_t``, from ``um_ctx``) carries, in the writeback cycle of every
+written step, its context, kind and ``decide`` mark, the write enable, upper
+entry bits and data of every scalar bank, and the part enables, word and
+data of every value-memory bank.
+
+The pivot unit ``um_seq_pivot`` answers ``DEC_PIVOT``. It takes the norms
+that the marked step writes, with the written scalar banks as the candidate
+columns, and compares them as unsigned 26-bit integers in a tree of three
+registered levels (pairs, quads and the last two), the lower original index
+winning a tie. The answer leaves three cycles after the writeback. The
+sequencer then swaps the chosen column into the position being decided.
+
+Re-read
+~~~~~~~
+
+A GMD job that restarts as sorted QRD keeps its context and asks the load
+unit for its input again with ``reread``. The load unit reads the input into
+the last staging slot, which no new job takes, so a re-read never waits
+behind jobs that are waiting for a context. Only one re-read is in flight at
+a time. The input is screened as for a sorted-QRD job (read error, then
+non-finite parts), and ``reread_done`` returns the outcome.
+
+.. list-table:: ``reread`` request
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``reread_ctx_i``
+     - Context kept by the job
+   * - ``reread_job_i``, ``reread_ring_i``
+     - Job-table entry and ring of the job
+   * - ``reread_addr_i``, ``reread_order_i``, ``reread_fmt_i``, ``reread_block_exp_i``
+     - Input address, order, input format and block exponent from the
+       descriptor
+
+.. list-table:: ``reread_done`` answer
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``reread_done_ctx_o``
+     - Context of the re-read
+   * - ``reread_done_status_o``
+     - ``ST_OK``, ``ST_READ_ERROR``, ``ST_NONFINITE`` or ``ST_ABORTED``
+   * - ``reread_done_slot_o``
+     - Staging slot for the load steps (15)
+   * - ``reread_done_scale_o``, ``reread_done_flags_o``
+     - Block scale and ``FLAG_ZERO_LINE`` of the new input, zero unless
+       ``ST_OK``
+
+With ``ST_OK`` the sequencer loads the context again through ``load_req``
+with the answered slot, and the slot is freed by the last load step. With
+any other status the job ends. The sequencer reports ``fin`` with that status
+and releases the context with ``ctx_free``, and the slot is already free.
+From ``reread`` until ``reread_done`` the context stays held, so the
+sequencer neither frees it nor lets an abort of its ring release it. The
+load unit answers ``ST_ABORTED`` when the ring was aborting at the end of the
+read. While ``reread_valid_i`` is low the other request ports are ignored,
+so a top level without GMD ties it low and leaves the rest open.
 
 Signals
 ~~~~~~~
@@ -272,9 +474,27 @@ Signals
      - sequencer to load unit
      - One context per cycle, no earlier than the cycle after the last store
        step issues.
+   * - ``reread``
+     - sequencer to load unit
+     - valid/ready, once per GMD job that restarts as sorted QRD. Ready
+       while the re-read slot is free, and low in reset.
+   * - ``reread_done``
+     - load unit to sequencer
+     - Valid only, once per accepted ``reread``, at least one cycle after
+       the last R beat of the re-read.
    * - ``fin``
      - sequencer to job queue
      - With ``ctx_free`` of an aborted context, status ``ST_ABORTED``.
+   * - ``wb_data``
+     - context memory to deciding units
+     - Cycle c + ``STEP_WB_OFFSET`` of every load and compute step.
+   * - ``dec_req``
+     - sequencer to deciding units
+     - Valid only, in the cycle after the commit of a marked step.
+   * - ``dec_rsp``
+     - deciding units to sequencer
+     - Valid only. The pivot unit answers three cycles after the marked
+       step's writeback.
 
 Packing changes only when a group runs, never what it computes, because
 every element sees its operations in sequence order.
@@ -300,6 +520,56 @@ not mirrored.
 
 The active columns of column step k are k + 1 to N - 1. A group uses at most
 16 value and 16 basis PEs for every N up to 8.
+
+Groups name columns by position. The expansion reaches memory column m[j]
+for position j, where m is the column map of the context, so "column k"
+above is memory column m[k]. The map is the identity for every mode except
+sorted QRD. Rows are never mapped, so the basis columns of a group are the
+same for every map.
+
+Sorted-QRD groups
+~~~~~~~~~~~~~~~~~
+
+The six groups of sorted QRD (``doc/decompositions.rst``) use one value PE
+per column and no basis PE, placed at the group's PE base in position
+order. None of them has a lockstep follower.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Operation
+     - x operand
+     - y operand
+     - Written
+   * - ``MAG(r)``, ``DMAG(k)``
+     - ``CVEC``
+     - Re v (row r or k)
+     - Im v
+     - x_o to Re p
+   * - ``NRM(s, t)``
+     - ``CVEC``
+     - Re p_s
+     - Re p_t
+     - x_o to Re p_s
+   * - ``NRMF(s, t)``
+     - ``CVEC``
+     - Re p_s
+     - Re p_t
+     - x_o to scalar entry c
+   * - ``DPRE(k)``
+     - ``PRE``, no halving
+     - scalar entry c
+     - Re p_k
+     - x_o to Re p_k, y_o to Im p_k
+   * - ``DHGM(k)``
+     - ``HGM``
+     - Re p_k
+     - Im p_k
+     - x_o to scalar entry c
+
+A write to P names only the parts in the table, so the other part of the
+word keeps its value.
 
 QRD sequence
 ------------
@@ -332,21 +602,127 @@ For N = 4 the sequence has 10 C2R groups and 6 R2Z groups. They pack into
 nine compute steps, and the dependency chain through them is nine steps
 long, so a 4x4 QRD takes 11 issue slots with its load and store steps.
 
+Sequence generator
+------------------
+
+Every context keeps a small generator state in the context table, and one
+shared generator in the packer turns a state into the next group and the
+state after it. The pack stages apply it four times per step. No sequence
+is read from a table, except the pairs of the R2Z tree, which depend only on
+the list length and are built at elaboration (``TREE_TABLE`` in
+``um_step_pkg``, pairs in offsets from the first row of the list).
+
+.. list-table:: Generator state ``um_gen_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``mode``
+     - Mode of the job
+   * - ``seg``
+     - Segment of the sequence (``um_seg_e``)
+   * - ``k``
+     - Column step, or the position being chosen in ``SEG_DECIDE``
+   * - ``row``
+     - Row of a C2R or MAG loop
+   * - ``pair``
+     - Pair of a tree, counted over all its rounds
+   * - ``round``, ``lo``, ``hi``
+     - Kept for GMD and EVD
+
+The column map m (eight 3-bit entries) is kept beside the state and starts
+as the identity. The reservation carries it in ``resv.perm`` in the record's
+encoding (m[j] in bits 3j + 2 to 3j for j below N, zero above) for sorted
+QRD, and ``perm`` is zero for QRD.
+
+.. list-table:: Segments of QRD and sorted QRD
+   :header-rows: 1
+
+   * - Segment
+     - Group
+     - Next
+   * - ``SEG_MAG``
+     - ``MAG(row)``
+     - row + 1, or ``SEG_NORM`` after row N - 1
+   * - ``SEG_NORM``
+     - ``NRM`` of the pair, ``NRMF`` for the last
+     - pair + 1, or ``SEG_DECIDE`` with k = 0
+   * - ``SEG_C2R``
+     - ``C2R(row, k)``
+     - row + 1, then ``SEG_TREE``, or ``SEG_DONE`` after k = N - 1
+   * - ``SEG_TREE``
+     - ``R2Z`` of the pair of column step k
+     - pair + 1, then ``SEG_DMAG`` for sorted QRD with k at most N - 3,
+       else ``SEG_C2R`` with k + 1
+   * - ``SEG_DMAG``, ``SEG_DPRE``, ``SEG_DHGM``
+     - ``DMAG(k)``, ``DPRE(k)``, ``DHGM(k)``
+     - the next, then ``SEG_DECIDE`` with k + 1
+   * - ``SEG_DECIDE``, ``SEG_DONE``
+     - none
+     - ``SEG_C2R`` with row = k after the pivot choice
+
+QRD starts in ``SEG_C2R`` and sorted QRD in ``SEG_MAG``. A pack that ends
+in ``SEG_DONE`` marks its step as the last of the sequence, and one that
+ends in ``SEG_DECIDE`` marks it ``decide``.
+
+GMD and EVD states
+~~~~~~~~~~~~~~~~~~
+
+GMD and EVD have no sequence yet. Their segments, group kinds and decision
+points are reserved so that they add states without changing the packer.
+
+GMD starts in ``SEG_BIDIAG``, which alternates left groups on column k (the
+``C2R`` and ``R2Z`` of QRD, Q in lockstep and mirrored) with right groups on
+row k (``GROUP_RC2R`` and ``GROUP_RR2Z``, which rotate columns of V and P in
+lockstep, P not mirrored), with k and pair as loop counters. A
+``DEC_RANK`` decision then compares the smallest and largest diagonal
+element, and its answer either continues or restarts the job as sorted QRD
+with ``fallback`` set. ``SEG_MEAN`` runs ``GROUP_LOG`` on each diagonal
+element, a ``GROUP_SUM`` tree of pre-adds on the scalar file, ``GROUP_SCALE``
+for orders other than 2, 4 and 8, and ``GROUP_EXP``. ``SEG_EQUALIZE`` runs
+rounds of ``GROUP_EQUAL`` on node pairs of one parity, with ``round``
+counting the rounds, and a ``DEC_ROUND`` decision after each round plans the
+next one or ends the job (``done``).
+
+EVD starts in ``SEG_TRIDIAG``, which applies two-sided groups
+(``GROUP_TC2R``, ``GROUP_TR2Z``) column by column. Each shifted QR
+iteration runs ``SEG_SHIFT`` (``GROUP_SHIFT`` subtracts mu from the diagonal
+of the window lo to hi), ``SEG_CHAIN`` (``GROUP_CHAIN``, R2Z on adjacent
+rows with their directions written to the direction store), ``SEG_REPLAY``
+(``GROUP_REPLAY``, the stored directions replayed on the columns) and
+``GROUP_UNSHIFT``. A ``DEC_WINDOW`` decision after each iteration returns
+the deflated window lo and hi, or ``done``, and a ``DEC_SHIFT`` decision
+gives the Wilkinson shift where the descriptor selects it. ``round`` counts
+the iterations up to the descriptor's cap.
+
 Sequencer testbench
 -------------------
 
 The unit testbench (``dv/unit/um_seq``, run by ``make test``) connects the
-sequencer, the context memory and both PE arrays, and stands in for the load
-and store units. It reads its matrices and the expected R and Q from
-``dv/tests/cases/seq_qrd.hex``, which ``dv/unit/um_seq/make_cases.py`` writes
-from the reference model. For every issued step it checks that each group is
-the next one of its context's sequence, that every operand of the group names
-the expected element of its own context (a step that used one bank for two
-groups would fail here), that no element is read before the write of an
+sequencer, the context memory, the pivot unit and both PE arrays, and stands
+in for the load and store units. It reads its matrices and the expected R
+and Q from ``dv/tests/cases/seq_qrd.hex``, and the expected sorted-QRD
+results of the same matrices from ``dv/tests/cases/seq_sqrd.hex``. Both are
+written by ``dv/unit/um_seq/make_cases.py`` from the reference model. For
+every issued step it checks that each group is the next one of its
+context's sequence, that every operand of the group names the expected
+element of its own context (a step that used one bank for two groups would
+fail here), that no element or scalar entry is read before the write of an
 earlier step has landed, and that no PE is active outside a group. It
 compares R and Q bit for bit with the model when the last store step
 arrives, and checks that every started job is stored or aborted once and
 every context is released once.
+
+For sorted QRD the testbench builds the sequence in positions from the QRD
+sequence of the cases and follows the column map itself. At the writeback
+of every marked step it checks that the written norms are those of the
+columns at positions j to N - 1, chooses the pivot again from them and
+swaps its own map, so that every later group is checked against a map that
+does not come from the pivot unit. It checks ``resv.perm`` against that
+map and against the model. The value memory, Q and the map must match the
+model bit for bit, R must be zero below the diagonal in pivot order with a
+real non-negative diagonal, and Q times the value memory must match the
+input within 2^-9 of its largest part, a check that QRD jobs pass too.
 
 .. list-table::
    :header-rows: 1
@@ -356,10 +732,17 @@ every context is released once.
    * - Mixed orders
      - Six matrices of every order 2 to 8 (Gaussian, a zero row, a zero
        column, all zero), twice, with up to 32 contexts interleaved
+   * - Sorted QRD
+     - The mixed set as sorted QRD, then sorted and plain QRD alternating
    * - 4x4 batch
      - 256 matrices started as fast as contexts free up, for the rate
    * - Abort
-     - The mixed set again, with ring 2 aborting for 600 cycles
+     - The mixed set again, sorted and plain QRD alternating, with ring 2
+       aborting for 600 cycles
+   * - Aborts during pivot choices
+     - The mixed set of order 3 and up as sorted QRD, twice, with ring 2
+       aborting for one cycle whenever one of its contexts waits for a
+       choice, at most every 150 cycles
    * - Reset
      - The mixed set again, with a reset after 300 cycles, a start presented
        during the reset and the whole set run after it
@@ -372,3 +755,19 @@ The store unit model accepts a reservation in 70% of cycles, and in 20% during
 the abort phase, so that contexts queue for it. The rate figures
 of the 4x4 batch come from the testbench log of ``make test`` and depend on
 this idealized load and store timing.
+
+Packer testbench
+----------------
+
+The unit testbench ``dv/unit/um_seq_pack`` drives the packer alone from
+eight lanes, each running one job at a time, with a new pack started in
+most cycles so that several contexts are in the pipeline together. It runs
+40 jobs of every order 2 to 8, QRD and sorted QRD alternating, each with a
+random initial column map, and at every decision point it swaps a random
+remaining column into place, as any answer might. Its own model of the
+sequences and of the bank layout checks every packed step: the groups are
+the next ones of the sequence, in order and each exactly once, no bank of
+V, L or P, no scalar bank and no element is used twice in a step, the PE
+sums stay within 16 and the PE bases are the prefix sums, the touched
+elements are those of the groups, and the step stops only at a group that
+does not fit, at a decision point or after four groups.

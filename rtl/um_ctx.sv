@@ -8,9 +8,10 @@ module um_ctx
     input logic rst_ni,
 
     // Steps
-    input  logic     step_valid_i,
-    input  um_step_t step_i,
-    output um_wb_t   wb_o,
+    input  logic        step_valid_i,
+    input  um_step_t    step_i,
+    output um_wb_t      wb_o,
+    output um_wb_data_t wb_data_o,
 
     // Load data
     input um_cpx_t [NUM_BANKS-1:0] load_data_i,
@@ -84,6 +85,7 @@ module um_ctx
   um_cpx_t       [NUM_BANKS-1:0] store_p_q;
 
   um_wb_t                        wb_q;
+  logic                          wb_decide_q;
 
   // Operand of one PE input
   function automatic um_flt_t pick_operand(um_src_t src,
@@ -318,6 +320,7 @@ module um_ctx
       scalar_wr_q <= '0;
       dir_wr_q <= '0;
       wb_q <= '0;
+      wb_decide_q <= 1'b0;
     end else begin
       wr_re_q <= wr_re_d;
       wr_im_q <= wr_im_d;
@@ -326,6 +329,7 @@ module um_ctx
       wb_q.valid <= write.valid;
       wb_q.ctx <= write.ctx;
       wb_q.kind <= write.kind;
+      wb_decide_q <= write.valid && write.decide;
     end
   end
 
@@ -339,6 +343,25 @@ module um_ctx
   end
 
   assign wb_o = wb_q;
+
+  // Write data of the step, for the deciding units
+  always_comb begin
+    wb_data_o.valid = wb_q.valid;
+    wb_data_o.ctx = wb_q.ctx;
+    wb_data_o.kind = wb_q.kind;
+    wb_data_o.decide = wb_decide_q;
+    for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
+      wb_data_o.scalar[k].en   = scalar_wr_q[k];
+      wb_data_o.scalar[k].hi   = scalar_addr_q[k][SCALAR_HI_W-1:0];
+      wb_data_o.scalar[k].data = scalar_data_q[k];
+    end
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      wb_data_o.value[b].re   = wr_re_q[MEM_V][b];
+      wb_data_o.value[b].im   = wr_im_q[MEM_V][b];
+      wb_data_o.value[b].word = wr_word_q[MEM_V][b];
+      wb_data_o.value[b].data = wr_data_q[MEM_V][b];
+    end
+  end
 
 `ifndef SYNTHESIS
   // Operands come only from banks the step reads
@@ -359,6 +382,9 @@ module um_ctx
              : (o == 1) ? issue.vpe[p].y.bank : issue.vpe[p].z.bank;
         if (issue.vpe[p].ctrl.valid && kind inside {SRC_V, SRC_L, SRC_P}) begin
           operand_bank_off |= !issue.bank[kind-SRC_V][bank].en;
+        end
+        if (issue.vpe[p].ctrl.valid && kind == SRC_SCALAR) begin
+          operand_bank_off |= !issue.scalar[bank[SCALAR_BANK_W-1:0]].en;
         end
       end
     end

@@ -26,6 +26,7 @@ rtl/um_seq_pack.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv
+rtl/um_seq_pivot.sv
 rtl/um_ctx_mem.sv
 rtl/um_ctx.sv
 rtl/um_pe_lzc.sv

@@ -75,72 +75,79 @@ module um_mdp
 );
 
   // Registers and job queue
-  um_ring_cfg_t          [NUM_RINGS-1:0] ring_cfg;
-  um_ring_status_t       [NUM_RINGS-1:0] ring_status;
-  logic                  [NUM_RINGS-1:0] ring_start;
-  logic                  [NUM_RINGS-1:0] ring_abort;
-  logic                  [NUM_RINGS-1:0] ring_aborting;
-  logic                  [NUM_RINGS-1:0] rec_error;
-  um_glob_cfg_t                          glob_cfg;
-  logic                                  cpl_event_valid;
-  um_cpl_event_t                         cpl_event;
+  um_ring_cfg_t             [NUM_RINGS-1:0] ring_cfg;
+  um_ring_status_t          [NUM_RINGS-1:0] ring_status;
+  logic                     [NUM_RINGS-1:0] ring_start;
+  logic                     [NUM_RINGS-1:0] ring_abort;
+  logic                     [NUM_RINGS-1:0] ring_aborting;
+  logic                     [NUM_RINGS-1:0] rec_error;
+  um_glob_cfg_t                             glob_cfg;
+  logic                                     cpl_event_valid;
+  um_cpl_event_t                            cpl_event;
 
   // Descriptor fetch and dispatch
-  logic                                  desc_req_valid;
-  logic                                  desc_req_ready;
-  um_desc_req_t                          desc_req;
-  logic                                  desc_beat_valid;
-  um_desc_beat_t                         desc_beat;
-  logic                                  job_valid;
-  logic                                  job_ready;
-  um_job_t                               job;
+  logic                                     desc_req_valid;
+  logic                                     desc_req_ready;
+  um_desc_req_t                             desc_req;
+  logic                                     desc_beat_valid;
+  um_desc_beat_t                            desc_beat;
+  logic                                     job_valid;
+  logic                                     job_ready;
+  um_job_t                                  job;
 
   // Job outcomes
-  logic                                  ld_fin_valid;
-  um_job_fin_t                           ld_fin;
-  logic                                  seq_fin_valid;
-  um_job_fin_t                           seq_fin;
-  logic                                  st_fin_valid;
-  um_job_fin_t                           st_fin;
+  logic                                     ld_fin_valid;
+  um_job_fin_t                              ld_fin;
+  logic                                     seq_fin_valid;
+  um_job_fin_t                              seq_fin;
+  logic                                     st_fin_valid;
+  um_job_fin_t                              st_fin;
 
   // Completion records
-  logic                                  rec_req_valid;
-  logic                                  rec_req_ready;
-  um_rec_req_t                           rec_req;
-  logic                                  rec_done_valid;
-  um_rec_done_t                          rec_done;
+  logic                                     rec_req_valid;
+  logic                                     rec_req_ready;
+  um_rec_req_t                              rec_req;
+  logic                                     rec_done_valid;
+  um_rec_done_t                             rec_done;
 
   // Context start, load and release
-  logic                                  start_valid;
-  logic                                  start_ready;
-  um_ctx_start_t                         start;
-  logic                                  load_req_valid;
-  um_load_req_t                          load_req;
-  um_cpx_t               [NUM_BANKS-1:0] load_data;
-  logic                                  ctx_free_valid;
-  um_ctx_id_t                            ctx_free;
+  logic                                     start_valid;
+  logic                                     start_ready;
+  um_ctx_start_t                            start;
+  logic                                     load_req_valid;
+  um_load_req_t                             load_req;
+  um_cpx_t                  [NUM_BANKS-1:0] load_data;
+  logic                                     ctx_free_valid;
+  um_ctx_id_t                               ctx_free;
 
   // Steps and writeback
-  logic                                  step_valid;
-  um_step_pkg::um_step_t                 step;
-  um_step_pkg::um_wb_t                   wb;
+  logic                                     step_valid;
+  um_step_pkg::um_step_t                    step;
+  um_step_pkg::um_wb_t                      wb;
+  um_step_pkg::um_wb_data_t                 wb_data;
+
+  // Decisions
+  logic                                     dec_req_valid;
+  um_step_pkg::um_dec_req_t                 dec_req;
+  logic                                     dec_rsp_valid;
+  um_step_pkg::um_dec_rsp_t                 dec_rsp;
 
   // Processing elements
-  um_vpe_in_t            [  NUM_VPE-1:0] vpe_in;
-  um_vpe_out_t           [  NUM_VPE-1:0] vpe_out;
-  um_dir_t               [  NUM_VPE-1:0] vpe_dir;
-  um_bpe_in_t            [  NUM_BPE-1:0] bpe_in;
-  um_bpe_out_t           [  NUM_BPE-1:0] bpe_out;
+  um_vpe_in_t               [  NUM_VPE-1:0] vpe_in;
+  um_vpe_out_t              [  NUM_VPE-1:0] vpe_out;
+  um_dir_t                  [  NUM_VPE-1:0] vpe_dir;
+  um_bpe_in_t               [  NUM_BPE-1:0] bpe_in;
+  um_bpe_out_t              [  NUM_BPE-1:0] bpe_out;
 
   // Store path
-  logic                                  resv_valid;
-  logic                                  resv_ready;
-  um_store_resv_t                        resv;
-  logic                                  store_valid;
-  um_store_tag_t                         store_tag;
-  um_cpx_t               [NUM_BANKS-1:0] store_v;
-  um_cpx_t               [NUM_BANKS-1:0] store_l;
-  um_cpx_t               [NUM_BANKS-1:0] store_p;
+  logic                                     resv_valid;
+  logic                                     resv_ready;
+  um_store_resv_t                           resv;
+  logic                                     store_valid;
+  um_store_tag_t                            store_tag;
+  um_cpx_t                  [NUM_BANKS-1:0] store_v;
+  um_cpx_t                  [NUM_BANKS-1:0] store_l;
+  um_cpx_t                  [NUM_BANKS-1:0] store_p;
 
   um_regs u_regs (
       .clk_i            (clk_i),
@@ -265,8 +272,22 @@ module um_mdp
       .resv_valid_o    (resv_valid),
       .resv_ready_i    (resv_ready),
       .resv_o          (resv),
+      .dec_req_valid_o (dec_req_valid),
+      .dec_req_o       (dec_req),
+      .dec_rsp_valid_i (dec_rsp_valid),
+      .dec_rsp_i       (dec_rsp),
       .fin_valid_o     (seq_fin_valid),
       .fin_o           (seq_fin)
+  );
+
+  um_seq_pivot u_pivot (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_valid_i(dec_req_valid),
+      .req_i      (dec_req),
+      .wb_data_i  (wb_data),
+      .rsp_valid_o(dec_rsp_valid),
+      .rsp_o      (dec_rsp)
   );
 
   um_ctx u_ctx (
@@ -275,6 +296,7 @@ module um_mdp
       .step_valid_i (step_valid),
       .step_i       (step),
       .wb_o         (wb),
+      .wb_data_o    (wb_data),
       .load_data_i  (load_data),
       .vpe_in_o     (vpe_in),
       .vpe_out_i    (vpe_out),

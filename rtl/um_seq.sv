@@ -28,6 +28,12 @@ module um_seq
     input  logic           resv_ready_i,
     output um_store_resv_t resv_o,
 
+    // Decisions
+    output logic        dec_req_valid_o,
+    output um_dec_req_t dec_req_o,
+    input  logic        dec_rsp_valid_i,
+    input  um_dec_rsp_t dec_rsp_i,
+
     // Aborted jobs
     output logic        fin_valid_o,
     output um_job_fin_t fin_o
@@ -59,91 +65,114 @@ module um_seq
   // Context table
   um_phase_e [NUM_CTX-1:0] phase_q, phase_d;
   um_ctx_start_t [NUM_CTX-1:0] job_q, job_d;
-  um_group_idx_t [NUM_CTX-1:0] index_q, index_d;
+  um_gen_t [NUM_CTX-1:0] gen_q, gen_d;
+  um_map_t [NUM_CTX-1:0] map_q, map_d;
   um_packed_t [NUM_CTX-1:0] next_q, next_d;
   um_elem_mask_t [NUM_CTX-1:0] pending_q, pending_d;
+  um_scalar_mask_t [NUM_CTX-1:0] spending_q, spending_d;
+  um_dir_mask_t [NUM_CTX-1:0] dpending_q, dpending_d;
+  ctx_vec_t need_pack_q, need_pack_d;
+  ctx_vec_t packing_q, packing_d;
   logic [NUM_CTX-1:0][INFLIGHT_W-1:0] inflight_q, inflight_d;
   ctx_vec_t aborted_q, aborted_d;
   ctx_vec_t live_q, live_d;
   ctx_vec_t ready_q, ready_d;
-  um_layout_t     [     NUM_CTX-1:0] layout;
-  ctx_vec_t                          abort_now;
-  ctx_vec_t                          retiring;
-  um_elem_mask_t  [     NUM_CTX-1:0] cleared;
+  um_layout_t      [     NUM_CTX-1:0] layout;
+  ctx_vec_t                           abort_now;
+  ctx_vec_t                           retiring;
+  um_elem_mask_t   [     NUM_CTX-1:0] cleared;
+  um_scalar_mask_t [     NUM_CTX-1:0] scleared;
+  um_dir_mask_t    [     NUM_CTX-1:0] dcleared;
 
   // Select stage
-  logic                              sel_valid;
-  um_ctx_id_t                        sel_ctx;
-  um_ctx_id_t                        rr_q;
-  ctx_vec_t                          request;
-  ctx_vec_t                          last_sel_q;
-  um_packed_t                        sel_next;
-  um_flight_t                        sel_flight;
-  um_elem_mask_t                     sel_set;
-  logic                              expand_valid_q;
-  um_flight_t                        expand_q;
-  um_stage_slot_t                    expand_slot_q;
-  um_step_issue_t                    issue_d;
-  logic                              issue_conflict;
+  logic                               sel_valid;
+  um_ctx_id_t                         sel_ctx;
+  um_ctx_id_t                         rr_q;
+  ctx_vec_t                           request;
+  ctx_vec_t                           last_sel_q;
+  um_packed_t                         sel_next;
+  um_flight_t                         sel_flight;
+  um_elem_mask_t                      sel_set;
+  um_scalar_mask_t                    sel_sset;
+  um_dir_mask_t                       sel_dset;
+  logic                               expand_valid_q;
+  um_flight_t                         expand_q;
+  um_stage_slot_t                     expand_slot_q;
+  um_step_issue_t                     issue_d;
+  logic                               issue_conflict;
 
-  // Pack stage
-  logic                              pack_valid_q;
-  um_ctx_id_t                        pack_ctx_q;
-  um_step_kind_e                     pack_kind_q;
-  um_step_idx_t                      pack_index_q;
-  logic                              pack_last_q;
-  logic           [             3:0] pack_order_q;
-  logic                              pack_wide_q;
-  um_group_idx_t                     pack_group_q;
-  logic                              pack_done;
-  um_packed_t                        pack_result;
-  um_group_idx_t                     pack_next_index;
+  // Hold and commit stages after a select
+  logic                               hold_valid_q;
+  um_ctx_id_t                         hold_ctx_q;
+  um_step_kind_e                      hold_kind_q;
+  um_step_idx_t                       hold_index_q;
+  logic                               hold_last_q;
+  logic                               hold_done_q;
+  logic                               hold_decide_q;
+  logic                               commit_valid_q;
+  um_ctx_id_t                         commit_ctx_q;
+  um_step_kind_e                      commit_kind_q;
+  um_step_idx_t                       commit_index_q;
+  logic                               commit_last_q;
+  logic                               commit_done_q;
+  logic                               commit_decide_q;
 
-  // Commit stage
-  logic                              commit_valid_q;
-  um_ctx_id_t                        commit_ctx_q;
-  um_step_kind_e                     commit_kind_q;
-  um_step_idx_t                      commit_index_q;
-  logic                              commit_last_q;
-  logic                              commit_done_q;
-  um_packed_t                        commit_result_q;
-  um_group_idx_t                     commit_next_index_q;
+  // Packer
+  logic                               pick_valid;
+  um_ctx_id_t                         pick_ctx;
+  um_ctx_id_t                         pick_rr_q;
+  logic                               packed_valid;
+  um_ctx_id_t                         packed_ctx;
+  um_packed_t                         packed_step;
+  um_gen_t                            packed_gen;
+
+  // Decisions
+  logic                               dec_req_valid_q;
+  um_dec_req_t                        dec_req_q;
+  logic                               rsp_valid_q;
+  um_ctx_id_t                         rsp_ctx_q;
+  logic            [             2:0] rsp_pivot_q;
+  um_map_t                            rsp_map;
 
   // Steps in flight
-  um_flight_t     [FLIGHT_DEPTH-1:0] flight_q;
-  um_elem_mask_t  [FLIGHT_DEPTH-1:0] flight_clear_q;
-  um_elem_mask_t                     sel_clear;
-  um_flight_t                        flight_tap;
-  logic                              clear_valid;
-  um_ctx_id_t                        clear_ctx;
-  um_step_kind_e                     clear_kind;
-  um_elem_mask_t                     clear_mask;
-  um_step_write_t                    write_d;
+  um_flight_t      [FLIGHT_DEPTH-1:0] flight_q;
+  um_elem_mask_t   [FLIGHT_DEPTH-1:0] flight_clear_q;
+  um_scalar_mask_t [FLIGHT_DEPTH-1:0] flight_sclear_q;
+  um_dir_mask_t    [FLIGHT_DEPTH-1:0] flight_dclear_q;
+  um_elem_mask_t                      sel_clear;
+  um_flight_t                         flight_tap;
+  logic                               clear_valid;
+  um_ctx_id_t                         clear_ctx;
+  um_step_kind_e                      clear_kind;
+  um_elem_mask_t                      clear_mask;
+  um_scalar_mask_t                    clear_smask;
+  um_dir_mask_t                       clear_dmask;
+  um_step_write_t                     write_d;
 
   // Outputs
-  logic                              step_valid_q;
-  um_step_t                          step_q;
-  logic                              load_req_valid_q;
-  um_load_req_t                      load_req_q;
-  logic                              start_accept;
-  logic                              active_q;
+  logic                               step_valid_q;
+  um_step_t                           step_q;
+  logic                               load_req_valid_q;
+  um_load_req_t                       load_req_q;
+  logic                               start_accept;
+  logic                               active_q;
 
   // Reservation and release
-  logic                              resv_valid_q;
-  um_ctx_id_t                        resv_ctx_q;
-  um_store_resv_t                    resv_q;
-  logic                              resv_pick_valid;
-  um_ctx_id_t                        resv_pick;
-  um_ctx_id_t                        resv_rr_q;
-  logic                              free_pick_valid;
-  um_ctx_id_t                        free_pick;
-  um_ctx_id_t                        free_rr_q;
-  logic                              free_valid_q;
-  um_ctx_id_t                        free_ctx_q;
-  logic                              fin_valid_q;
-  um_job_fin_t                       fin_q;
+  logic                               resv_valid_q;
+  um_ctx_id_t                         resv_ctx_q;
+  um_store_resv_t                     resv_q;
+  logic                               resv_pick_valid;
+  um_ctx_id_t                         resv_pick;
+  um_ctx_id_t                         resv_rr_q;
+  logic                               free_pick_valid;
+  um_ctx_id_t                         free_pick;
+  um_ctx_id_t                         free_rr_q;
+  logic                               free_valid_q;
+  um_ctx_id_t                         free_ctx_q;
+  logic                               fin_valid_q;
+  um_job_fin_t                        fin_q;
 
-  logic                              unused_cfg;
+  logic                               unused_cfg;
   assign unused_cfg = ^glob_cfg_i;
 
   // Round-robin pick, first request at or after the pointer
@@ -177,7 +206,7 @@ module um_seq
       layout[x].wide = (job_q[x].order > 4'd4);
       layout[x].quarter = job_q[x].quarter;
       abort_now[x] = ring_aborting_i[job_q[x].ring]
-                  && (phase_q[x] == PH_COMPUTE || phase_q[x] == PH_RESV);
+                  && (phase_q[x] inside {PH_COMPUTE, PH_DECIDE, PH_RESV});
     end
   end
 
@@ -198,13 +227,17 @@ module um_seq
     sel_flight.kind = sel_next.kind;
     sel_flight.index = sel_next.index;
     sel_flight.last = sel_next.last;
+    sel_flight.decide = sel_next.decide;
     sel_flight.count = sel_next.count;
     sel_flight.group = sel_next.group;
     sel_flight.vbase = sel_next.vbase;
     sel_flight.bbase = sel_next.bbase;
     sel_flight.layout = layout[sel_ctx];
+    sel_flight.map = map_q[sel_ctx];
 
     // Load steps hold the whole context until the last one has written
+    sel_sset = '0;
+    sel_dset = '0;
     case (sel_next.kind)
       STEP_LOAD: begin
         sel_set   = '1;
@@ -213,6 +246,8 @@ module um_seq
       STEP_COMPUTE: begin
         sel_set   = sel_next.touch;
         sel_clear = sel_next.touch;
+        sel_sset  = sel_next.stouch;
+        sel_dset  = sel_next.dtouch;
       end
       default: begin
         sel_set   = '0;
@@ -241,16 +276,35 @@ module um_seq
       .conflict_o(issue_conflict)
   );
 
-  // Pack the next step of the context selected last cycle
-  // Its layout and group index are taken in the select stage, which already
-  // reads that context, to keep the context multiplexer off the pack path.
+  // Pick a context whose next step is to be packed
+  always_comb begin
+    logic [CTX_W:0] pick;
+    pick = rr_pick(need_pack_q, pick_rr_q);
+    pick_valid = pick[CTX_W];
+    pick_ctx = pick[CTX_W-1:0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_rr_q <= '0;
+    end else if (pick_valid) begin
+      pick_rr_q <= pick_ctx + CTX_W'(1);
+    end
+  end
+
   um_seq_pack u_pack (
-      .order_i     (pack_order_q),
-      .wide_i      (pack_wide_q),
-      .index_i     (pack_group_q),
-      .done_o      (pack_done),
-      .packed_o    (pack_result),
-      .next_index_o(pack_next_index)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (pick_valid),
+      .ctx_i   (pick_ctx),
+      .gen_i   (gen_q[pick_ctx]),
+      .map_i   (map_q[pick_ctx]),
+      .order_i (layout[pick_ctx].order),
+      .wide_i  (layout[pick_ctx].wide),
+      .valid_o (packed_valid),
+      .ctx_o   (packed_ctx),
+      .packed_o(packed_step),
+      .gen_o   (packed_gen)
   );
 
   // Steps in flight
@@ -259,6 +313,8 @@ module um_seq
   assign clear_ctx   = flight_tap.ctx;
   assign clear_kind  = flight_tap.kind;
   assign clear_mask  = flight_clear_q[FLIGHT_TAP];
+  assign clear_smask = flight_sclear_q[FLIGHT_TAP];
+  assign clear_dmask = flight_dclear_q[FLIGHT_TAP];
 
   um_seq_write u_write (
       .step_i (flight_tap),
@@ -294,32 +350,80 @@ module um_seq
   assign start_ready_o = active_q && (phase_q[start_i.ctx] == PH_IDLE);
   assign start_accept  = start_valid_i && start_ready_o;
 
+  // Take a pivot choice
+  // Answers for a context that is no longer waiting, after an abort, are
+  // dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= dec_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rsp_ctx_q   <= dec_rsp_i.ctx;
+    rsp_pivot_q <= dec_rsp_i.payload[2:0];
+  end
+
+  logic unused_rsp;
+  assign unused_rsp = ^{dec_rsp_i.payload[DEC_PAYLOAD_W-1:3], dec_rsp_i.done, dec_rsp_i.fallback,
+                        dec_rsp_i.flags, dec_rsp_i.iterations};
+
+  assign rsp_map = map_swap(map_q[rsp_ctx_q], gen_q[rsp_ctx_q].k, rsp_pivot_q);
+
   // Context table update
   always_comb begin
     phase_d = phase_q;
     job_d = job_q;
-    index_d = index_q;
+    gen_d = gen_q;
+    map_d = map_q;
     next_d = next_q;
     aborted_d = aborted_q;
     live_d = live_q;
+    need_pack_d = need_pack_q;
+    packing_d = packing_q;
 
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      logic pack_now;
+      logic hold_now;
       logic commit_now;
       logic sel_now;
-      pack_now = pack_valid_q && (pack_ctx_q == CTX_W'(x));
-      commit_now = commit_valid_q && (commit_ctx_q == CTX_W'(x));
+      logic packed_now;
+      logic answer_now;
+      hold_now = hold_valid_q && (hold_ctx_q == CTX_W'(x));
+      commit_now = commit_valid_q && (commit_ctx_q == CTX_W'(x)) && (phase_q[x] != PH_DRAIN);
       sel_now = sel_valid && (sel_ctx == CTX_W'(x));
+      packed_now = packed_valid && (packed_ctx == CTX_W'(x));
+      answer_now = rsp_valid_q && (rsp_ctx_q == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
 
       // Pending bits and steps in flight
       retiring[x] = clear_valid && (clear_ctx == CTX_W'(x));
       cleared[x] = retiring[x] ? clear_mask : '0;
+      scleared[x] = retiring[x] ? clear_smask : '0;
+      dcleared[x] = retiring[x] ? clear_dmask : '0;
       pending_d[x] = pending_q[x] & ~cleared[x];
+      spending_d[x] = spending_q[x] & ~scleared[x];
+      dpending_d[x] = dpending_q[x] & ~dcleared[x];
       inflight_d[x] = inflight_q[x] - INFLIGHT_W'(retiring[x]);
       if (sel_now) begin
         pending_d[x] |= sel_set;
+        spending_d[x] |= sel_sset;
+        dpending_d[x] |= sel_dset;
         if (sel_next.kind != STEP_STORE) begin
           inflight_d[x] += INFLIGHT_W'(1);
+        end
+      end
+
+      // Pick for packing and packed result
+      if (pick_valid && pick_ctx == CTX_W'(x)) begin
+        need_pack_d[x] = 1'b0;
+        packing_d[x]   = 1'b1;
+      end
+      if (packed_now) begin
+        packing_d[x] = 1'b0;
+        if (phase_q[x] == PH_COMPUTE) begin
+          next_d[x] = packed_step;
+          gen_d[x]  = packed_gen;
         end
       end
 
@@ -327,23 +431,31 @@ module um_seq
       if (start_accept && start_i.ctx == CTX_W'(x)) begin
         phase_d[x] = PH_LOAD;
         job_d[x] = start_i;
-        index_d[x] = '0;
+        gen_d[x] = gen_start(start_i.mode);
+        map_d[x] = map_identity();
         aborted_d[x] = 1'b0;
         live_d[x] = 1'b1;
         next_d[x] = transfer_step(STEP_LOAD, '0, start_i.order <= 4'd4);
       end else if (commit_now) begin
         case (commit_kind_q)
-          STEP_LOAD, STEP_COMPUTE: begin
-            if (commit_kind_q == STEP_LOAD && !commit_last_q) begin
+          STEP_LOAD: begin
+            if (!commit_last_q) begin
               next_d[x] = transfer_step(STEP_LOAD, commit_index_q + 2'd1,
                                         commit_index_q + 2'd1 == STEP_IDX_W'(LAST_STEP));
-            end else if (commit_done_q) begin
-              phase_d[x] = PH_RESV;
-              next_d[x].valid = 1'b0;
             end else begin
               phase_d[x] = PH_COMPUTE;
-              next_d[x]  = commit_result_q;
-              index_d[x] = commit_next_index_q;
+              next_d[x].valid = 1'b0;
+              need_pack_d[x] = 1'b1;
+            end
+          end
+          STEP_COMPUTE: begin
+            next_d[x].valid = 1'b0;
+            if (commit_done_q) begin
+              phase_d[x] = PH_RESV;
+            end else if (commit_decide_q) begin
+              phase_d[x] = PH_DECIDE;
+            end else begin
+              need_pack_d[x] = 1'b1;
             end
           end
           default: begin
@@ -359,8 +471,14 @@ module um_seq
       end else if (abort_now[x]) begin
         phase_d[x] = PH_DRAIN;
         next_d[x].valid = 1'b0;
+        need_pack_d[x] = 1'b0;
         aborted_d[x] = 1'b1;
-      end else if (phase_q[x] == PH_DRAIN && inflight_q[x] == '0) begin
+      end else if (answer_now) begin
+        phase_d[x] = PH_COMPUTE;
+        map_d[x] = rsp_map;
+        gen_d[x] = gen_resume(gen_q[x]);
+        need_pack_d[x] = 1'b1;
+      end else if (phase_q[x] == PH_DRAIN && inflight_q[x] == '0 && !packing_q[x]) begin
         phase_d[x] = PH_FREE;
       end else if (resv_pick_valid && resv_pick == CTX_W'(x)) begin
         phase_d[x] = PH_RESV_OUT;
@@ -373,15 +491,20 @@ module um_seq
       end
 
       // Ready for the next select
-      // A context being packed or committed is not ready, because its
-      // pre-packed step is stale. The selection of this cycle is left out of the ready bit, to
-      // keep the arbiter off this path, and is masked in the next cycle.
+      // A context in the hold or commit stage is not ready, because its
+      // pre-packed step is stale. The selection of this cycle is left out of
+      // the ready bit, to keep the arbiter off this path, and is masked in the
+      // next cycle.
       ready_d[x] = 1'b0;
-      if (next_q[x].valid && !pack_now && !commit_now) begin
+      if (next_q[x].valid && !hold_now && !commit_now) begin
         case (next_q[x].kind)
           STEP_LOAD: ready_d[x] = 1'b1;
           STEP_COMPUTE:
-          ready_d[x] = ((next_q[x].touch & pending_q[x] & ~cleared[x]) == '0) && !abort_now[x];
+          ready_d[x] = (phase_q[x] == PH_COMPUTE)
+                    && ((next_q[x].touch & pending_q[x] & ~cleared[x]) == '0)
+                    && ((next_q[x].stouch & spending_q[x] & ~scleared[x]) == '0)
+                    && ((next_q[x].dtouch & dpending_q[x] & ~dcleared[x]) == '0)
+                    && !abort_now[x];
           default: ready_d[x] = (inflight_q[x] == INFLIGHT_W'(retiring[x]));
         endcase
       end
@@ -392,23 +515,29 @@ module um_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= {NUM_CTX{PH_IDLE}};
-      index_q <= '0;
       pending_q <= '0;
+      spending_q <= '0;
+      dpending_q <= '0;
       inflight_q <= '0;
       aborted_q <= '0;
       live_q <= '0;
       ready_q <= '0;
+      need_pack_q <= '0;
+      packing_q <= '0;
       last_sel_q <= '0;
       rr_q <= '0;
       next_q <= '0;
     end else begin
       phase_q <= phase_d;
-      index_q <= index_d;
       pending_q <= pending_d;
+      spending_q <= spending_d;
+      dpending_q <= dpending_d;
       inflight_q <= inflight_d;
       aborted_q <= aborted_d;
       live_q <= live_d;
       ready_q <= ready_d;
+      need_pack_q <= need_pack_d;
+      packing_q <= packing_d;
       last_sel_q <= sel_valid ? (ctx_vec_t'(1) << sel_ctx) : '0;
       if (sel_valid) begin
         rr_q <= sel_ctx + CTX_W'(1);
@@ -419,17 +548,19 @@ module um_seq
 
   always_ff @(posedge clk_i) begin
     job_q <= job_d;
+    gen_q <= gen_d;
+    map_q <= map_d;
   end
 
-  // Pack and commit stages and flight line
+  // Hold and commit stages and flight line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pack_valid_q <= 1'b0;
+      hold_valid_q <= 1'b0;
       commit_valid_q <= 1'b0;
       flight_q <= '0;
     end else begin
-      pack_valid_q <= sel_valid;
-      commit_valid_q <= pack_valid_q;
+      hold_valid_q <= sel_valid;
+      commit_valid_q <= hold_valid_q;
       flight_q[0] <= sel_flight;
       flight_q[0].valid <= sel_valid && (sel_next.kind != STEP_STORE);
       for (int unsigned i = 1; i < FLIGHT_DEPTH; i++) begin
@@ -440,21 +571,45 @@ module um_seq
 
   always_ff @(posedge clk_i) begin
     flight_clear_q <= {flight_clear_q[FLIGHT_DEPTH-2:0], sel_clear};
-    pack_ctx_q <= sel_ctx;
-    pack_kind_q <= sel_next.kind;
-    pack_index_q <= sel_next.index;
-    pack_last_q <= sel_next.last;
-    pack_order_q <= layout[sel_ctx].order;
-    pack_wide_q <= layout[sel_ctx].wide;
-    pack_group_q <= index_q[sel_ctx];
-    commit_ctx_q <= pack_ctx_q;
-    commit_kind_q <= pack_kind_q;
-    commit_index_q <= pack_index_q;
-    commit_last_q <= pack_last_q;
-    commit_done_q <= pack_done;
-    commit_result_q <= pack_result;
-    commit_next_index_q <= pack_next_index;
+    flight_sclear_q <= {flight_sclear_q[FLIGHT_DEPTH-2:0], sel_sset};
+    flight_dclear_q <= {flight_dclear_q[FLIGHT_DEPTH-2:0], sel_dset};
+    hold_ctx_q <= sel_ctx;
+    hold_kind_q <= sel_next.kind;
+    hold_index_q <= sel_next.index;
+    hold_last_q <= sel_next.last;
+    hold_done_q <= sel_next.done;
+    hold_decide_q <= sel_next.decide;
+    commit_ctx_q <= hold_ctx_q;
+    commit_kind_q <= hold_kind_q;
+    commit_index_q <= hold_index_q;
+    commit_last_q <= hold_last_q;
+    commit_done_q <= hold_done_q;
+    commit_decide_q <= hold_decide_q;
   end
+
+  // Ask for the pivot choice once the deciding step is committed
+  // A context aborted since the select asks all the same, because its
+  // deciding step still issues. The answer is then dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_req_valid_q <= 1'b0;
+    end else begin
+      dec_req_valid_q <= commit_valid_q && (commit_kind_q == STEP_COMPUTE) && commit_decide_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    dec_req_q.ctx <= commit_ctx_q;
+    dec_req_q.mode <= job_q[commit_ctx_q].mode;
+    dec_req_q.point <= DEC_PIVOT;
+    dec_req_q.order <= job_q[commit_ctx_q].order;
+    dec_req_q.k <= gen_q[commit_ctx_q].k;
+    dec_req_q.pair <= gen_q[commit_ctx_q].pair;
+    dec_req_q.round <= gen_q[commit_ctx_q].round;
+  end
+
+  assign dec_req_valid_o = dec_req_valid_q;
+  assign dec_req_o = dec_req_q;
 
   // Step and load request
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -506,7 +661,9 @@ module um_seq
       resv_q.out_fmt <= job_q[resv_pick].out_fmt;
       resv_q.scale <= job_q[resv_pick].scale;
       resv_q.flags <= job_q[resv_pick].flags;
-      resv_q.perm <= '0;
+      resv_q.perm <= (job_q[resv_pick].mode == MODE_SQRD) ? map_perm(
+          map_q[resv_pick], job_q[resv_pick].order
+      ) : '0;
       resv_q.iterations <= '0;
       resv_q.out_addr <= job_q[resv_pick].out_addr;
     end
@@ -551,15 +708,22 @@ module um_seq
   `UM_ASSERT(seq_select_packed, sel_valid |-> sel_next.valid)
   `UM_ASSERT(seq_store_idle, sel_valid && sel_next.kind == STEP_STORE |-> inflight_q[sel_ctx] == '0)
   `UM_ASSERT(seq_no_bank_twice, expand_valid_q |-> !issue_conflict)
-  `UM_ASSERT(seq_not_consecutive, sel_valid && pack_valid_q |-> sel_ctx != pack_ctx_q)
+  `UM_ASSERT(seq_not_consecutive, sel_valid && hold_valid_q |-> sel_ctx != hold_ctx_q)
   `UM_ASSERT(seq_not_committing, sel_valid && commit_valid_q |-> sel_ctx != commit_ctx_q)
   `UM_ASSERT(seq_start_idle, start_accept |-> !live_q[start_i.ctx])
-  `UM_ASSERT(seq_start_qrd, start_accept |-> start_i.mode == MODE_QRD)
+  `UM_ASSERT(seq_start_mode, start_accept |-> start_i.mode inside {MODE_QRD, MODE_SQRD})
   `UM_ASSERT(seq_start_order,
              start_accept |-> start_i.order >= 4'(ORDER_MIN) && start_i.order <= 4'(ORDER_MAX))
   `UM_ASSERT(seq_free_live, free_pick_valid |-> live_q[free_pick])
-  `UM_ASSERT(seq_free_drained,
-             free_pick_valid |-> inflight_q[free_pick] == '0 && pending_q[free_pick] == '0)
+  `UM_ASSERT(
+      seq_free_drained,
+      free_pick_valid |-> inflight_q[free_pick] == '0 && pending_q[free_pick] == '0 && spending_q[free_pick] == '0 && dpending_q[free_pick] == '0 && !packing_q[free_pick] && !need_pack_q[free_pick])
+  `UM_ASSERT(
+      seq_no_pending_entry,
+      sel_valid && sel_next.kind == STEP_COMPUTE |-> (sel_next.stouch & spending_q[sel_ctx]) == '0 && (sel_next.dtouch & dpending_q[sel_ctx]) == '0)
+  `UM_ASSERT(seq_decide_silent, sel_valid |-> phase_q[sel_ctx] != PH_DECIDE)
+  `UM_ASSERT(seq_pack_computing, packed_valid |-> phase_q[packed_ctx] inside {PH_COMPUTE, PH_DRAIN})
+  `UM_ASSERT(seq_pack_alone, pick_valid |-> !packing_q[pick_ctx])
   `UM_ASSERT(seq_writeback_slot, clear_valid |=> ##1 wb_i.valid && wb_i.ctx == $past(clear_ctx, 2))
   `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, 2) && wb_i.kind == $past
                                      (clear_kind, 2))

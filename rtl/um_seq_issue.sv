@@ -9,179 +9,273 @@ module um_seq_issue
     output logic           conflict_o
 );
 
-  always_comb begin
-    logic       [NUM_BANKS-1:0] vclaimed;
-    logic       [NUM_BANKS-1:0] lclaimed;
-    logic       [NUM_BANKS-1:0] vgroup;
-    logic       [NUM_BANKS-1:0] lgroup;
-    um_group_t                  group;
-    um_pe_idx_t                 vbase;
-    um_pe_idx_t                 bbase;
-    um_pe_idx_t                 pe;
-    um_bank_t                   bank_s;
-    um_bank_t                   bank_t;
-    logic       [          2:0] col;
+  typedef logic [NUM_BANKS-1:0] bank_mask_t;
 
-    group = '0;
-    vbase = '0;
-    bbase = '0;
-    pe = '0;
-    bank_s = '0;
-    bank_t = '0;
-    col = '0;
-    vgroup = '0;
-    lgroup = '0;
+  // Value PE p of a group, or nothing outside its PE range
+  // The vectoring PE comes first, then the rotations of the active columns in
+  // position order (two per column for R2Z, real part first). Groups of one
+  // PE per column place the PEs in position order from their first position.
+  function automatic um_vpe_step_t vpe_field(um_group_t group, um_pe_idx_t vbase, um_pe_idx_t pe,
+                                             um_map_t map, logic [3:0] order, logic wide);
+    um_vpe_step_t       field;
+    um_pe_idx_t         offset;
+    um_pe_idx_t         slot;
+    logic               part;
+    logic         [2:0] position;
+    logic         [2:0] col;
+    um_bank_t           bank_s;
+    um_bank_t           bank_t;
+    field  = '0;
+    offset = pe - vbase;
+    if (pe < vbase || {1'b0, offset} >= group_vpes(group.kind, group.k, order)) begin
+      return field;
+    end
+    slot = offset - 4'd1;
+    part = 1'b0;
+    case (group.kind)
+      GROUP_C2R: position = (offset == '0) ? group.k : group.k + offset[2:0];
+      GROUP_R2Z: begin
+        position = (offset == '0) ? group.k : group.k + slot[3:1] + 3'd1;
+        part = slot[0];
+      end
+      default:   position = group_first(group.kind, group.k) + offset[2:0];
+    endcase
+    col = map[position];
+    bank_s = elem_bank(group.s, col, wide);
+    bank_t = elem_bank(group.t, col, wide);
+    field.ctrl = '{
+        valid: 1'b1,
+        op: PE_CVEC,
+        dsrc: DSRC_LOCK,
+        dir_pe: '0,
+        mirror: 1'b0,
+        half: 1'b0
+    };
+    field.x = '{kind: SRC_V, bank: bank_s, im: 1'b0};
+    field.y = '{kind: SRC_V, bank: bank_s, im: 1'b1};
+    case (group.kind)
+      GROUP_C2R: begin
+        if (offset != '0) begin
+          field.ctrl.op = PE_CROT;
+          field.ctrl.dir_pe = vbase;
+        end
+      end
+      GROUP_R2Z: begin
+        if (offset == '0) begin
+          field.y = '{kind: SRC_V, bank: bank_t, im: 1'b0};
+        end else begin
+          field.ctrl.op = PE_CROT;
+          field.ctrl.dir_pe = vbase;
+          field.x = '{kind: SRC_V, bank: bank_s, im: part};
+          field.y = '{kind: SRC_V, bank: bank_t, im: part};
+        end
+      end
+      GROUP_NRM, GROUP_NRMF: begin
+        field.x = '{kind: SRC_P, bank: bank_s, im: 1'b0};
+        field.y = '{kind: SRC_P, bank: bank_t, im: 1'b0};
+      end
+      GROUP_DPRE: begin
+        field.ctrl.op = PE_PRE;
+        field.x = '{kind: SRC_SCALAR, bank: BANK_W'(col), im: 1'b0};
+        field.y = '{kind: SRC_P, bank: bank_s, im: 1'b0};
+      end
+      GROUP_DHGM: begin
+        field.ctrl.op = PE_HGM;
+        field.x = '{kind: SRC_P, bank: bank_s, im: 1'b0};
+        field.y = '{kind: SRC_P, bank: bank_s, im: 1'b1};
+      end
+      default: ;
+    endcase
+    return field;
+  endfunction
+
+  // Basis PE p of a group, or nothing outside its PE range
+  // C2R replays its directions mirrored on column s, one PE per row. R2Z
+  // rotates the pair of columns (s, t), two PEs per row.
+  function automatic um_bpe_step_t bpe_field(um_group_kind_e kind, logic [2:0] s, logic [2:0] t,
+                                             um_pe_idx_t vbase, um_pe_idx_t bbase, um_pe_idx_t pe,
+                                             logic [3:0] order, logic wide);
+    um_bpe_step_t       field;
+    um_pe_idx_t         offset;
+    logic         [2:0] row;
+    logic               part;
+    field  = '0;
+    offset = pe - bbase;
+    if (pe < bbase || {1'b0, offset} >= group_bpes(kind, order)) begin
+      return field;
+    end
+    if (kind == GROUP_C2R) begin
+      row  = offset[2:0];
+      part = 1'b0;
+    end else begin
+      row  = offset[3:1];
+      part = offset[0];
+    end
+    field.ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: vbase, mirror: kind == GROUP_C2R};
+    if (kind == GROUP_C2R) begin
+      field.x = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: 1'b0};
+      field.y = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: 1'b1};
+    end else begin
+      field.x = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: part};
+      field.y = '{kind: SRC_L, bank: elem_bank(row, t, wide), im: part};
+    end
+    return field;
+  endfunction
+
+  um_layout_t layout;
+  logic compute;
+  logic [MAX_GROUPS-1:0] active;
+  bank_mask_t [MAX_GROUPS-1:0] v_s, v_t, l_s, l_t, p_s, p_t;
+  logic [MAX_GROUPS-1:0][SCALAR_BANKS-1:0] scalar_rd;
+  um_word_t [MAX_GROUPS-1:0] word_s, word_t;
+  um_word_t [MAX_GROUPS-1:0][NUM_BANKS-1:0] lword_s, lword_t;
+
+  logic unused_decide;
+  assign unused_decide = step_i.decide;
+
+  assign layout = step_i.layout;
+  assign compute = step_i.valid && (step_i.kind == STEP_COMPUTE);
+
+  // Claim the banks of each group
+  // Every bank field below has one AND-OR writer over the groups, because
+  // the packer never lets two groups claim one bank.
+  always_comb begin
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      um_group_t    group;
+      um_col_mask_t cols;
+      bank_mask_t   rows_s;
+      bank_mask_t   rows_t;
+      bank_mask_t   cols_s;
+      bank_mask_t   cols_t;
+      group = step_i.group[g];
+      active[g] = compute && (3'(g) < step_i.count);
+      cols = map_cols(step_i.map, group_first(group.kind, group.k), layout.order);
+      rows_s = row_banks(group.s, cols, layout.wide);
+      rows_t = row_banks(group.t, cols, layout.wide);
+      cols_s = col_banks(group.s, layout.order, layout.wide);
+      cols_t = col_banks(group.t, layout.order, layout.wide);
+      v_s[g] = '0;
+      v_t[g] = '0;
+      l_s[g] = '0;
+      l_t[g] = '0;
+      p_s[g] = '0;
+      p_t[g] = '0;
+      scalar_rd[g] = '0;
+      if (active[g]) begin
+        case (group.kind)
+          GROUP_C2R: begin
+            v_s[g] = rows_s;
+            l_s[g] = cols_s;
+          end
+          GROUP_R2Z: begin
+            v_s[g] = rows_s;
+            v_t[g] = rows_t;
+            l_s[g] = cols_s;
+            l_t[g] = cols_t;
+          end
+          GROUP_MAG, GROUP_DMAG: v_s[g] = rows_s;
+          GROUP_NRM, GROUP_NRMF: begin
+            p_s[g] = rows_s;
+            p_t[g] = rows_t;
+          end
+          GROUP_DPRE: begin
+            p_s[g] = rows_s;
+            scalar_rd[g] = cols;
+          end
+          GROUP_DHGM: p_s[g] = rows_s;
+          default: ;
+        endcase
+      end
+      word_s[g] = elem_word(group.s[2:1], layout.quarter, layout.wide);
+      word_t[g] = elem_word(group.t[2:1], layout.quarter, layout.wide);
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        logic [1:0] pair_s;
+        logic [1:0] pair_t;
+        pair_s = 2'((3'(b) - group.s) >> 1);
+        pair_t = 2'((3'(b) - group.t) >> 1);
+        lword_s[g][b] = elem_word(pair_s, layout.quarter, layout.wide);
+        lword_t[g][b] = elem_word(pair_t, layout.quarter, layout.wide);
+      end
+    end
+  end
+
+  // Bank reads
+  always_comb begin
     issue_o = '0;
     issue_o.ctx = step_i.ctx;
     issue_o.kind = step_i.kind;
     issue_o.index = step_i.index;
     issue_o.last = step_i.last;
-    conflict_o = 1'b0;
-    vclaimed = '0;
-    lclaimed = '0;
 
-    // Read one row pair of every bank
-    if (step_i.valid && step_i.kind == STEP_STORE) begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-          issue_o.bank[m][b].en   = 1'b1;
-          issue_o.bank[m][b].word = step_i.layout.quarter | WORD_W'(step_i.index);
-        end
+        issue_o.bank[m][b].en = step_i.valid && (step_i.kind == STEP_STORE);
+        issue_o.bank[m][b].word = (step_i.valid && step_i.kind == STEP_STORE)
+            ? (layout.quarter | WORD_W'(step_i.index)) : '0;
+      end
+      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+        issue_o.bank[MEM_V][b].en |= v_s[g][b] | v_t[g][b];
+        issue_o.bank[MEM_V][b].word |= ({WORD_W{v_s[g][b]}} & word_s[g])
+                                     | ({WORD_W{v_t[g][b]}} & word_t[g]);
+        issue_o.bank[MEM_P][b].en |= p_s[g][b] | p_t[g][b];
+        issue_o.bank[MEM_P][b].word |= ({WORD_W{p_s[g][b]}} & word_s[g])
+                                     | ({WORD_W{p_t[g][b]}} & word_t[g]);
+        issue_o.bank[MEM_L][b].en |= l_s[g][b] | l_t[g][b];
+        issue_o.bank[MEM_L][b].word |= ({WORD_W{l_s[g][b]}} & lword_s[g][b])
+                                     | ({WORD_W{l_t[g][b]}} & lword_t[g][b]);
+      end
+    end
+    for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
+      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+        issue_o.scalar[c].en |= scalar_rd[g][c];
       end
     end
 
-    if (step_i.valid && step_i.kind == STEP_COMPUTE) begin
+    // PE controls and operands
+    // Each PE takes the fields of the one group whose PE range holds it.
+    for (int unsigned p = 0; p < NUM_VPE; p++) begin
       for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        group  = step_i.group[g];
-        vbase  = step_i.vbase[g][PE_IDX_W-1:0];
-        bbase  = step_i.bbase[g][PE_IDX_W-1:0];
-        vgroup = '0;
-        lgroup = '0;
-        if (3'(g) < step_i.count) begin
-          // Pivot vectoring
-          bank_s = elem_bank(group.s, group.k, step_i.layout.wide);
-          bank_t = elem_bank(group.t, group.k, step_i.layout.wide);
-          issue_o.vpe[vbase].ctrl = '{
-              valid: 1'b1,
-              op: PE_CVEC,
-              dsrc: DSRC_LOCK,
-              dir_pe: '0,
-              mirror: 1'b0,
-              half: 1'b0
-          };
-          issue_o.vpe[vbase].x = '{kind: SRC_V, bank: bank_s, im: 1'b0};
-          if (group.kind == GROUP_C2R) begin
-            issue_o.vpe[vbase].y = '{kind: SRC_V, bank: bank_s, im: 1'b1};
-          end else begin
-            issue_o.vpe[vbase].y = '{kind: SRC_V, bank: bank_t, im: 1'b0};
-          end
-          issue_o.bank[MEM_V][bank_s] = '{
-              en: 1'b1,
-              word: elem_word(group.s[2:1], step_i.layout.quarter, step_i.layout.wide)
-          };
-          vgroup[bank_s] = 1'b1;
-          if (group.kind == GROUP_R2Z) begin
-            issue_o.bank[MEM_V][bank_t] = '{
-                en: 1'b1,
-                word: elem_word(group.t[2:1], step_i.layout.quarter, step_i.layout.wide)
-            };
-            vgroup[bank_t] = 1'b1;
-          end
-
-          // Lockstep rotations of the active columns
-          for (int unsigned j = 0; j < ORDER_MAX - 1; j++) begin
-            col = group.k + 3'(j) + 3'd1;
-            if (32'(group.k) + j + 1 < 32'(step_i.layout.order)) begin
-              bank_s = elem_bank(group.s, col, step_i.layout.wide);
-              bank_t = elem_bank(group.t, col, step_i.layout.wide);
-              issue_o.bank[MEM_V][bank_s] = '{
-                  en: 1'b1,
-                  word: elem_word(group.s[2:1], step_i.layout.quarter, step_i.layout.wide)
-              };
-              vgroup[bank_s] = 1'b1;
-              if (group.kind == GROUP_C2R) begin
-                pe = vbase + PE_IDX_W'(j) + 4'd1;
-                issue_o.vpe[pe].ctrl = '{
-                    valid: 1'b1,
-                    op: PE_CROT,
-                    dsrc: DSRC_LOCK,
-                    dir_pe: vbase,
-                    mirror: 1'b0,
-                    half: 1'b0
-                };
-                issue_o.vpe[pe].x = '{kind: SRC_V, bank: bank_s, im: 1'b0};
-                issue_o.vpe[pe].y = '{kind: SRC_V, bank: bank_s, im: 1'b1};
-              end else begin
-                issue_o.bank[MEM_V][bank_t] = '{
-                    en: 1'b1,
-                    word: elem_word(group.t[2:1], step_i.layout.quarter, step_i.layout.wide)
-                };
-                vgroup[bank_t] = 1'b1;
-                for (int unsigned part = 0; part < 2; part++) begin
-                  pe = vbase + PE_IDX_W'(2 * j + part) + 4'd1;
-                  issue_o.vpe[pe].ctrl = '{
-                      valid: 1'b1,
-                      op: PE_CROT,
-                      dsrc: DSRC_LOCK,
-                      dir_pe: vbase,
-                      mirror: 1'b0,
-                      half: 1'b0
-                  };
-                  issue_o.vpe[pe].x = '{kind: SRC_V, bank: bank_s, im: part[0]};
-                  issue_o.vpe[pe].y = '{kind: SRC_V, bank: bank_t, im: part[0]};
-                end
-              end
-            end
-          end
-
-          // Basis columns
-          // C2R replays its directions mirrored on column s. R2Z rotates the
-          // pair of columns (s, t) as it rotates the rows.
-          for (int unsigned i = 0; i < ORDER_MAX; i++) begin
-            if (i < 32'(step_i.layout.order)) begin
-              bank_s = elem_bank(3'(i), group.s, step_i.layout.wide);
-              bank_t = elem_bank(3'(i), group.t, step_i.layout.wide);
-              issue_o.bank[MEM_L][bank_s] = '{
-                  en: 1'b1,
-                  word: elem_word(2'(i >> 1), step_i.layout.quarter, step_i.layout.wide)
-              };
-              lgroup[bank_s] = 1'b1;
-              if (group.kind == GROUP_C2R) begin
-                pe = bbase + PE_IDX_W'(i);
-                issue_o.bpe[pe].ctrl = '{
-                    valid: 1'b1,
-                    dsrc: DSRC_LOCK,
-                    dir_pe: vbase,
-                    mirror: 1'b1
-                };
-                issue_o.bpe[pe].x = '{kind: SRC_L, bank: bank_s, im: 1'b0};
-                issue_o.bpe[pe].y = '{kind: SRC_L, bank: bank_s, im: 1'b1};
-              end else begin
-                issue_o.bank[MEM_L][bank_t] = '{
-                    en: 1'b1,
-                    word: elem_word(2'(i >> 1), step_i.layout.quarter, step_i.layout.wide)
-                };
-                lgroup[bank_t] = 1'b1;
-                for (int unsigned part = 0; part < 2; part++) begin
-                  pe = bbase + PE_IDX_W'(2 * i + part);
-                  issue_o.bpe[pe].ctrl = '{
-                      valid: 1'b1,
-                      dsrc: DSRC_LOCK,
-                      dir_pe: vbase,
-                      mirror: 1'b0
-                  };
-                  issue_o.bpe[pe].x = '{kind: SRC_L, bank: bank_s, im: part[0]};
-                  issue_o.bpe[pe].y = '{kind: SRC_L, bank: bank_t, im: part[0]};
-                end
-              end
-            end
-          end
+        if (active[g]) begin
+          issue_o.vpe[p] |= vpe_field(
+              step_i.group[g],
+              step_i.vbase[g][PE_IDX_W-1:0],
+              PE_IDX_W'(p),
+              step_i.map,
+              layout.order,
+              layout.wide
+          );
         end
+      end
+    end
+    for (int unsigned p = 0; p < NUM_BPE; p++) begin
+      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+        if (active[g]) begin
+          issue_o.bpe[p] |= bpe_field(
+              step_i.group[g].kind,
+              step_i.group[g].s,
+              step_i.group[g].t,
+              step_i.vbase[g][PE_IDX_W-1:0],
+              step_i.bbase[g][PE_IDX_W-1:0],
+              PE_IDX_W'(p),
+              layout.order,
+              layout.wide
+          );
+        end
+      end
+    end
+  end
 
-        // Flag a bank claimed by two groups
-        conflict_o |= ((vgroup & vclaimed) != '0) || ((lgroup & lclaimed) != '0);
-        vclaimed |= vgroup;
-        lclaimed |= lgroup;
+  // Flag a bank claimed twice
+  always_comb begin
+    conflict_o = 1'b0;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      conflict_o |= ((v_s[g] & v_t[g]) != '0) || ((l_s[g] & l_t[g]) != '0)
+                 || ((p_s[g] & p_t[g]) != '0);
+      for (int unsigned h = g + 1; h < MAX_GROUPS; h++) begin
+        conflict_o |= (((v_s[g] | v_t[g]) & (v_s[h] | v_t[h])) != '0)
+                   || (((l_s[g] | l_t[g]) & (l_s[h] | l_t[h])) != '0)
+                   || (((p_s[g] | p_t[g]) & (p_s[h] | p_t[h])) != '0)
+                   || ((scalar_rd[g] & scalar_rd[h]) != '0);
       end
     end
   end

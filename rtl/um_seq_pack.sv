@@ -1,46 +1,199 @@
-// Group packer
+// Step packer
 
 module um_seq_pack
   import um_pkg::*;
   import um_step_pkg::*;
 (
-    input  logic          [3:0] order_i,
-    input  logic                wide_i,
-    input  um_group_idx_t       index_i,
-    output logic                done_o,
-    output um_packed_t          packed_o,
-    output um_group_idx_t       next_index_o
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Context to pack, from its generator state
+    input logic             valid_i,
+    input um_ctx_id_t       ctx_i,
+    input um_gen_t          gen_i,
+    input um_map_t          map_i,
+    input logic       [3:0] order_i,
+    input logic             wide_i,
+
+    // Packed step and the generator state after it
+    output logic       valid_o,
+    output um_ctx_id_t ctx_o,
+    output um_packed_t packed_o,
+    output um_gen_t    gen_o
 );
 
-  // Build every pack at elaboration, since the fit of a group depends only on
-  // order, width and group index. The stage then reads one table entry. Orders
-  // outside ORDER_MIN to ORDER_MAX read an empty entry, because the job queue
-  // rejects them before they reach the sequencer.
-  localparam um_pack_table_t PACK_TABLE = build_pack_table();
+  typedef struct packed {
+    um_ctx_id_t ctx;
+    um_map_t    map;
+    logic [3:0] order;
+    logic       wide;
+  } stage_t;
 
-  um_group_idx_t        length;
-  logic           [2:0] order_index;
-  um_pack_entry_t       entry;
+  typedef logic [PE_COUNT_W:0] sum_t;
 
-  assign length = GROUP_IDX_W'(order_i) * GROUP_IDX_W'(order_i);
-  assign done_o = (index_i >= length);
+  // Stage registers
+  logic [3:0] stage_valid_q;
+  stage_t in_q, gen1_q, gen2_q;
+  um_ctx_id_t use_ctx_q;
+  um_gen_t in_gen_q;
+  logic [1:0] gen1_valid_q;
+  um_group_t [1:0] gen1_group_q;
+  um_gen_t [2:0] gen1_state_q;
+  logic [MAX_GROUPS-1:0] gen2_valid_q;
+  um_group_t [MAX_GROUPS-1:0] gen2_group_q, use_group_q;
+  um_gen_t [MAX_GROUPS:0] gen2_state_q, use_state_q;
+  um_group_use_t [MAX_GROUPS-1:0] use_usage_q;
 
-  // Read the pack of this group index
-  assign order_index = 3'(order_i - 4'(ORDER_MIN));
-  assign entry = done_o ? '0 : PACK_TABLE[order_index][wide_i][index_i[5:0]];
+  um_gen_step_t [MAX_GROUPS-1:0] step;
+  um_group_use_t [MAX_GROUPS-1:0] usage;
 
-  always_comb begin
-    packed_o = '0;
-    packed_o.kind = STEP_COMPUTE;
-    packed_o.count = entry.count;
-    packed_o.group = entry.group;
-    packed_o.vbase = entry.vbase;
-    packed_o.bbase = entry.bbase;
-    packed_o.touch = entry.touch;
-    packed_o.valid = !done_o;
-    packed_o.last = 1'b0;
+  um_packed_t fit_packed;
+  um_gen_t fit_gen;
+
+  logic valid_q;
+  um_ctx_id_t ctx_q;
+  um_packed_t packed_q;
+  um_gen_t gen_q;
+
+  // Take the context
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[2:0], valid_i};
+      valid_q <= stage_valid_q[3];
+    end
   end
 
-  assign next_index_o = done_o ? index_i : entry.next_index;
+  always_ff @(posedge clk_i) begin
+    in_q.ctx   <= ctx_i;
+    in_q.map   <= map_i;
+    in_q.order <= order_i;
+    in_q.wide  <= wide_i;
+    in_gen_q   <= gen_i;
+  end
+
+  // Generate the first two groups
+  assign step[0] = gen_step(in_gen_q, in_q.order);
+  assign step[1] = gen_step(step[0].next, in_q.order);
+
+  always_ff @(posedge clk_i) begin
+    gen1_q.ctx   <= in_q.ctx;
+    gen1_q.map   <= in_q.map;
+    gen1_q.order <= in_q.order;
+    gen1_q.wide  <= in_q.wide;
+    gen1_valid_q <= {step[1].valid, step[0].valid};
+    gen1_group_q <= {step[1].group, step[0].group};
+    gen1_state_q <= {step[1].next, step[0].next, in_gen_q};
+  end
+
+  // Generate the next two
+  assign step[2] = gen_step(gen1_state_q[2], gen1_q.order);
+  assign step[3] = gen_step(step[2].next, gen1_q.order);
+
+  always_ff @(posedge clk_i) begin
+    gen2_q.ctx   <= gen1_q.ctx;
+    gen2_q.map   <= gen1_q.map;
+    gen2_q.order <= gen1_q.order;
+    gen2_q.wide  <= gen1_q.wide;
+    gen2_valid_q <= {step[3].valid, step[2].valid, gen1_valid_q};
+    gen2_group_q <= {step[3].group, step[2].group, gen1_group_q};
+    gen2_state_q <= {step[3].next, step[2].next, gen1_state_q};
+  end
+
+  // Map the groups to banks, PEs and elements
+  for (genvar g = 0; g < MAX_GROUPS; g++) begin : g_use
+    assign usage[g] = group_use(
+        gen2_valid_q[g], gen2_group_q[g], gen2_q.map, gen2_q.order, gen2_q.wide
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    use_ctx_q   <= gen2_q.ctx;
+    use_group_q <= gen2_group_q;
+    use_state_q <= gen2_state_q;
+    use_usage_q <= usage;
+  end
+
+  // Fit groups in order while PEs, banks and elements allow
+  // Groups are taken without gaps, so the PE sums and the claimed masks are
+  // prefixes over the candidates and need no chain through the fit result.
+  always_comb begin
+    sum_t vsum;
+    sum_t bsum;
+    logic [NUM_BANKS-1:0] vclaimed;
+    logic [NUM_BANKS-1:0] lclaimed;
+    logic [NUM_BANKS-1:0] pclaimed;
+    logic [SCALAR_BANKS-1:0] sclaimed;
+    um_elem_mask_t written;
+    um_scalar_mask_t swritten;
+    logic open;
+    logic fits;
+    logic [2:0] count;
+    vsum = '0;
+    bsum = '0;
+    vclaimed = '0;
+    lclaimed = '0;
+    pclaimed = '0;
+    sclaimed = '0;
+    written = '0;
+    swritten = '0;
+    open = 1'b1;
+    count = '0;
+    fit_packed = '0;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      um_group_use_t candidate;
+      sum_t vnext;
+      sum_t bnext;
+      candidate = use_usage_q[g];
+      vnext = vsum + sum_t'(candidate.vpes);
+      bnext = bsum + sum_t'(candidate.bpes);
+      fits = candidate.valid
+          && (vnext <= sum_t'(NUM_VPE))
+          && (bnext <= sum_t'(NUM_BPE))
+          && ((candidate.vbanks & vclaimed) == '0)
+          && ((candidate.lbanks & lclaimed) == '0)
+          && ((candidate.pbanks & pclaimed) == '0)
+          && ((candidate.sbanks & sclaimed) == '0)
+          && ((candidate.touch & written) == '0)
+          && ((candidate.stouch & swritten) == '0);
+      open = open && fits;
+      if (open) begin
+        fit_packed.group[g] = use_group_q[g];
+        fit_packed.vbase[g] = vsum[PE_COUNT_W-1:0];
+        fit_packed.bbase[g] = bsum[PE_COUNT_W-1:0];
+        fit_packed.touch |= candidate.touch;
+        fit_packed.stouch |= candidate.stouch;
+        count = 3'(g + 1);
+      end
+      vsum = vnext;
+      bsum = bnext;
+      vclaimed |= candidate.vbanks;
+      lclaimed |= candidate.lbanks;
+      pclaimed |= candidate.pbanks;
+      sclaimed |= candidate.sbanks;
+      written |= candidate.touch;
+      swritten |= candidate.stouch;
+    end
+    fit_packed.valid = (count != '0);
+    fit_packed.kind = STEP_COMPUTE;
+    fit_packed.count = count;
+    fit_gen = use_state_q[count];
+    fit_packed.done = (fit_gen.seg == SEG_DONE);
+    fit_packed.decide = (fit_gen.seg == SEG_DECIDE);
+  end
+
+  // Hand the step to the context table
+  always_ff @(posedge clk_i) begin
+    ctx_q <= use_ctx_q;
+    packed_q <= fit_packed;
+    gen_q <= fit_gen;
+  end
+
+  assign valid_o  = valid_q;
+  assign ctx_o    = ctx_q;
+  assign packed_o = packed_q;
+  assign gen_o    = gen_q;
 
 endmodule

@@ -19,34 +19,123 @@ module um_seq_write
     return '{en: 1'b1, src: source, basis: basis, pe: pe};
   endfunction
 
-  always_comb begin
-    um_group_t group;
-    um_pe_idx_t vbase;
-    um_pe_idx_t bbase;
-    um_pe_idx_t pe;
-    um_bank_t bank_s;
-    um_bank_t bank_t;
-    um_word_t word_s;
-    um_word_t word_t;
-    logic [2:0] col;
-    logic [2:0] row;
-    logic [2:0] diag;
+  // One write of a group: a bank of one memory, or a scalar bank
+  typedef struct packed {
+    logic        hit;
+    um_mem_e     mem;
+    logic        scalar;
+    um_bank_t    bank;
+    um_bank_wr_t value;
+  } term_t;
 
-    group = '0;
-    vbase = '0;
-    bbase = '0;
-    pe = '0;
-    bank_s = '0;
-    bank_t = '0;
-    word_s = '0;
-    word_t = '0;
-    col = '0;
+  // Writes of the value or right-basis row r at slot i of a group
+  // Slot i is position first + i. The vectoring PE is the group's first PE,
+  // and the rotations follow in position order.
+  function automatic term_t row_term(um_group_t group, um_pe_idx_t vbase, logic [2:0] slot,
+                                     logic nulled, um_map_t map, um_layout_t layout);
+    term_t            term;
+    logic       [2:0] first;
+    logic       [2:0] position;
+    logic       [2:0] row;
+    logic       [2:0] col;
+    um_pe_idx_t       pe;
+    term = '0;
+    first = group_first(group.kind, group.k);
+    position = first + slot;
+    row = nulled ? group.t : group.s;
+    col = map[position];
+    term.hit = (32'(first) + 32'(slot) < 32'(layout.order));
+    term.mem = MEM_P;
+    term.bank = elem_bank(row, col, layout.wide);
+    term.value.word = elem_word(row[2:1], layout.quarter, layout.wide);
+    pe = vbase + PE_IDX_W'(slot);
+    case (group.kind)
+      // C2R leaves the pivot element real
+      GROUP_C2R: begin
+        term.hit &= !nulled;
+        term.mem = MEM_V;
+        term.value.re = from_pe(WS_X, 1'b0, pe);
+        term.value.im = (slot == '0) ? SEL_ZERO : from_pe(WS_Y, 1'b0, pe);
+      end
+
+      // R2Z leaves the pivot real and clears row t of the pivot column
+      GROUP_R2Z: begin
+        term.mem = MEM_V;
+        pe = vbase + PE_IDX_W'({slot, 1'b0}) - 4'd1;
+        if (slot == '0) begin
+          term.value.re = nulled ? SEL_ZERO : from_pe(WS_X, 1'b0, vbase);
+          term.value.im = nulled ? SEL_ZERO : '0;
+        end else begin
+          term.value.re = from_pe(nulled ? WS_Y : WS_X, 1'b0, pe);
+          term.value.im = from_pe(nulled ? WS_Y : WS_X, 1'b0, pe + 4'd1);
+        end
+      end
+
+      // Norms to P
+      GROUP_MAG, GROUP_NRM, GROUP_DMAG: begin
+        term.hit &= !nulled;
+        term.value.re = from_pe(WS_X, 1'b0, pe);
+      end
+      GROUP_DPRE: begin
+        term.hit &= !nulled;
+        term.value.re = from_pe(WS_X, 1'b0, pe);
+        term.value.im = from_pe(WS_Y, 1'b0, pe);
+      end
+
+      // Norms to the scalar file, entry c in bank c
+      GROUP_NRMF, GROUP_DHGM: begin
+        term.hit &= !nulled;
+        term.scalar = 1'b1;
+        term.bank = BANK_W'(col);
+        term.value.im = from_pe(WS_X, 1'b0, pe);
+      end
+
+      default: term.hit = 1'b0;
+    endcase
+    return term;
+  endfunction
+
+  // Writes of left-basis row i, in column s or t of a group
+  function automatic term_t basis_term(um_group_kind_e kind, logic [2:0] s, logic [2:0] t,
+                                       um_pe_idx_t bbase, logic [2:0] row, logic second,
+                                       um_layout_t layout);
+    term_t      term;
+    um_pe_idx_t pe;
+    term = '0;
+    term.hit = (32'(row) < 32'(layout.order))
+            && ((kind == GROUP_C2R && !second) || kind == GROUP_R2Z);
+    term.mem = MEM_L;
+    term.bank = elem_bank(row, second ? t : s, layout.wide);
+    term.value.word = elem_word(row[2:1], layout.quarter, layout.wide);
+    if (kind == GROUP_C2R) begin
+      pe = bbase + PE_IDX_W'(row);
+      term.value.re = from_pe(WS_X, 1'b1, pe);
+      term.value.im = from_pe(WS_Y, 1'b1, pe);
+    end else begin
+      pe = bbase + PE_IDX_W'({row, 1'b0});
+      term.value.re = from_pe(second ? WS_Y : WS_X, 1'b1, pe);
+      term.value.im = from_pe(second ? WS_Y : WS_X, 1'b1, pe + 4'd1);
+    end
+    return term;
+  endfunction
+
+  always_comb begin
+    logic  [2:0] row;
+    logic  [2:0] col;
+    logic  [2:0] diag;
+    term_t       value_term;
+    term_t       left_term;
+
     row = '0;
+    col = '0;
     diag = '0;
+    value_term = '0;
+    left_term = '0;
     write_o = '0;
     write_o.valid = step_i.valid && (step_i.kind != STEP_STORE);
     write_o.ctx = step_i.ctx;
     write_o.kind = step_i.kind;
+    write_o.decide = step_i.valid && step_i.decide;
 
     // Load values and identity bases
     if (step_i.kind == STEP_LOAD) begin
@@ -74,69 +163,43 @@ module um_seq_write
       end
     end
 
+    // Compute writes
+    // Every bank and scalar field has one AND-OR writer over the writes of
+    // the groups, because the packer never lets two groups use one bank.
     if (step_i.kind == STEP_COMPUTE) begin
       for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        group = step_i.group[g];
-        vbase = step_i.vbase[g][PE_IDX_W-1:0];
-        bbase = step_i.bbase[g][PE_IDX_W-1:0];
         if (3'(g) < step_i.count) begin
-          word_s = elem_word(group.s[2:1], step_i.layout.quarter, step_i.layout.wide);
-          word_t = elem_word(group.t[2:1], step_i.layout.quarter, step_i.layout.wide);
-
-          // Pivot column
-          // C2R leaves the element real. R2Z leaves the pivot and clears row t.
-          bank_s = elem_bank(group.s, group.k, step_i.layout.wide);
-          bank_t = elem_bank(group.t, group.k, step_i.layout.wide);
-          write_o.bank[MEM_V][bank_s].word = word_s;
-          write_o.bank[MEM_V][bank_s].re = from_pe(WS_X, 1'b0, vbase);
-          if (group.kind == GROUP_C2R) begin
-            write_o.bank[MEM_V][bank_s].im = SEL_ZERO;
-          end else begin
-            write_o.bank[MEM_V][bank_t].word = word_t;
-            write_o.bank[MEM_V][bank_t].re   = SEL_ZERO;
-            write_o.bank[MEM_V][bank_t].im   = SEL_ZERO;
-          end
-
-          // Active columns in place
-          for (int unsigned j = 0; j < ORDER_MAX - 1; j++) begin
-            col = group.k + 3'(j) + 3'd1;
-            if (32'(group.k) + j + 1 < 32'(step_i.layout.order)) begin
-              bank_s = elem_bank(group.s, col, step_i.layout.wide);
-              bank_t = elem_bank(group.t, col, step_i.layout.wide);
-              write_o.bank[MEM_V][bank_s].word = word_s;
-              if (group.kind == GROUP_C2R) begin
-                pe = vbase + PE_IDX_W'(j) + 4'd1;
-                write_o.bank[MEM_V][bank_s].re = from_pe(WS_X, 1'b0, pe);
-                write_o.bank[MEM_V][bank_s].im = from_pe(WS_Y, 1'b0, pe);
-              end else begin
-                pe = vbase + PE_IDX_W'(2 * j) + 4'd1;
-                write_o.bank[MEM_V][bank_t].word = word_t;
-                write_o.bank[MEM_V][bank_s].re = from_pe(WS_X, 1'b0, pe);
-                write_o.bank[MEM_V][bank_t].re = from_pe(WS_Y, 1'b0, pe);
-                write_o.bank[MEM_V][bank_s].im = from_pe(WS_X, 1'b0, pe + 4'd1);
-                write_o.bank[MEM_V][bank_t].im = from_pe(WS_Y, 1'b0, pe + 4'd1);
-              end
-            end
-          end
-
-          // Basis columns in place
           for (int unsigned i = 0; i < ORDER_MAX; i++) begin
-            if (i < 32'(step_i.layout.order)) begin
-              bank_s = elem_bank(3'(i), group.s, step_i.layout.wide);
-              bank_t = elem_bank(3'(i), group.t, step_i.layout.wide);
-              word_s = elem_word(2'(i >> 1), step_i.layout.quarter, step_i.layout.wide);
-              write_o.bank[MEM_L][bank_s].word = word_s;
-              if (group.kind == GROUP_C2R) begin
-                pe = bbase + PE_IDX_W'(i);
-                write_o.bank[MEM_L][bank_s].re = from_pe(WS_X, 1'b1, pe);
-                write_o.bank[MEM_L][bank_s].im = from_pe(WS_Y, 1'b1, pe);
-              end else begin
-                pe = bbase + PE_IDX_W'(2 * i);
-                write_o.bank[MEM_L][bank_t].word = word_s;
-                write_o.bank[MEM_L][bank_s].re = from_pe(WS_X, 1'b1, pe);
-                write_o.bank[MEM_L][bank_t].re = from_pe(WS_Y, 1'b1, pe);
-                write_o.bank[MEM_L][bank_s].im = from_pe(WS_X, 1'b1, pe + 4'd1);
-                write_o.bank[MEM_L][bank_t].im = from_pe(WS_Y, 1'b1, pe + 4'd1);
+            for (int unsigned half = 0; half < 2; half++) begin
+              value_term = row_term(
+                step_i.group[g],
+                step_i.vbase[g][PE_IDX_W-1:0],
+                3'(i),
+                half[0],
+                step_i.map,
+                step_i.layout
+              );
+              left_term = basis_term(
+                step_i.group[g].kind,
+                step_i.group[g].s,
+                step_i.group[g].t,
+                step_i.bbase[g][PE_IDX_W-1:0],
+                3'(i),
+                half[0],
+                step_i.layout
+              );
+              for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+                if (value_term.hit && !value_term.scalar && value_term.bank == um_bank_t'(b)) begin
+                  write_o.bank[value_term.mem][b] |= value_term.value;
+                end
+                if (left_term.hit && !left_term.scalar && left_term.bank == um_bank_t'(b)) begin
+                  write_o.bank[left_term.mem][b] |= left_term.value;
+                end
+              end
+              for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
+                if (value_term.hit && value_term.scalar && value_term.bank == um_bank_t'(c)) begin
+                  write_o.scalar[c].sel |= value_term.value.im;
+                end
               end
             end
           end

@@ -7,6 +7,7 @@ rtl/um_seq_pack.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv
+rtl/um_seq_pivot.sv
 rtl/um_pe_align.sv
 rtl/um_pe_angle.sv
 rtl/um_pe_basis.sv

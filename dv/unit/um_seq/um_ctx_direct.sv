@@ -18,6 +18,7 @@ module um_ctx_direct
   logic                        step_valid;
   um_step_t                    step;
   um_wb_t                      wb;
+  um_wb_data_t                 wb_data;
   um_cpx_t     [NUM_BANKS-1:0] load_data;
   um_vpe_in_t  [NUM_VPE-1:0]   vpe_in;
   um_vpe_out_t [NUM_VPE-1:0]   vpe_out;
@@ -39,6 +40,7 @@ module um_ctx_direct
     .step_valid_i  (step_valid),
     .step_i        (step),
     .wb_o          (wb),
+    .wb_data_o     (wb_data),
     .load_data_i   (load_data),
     .vpe_in_o      (vpe_in),
     .vpe_out_i     (vpe_out),

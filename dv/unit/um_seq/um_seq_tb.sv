@@ -30,6 +30,11 @@ module um_seq_tb;
   logic                        step_valid;
   um_step_t                    step;
   um_wb_t                      wb;
+  um_wb_data_t                 wb_data;
+  logic                        dec_req_valid;
+  um_dec_req_t                 dec_req;
+  logic                        dec_rsp_valid;
+  um_dec_rsp_t                 dec_rsp;
   um_vpe_in_t  [NUM_VPE-1:0]   vpe_in;
   um_vpe_out_t [NUM_VPE-1:0]   vpe_out;
   um_dir_t     [NUM_VPE-1:0]   vpe_dir;
@@ -64,6 +69,10 @@ module um_seq_tb;
     .resv_valid_o     (resv_valid),
     .resv_ready_i     (resv_ready),
     .resv_o           (resv),
+    .dec_req_valid_o  (dec_req_valid),
+    .dec_req_o        (dec_req),
+    .dec_rsp_valid_i  (dec_rsp_valid),
+    .dec_rsp_i        (dec_rsp),
     .fin_valid_o      (fin_valid),
     .fin_o            (fin)
   );
@@ -74,6 +83,7 @@ module um_seq_tb;
     .step_valid_i  (step_valid),
     .step_i        (step),
     .wb_o          (wb),
+    .wb_data_o     (wb_data),
     .load_data_i   (load_data),
     .vpe_in_o      (vpe_in),
     .vpe_out_i     (vpe_out),
@@ -84,6 +94,16 @@ module um_seq_tb;
     .store_v_o     (store_v),
     .store_l_o     (store_l),
     .store_p_o     (store_p)
+  );
+
+  um_seq_pivot u_pivot (
+    .clk_i       (clk),
+    .rst_ni      (rst_n),
+    .req_valid_i (dec_req_valid),
+    .req_i       (dec_req),
+    .wb_data_i   (wb_data),
+    .rsp_valid_o (dec_rsp_valid),
+    .rsp_o       (dec_rsp)
   );
 
   // Directed checks of the context-memory paths that QRD does not use
@@ -119,10 +139,16 @@ module um_seq_tb;
   logic [63:0] cases [CASE_WORDS];
   int          seq_length [ORDER_MAX + 1];
   logic [15:0] seq_group [ORDER_MAX + 1][SEQ_LEN_MAX];
+  int          sqrd_length [ORDER_MAX + 1];
+  logic [15:0] sqrd_group [ORDER_MAX + 1][SEQ_LEN_MAX];
   int          case_order [MAX_JOBS];
   logic [53:0] case_in [MAX_JOBS][64];
   logic [53:0] case_r [MAX_JOBS][64];
   logic [53:0] case_q [MAX_JOBS][64];
+  logic [53:0] sorted_r [MAX_JOBS][64];
+  logic [53:0] sorted_q [MAX_JOBS][64];
+  um_perm_t    sorted_perm [MAX_JOBS];
+  int          sorted_jobs;
   int          main_jobs;
   int          batch_jobs;
 
@@ -130,6 +156,7 @@ module um_seq_tb;
   int          stream_case [$];
   int          stream_ring [$];
   int          stream_phase [$];
+  int          stream_mode [$];
 
   // Contexts and staging
   typedef struct {
@@ -150,7 +177,11 @@ module um_seq_tb;
     int          steps;
     logic [53:0] r_seen [64];
     logic [53:0] q_seen [64];
-    longint      last_write [2][64];
+    longint      last_write [3][64];
+    longint      scalar_write [8];
+    int          mode;
+    int          model_map [8];
+    int          decisions;
   } context_t;
 
   context_t    ctx_table [NUM_CTX];
@@ -172,6 +203,16 @@ module um_seq_tb;
   int     jobs_reset = 0;
   int     steps_checked = 0;
   int     groups_checked = 0;
+  int     sorted_groups = 0;
+  int     sorted_checked = 0;
+  int     sorted_matched = 0;
+  int     sorted_choices = 0;
+  int     factor_checked = 0;
+  int     decide_aborts = 0;
+  bit     choice_aborts = 1'b0;
+  longint last_pulse = -1000;
+  real    factor_worst = 0.0;
+  bit     has_followers [NUM_VPE];
   longint min_dependence = 1000;
   longint batch_start = -1;
   longint batch_first = -1;
@@ -230,6 +271,36 @@ module um_seq_tb;
              batch_jobs, path);
   endtask
 
+  // Read the sorted-QRD results of the mixed set
+  task automatic read_sorted(string path);
+    int position;
+    $readmemh(path, cases);
+    sorted_jobs = int'(cases[0]);
+    position = 1;
+    for (int j = 0; j < sorted_jobs; j++) begin
+      int n;
+      n = int'(cases[position]);
+      position++;
+      if (n != case_order[j]) fail($sformatf("sorted case %0d has order %0d", j, n));
+      for (int e = 0; e < n * n; e++) begin
+        if (cases[position + e][53:0] !== case_in[j][e]) begin
+          fail($sformatf("sorted case %0d has another input", j));
+          break;
+        end
+      end
+      position += n * n;
+      for (int e = 0; e < n * n; e++) sorted_r[j][e] = cases[position + e][53:0];
+      position += n * n;
+      for (int e = 0; e < n * n; e++) sorted_q[j][e] = cases[position + e][53:0];
+      position += n * n;
+      sorted_perm[j] = um_perm_t'(cases[position]);
+      position++;
+    end
+    if (sorted_jobs != main_jobs) fail($sformatf("%0d sorted cases for %0d jobs", sorted_jobs,
+                                                 main_jobs));
+    $display("um_seq_tb: read %0d sorted QRD cases from %s", sorted_jobs, path);
+  endtask
+
   // Element of a bank word in a context, or -1 outside it
   function automatic int element_of(int ctx, int bank, int word, int row_pair);
     int order;
@@ -283,6 +354,252 @@ module um_seq_tb;
     return -1;
   endfunction
 
+  // Sorted QRD sequence in positions, from the QRD sequence of the cases
+  function automatic logic [15:0] group_code(int kind, int s, int t, int k);
+    return 16'((kind << 12) | (s << 8) | (t << 4) | k);
+  endfunction
+
+  task automatic build_sorted();
+    for (int n = ORDER_MIN; n <= ORDER_MAX; n++) begin
+      int length;
+      int pairs;
+      length = 0;
+      pairs = 0;
+      for (int r = 0; r < n; r++) begin
+        sqrd_group[n][length] = group_code(2, r, r, 0);
+        length++;
+      end
+      for (int g = 0; g < seq_length[n]; g++) begin
+        if (seq_group[n][g][15:12] == 1 && seq_group[n][g][3:0] == 0) begin
+          pairs++;
+          sqrd_group[n][length] = group_code((pairs == n - 1) ? 4 : 3, seq_group[n][g][11:8],
+                                             seq_group[n][g][7:4], 0);
+          length++;
+        end
+      end
+      for (int k = 0; k < n; k++) begin
+        for (int g = 0; g < seq_length[n]; g++) begin
+          if (seq_group[n][g][3:0] == k) begin
+            sqrd_group[n][length] = seq_group[n][g];
+            length++;
+          end
+        end
+        if (k + 3 <= n) begin
+          for (int kind = 5; kind <= 7; kind++) begin
+            sqrd_group[n][length] = group_code(kind, k, k, k);
+            length++;
+          end
+        end
+      end
+      sqrd_length[n] = length;
+    end
+  endtask
+
+  function automatic logic [15:0] expected_group(int ctx, int index);
+    int order;
+    order = ctx_table[ctx].order;
+    if (ctx_table[ctx].mode == 1) return sqrd_group[order][index];
+    return seq_group[order][index];
+  endfunction
+
+  function automatic int expected_length(int ctx);
+    int order;
+    order = ctx_table[ctx].order;
+    if (ctx_table[ctx].mode == 1) return sqrd_length[order];
+    return seq_length[order];
+  endfunction
+
+  // Position of a memory column in the model's map
+  function automatic int position_of(int ctx, int col);
+    for (int j = 0; j < 8; j++) begin
+      if (ctx_table[ctx].model_map[j] == col) return j;
+    end
+    return -1;
+  endfunction
+
+  // Read of an element or scalar entry whose write has not landed
+  task automatic check_read(int ctx, int memory, int element);
+    longint written;
+    written = (memory == 3) ? ctx_table[ctx].scalar_write[element]
+                            : ctx_table[ctx].last_write[memory][element];
+    if (cycle <= written) begin
+      fail($sformatf("ctx %0d: memory %0d entry %0d read at %0d before its write at %0d", ctx,
+                     memory, element, cycle, written));
+    end
+  endtask
+
+  task automatic mark_write(int ctx, int memory, int element);
+    if (memory == 3) ctx_table[ctx].scalar_write[element] = cycle + STEP_WB_OFFSET;
+    else ctx_table[ctx].last_write[memory][element] = cycle + STEP_WB_OFFSET;
+  endtask
+
+  // Class of a PE with one column of a sorted-QRD group
+  // 0 magnitude of a value element, 1 pair of P elements, 2 pre-add,
+  // 3 geometric mean. Returns -1 for anything else.
+  function automatic int member_class(int ctx, int p, output int s, output int t, output int c);
+    um_step_issue_t issue;
+    int             e1;
+    int             e2;
+    issue = step.issue;
+    s = -1;
+    t = -1;
+    c = -1;
+    case (issue.vpe[p].ctrl.op)
+      PE_CVEC: begin
+        if (issue.vpe[p].x.kind == SRC_V && issue.vpe[p].y.kind == SRC_V
+            && issue.vpe[p].x.bank == issue.vpe[p].y.bank
+            && !issue.vpe[p].x.im && issue.vpe[p].y.im) begin
+          e1 = element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_V][issue.vpe[p].x.bank].word, -1);
+          if (e1 < 0) return -1;
+          s = e1 / 8;
+          t = s;
+          c = e1 % 8;
+          return 0;
+        end
+        if (issue.vpe[p].x.kind == SRC_P && issue.vpe[p].y.kind == SRC_P
+            && !issue.vpe[p].x.im && !issue.vpe[p].y.im) begin
+          e1 = element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_P][issue.vpe[p].x.bank].word, -1);
+          e2 = element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_P][issue.vpe[p].y.bank].word, -1);
+          if (e1 < 0 || e2 < 0 || e1 % 8 != e2 % 8) return -1;
+          s = e1 / 8;
+          t = e2 / 8;
+          c = e1 % 8;
+          return 1;
+        end
+      end
+      PE_PRE: begin
+        if (issue.vpe[p].x.kind == SRC_SCALAR && issue.vpe[p].y.kind == SRC_P
+            && !issue.vpe[p].y.im && !issue.vpe[p].ctrl.half) begin
+          e1 = element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_P][issue.vpe[p].y.bank].word, -1);
+          if (e1 < 0 || int'(issue.vpe[p].x.bank) != e1 % 8) return -1;
+          if (!issue.scalar[e1 % 8].en || issue.scalar[e1 % 8].hi != 0) return -1;
+          s = e1 / 8;
+          t = s;
+          c = e1 % 8;
+          return 2;
+        end
+      end
+      PE_HGM: begin
+        if (issue.vpe[p].x.kind == SRC_P && issue.vpe[p].y.kind == SRC_P
+            && issue.vpe[p].x.bank == issue.vpe[p].y.bank
+            && !issue.vpe[p].x.im && issue.vpe[p].y.im) begin
+          e1 = element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_P][issue.vpe[p].x.bank].word, -1);
+          if (e1 < 0) return -1;
+          s = e1 / 8;
+          t = s;
+          c = e1 % 8;
+          return 3;
+        end
+      end
+      default: ;
+    endcase
+    return -1;
+  endfunction
+
+  // Check a sorted-QRD group made of the PEs from p on, and give its size
+  task automatic check_members(int ctx, int p, output int size);
+    um_step_issue_t issue;
+    int             cls;
+    int             s;
+    int             t;
+    int             c;
+    int             first_cls;
+    int             first_s;
+    int             first_t;
+    int             cols [$];
+    int             n;
+    int             order;
+    int             kind;
+    int             es;
+    int             et;
+    int             ek;
+    int             first;
+    logic [15:0]    expected;
+    issue = step.issue;
+    order = ctx_table[ctx].order;
+    n = 0;
+    for (int q = p; q < NUM_VPE; q++) begin
+      if (!issue.vpe[q].ctrl.valid || has_followers[q]) break;
+      if (issue.vpe[q].ctrl.op == PE_CROT) break;
+      cls = member_class(ctx, q, s, t, c);
+      if (cls < 0) begin
+        if (n == 0) fail($sformatf("ctx %0d: value PE %0d has operands of no group", ctx, q));
+        break;
+      end
+      if (n == 0) begin
+        first_cls = cls;
+        first_s = s;
+        first_t = t;
+      end else if (cls != first_cls || s != first_s || t != first_t) begin
+        break;
+      end
+      cols.push_back(c);
+      n++;
+    end
+    size = (n == 0) ? 1 : n;
+    if (n == 0) return;
+
+    // Compare with the next group of the sequence
+    if (ctx_table[ctx].next_group >= expected_length(ctx)) begin
+      fail($sformatf("ctx %0d: group beyond the sequence", ctx));
+      return;
+    end
+    expected = expected_group(ctx, ctx_table[ctx].next_group);
+    kind = int'(expected[15:12]);
+    es = int'(expected[11:8]);
+    et = int'(expected[7:4]);
+    ek = int'(expected[3:0]);
+    first = (kind <= 4) ? 0 : ek + 1;
+    if (!((first_cls == 0 && (kind == 2 || kind == 5)) || (first_cls == 1 && (kind == 3 || kind == 4))
+          || (first_cls == 2 && kind == 6) || (first_cls == 3 && kind == 7))
+        || first_s != es || (first_cls == 1 && first_t != et)) begin
+      fail($sformatf("ctx %0d N=%0d: group %0d is class %0d rows (%0d,%0d), expected %h", ctx,
+                     order, ctx_table[ctx].next_group, first_cls, first_s, first_t, expected));
+    end else if (cols.size() != order - first) begin
+      fail($sformatf("ctx %0d: group %h has %0d columns, expected %0d", ctx, expected,
+                     cols.size(), order - first));
+    end else begin
+      foreach (cols[i]) begin
+        if (cols[i] != ctx_table[ctx].model_map[first + i]) begin
+          fail($sformatf("ctx %0d: group %h column %0d is %0d, the map holds %0d", ctx, expected,
+                         i, cols[i], ctx_table[ctx].model_map[first + i]));
+        end
+      end
+    end
+    ctx_table[ctx].next_group++;
+    groups_checked++;
+    sorted_groups++;
+
+    // Reads after writes, then the writes of the group
+    foreach (cols[i]) begin
+      case (kind)
+        2, 5: begin
+          check_read(ctx, 0, es * 8 + cols[i]);
+          mark_write(ctx, 2, es * 8 + cols[i]);
+        end
+        3: begin
+          check_read(ctx, 2, es * 8 + cols[i]);
+          check_read(ctx, 2, et * 8 + cols[i]);
+          mark_write(ctx, 2, es * 8 + cols[i]);
+        end
+        4: begin
+          check_read(ctx, 2, es * 8 + cols[i]);
+          check_read(ctx, 2, et * 8 + cols[i]);
+          mark_write(ctx, 3, cols[i]);
+        end
+        6: begin
+          check_read(ctx, 3, cols[i]);
+          check_read(ctx, 2, es * 8 + cols[i]);
+          mark_write(ctx, 2, es * 8 + cols[i]);
+        end
+        default: begin
+          check_read(ctx, 2, es * 8 + cols[i]);
+          mark_write(ctx, 3, cols[i]);
+        end
+      endcase
+    end
+  endtask
+
   // Check a compute step group by group
   task automatic check_compute(int ctx);
     um_step_issue_t issue;
@@ -293,6 +610,21 @@ module um_seq_tb;
     order = ctx_table[ctx].order;
     for (int p = 0; p < NUM_VPE; p++) owned_v[p] = 1'b0;
     for (int p = 0; p < NUM_BPE; p++) owned_b[p] = 1'b0;
+    for (int p = 0; p < NUM_VPE; p++) begin
+      has_followers[p] = 1'b0;
+      for (int q = 0; q < NUM_VPE; q++) begin
+        if (issue.vpe[q].ctrl.valid && issue.vpe[q].ctrl.op == PE_CROT
+            && issue.vpe[q].ctrl.dsrc == DSRC_LOCK && issue.vpe[q].ctrl.dir_pe == p) begin
+          has_followers[p] = 1'b1;
+        end
+      end
+      for (int q = 0; q < NUM_BPE; q++) begin
+        if (issue.bpe[q].ctrl.valid && issue.bpe[q].ctrl.dsrc == DSRC_LOCK
+            && issue.bpe[q].ctrl.dir_pe == p) begin
+          has_followers[p] = 1'b1;
+        end
+      end
+    end
 
     for (int p = 0; p < NUM_VPE; p++) begin
       int          kind;
@@ -310,7 +642,14 @@ module um_seq_tb;
       bit          seen_l [128];
       int          touched_v [$];
       int          touched_l [$];
-      if (!(issue.vpe[p].ctrl.valid && issue.vpe[p].ctrl.op == PE_CVEC)) continue;
+      if (issue.vpe[p].ctrl.valid && !owned_v[p]
+          && !(issue.vpe[p].ctrl.op == PE_CVEC && has_followers[p])) begin
+        int size;
+        check_members(ctx, p, size);
+        for (int q = p; q < p + size && q < NUM_VPE; q++) owned_v[q] = 1'b1;
+        continue;
+      end
+      if (!(issue.vpe[p].ctrl.valid && issue.vpe[p].ctrl.op == PE_CVEC) || owned_v[p]) continue;
       owned_v[p] = 1'b1;
 
       // Identify the group from its vectoring operands
@@ -336,14 +675,14 @@ module um_seq_tb;
           fail($sformatf("ctx %0d: vectoring PE %0d has mismatched operands", ctx, p));
         end
       end
-      k = ex % 8;
+      k = position_of(ctx, ex % 8);
 
       // Groups of a context run in sequence order
-      if (ctx_table[ctx].next_group >= seq_length[order]) begin
+      if (ctx_table[ctx].next_group >= expected_length(ctx)) begin
         fail($sformatf("ctx %0d: group beyond the sequence", ctx));
         continue;
       end
-      expected = seq_group[order][ctx_table[ctx].next_group];
+      expected = expected_group(ctx, ctx_table[ctx].next_group);
       if (expected != 16'((kind << 12) | (s << 8) | (t << 4) | k)) begin
         fail($sformatf("ctx %0d N=%0d: group %0d is %0d(%0d,%0d,%0d), expected %h", ctx, order,
                        ctx_table[ctx].next_group, kind, s, t, k, expected));
@@ -368,7 +707,8 @@ module um_seq_tb;
         rotations++;
         a = element_of(ctx, issue.vpe[q].x.bank, issue.bank[MEM_V][issue.vpe[q].x.bank].word, -1);
         b = element_of(ctx, issue.vpe[q].y.bank, issue.bank[MEM_V][issue.vpe[q].y.bank].word, -1);
-        if (a < 0 || b < 0 || a / 8 != s || b / 8 != t || a % 8 <= k || b % 8 != a % 8
+        if (a < 0 || b < 0 || a / 8 != s || b / 8 != t || position_of(ctx, a % 8) <= k
+            || b % 8 != a % 8
             || (kind == 1 && issue.vpe[q].x.im != issue.vpe[q].y.im)
             || (kind == 0 && (issue.vpe[q].x.im || !issue.vpe[q].y.im))
             || issue.vpe[q].ctrl.mirror) begin
@@ -532,6 +872,7 @@ module um_seq_tb;
         ctx_table[x].quarter = quarter;
         ctx_table[x].ring = stream_ring[0];
         ctx_table[x].phase = stream_phase[0];
+        ctx_table[x].mode = stream_mode[0];
         start_valid <= 1'b1;
         start <= '0;
         start.ctx <= CTX_W'(x);
@@ -539,7 +880,7 @@ module um_seq_tb;
         start.slot <= STAGE_SLOT_W'(slot);
         start.job <= JOB_ID_W'(job_counter);
         start.ring <= RING_W'(stream_ring[0]);
-        start.mode <= MODE_QRD;
+        start.mode <= (stream_mode[0] == 1) ? MODE_SQRD : MODE_QRD;
         start.order <= ORDER_W'(order);
         start.out_fmt <= OUT_B32;
         start.out_addr <= AXI_ADDR_W'(job_counter * 4096);
@@ -547,6 +888,7 @@ module um_seq_tb;
         void'(stream_case.pop_front());
         void'(stream_ring.pop_front());
         void'(stream_phase.pop_front());
+        void'(stream_mode.pop_front());
       end
     end
   endtask
@@ -615,9 +957,15 @@ module um_seq_tb;
         ctx_table[x].next_load = 0;
         ctx_table[x].next_store = 0;
         ctx_table[x].steps = 0;
+        ctx_table[x].decisions = 0;
+        for (int j = 0; j < 8; j++) begin
+          ctx_table[x].model_map[j] = j;
+          ctx_table[x].scalar_write[j] = -1;
+        end
         for (int e = 0; e < 64; e++) begin
           ctx_table[x].last_write[0][e] = -1;
           ctx_table[x].last_write[1][e] = -1;
+          ctx_table[x].last_write[2][e] = -1;
           ctx_table[x].r_seen[e] = 'x;
           ctx_table[x].q_seen[e] = 'x;
         end
@@ -638,11 +986,130 @@ module um_seq_tb;
         void'(stream_case.pop_front());
         void'(stream_ring.pop_front());
         void'(stream_phase.pop_front());
+        void'(stream_mode.pop_front());
       end
 
       if (busy_now > busy_peak) busy_peak = busy_now;
     end
   endtask
+
+  // Value of an internal float
+  function automatic real part_value(logic [26:0] part);
+    real value;
+    if (part[25:18] == 0) return 0.0;
+    value = (1.0 + real'(part[17:0]) / 262144.0) * (2.0 ** (int'(part[25:18]) - 127));
+    return part[26] ? -value : value;
+  endfunction
+
+  // Largest error of Q times the value memory against the input, over the
+  // largest input part. For sorted QRD the value memory holds R with its
+  // columns in original order, so the same product gives A.
+  function automatic real factor_error(int x);
+    int  c;
+    int  n;
+    real worst;
+    real scale;
+    c = ctx_table[x].case_index;
+    n = ctx_table[x].order;
+    worst = 0.0;
+    scale = 0.0;
+    for (int e = 0; e < n * n; e++) begin
+      real re;
+      real im;
+      re = part_value(case_in[c][e][26:0]);
+      im = part_value(case_in[c][e][53:27]);
+      if (re < 0) re = -re;
+      if (im < 0) im = -im;
+      if (re > scale) scale = re;
+      if (im > scale) scale = im;
+    end
+    for (int r = 0; r < n; r++) begin
+      for (int col = 0; col < n; col++) begin
+        real sum_re;
+        real sum_im;
+        real error;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int i = 0; i < n; i++) begin
+          real q_re;
+          real q_im;
+          real v_re;
+          real v_im;
+          q_re = part_value(ctx_table[x].q_seen[r * n + i][26:0]);
+          q_im = part_value(ctx_table[x].q_seen[r * n + i][53:27]);
+          v_re = part_value(ctx_table[x].r_seen[i * n + col][26:0]);
+          v_im = part_value(ctx_table[x].r_seen[i * n + col][53:27]);
+          sum_re += q_re * v_re - q_im * v_im;
+          sum_im += q_re * v_im + q_im * v_re;
+        end
+        error = sum_re - part_value(case_in[c][r * n + col][26:0]);
+        if (error < 0) error = -error;
+        if (error > worst) worst = error;
+        error = sum_im - part_value(case_in[c][r * n + col][53:27]);
+        if (error < 0) error = -error;
+        if (error > worst) worst = error;
+      end
+    end
+    return (scale > 0.0) ? worst / scale : worst;
+  endfunction
+
+  // Sorted R: zero below the diagonal in pivot order, real non-negative diagonal
+  function automatic int sorted_shape_errors(int x);
+    int n;
+    int errors_seen;
+    n = ctx_table[x].order;
+    errors_seen = 0;
+    for (int j = 0; j < n; j++) begin
+      int col;
+      logic [53:0] diagonal;
+      col = ctx_table[x].model_map[j];
+      diagonal = ctx_table[x].r_seen[j * n + col];
+      if (diagonal[53:27] !== '0 || diagonal[26]) errors_seen++;
+      for (int r = j + 1; r < n; r++) begin
+        if (ctx_table[x].r_seen[r * n + col] !== '0) errors_seen++;
+      end
+    end
+    return errors_seen;
+  endfunction
+
+  // Follow the pivot choices on the write data
+  // The choice is made here again from the written norms, so that the map of
+  // the model does not depend on the pivot unit.
+  always @(posedge clk) begin
+    if (rst_n && wb_data.valid && wb_data.decide) begin
+      int x;
+      int j;
+      int n;
+      int best;
+      x = int'(wb_data.ctx);
+      j = ctx_table[x].decisions;
+      n = ctx_table[x].order;
+      best = -1;
+      if (ctx_table[x].mode != 1) fail($sformatf("ctx %0d: decision in a QRD job", x));
+      for (int c = 0; c < SCALAR_BANKS; c++) begin
+        bit expected;
+        expected = 1'b0;
+        for (int i = j; i < n; i++) begin
+          if (ctx_table[x].model_map[i] == c) expected = 1'b1;
+        end
+        if ((wb_data.scalar[c].en && wb_data.scalar[c].hi == 0) != expected) begin
+          fail($sformatf("ctx %0d: choice %0d has norm %0d written %0b, expected %0b", x, j, c,
+                         wb_data.scalar[c].en, expected));
+        end
+        if (expected && (best < 0 || wb_data.scalar[c].data[25:0] < wb_data.scalar[best].data[25:0])) begin
+          best = c;
+        end
+      end
+      if (best >= 0) begin
+        int from;
+        from = position_of(x, best);
+        ctx_table[x].model_map[from] = ctx_table[x].model_map[j];
+        ctx_table[x].model_map[j] = best;
+      end
+      ctx_table[x].decisions++;
+      sorted_choices++;
+    end
+  end
 
   // Store unit: reservation, store steps and aborted jobs
   task automatic store_unit();
@@ -653,6 +1120,26 @@ module um_seq_tb;
         if (!ctx_table[x].busy || ctx_table[x].resv_done) fail($sformatf("bad reservation for %0d", x));
         if (int'(resv.order) != ctx_table[x].order || int'(resv.job) != (ctx_table[x].job % 128)) begin
           fail($sformatf("reservation fields of context %0d", x));
+        end
+        if (ctx_table[x].mode == 1) begin
+          um_perm_t perm;
+          perm = '0;
+          for (int j = 0; j < ctx_table[x].order; j++) perm[3 * j +: 3] = 3'(ctx_table[x].model_map[j]);
+          if (resv.perm !== sorted_perm[ctx_table[x].case_index]) begin
+            fail($sformatf("ctx %0d case %0d: perm %h, the model gives %h", x,
+                           ctx_table[x].case_index, resv.perm,
+                           sorted_perm[ctx_table[x].case_index]));
+          end
+          if (resv.mode != MODE_SQRD || resv.perm !== perm) begin
+            fail($sformatf("ctx %0d: reservation mode %0d perm %h, expected %h", x, resv.mode,
+                           resv.perm, perm));
+          end
+          if (ctx_table[x].decisions != ctx_table[x].order - 1) begin
+            fail($sformatf("ctx %0d: %0d pivot choices for order %0d", x, ctx_table[x].decisions,
+                           ctx_table[x].order));
+          end
+        end else if (resv.mode != MODE_QRD || resv.perm !== '0) begin
+          fail($sformatf("ctx %0d: QRD reservation with mode %0d perm %h", x, resv.mode, resv.perm));
         end
         ctx_table[x].resv_done = 1'b1;
       end
@@ -685,23 +1172,58 @@ module um_seq_tb;
         if (store_tag.last) begin
           int c;
           int mismatches;
+          real error;
           c = ctx_table[x].case_index;
           mismatches = 0;
-          for (int e = 0; e < order * order; e++) begin
-            if (ctx_table[x].r_seen[e] !== case_r[c][e] || ctx_table[x].q_seen[e] !== case_q[c][e]) begin
-              if (mismatches < 3) begin
-                $display("um_seq_tb: case %0d N=%0d element %0d: R %h expected %h, Q %h expected %h",
-                         c, order, e, ctx_table[x].r_seen[e], case_r[c][e],
-                         ctx_table[x].q_seen[e], case_q[c][e]);
-              end
-              mismatches++;
-            end
+          error = factor_error(x);
+          factor_checked++;
+          if (error > factor_worst) factor_worst = error;
+          if (error > 1.0 / 512.0) begin
+            fail($sformatf("case %0d (N=%0d, mode %0d): Q R misses the input by %g", c, order,
+                           ctx_table[x].mode, error));
           end
-          if (mismatches != 0) begin
-            fail($sformatf("case %0d (N=%0d): %0d elements differ from the model", c, order,
-                           mismatches));
+          if (ctx_table[x].mode == 1) begin
+            mismatches = sorted_shape_errors(x);
+            if (mismatches != 0) begin
+              fail($sformatf("case %0d (N=%0d): sorted R has %0d elements out of shape", c, order,
+                             mismatches));
+            end else begin
+              sorted_checked++;
+            end
+            mismatches = 0;
+            for (int e = 0; e < order * order; e++) begin
+              if (ctx_table[x].r_seen[e] !== sorted_r[c][e] || ctx_table[x].q_seen[e] !== sorted_q[c][e]) begin
+                if (mismatches < 3) begin
+                  $display("um_seq_tb: sorted case %0d N=%0d element %0d: V %h expected %h, Q %h expected %h",
+                           c, order, e, ctx_table[x].r_seen[e], sorted_r[c][e],
+                           ctx_table[x].q_seen[e], sorted_q[c][e]);
+                end
+                mismatches++;
+              end
+            end
+            if (mismatches != 0) begin
+              fail($sformatf("sorted case %0d (N=%0d): %0d elements differ from the model", c,
+                             order, mismatches));
+            end else begin
+              sorted_matched++;
+            end
           end else begin
-            jobs_matched++;
+            for (int e = 0; e < order * order; e++) begin
+              if (ctx_table[x].r_seen[e] !== case_r[c][e] || ctx_table[x].q_seen[e] !== case_q[c][e]) begin
+                if (mismatches < 3) begin
+                  $display("um_seq_tb: case %0d N=%0d element %0d: R %h expected %h, Q %h expected %h",
+                           c, order, e, ctx_table[x].r_seen[e], case_r[c][e],
+                           ctx_table[x].q_seen[e], case_q[c][e]);
+                end
+                mismatches++;
+              end
+            end
+            if (mismatches != 0) begin
+              fail($sformatf("case %0d (N=%0d): %0d elements differ from the model", c, order,
+                             mismatches));
+            end else begin
+              jobs_matched++;
+            end
           end
           ctx_table[x].stored = 1'b1;
           jobs_stored++;
@@ -752,6 +1274,28 @@ module um_seq_tb;
     end
   end
 
+  // Aborts of contexts that wait for a pivot choice
+  // In the choice phase ring 2 aborts for one cycle as soon as one of its
+  // contexts waits for a choice, at most every 150 cycles.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int x = 0; x < NUM_CTX; x++) begin
+        if (u_seq.abort_now[x] && u_seq.phase_q[x] == PH_DECIDE) decide_aborts++;
+      end
+      if (choice_aborts && ring_aborting[2]) begin
+        ring_aborting[2] <= 1'b0;
+      end else if (choice_aborts && cycle - last_pulse > 150) begin
+        for (int x = 0; x < NUM_CTX; x++) begin
+          if (u_seq.phase_q[x] == PH_DECIDE && ctx_table[x].busy && ctx_table[x].ring == 2
+              && !ring_aborting[2]) begin
+            ring_aborting[2] <= 1'b1;
+            last_pulse = cycle;
+          end
+        end
+      end
+    end
+  end
+
   // Cycle count and occupancy
   always @(posedge clk) begin
     if (rst_n) begin
@@ -781,6 +1325,9 @@ module um_seq_tb;
     int    order_index [$];
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/seq_qrd.hex";
     read_cases(path);
+    if (!$value$plusargs("sorted=%s", path)) path = "dv/tests/cases/seq_sqrd.hex";
+    read_sorted(path);
+    build_sorted();
     ring_aborting = '0;
     load_data = '0;
     for (int x = 0; x < NUM_CTX; x++) ctx_table[x].busy = 1'b0;
@@ -800,10 +1347,26 @@ module um_seq_tb;
         stream_case.push_back(order_index[i]);
         stream_ring.push_back(i % 4);
         stream_phase.push_back(1);
+        stream_mode.push_back(0);
       end
     end
     $display("um_seq_tb: mixed orders, %0d jobs", stream_case.size());
     wait_idle("mixed orders");
+
+    // Sorted QRD of every order, then sorted and plain QRD interleaved
+    for (int pass = 0; pass < 2; pass++) begin
+      order_index.delete();
+      for (int j = 0; j < main_jobs; j++) order_index.push_back(j);
+      if (pass == 1) order_index.shuffle();
+      foreach (order_index[i]) begin
+        stream_case.push_back(order_index[i]);
+        stream_ring.push_back(i % 4);
+        stream_phase.push_back(5);
+        stream_mode.push_back((pass == 0 || i % 2 == 0) ? 1 : 0);
+      end
+    end
+    $display("um_seq_tb: sorted QRD, %0d jobs", stream_case.size());
+    wait_idle("sorted QRD");
 
     // 4x4 batch at full rate
     for (int r = 0; r < BATCH_REPEAT; r++) begin
@@ -811,6 +1374,7 @@ module um_seq_tb;
         stream_case.push_back(main_jobs + j);
         stream_ring.push_back(j % 4);
         stream_phase.push_back(2);
+        stream_mode.push_back(0);
       end
     end
     $display("um_seq_tb: 4x4 batch, %0d jobs", stream_case.size());
@@ -821,6 +1385,7 @@ module um_seq_tb;
       stream_case.push_back(j);
       stream_ring.push_back(j % 4);
       stream_phase.push_back(3);
+      stream_mode.push_back(j % 2);
     end
     resv_percent = 20;
     fork
@@ -836,12 +1401,28 @@ module um_seq_tb;
     $display("um_seq_tb: abort of ring 2, %0d jobs", stream_case.size());
     wait_idle("abort");
 
+    // Aborts while contexts wait for a pivot choice
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int j = 0; j < main_jobs; j++) begin
+        if (case_order[j] < 3) continue;
+        stream_case.push_back(j);
+        stream_ring.push_back((j + pass) % 4);
+        stream_phase.push_back(3);
+        stream_mode.push_back(1);
+      end
+    end
+    choice_aborts = 1'b1;
+    $display("um_seq_tb: aborts during pivot choices, %0d jobs", stream_case.size());
+    wait_idle("aborts during pivot choices");
+    choice_aborts = 1'b0;
+
     // Reset in mid-traffic, then a start in the first cycle after it
     resv_percent = 70;
     for (int j = 0; j < main_jobs; j++) begin
       stream_case.push_back(j);
       stream_ring.push_back(j % 4);
       stream_phase.push_back(4);
+      stream_mode.push_back(0);
     end
     $display("um_seq_tb: reset under traffic, %0d jobs", stream_case.size());
     repeat (300) @(posedge clk);
@@ -852,6 +1433,7 @@ module um_seq_tb;
     stream_case.delete();
     stream_ring.delete();
     stream_phase.delete();
+    stream_mode.delete();
     for (int x = 0; x < NUM_CTX; x++) ctx_table[x].busy = 1'b0;
     for (int q = 0; q < NUM_QUARTERS; q++) quarter_busy[q] = 1'b0;
     for (int s = 0; s < STAGE_SLOTS; s++) slot_busy[s] = 1'b0;
@@ -862,6 +1444,7 @@ module um_seq_tb;
       stream_case.push_back(j);
       stream_ring.push_back(j % 4);
       stream_phase.push_back(4);
+      stream_mode.push_back(0);
     end
     present_in_reset = 1'b1;
     repeat (4) begin
@@ -894,6 +1477,15 @@ module um_seq_tb;
              steps_checked, groups_checked, min_dependence);
     $display("um_seq_tb: %0d jobs matched the model bit for bit, %0d aborted, %0d cut by reset",
              jobs_matched, jobs_aborted, jobs_reset);
+    $display("um_seq_tb: %0d sorted QRD jobs in shape, %0d matched the model bit for bit, %0d sorted groups, %0d pivot choices",
+             sorted_checked, sorted_matched, sorted_groups, sorted_choices);
+    $display("um_seq_tb: %0d factorizations within 2^-9, worst %g", factor_checked,
+             factor_worst);
+    $display("um_seq_tb: %0d contexts aborted while waiting for a pivot choice", decide_aborts);
+    if (sorted_checked == 0 || sorted_matched != sorted_checked) begin
+      fail("sorted QRD jobs missing or not matching the model");
+    end
+    if (decide_aborts == 0) fail("no context was aborted while waiting for a pivot choice");
     $display("um_seq_tb: 4x4 batch of %0d: %0.2f steps per matrix, %0.1f contexts busy on average, peak %0d",
              batch_done, real'(batch_steps) / batch_done, real'(busy_sum) / busy_cycles, busy_peak);
     $display("um_seq_tb: 4x4 batch: %0.2f cycles per matrix from first to last store, %0.2f from first start to last store",

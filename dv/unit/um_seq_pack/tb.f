@@ -1,0 +1,4 @@
+rtl/um_pkg.sv
+rtl/um_step_pkg.sv
+rtl/um_seq_pack.sv
+dv/unit/um_seq_pack/um_seq_pack_tb.sv

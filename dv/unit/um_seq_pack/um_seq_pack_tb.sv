@@ -1,0 +1,487 @@
+// Step packer testbench
+
+module um_seq_pack_tb;
+
+  import um_pkg::*;
+  import um_step_pkg::*;
+
+  localparam int JOBS_PER_ORDER = 40;
+  localparam int LANES = 8;
+  localparam longint WATCHDOG = 2000000;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic             in_valid;
+  um_ctx_id_t       in_ctx;
+  um_gen_t          in_gen;
+  um_map_t          in_map;
+  logic       [3:0] in_order;
+  logic             in_wide;
+  logic             out_valid;
+  um_ctx_id_t       out_ctx;
+  um_packed_t       out_packed;
+  um_gen_t          out_gen;
+
+  um_seq_pack u_pack (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .valid_i  (in_valid),
+    .ctx_i    (in_ctx),
+    .gen_i    (in_gen),
+    .map_i    (in_map),
+    .order_i  (in_order),
+    .wide_i   (in_wide),
+    .valid_o  (out_valid),
+    .ctx_o    (out_ctx),
+    .packed_o (out_packed),
+    .gen_o    (out_gen)
+  );
+
+  // Reference group, in positions
+  typedef struct {
+    int kind;
+    int k;
+    int s;
+    int t;
+  } group_t;
+
+  // One job on a lane
+  typedef struct {
+    bit      busy;
+    bit      waiting;
+    int      order;
+    int      mode;
+    int      map [8];
+    um_gen_t gen;
+    group_t  groups [$];
+    int      next;
+    int      choices;
+    int      steps;
+  } lane_t;
+
+  lane_t  lanes [LANES];
+  longint cycle = 0;
+  int     errors = 0;
+  int     jobs_done = 0;
+  int     steps_checked = 0;
+  int     groups_checked = 0;
+  int     full_steps = 0;
+  int     choices_made = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) $error("um_seq_pack_tb: cycle %0d: %s", cycle, text);
+  endtask
+
+  // Pairs of the R2Z tree over a row list starting at first
+  function automatic void tree_pairs(int first, int order, ref group_t pairs [$], input int kind,
+                                     input int last_kind);
+    int list [$];
+    int next [$];
+    group_t group;
+    for (int r = first; r < order; r++) list.push_back(r);
+    while (list.size() > 1) begin
+      int carry;
+      carry = list.size() % 2;
+      next.delete();
+      if (carry != 0) next.push_back(list[0]);
+      for (int i = 0; i < list.size() / 2; i++) begin
+        int a;
+        int b;
+        int want;
+        a = list[2 * i + carry];
+        b = list[2 * i + carry + 1];
+        want = (next.size() % 2 == 0) ? (first % 2) : (1 - first % 2);
+        group.kind = kind;
+        group.k = first;
+        if (a % 2 == want) begin
+          group.s = a;
+          group.t = b;
+        end else begin
+          group.s = b;
+          group.t = a;
+        end
+        next.push_back(group.s);
+        pairs.push_back(group);
+      end
+      list = next;
+    end
+    if (pairs.size() > 0) pairs[pairs.size() - 1].kind = last_kind;
+  endfunction
+
+  // Whole groups of a mode and order
+  // Kind 8 marks a pivot choice.
+  function automatic void build_sequence(int mode, int order, ref group_t groups [$]);
+    group_t group;
+    group_t pairs [$];
+    groups.delete();
+    if (mode == 1) begin
+      for (int r = 0; r < order; r++) begin
+        group = '{kind: 2, k: 0, s: r, t: r};
+        groups.push_back(group);
+      end
+      pairs.delete();
+      tree_pairs(0, order, pairs, 3, 4);
+      foreach (pairs[i]) begin
+        pairs[i].k = 0;
+        groups.push_back(pairs[i]);
+      end
+      group = '{kind: 8, k: 0, s: 0, t: 0};
+      groups.push_back(group);
+    end
+    for (int k = 0; k < order; k++) begin
+      for (int r = k; r < order; r++) begin
+        group = '{kind: 0, k: k, s: r, t: r};
+        groups.push_back(group);
+      end
+      pairs.delete();
+      tree_pairs(k, order, pairs, 1, 1);
+      foreach (pairs[i]) groups.push_back(pairs[i]);
+      if (mode == 1 && k + 3 <= order) begin
+        for (int kind = 5; kind <= 7; kind++) begin
+          group = '{kind: kind, k: k, s: k, t: k};
+          groups.push_back(group);
+        end
+        group = '{kind: 8, k: k + 1, s: 0, t: 0};
+        groups.push_back(group);
+      end
+    end
+  endfunction
+
+  // Bank of element (r, c) by the layout table of the compute core
+  function automatic int bank_of(int r, int c, int order);
+    if (order <= 4) return 4 * r + c;
+    return ((r + c) % 8) + 8 * (r % 2);
+  endfunction
+
+  // First position that a group names
+  function automatic int first_position(group_t group);
+    if (group.kind >= 2 && group.kind <= 4) return 0;
+    if (group.kind >= 5) return group.k + 1;
+    return group.k;
+  endfunction
+
+  // Resources of a reference group through the map
+  typedef struct {
+    int vpes;
+    int bpes;
+    bit vbank [16];
+    bit lbank [16];
+    bit pbank [16];
+    bit sbank [8];
+    bit touch [64];
+    bit scalar [8];
+  } usage_t;
+
+  function automatic usage_t empty_usage();
+    usage_t usage;
+    usage.vpes = 0;
+    usage.bpes = 0;
+    for (int b = 0; b < 16; b++) begin
+      usage.vbank[b] = 0;
+      usage.lbank[b] = 0;
+      usage.pbank[b] = 0;
+    end
+    for (int e = 0; e < 64; e++) usage.touch[e] = 0;
+    for (int c = 0; c < 8; c++) begin
+      usage.sbank[c] = 0;
+      usage.scalar[c] = 0;
+    end
+    return usage;
+  endfunction
+
+  function automatic usage_t usage_of(group_t group, int order, int map [8]);
+    usage_t usage;
+    int     rows [$];
+    int     first;
+    usage = empty_usage();
+    for (int b = 0; b < 16; b++) begin
+      usage.vbank[b] = 0;
+      usage.lbank[b] = 0;
+      usage.pbank[b] = 0;
+    end
+    for (int e = 0; e < 64; e++) usage.touch[e] = 0;
+    for (int c = 0; c < 8; c++) begin
+      usage.sbank[c] = 0;
+      usage.scalar[c] = 0;
+    end
+    first = first_position(group);
+    rows.push_back(group.s);
+    if (group.kind == 1 || group.kind == 3 || group.kind == 4) rows.push_back(group.t);
+    case (group.kind)
+      0: begin
+        usage.vpes = order - group.k;
+        usage.bpes = order;
+      end
+      1: begin
+        usage.vpes = 2 * (order - group.k) - 1;
+        usage.bpes = 2 * order;
+      end
+      default: begin
+        usage.vpes = order - first;
+        usage.bpes = 0;
+      end
+    endcase
+    foreach (rows[i]) begin
+      for (int j = first; j < order; j++) begin
+        int c;
+        c = map[j];
+        usage.touch[rows[i] * 8 + c] = 1;
+        case (group.kind)
+          0, 1: usage.vbank[bank_of(rows[i], c, order)] = 1;
+          2, 5: begin
+            usage.vbank[bank_of(rows[i], c, order)] = 1;
+            usage.pbank[bank_of(rows[i], c, order)] = 1;
+          end
+          default: usage.pbank[bank_of(rows[i], c, order)] = 1;
+        endcase
+        if (group.kind == 4 || group.kind == 6 || group.kind == 7) begin
+          usage.sbank[c] = 1;
+          usage.scalar[c] = 1;
+        end
+      end
+      if (group.kind <= 1) begin
+        for (int i2 = 0; i2 < order; i2++) usage.lbank[bank_of(i2, rows[i], order)] = 1;
+      end
+    end
+    return usage;
+  endfunction
+
+  // Does a group fit beside the claims so far
+  function automatic bit fits_with(usage_t usage, usage_t claimed, int vused, int bused);
+    if (vused + usage.vpes > NUM_VPE || bused + usage.bpes > NUM_BPE) return 0;
+    for (int b = 0; b < 16; b++) begin
+      if ((usage.vbank[b] && claimed.vbank[b]) || (usage.lbank[b] && claimed.lbank[b])
+          || (usage.pbank[b] && claimed.pbank[b])) return 0;
+    end
+    for (int c = 0; c < 8; c++) begin
+      if ((usage.sbank[c] && claimed.sbank[c]) || (usage.scalar[c] && claimed.scalar[c])) return 0;
+    end
+    for (int e = 0; e < 64; e++) begin
+      if (usage.touch[e] && claimed.touch[e]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic void claim(ref usage_t claimed, input usage_t usage);
+    for (int b = 0; b < 16; b++) begin
+      claimed.vbank[b] |= usage.vbank[b];
+      claimed.lbank[b] |= usage.lbank[b];
+      claimed.pbank[b] |= usage.pbank[b];
+    end
+    for (int c = 0; c < 8; c++) begin
+      claimed.sbank[c] |= usage.sbank[c];
+      claimed.scalar[c] |= usage.scalar[c];
+    end
+    for (int e = 0; e < 64; e++) claimed.touch[e] |= usage.touch[e];
+  endfunction
+
+  // Start a job on a lane with a random column map
+  task automatic start_job(int lane, int order, int mode);
+    int shuffled [$];
+    lanes[lane].busy = 1;
+    lanes[lane].waiting = 0;
+    lanes[lane].order = order;
+    lanes[lane].mode = mode;
+    for (int j = 0; j < order; j++) shuffled.push_back(j);
+    shuffled.shuffle();
+    for (int j = 0; j < 8; j++) lanes[lane].map[j] = (j < order) ? shuffled[j] : j;
+    lanes[lane].gen = gen_start(mode == 1 ? MODE_SQRD : MODE_QRD);
+    build_sequence(mode, order, lanes[lane].groups);
+    lanes[lane].next = 0;
+    lanes[lane].choices = 0;
+    lanes[lane].steps = 0;
+  endtask
+
+  // Check one packed step of a lane
+  task automatic check_step(int lane);
+    usage_t claimed;
+    int     vused;
+    int     bused;
+    int     count;
+    int     order;
+    bit     touch [64];
+    order = lanes[lane].order;
+    claimed = empty_usage();
+    vused = 0;
+    bused = 0;
+    count = int'(out_packed.count);
+    steps_checked++;
+    lanes[lane].steps++;
+    for (int e = 0; e < 64; e++) touch[e] = 0;
+    if (!out_packed.valid || out_packed.kind != STEP_COMPUTE || count < 1 || count > MAX_GROUPS) begin
+      fail($sformatf("lane %0d: step with %0d groups, valid %0b", lane, count, out_packed.valid));
+      return;
+    end
+    if (count == MAX_GROUPS) full_steps++;
+
+    // Groups in groups order, each exactly once
+    for (int g = 0; g < count; g++) begin
+      group_t want;
+      usage_t usage;
+      um_group_t got;
+      got = out_packed.group[g];
+      if (lanes[lane].next >= lanes[lane].groups.size()) begin
+        fail($sformatf("lane %0d: group beyond the groups", lane));
+        return;
+      end
+      want = lanes[lane].groups[lanes[lane].next];
+      if (want.kind == 8) begin
+        fail($sformatf("lane %0d: group packed across a pivot choice", lane));
+        return;
+      end
+      if (int'(got.kind) != want.kind || int'(got.k) != want.k || int'(got.s) != want.s
+          || ((want.kind == 1 || want.kind == 3 || want.kind == 4) && int'(got.t) != want.t)) begin
+        fail($sformatf("lane %0d N=%0d mode %0d: group %0d is %0d(%0d,%0d,%0d), expected %0d(%0d,%0d,%0d)",
+                       lane, order, lanes[lane].mode, lanes[lane].next, got.kind, got.s, got.t,
+                       got.k, want.kind, want.s, want.t, want.k));
+      end
+      usage = usage_of(want, order, lanes[lane].map);
+      if (!fits_with(usage, claimed, vused, bused)) begin
+        fail($sformatf("lane %0d N=%0d: group %0d shares a bank, element or PE in its step", lane,
+                       order, lanes[lane].next));
+      end
+      if (int'(out_packed.vbase[g]) != vused || int'(out_packed.bbase[g]) != bused) begin
+        fail($sformatf("lane %0d: group %0d PE bases %0d %0d, expected %0d %0d", lane, g,
+                       out_packed.vbase[g], out_packed.bbase[g], vused, bused));
+      end
+      claim(claimed, usage);
+      vused += usage.vpes;
+      bused += usage.bpes;
+      for (int e = 0; e < 64; e++) touch[e] |= usage.touch[e];
+      lanes[lane].next++;
+      groups_checked++;
+    end
+    if (vused > NUM_VPE || bused > NUM_BPE) fail($sformatf("lane %0d: PEs over-subscribed", lane));
+    for (int e = 0; e < 64; e++) begin
+      if (out_packed.touch[e] != touch[e]) begin
+        fail($sformatf("lane %0d: touched element %0d is %0b, expected %0b", lane, e,
+                       out_packed.touch[e], touch[e]));
+        break;
+      end
+    end
+
+    // The step stops only at a group that does not fit
+    if (count < MAX_GROUPS && lanes[lane].next < lanes[lane].groups.size()) begin
+      group_t after;
+      after = lanes[lane].groups[lanes[lane].next];
+      if (after.kind != 8 && fits_with(usage_of(after, order, lanes[lane].map), claimed, vused, bused)) begin
+        fail($sformatf("lane %0d N=%0d: step stopped before group %0d, which fits", lane, order,
+                       lanes[lane].next));
+      end
+    end
+
+    // End of groups and pivot choices
+    if (lanes[lane].next >= lanes[lane].groups.size()) begin
+      if (!out_packed.done || out_gen.seg != SEG_DONE) fail($sformatf("lane %0d: end not flagged", lane));
+      lanes[lane].busy = 0;
+      jobs_done++;
+    end else if (lanes[lane].groups[lanes[lane].next].kind == 8) begin
+      int position;
+      int from;
+      int held;
+      position = lanes[lane].groups[lanes[lane].next].k;
+      if (!out_packed.decide || out_gen.seg != SEG_DECIDE || int'(out_gen.k) != position) begin
+        fail($sformatf("lane %0d: pivot choice %0d not flagged", lane, position));
+      end
+      // Choose any remaining column, as the pivot unit might
+      from = $urandom_range(order - 1, position);
+      held = lanes[lane].map[position];
+      lanes[lane].map[position] = lanes[lane].map[from];
+      lanes[lane].map[from] = held;
+      lanes[lane].next++;
+      lanes[lane].choices++;
+      choices_made++;
+      lanes[lane].gen = gen_resume(out_gen);
+    end else begin
+      if (out_packed.done || out_packed.decide) fail($sformatf("lane %0d: early end or choice", lane));
+      lanes[lane].gen = out_gen;
+    end
+  endtask
+
+  // Feed the packer from every lane that is not in flight
+  initial begin
+    int queue_order [$];
+    int queue_mode [$];
+    int lane_ptr;
+    in_valid = 1'b0;
+    for (int l = 0; l < LANES; l++) lanes[l].busy = 0;
+    for (int n = ORDER_MIN; n <= ORDER_MAX; n++) begin
+      for (int j = 0; j < JOBS_PER_ORDER; j++) begin
+        queue_order.push_back(n);
+        queue_mode.push_back(j % 2);
+      end
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+    $display("um_seq_pack_tb: %0d jobs of orders %0d to %0d, QRD and sorted QRD, random maps",
+             queue_order.size(), ORDER_MIN, ORDER_MAX);
+    lane_ptr = 0;
+    while (queue_order.size() > 0 || lanes[0].busy || lanes[1].busy || lanes[2].busy
+           || lanes[3].busy || lanes[4].busy || lanes[5].busy || lanes[6].busy || lanes[7].busy) begin
+      int chosen;
+      @(negedge clk);
+      chosen = -1;
+      for (int i = 0; i < LANES; i++) begin
+        int l;
+        l = (lane_ptr + i) % LANES;
+        if (!lanes[l].busy && queue_order.size() > 0) begin
+          start_job(l, queue_order.pop_front(), queue_mode.pop_front());
+        end
+        if (chosen < 0 && lanes[l].busy && !lanes[l].waiting && $urandom_range(3) != 0) chosen = l;
+      end
+      lane_ptr = (lane_ptr + 1) % LANES;
+      in_valid = (chosen >= 0);
+      if (chosen >= 0) begin
+        lanes[chosen].waiting = 1;
+        in_ctx = CTX_W'(chosen);
+        in_gen = lanes[chosen].gen;
+        for (int j = 0; j < 8; j++) in_map[j] = 3'(lanes[chosen].map[j]);
+        in_order = 4'(lanes[chosen].order);
+        in_wide = (lanes[chosen].order > 4);
+      end else begin
+        in_ctx = 'x;
+        in_gen = 'x;
+        in_map = 'x;
+        in_order = 'x;
+        in_wide = 'x;
+      end
+    end
+    @(negedge clk);
+    in_valid = 1'b0;
+    repeat (10) @(posedge clk);
+    $display("um_seq_pack_tb: %0d jobs, %0d steps and %0d groups checked, %0d steps of four groups, %0d pivot choices",
+             jobs_done, steps_checked, groups_checked, full_steps, choices_made);
+    if (jobs_done != (ORDER_MAX - ORDER_MIN + 1) * JOBS_PER_ORDER) fail("jobs left unfinished");
+    if (full_steps == 0) fail("no step took four groups");
+    if (errors == 0) $display("um_seq_pack_tb: PASS");
+    else $display("um_seq_pack_tb: FAIL, %0d errors", errors);
+    $finish;
+  end
+
+  // Check every packed step
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle <= cycle + 1;
+      if (cycle > WATCHDOG) begin
+        $error("um_seq_pack_tb: watchdog after %0d cycles", cycle);
+        $finish;
+      end
+      if (out_valid) begin
+        int lane;
+        lane = int'(out_ctx);
+        if (lane >= LANES || !lanes[lane].waiting) begin
+          fail($sformatf("packed step for lane %0d that asked for none", lane));
+        end else begin
+          check_step(lane);
+          lanes[lane].waiting = 0;
+        end
+      end
+    end
+  end
+
+endmodule
