@@ -17,7 +17,7 @@ DV_DIR = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(DV_DIR, "model"))
 
 from tb.env import MdpEnv, OKAY, SLVERR, DECERR  # noqa: E402,F401
-from um_model import fp, job, ring  # noqa: E402,F401
+from um_model import fp, job, ring, sqrd  # noqa: E402,F401
 
 LONG = os.environ.get("UM_LONG", "0") not in ("", "0")
 SCALE = 4 if LONG else 1
@@ -1052,6 +1052,8 @@ class Bench:
         value, left = job.decode_region(outcome.region, desc.mode, desc.order, desc.out_fmt)
         reference = job.words_to_numpy(outcome.words, outcome.scale)
         n = desc.order
+        if desc.mode == job.MODE_SQRD:
+            reference = reference[:, sqrd.decode_perm(outcome.record.perm, n)]
         bound = ACCURACY_BOUND if desc.out_fmt == job.OUT_B32 else HALF_BOUND
         unitarity = np.max(np.abs(left.conj().T @ left - np.eye(n)))
         norm = np.linalg.norm(reference)

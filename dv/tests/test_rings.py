@@ -29,7 +29,7 @@ def plan_weights(bench):
         for _ in range(160 * max(weight, 1)):
             desc = job.Descriptor(in_addr=bench.alloc(r, 64), out_addr=bench.alloc(r, 128),
                                   tag=0x7000_0000 | r << 24 | bench.rings[r].submitted,
-                                  mode=job.MODE_SQRD, order=2, in_fmt=job.IN_B16,
+                                  mode=job.MODE_GMD, order=2, in_fmt=job.IN_B16,
                                   out_fmt=job.OUT_B16)
             bench.add_descriptor(r, desc)
     return weights
