@@ -42,6 +42,7 @@ rtl/um_pe_value.sv
 rtl/um_pe_basis.sv
 rtl/um_pev.sv
 rtl/um_peb.sv
+rtl/um_pe_lock_check.sv
 rtl/um_st_resv.sv
 rtl/um_st_buf.sv
 rtl/um_st_cvt.sv

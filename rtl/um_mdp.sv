@@ -325,6 +325,13 @@ module um_mdp
       .out_o (bpe_out)
   );
 
+  um_pe_lock_check u_pe_lock_check (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .vpe_in_i(vpe_in),
+      .bpe_in_i(bpe_in)
+  );
+
   um_st u_st (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),

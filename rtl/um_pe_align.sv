@@ -10,6 +10,8 @@ module um_pe_align
     input  logic          quad_i,
     output um_fix_t       x_o,
     output um_fix_t       y_o,
+    output um_fix_t       neg_x_o,
+    output um_fix_t       neg_y_o,
     output logic    [7:0] ref_x_o,
     output logic    [7:0] ref_y_o,
     output logic          zero_o
@@ -96,20 +98,31 @@ module um_pe_align
 
   // Round, then apply sign and quadrant
   // Negating before the halving add folds the rounding and the negation into
-  // one increment: -((T + 1) >> 1) equals (~T + 1) >>> 1.
+  // one increment: -((T + 1) >> 1) equals (~T + 1) >>> 1. The negated pair
+  // is formed the same way, so it is exactly the negation of the result.
   logic [FIX_W-1:0] wide_x;
   logic [FIX_W-1:0] wide_y;
+  logic             flip_x;
+  logic             flip_y;
   logic [FIX_W-1:0] sum_x;
   logic [FIX_W-1:0] sum_y;
+  logic [FIX_W-1:0] neg_sum_x;
+  logic [FIX_W-1:0] neg_sum_y;
 
-  assign wide_x = FIX_W'(shifted_x_q2);
-  assign wide_y = FIX_W'(shifted_y_q2);
-  assign sum_x  = ((sign_x_q2 ^ quad_i) ? ~wide_x : wide_x) + FIX_W'(1);
-  assign sum_y  = ((sign_y_q2 ^ quad_i) ? ~wide_y : wide_y) + FIX_W'(1);
+  assign wide_x    = FIX_W'(shifted_x_q2);
+  assign wide_y    = FIX_W'(shifted_y_q2);
+  assign flip_x    = sign_x_q2 ^ quad_i;
+  assign flip_y    = sign_y_q2 ^ quad_i;
+  assign sum_x     = (flip_x ? ~wide_x : wide_x) + FIX_W'(1);
+  assign sum_y     = (flip_y ? ~wide_y : wide_y) + FIX_W'(1);
+  assign neg_sum_x = (flip_x ? wide_x : ~wide_x) + FIX_W'(1);
+  assign neg_sum_y = (flip_y ? wide_y : ~wide_y) + FIX_W'(1);
 
   always_ff @(posedge clk_i) begin
     x_o     <= {sum_x[FIX_W-1], sum_x[FIX_W-1:1]};
     y_o     <= {sum_y[FIX_W-1], sum_y[FIX_W-1:1]};
+    neg_x_o <= {neg_sum_x[FIX_W-1], neg_sum_x[FIX_W-1:1]};
+    neg_y_o <= {neg_sum_y[FIX_W-1], neg_sum_y[FIX_W-1:1]};
     ref_x_o <= ref_x_q2;
     ref_y_o <= ref_y_q2;
     zero_o  <= zero_q2;

@@ -19,10 +19,15 @@ module um_pe_basis
     um_pe_idx_t dir_pe;
   } ctrl_t;
 
+  localparam int unsigned LOCK_QUAD_STAGE = PE_QUAD_STAGE + PE_LOCK_LAG;
+  localparam int unsigned LOCK_ROT_STAGE = PE_ROT_STAGE + PE_LOCK_LAG;
+
   // Check the fixed stage layout
-  // Alignment applies the quadrant bit in its third stage, and the gain and
-  // normalization lanes take five stages after the last micro-rotation.
-  if (PE_QUAD_STAGE != 2 || PE_ROT_STAGE != 5 || L_PE != PE_ROT_STAGE + CORDIC_ITERS + 5)
+  // Every basis rotation runs at the lockstep lag. Alignment applies a stored
+  // quadrant bit in its third stage and a lockstep one a stage later, and the
+  // gain and normalization lanes take five stages after the last
+  // micro-rotation.
+  if (LOCK_QUAD_STAGE != 3 || LOCK_ROT_STAGE != 5 || L_PE != LOCK_ROT_STAGE + CORDIC_ITERS + 5)
   begin : g_layout_error
     $error("PE stage constants do not match the PE pipeline");
   end
@@ -59,15 +64,16 @@ module um_pe_basis
     word_q[2] <= word_q[1];
   end
 
-  // Pick quadrant bit at stage 2
+  // Apply stored quadrant bit in alignment
   logic quad;
 
-  assign quad = valid[PE_QUAD_STAGE] && (ctrl[PE_QUAD_STAGE].lock ? lock_dir_i[DIR_QUAD_BIT] : word_q[2][DIR_QUAD_BIT]);
-  assign lock_sel_o[DIR_QUAD_BIT] = ctrl[PE_QUAD_STAGE].dir_pe;
+  assign quad = valid[PE_QUAD_STAGE] && word_q[2][DIR_QUAD_BIT];
 
   // Align operands
   um_fix_t       align_x;
   um_fix_t       align_y;
+  um_fix_t       align_neg_x;
+  um_fix_t       align_neg_y;
   logic    [7:0] align_ref;
   logic    [7:0] align_ref_y;
   logic          align_zero;
@@ -80,6 +86,8 @@ module um_pe_basis
       .quad_i (quad),
       .x_o    (align_x),
       .y_o    (align_y),
+      .neg_x_o(align_neg_x),
+      .neg_y_o(align_neg_y),
       .ref_x_o(align_ref),
       .ref_y_o(align_ref_y),
       .zero_o (align_zero)
@@ -90,20 +98,29 @@ module um_pe_basis
 
   assign unused_align = {align_ref_y, align_zero};
 
+  // Take lockstep quadrant bit a stage after alignment
+  // The source's bit comes from its register, and a set bit picks the
+  // negated pair.
+  logic lock_quad;
+
+  assign lock_quad = valid[LOCK_QUAD_STAGE] && ctrl[LOCK_QUAD_STAGE].lock
+                     && lock_dir_i[DIR_QUAD_BIT];
+  assign lock_sel_o[DIR_QUAD_BIT] = ctrl[LOCK_QUAD_STAGE].dir_pe;
+
   // Delay to the rotation stage
-  um_fix_t    rot_x [CORDIC_ITERS+1];
-  um_fix_t    rot_y [CORDIC_ITERS+1];
-  logic [7:0] rot_ref [CORDIC_ITERS+1];
-  logic [DIR_W-1:0] rot_word [CORDIC_ITERS+1];
-  um_fix_t    align_x_q4;
-  um_fix_t    align_y_q4;
-  logic [7:0] align_ref_q4;
+  um_fix_t             rot_x        [CORDIC_ITERS+1];
+  um_fix_t             rot_y        [CORDIC_ITERS+1];
+  logic    [      7:0] rot_ref      [CORDIC_ITERS+1];
+  logic    [DIR_W-1:0] rot_word     [CORDIC_ITERS+1];
+  um_fix_t             align_x_q4;
+  um_fix_t             align_y_q4;
+  logic    [      7:0] align_ref_q4;
 
   always_ff @(posedge clk_i) begin
     word_q[3]    <= {quad, word_q[2][CORDIC_ITERS-1:0]};
     word_q[4]    <= word_q[3];
-    align_x_q4   <= align_x;
-    align_y_q4   <= align_y;
+    align_x_q4   <= lock_quad ? align_neg_x : align_x;
+    align_y_q4   <= lock_quad ? align_neg_y : align_y;
     align_ref_q4 <= align_ref;
     rot_x[0]     <= align_x_q4;
     rot_y[0]     <= align_y_q4;
@@ -117,31 +134,28 @@ module um_pe_basis
     logic  dir;
     logic  unused_z;
 
-    assign ctrl_i = ctrl[PE_ROT_STAGE+i];
-    assign dir = valid[PE_ROT_STAGE+i]
+    assign ctrl_i = ctrl[LOCK_ROT_STAGE+i];
+    assign dir = valid[LOCK_ROT_STAGE+i]
                  && (ctrl_i.lock ? (lock_dir_i[i] ^ ctrl_i.mirror) : rot_word[i][i]);
     assign lock_sel_o[i] = ctrl_i.dir_pe;
 
     um_pe_rot_stage #(
-        .STAGE     (i),
-        .HYPERBOLIC(1'b0),
+        .CIRC_SHIFT(i),
         .ANGLE_W   (1)
     ) u_stage (
-        .clk_i       (clk_i),
-        .x_i         (rot_x[i]),
-        .y_i         (rot_y[i]),
-        .z_i         (1'b0),
-        .dir_i       (dir),
-        .angle_dir_i (1'b0),
-        .hyp_i       (2'b00),
-        .double_i    (1'b0),
-        .hold_i      (1'b0),
-        .term_x_i    ('0),
-        .term_y_i    ('0),
-        .term_round_i(2'b00),
-        .x_o         (rot_x[i+1]),
-        .y_o         (rot_y[i+1]),
-        .z_o         (unused_z)
+        .clk_i      (clk_i),
+        .x_i        (rot_x[i]),
+        .y_i        (rot_y[i]),
+        .z_i        (1'b0),
+        .dir_i      (dir),
+        .angle_dir_i(1'b0),
+        .hyp_i      (2'b00),
+        .alt_i      (2'b00),
+        .double_i   (1'b0),
+        .hold_i     (3'b000),
+        .x_o        (rot_x[i+1]),
+        .y_o        (rot_y[i+1]),
+        .z_o        (unused_z)
     );
 
     always_ff @(posedge clk_i) begin

@@ -9,7 +9,6 @@ module um_pe_value
     input  um_dir_t                 lock_dir_i,
     output um_pe_idx_t  [DIR_W-1:0] lock_sel_o,
     output um_dir_t                 src_dir_o,
-    output um_dir_t                 dir_o,
     output um_vpe_out_t             out_o
 );
 
@@ -20,6 +19,76 @@ module um_pe_value
   localparam logic [1:0] KIND_CIRC = 2'd1;
   localparam logic [1:0] KIND_HYP = 2'd2;
   localparam logic [1:0] KIND_SUM = 2'd3;
+  localparam int unsigned CHAIN = CORDIC_ITERS + PE_LOCK_LAG;
+  localparam int unsigned LOCK_QUAD_STAGE = PE_QUAD_STAGE + PE_LOCK_LAG;
+
+  // Define shifts and angle tables
+  localparam int HYP_SHIFTS[CORDIC_ITERS] = '{
+      1,
+      2,
+      3,
+      4,
+      4,
+      5,
+      6,
+      7,
+      8,
+      9,
+      10,
+      11,
+      12,
+      13,
+      13,
+      14,
+      15,
+      16,
+      17,
+      18
+  };
+  localparam int ATAN[CORDIC_ITERS] = '{
+      3294199,
+      1944679,
+      1027515,
+      521583,
+      261803,
+      131029,
+      65531,
+      32767,
+      16384,
+      8192,
+      4096,
+      2048,
+      1024,
+      512,
+      256,
+      128,
+      64,
+      32,
+      16,
+      8
+  };
+  localparam int ATANH[CORDIC_ITERS] = '{
+      2303957,
+      1071279,
+      527045,
+      262486,
+      262486,
+      131115,
+      65541,
+      32769,
+      16384,
+      8192,
+      4096,
+      2048,
+      1024,
+      512,
+      512,
+      256,
+      128,
+      64,
+      32,
+      16
+  };
 
   typedef struct packed {
     um_pe_op_e  op;
@@ -30,9 +99,11 @@ module um_pe_value
   } ctrl_t;
 
   // Check the fixed stage layout
-  // Alignment applies the quadrant bit in its third stage, and the gain and
-  // normalization lanes take five stages after the last micro-rotation.
-  if (PE_QUAD_STAGE != 2 || PE_ROT_STAGE != 5 || L_PE != PE_ROT_STAGE + CORDIC_ITERS + 5)
+  // Alignment applies the own quadrant bit in its third stage and a lockstep
+  // one a stage later. The rotation chain is one stage longer than the
+  // micro-rotations, and the gain and normalization lanes take five stages.
+  if (PE_QUAD_STAGE != 2 || PE_LOCK_LAG != 1 || PE_ROT_STAGE != 4
+      || L_PE != PE_ROT_STAGE + CHAIN + 5)
   begin : g_layout_error
     $error("PE stage constants do not match the PE pipeline");
   end
@@ -66,6 +137,8 @@ module um_pe_value
   logic          quad;
   um_fix_t       align_x;
   um_fix_t       align_y;
+  um_fix_t       align_neg_x;
+  um_fix_t       align_neg_y;
   logic    [7:0] align_ref_x;
   logic    [7:0] align_ref_y;
   logic          align_zero;
@@ -78,6 +151,8 @@ module um_pe_value
       .quad_i (quad),
       .x_o    (align_x),
       .y_o    (align_y),
+      .neg_x_o(align_neg_x),
+      .neg_y_o(align_neg_y),
       .ref_x_o(align_ref_x),
       .ref_y_o(align_ref_y),
       .zero_o (align_zero)
@@ -157,15 +232,15 @@ module um_pe_value
   end
 
   logic    [       2:1] cvec_quad_q;
-  logic    [ DIR_W-1:0] word_q        [1:4];
+  logic    [ DIR_W-1:0] word_q        [1:3];
   logic    [WIDE_W-1:0] log_sum_q1;
   logic    [WIDE_W-1:0] log_carry_q1;
-  um_fix_t              hyp_x_q       [1:4];
-  um_fix_t              hyp_y_q       [1:4];
-  logic    [       4:1] positive_q;
-  logic    [       7:0] mean_ref_q    [1:4];
-  logic    [       4:1] copy_sign_x_q;
-  logic    [       4:1] copy_sign_y_q;
+  um_fix_t              hyp_x_q       [1:3];
+  um_fix_t              hyp_y_q       [1:3];
+  logic    [       3:1] positive_q;
+  logic    [       7:0] mean_ref_q    [1:3];
+  logic    [       3:1] copy_sign_x_q;
+  logic    [       3:1] copy_sign_y_q;
 
   always_ff @(posedge clk_i) begin
     cvec_quad_q[1]   <= cvec_quad;
@@ -196,73 +271,64 @@ module um_pe_value
     end
   end
 
-  // Resolve quadrant bit
-  logic quad_own;
-
+  // Resolve own quadrant bit
+  // A lockstep rotation aligns without a quadrant and takes its source's
+  // bit a stage later, from the source's register.
   always_comb begin
-    quad_own = 1'b0;
+    quad = 1'b0;
     if (valid[PE_QUAD_STAGE]) begin
       unique case (ctrl[PE_QUAD_STAGE].op)
-        PE_CVEC:  quad_own = cvec_quad_q[2];
-        PE_CROTA: quad_own = angle_quad;
-        PE_CROT:  quad_own = !ctrl[PE_QUAD_STAGE].lock && word_q[2][DIR_QUAD_BIT];
-        default:  quad_own = 1'b0;
+        PE_CVEC:  quad = cvec_quad_q[2];
+        PE_CROTA: quad = angle_quad;
+        PE_CROT:  quad = !ctrl[PE_QUAD_STAGE].lock && word_q[2][DIR_QUAD_BIT];
+        default:  quad = 1'b0;
       endcase
     end
   end
 
-  assign quad = (valid[PE_QUAD_STAGE] && ctrl[PE_QUAD_STAGE].lock) ? lock_dir_i[DIR_QUAD_BIT] : quad_own;
-  assign src_dir_o[DIR_QUAD_BIT] = quad_own;
-  assign dir_o[DIR_QUAD_BIT] = quad;
-  assign lock_sel_o[DIR_QUAD_BIT] = ctrl[PE_QUAD_STAGE].dir_pe;
-
-  logic [WIDE_W-1:0] log_offset_q[3:4];
+  logic [WIDE_W-1:0] log_offset_q3;
 
   always_ff @(posedge clk_i) begin
-    word_q[3]       <= {quad, word_q[2][CORDIC_ITERS-1:0]};
-    log_offset_q[3] <= log_offset_q2;
+    word_q[3]        <= {quad, word_q[2][CORDIC_ITERS-1:0]};
+    log_offset_q3    <= log_offset_q2;
+    hyp_x_q[3]       <= hyp_x_q[2];
+    hyp_y_q[3]       <= hyp_y_q[2];
+    positive_q[3]    <= positive_q[2];
+    mean_ref_q[3]    <= mean_ref_q[2];
+    copy_sign_x_q[3] <= copy_sign_x_q[2];
+    copy_sign_y_q[3] <= copy_sign_y_q[2];
   end
-
-  // Pre-add aligned operands
-  um_fix_t       pre_sum_q4;
-  um_fix_t       pre_diff_q4;
-  um_fix_t       align_x_q4;
-  um_fix_t       align_y_q4;
-  logic    [7:0] align_ref_x_q4;
-  logic    [7:0] align_ref_y_q4;
-  logic          align_zero_q4;
-  um_fix_t       angle_q4;
 
   always_ff @(posedge clk_i) begin
-    word_q[4]       <= word_q[3];
-    log_offset_q[4] <= log_offset_q[3];
-    pre_sum_q4      <= align_x + align_y;
-    pre_diff_q4     <= align_x - align_y;
-    align_x_q4      <= align_x;
-    align_y_q4      <= align_y;
-    align_ref_x_q4  <= align_ref_x;
-    align_ref_y_q4  <= align_ref_y;
-    align_zero_q4   <= align_zero;
-    angle_q4        <= angle;
+    positive_q[2]    <= positive_q[1];
+    mean_ref_q[2]    <= mean_ref_q[1];
+    copy_sign_x_q[2] <= copy_sign_x_q[1];
+    copy_sign_y_q[2] <= copy_sign_y_q[1];
   end
 
-  for (genvar s = 3; s <= 4; s++) begin : g_hyp_delay
-    always_ff @(posedge clk_i) begin
-      hyp_x_q[s] <= hyp_x_q[s-1];
-      hyp_y_q[s] <= hyp_y_q[s-1];
-    end
-  end
+  assign src_dir_o[DIR_QUAD_BIT]  = word_q[LOCK_QUAD_STAGE][DIR_QUAD_BIT];
+  assign lock_sel_o[DIR_QUAD_BIT] = ctrl[LOCK_QUAD_STAGE].dir_pe;
 
-  for (genvar s = 2; s <= 4; s++) begin : g_side_delay
-    always_ff @(posedge clk_i) begin
-      positive_q[s]    <= positive_q[s-1];
-      mean_ref_q[s]    <= mean_ref_q[s-1];
-      copy_sign_x_q[s] <= copy_sign_x_q[s-1];
-      copy_sign_y_q[s] <= copy_sign_y_q[s-1];
-    end
-  end
+  // Take lockstep quadrant and pre-add
+  // A lockstep rotation picks the negated pair when its source's quadrant
+  // bit is set. The pre-add halves with the carry-in, (S + 1) >>> 1, and
+  // subtracts through the negated y.
+  logic    lock_quad;
+  um_fix_t lock_x;
+  um_fix_t lock_y;
+  um_fix_t pre_sum;
+  um_fix_t pre_diff;
+  logic    pre_half;
 
-  // Halve and pick start values
+  assign lock_quad = valid[LOCK_QUAD_STAGE] && ctrl[LOCK_QUAD_STAGE].lock
+                     && lock_dir_i[DIR_QUAD_BIT];
+  assign lock_x = lock_quad ? align_neg_x : align_x;
+  assign lock_y = lock_quad ? align_neg_y : align_y;
+  assign pre_half = ctrl[3].half;
+  assign pre_sum = align_x + align_y + FIX_W'(pre_half);
+  assign pre_diff = align_x + align_neg_y + FIX_W'(pre_half);
+
+  // Pick start values
   um_fix_t                  start_x;
   um_fix_t                  start_y;
   logic signed [WIDE_W-1:0] start_z;
@@ -272,47 +338,57 @@ module um_pe_value
   logic                     zero_z;
 
   always_comb begin
-    start_x   = align_x_q4;
-    start_y   = align_y_q4;
+    start_x   = align_x;
+    start_y   = align_y;
     start_z   = '0;
-    start_ref = 12'(align_ref_x_q4);
-    unique case (ctrl[4].op)
-      PE_CVEC:  start_z = word_q[4][DIR_QUAD_BIT] ? WIDE_W'(FIX_PI) : '0;
-      PE_CROTA: start_z = WIDE_W'(angle_q4);
+    start_ref = 12'(align_ref_x);
+    unique case (ctrl[3].op)
+      PE_CVEC:  start_z = word_q[3][DIR_QUAD_BIT] ? WIDE_W'(FIX_PI) : '0;
+      PE_CROT: begin
+        start_x = lock_x;
+        start_y = lock_y;
+      end
+      PE_CROTA: start_z = WIDE_W'(angle);
       PE_HLOG: begin
-        start_x = hyp_x_q[4];
-        start_y = hyp_y_q[4];
-        start_z = log_offset_q[4];
+        start_x = hyp_x_q[3];
+        start_y = hyp_y_q[3];
+        start_z = log_offset_q3;
       end
       PE_HGM: begin
-        start_x   = hyp_x_q[4];
-        start_y   = hyp_y_q[4];
-        start_ref = 12'(mean_ref_q[4]);
+        start_x   = hyp_x_q[3];
+        start_y   = hyp_y_q[3];
+        start_ref = 12'(mean_ref_q[3]);
       end
       PE_HEXP: begin
         start_x = HYP_INV;
         start_y = '0;
       end
       PE_PRE: begin
-        start_x = ctrl[4].half ? ((pre_sum_q4 + FIX_W'(1)) >>> 1) : pre_sum_q4;
-        start_y = ctrl[4].half ? ((pre_diff_q4 + FIX_W'(1)) >>> 1) : pre_diff_q4;
+        start_x = pre_half ? (pre_sum >>> 1) : pre_sum;
+        start_y = pre_half ? (pre_diff >>> 1) : pre_diff;
       end
       default:  ;
     endcase
-    zero_x = ctrl[4].op inside {PE_NOP, PE_HLOG} || (ctrl[4].op == PE_HGM && !positive_q[4]);
-    zero_y = !(ctrl[4].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_PRE, PE_COPY});
-    zero_z = !((ctrl[4].op == PE_CVEC && !align_zero_q4) || (ctrl[4].op == PE_HLOG && positive_q[4]));
+    zero_x = ctrl[3].op inside {PE_NOP, PE_HLOG} || (ctrl[3].op == PE_HGM && !positive_q[3]);
+    zero_y = !(ctrl[3].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_PRE, PE_COPY});
+    zero_z = !((ctrl[3].op == PE_CVEC && !align_zero) || (ctrl[3].op == PE_HLOG && positive_q[3]));
   end
 
   // Decode rotation control once
+  // Lagging ops (lockstep and hyperbolic rotations) hold in the first chain
+  // stage and run micro-rotation i in chain stage i + 1. The others run it in
+  // chain stage i and hold in the last one.
   typedef struct packed {
     logic       by_y;
     logic       by_z;
     logic       stored;
     logic       locked;
     logic       hold;
+    logic       lag;
     logic [1:0] hyp;
+    logic [1:0] alt;
     logic       doubled;
+    logic       hexp;
     logic       mirror;
     um_pe_idx_t dir_pe;
     logic [1:0] kind_x;
@@ -321,140 +397,159 @@ module um_pe_value
 
   logic [1:0] start_kind_x;
   logic [1:0] start_kind_y;
+  logic       start_locked;
+  logic       start_hyp;
 
   always_comb begin
-    unique case (ctrl[4].op)
+    unique case (ctrl[3].op)
       PE_CVEC, PE_CROT, PE_CROTA: start_kind_x = KIND_CIRC;
       PE_HGM:                     start_kind_x = KIND_HYP;
       PE_HEXP:                    start_kind_x = KIND_SUM;
       default:                    start_kind_x = KIND_PASS;
     endcase
-    start_kind_y = (ctrl[4].op inside {PE_CVEC, PE_CROT, PE_CROTA}) ? KIND_CIRC : KIND_PASS;
+    start_kind_y = (ctrl[3].op inside {PE_CVEC, PE_CROT, PE_CROTA}) ? KIND_CIRC : KIND_PASS;
+    start_locked = ctrl[3].op == PE_CROT && ctrl[3].lock;
+    start_hyp    = ctrl[3].op inside {PE_HLOG, PE_HGM, PE_HEXP};
   end
 
   rot_ctrl_t rot_start;
 
   assign rot_start = '{
-          by_y: ctrl[4].op inside {PE_CVEC, PE_HLOG, PE_HGM},
-          by_z: ctrl[4].op inside {PE_CROTA, PE_HEXP},
-          stored: ctrl[4].op == PE_CROT && !ctrl[4].lock,
-          locked: ctrl[4].op == PE_CROT && ctrl[4].lock,
-          hold: !(ctrl[4].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_HLOG, PE_HGM, PE_HEXP}),
-          hyp: {2{ctrl[4].op inside {PE_HLOG, PE_HGM, PE_HEXP}}},
-          doubled: ctrl[4].op == PE_HLOG,
-          mirror: ctrl[4].mirror,
-          dir_pe: ctrl[4].dir_pe,
+          by_y: ctrl[3].op inside {PE_CVEC, PE_HLOG, PE_HGM},
+          by_z: ctrl[3].op inside {PE_CROTA, PE_HEXP},
+          stored: ctrl[3].op == PE_CROT && !ctrl[3].lock,
+          locked: start_locked,
+          hold: !(ctrl[3].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_HLOG, PE_HGM, PE_HEXP}),
+          lag: start_locked || start_hyp,
+          hyp: {2{start_hyp}},
+          alt: {2{start_locked}},
+          doubled: ctrl[3].op == PE_HLOG,
+          hexp: ctrl[3].op == PE_HEXP,
+          mirror: ctrl[3].mirror,
+          dir_pe: ctrl[3].dir_pe,
           kind_x: start_kind_x,
           kind_y: start_kind_y
       };
 
   // Hold rotation chain state
-  um_fix_t                  rot_x         [CORDIC_ITERS+1];
-  um_fix_t                  rot_y         [CORDIC_ITERS+1];
-  logic signed [WIDE_W-1:0] rot_z         [CORDIC_ITERS+1];
-  logic        [ DIR_W-1:0] rot_word      [CORDIC_ITERS+1];
-  logic signed [      11:0] rot_ref_x     [CORDIC_ITERS+1];
-  logic        [       7:0] rot_ref_y     [CORDIC_ITERS+1];
-  logic        [       4:0] rot_flags     [CORDIC_ITERS+1];
-  rot_ctrl_t                rot_ctrl      [CORDIC_ITERS+1];
-  um_fix_t                  term_x_q5;
-  um_fix_t                  term_y_q5;
-  logic        [       1:0] term_round_q5;
-  um_fix_t                  start_x_q5;
-  logic signed [WIDE_W-1:0] start_z_q5;
-  logic signed [      11:0] start_ref_q5;
+  um_fix_t                  rot_x    [CHAIN+1];
+  um_fix_t                  rot_y    [CHAIN+1];
+  logic signed [WIDE_W-1:0] rot_z    [CHAIN+1];
+  logic        [ DIR_W-1:0] rot_word [CHAIN+1];
+  logic signed [      11:0] rot_ref_x[CHAIN+1];
+  logic        [       7:0] rot_ref_y[CHAIN+1];
+  logic        [       4:0] rot_flags[CHAIN+1];
+  rot_ctrl_t                rot_ctrl [CHAIN+1];
 
   always_ff @(posedge clk_i) begin
-    start_x_q5   <= start_x;
+    rot_x[0]     <= start_x;
     rot_y[0]     <= start_y;
-    start_z_q5   <= start_z;
-    start_ref_q5 <= start_ref;
-    rot_word[0]  <= word_q[4];
-    rot_ref_y[0] <= align_ref_y_q4;
-    rot_flags[0] <= {copy_sign_y_q[4], copy_sign_x_q[4], zero_z, zero_y, zero_x};
+    rot_z[0]     <= start_z;
+    rot_ref_x[0] <= start_ref;
+    rot_word[0]  <= word_q[3];
+    rot_ref_y[0] <= align_ref_y;
+    rot_flags[0] <= {copy_sign_y_q[3], copy_sign_x_q[3], zero_z, zero_y, zero_x};
     rot_ctrl[0]  <= rot_start;
   end
 
-  // Shift the first terms a stage early
-  // Micro-rotation 0 shifts by 0 in circular and by 1 in hyperbolic mode.
-  // Choosing here keeps the mode select out of its adders.
-  always_ff @(posedge clk_i) begin
-    if (rot_start.hyp[0]) begin
-      term_x_q5     <= start_x >>> 1;
-      term_y_q5     <= start_y >>> 1;
-      term_round_q5 <= {start_y[0], start_x[0]};
-    end else begin
-      term_x_q5     <= start_x;
-      term_y_q5     <= start_y;
-      term_round_q5 <= 2'b00;
+  // Run the rotation chain
+  for (genvar k = 0; k < CHAIN; k++) begin : g_rot
+    localparam int unsigned S = PE_ROT_STAGE + k;
+    localparam bit HAS_OWN = k < CORDIC_ITERS;
+    localparam bit HAS_LAG = k >= PE_LOCK_LAG;
+    localparam int unsigned OWN = HAS_OWN ? k : 0;
+    localparam int unsigned LAGGED = HAS_LAG ? k - PE_LOCK_LAG : 0;
+
+    // Take the exponential argument from its unit
+    // Range reduction ends a stage after the chain starts, which the
+    // exponential's lag in the first chain stage absorbs.
+    logic signed [WIDE_W-1:0] z_in;
+    logic signed [      11:0] ref_in;
+
+    if (k == PE_LOCK_LAG) begin : g_exp_start
+      assign z_in   = rot_ctrl[k].hexp ? hexp_rest : rot_z[k];
+      assign ref_in = rot_ctrl[k].hexp ? hexp_ref : rot_ref_x[k];
+    end else begin : g_chain_start
+      assign z_in   = rot_z[k];
+      assign ref_in = rot_ref_x[k];
     end
-  end
-
-  // Take exponential start from its unit
-  assign rot_x[0] = start_x_q5;
-  assign rot_z[0] = (ctrl[5].op == PE_HEXP) ? hexp_rest : start_z_q5;
-  assign rot_ref_x[0] = (ctrl[5].op == PE_HEXP) ? hexp_ref : start_ref_q5;
-
-  // Run micro-rotations
-  for (genvar i = 0; i < CORDIC_ITERS; i++) begin : g_rot
-    localparam int unsigned S = PE_ROT_STAGE + i;
-
-    logic dir;
 
     // Pick the direction of this stage
-    // The own direction never depends on the lockstep input, so the source
-    // bus stays free of paths between PEs.
-    logic own_dir;
+    // A lockstep bit comes from the source's register of the stage before,
+    // so only the source select sits ahead of the adders.
+    logic       own_dir;
+    logic       dir;
+    logic [2:0] hold;
 
     always_comb begin
       own_dir = 1'b0;
       if (valid[S]) begin
-        if (rot_ctrl[i].by_y) own_dir = !rot_y[i][FIX_W-1];
-        else if (rot_ctrl[i].by_z) own_dir = rot_z[i][WIDE_W-1];
-        else if (rot_ctrl[i].stored) own_dir = rot_word[i][i];
+        if (rot_ctrl[k].by_y) own_dir = !rot_y[k][FIX_W-1];
+        else if (rot_ctrl[k].by_z) own_dir = z_in[WIDE_W-1];
+        else if (HAS_OWN && rot_ctrl[k].stored) own_dir = rot_word[k][OWN];
       end
     end
 
-    assign dir = (valid[S] && rot_ctrl[i].locked) ? (lock_dir_i[i] ^ rot_ctrl[i].mirror) : own_dir;
-    assign dir_o[i] = dir;
-    assign src_dir_o[i] = own_dir;
-    assign lock_sel_o[i] = rot_ctrl[i].dir_pe;
+    if (HAS_LAG) begin : g_lock
+      assign dir = (valid[S] && rot_ctrl[k].locked)
+                   ? (lock_dir_i[LAGGED] ^ rot_ctrl[k].mirror) : own_dir;
+      assign lock_sel_o[LAGGED] = rot_ctrl[k].dir_pe;
+    end else begin : g_own
+      assign dir = own_dir;
+    end
+
+    // Hold the lanes
+    // A holding op discards its angle, so between the first and last chain
+    // stages the angle lane never holds and its adder sees no hold select.
+    if (!HAS_LAG) begin : g_hold_lag
+      assign hold = {rot_ctrl[k].lag, {2{rot_ctrl[k].hold || rot_ctrl[k].lag}}};
+    end else if (!HAS_OWN) begin : g_hold_own
+      assign hold = {!rot_ctrl[k].lag, {2{rot_ctrl[k].hold || !rot_ctrl[k].lag}}};
+    end else begin : g_hold
+      assign hold = {1'b0, {2{rot_ctrl[k].hold}}};
+    end
 
     um_pe_rot_stage #(
-        .STAGE     (i),
-        .HYPERBOLIC(1'b1),
-        .ANGLE_W   (WIDE_W),
-        .PRESHIFTED(i == 0)
+        .CIRC_SHIFT(HAS_OWN ? k : -1),
+        .ALT_SHIFT (HAS_LAG ? int'(LAGGED) : -1),
+        .HYP_SHIFT (HAS_LAG ? HYP_SHIFTS[LAGGED] : -1),
+        .CIRC_ANGLE(HAS_OWN ? ATAN[OWN] : 0),
+        .HYP_ANGLE (HAS_LAG ? ATANH[LAGGED] : 0),
+        .ANGLE_W   (WIDE_W)
     ) u_stage (
-        .clk_i       (clk_i),
-        .x_i         (rot_x[i]),
-        .y_i         (rot_y[i]),
-        .z_i         (rot_z[i]),
-        .dir_i       (dir),
-        .angle_dir_i (own_dir),
-        .hyp_i       (rot_ctrl[i].hyp),
-        .double_i    (rot_ctrl[i].doubled),
-        .hold_i      (rot_ctrl[i].hold),
-        .term_x_i    (term_x_q5),
-        .term_y_i    (term_y_q5),
-        .term_round_i(term_round_q5),
-        .x_o         (rot_x[i+1]),
-        .y_o         (rot_y[i+1]),
-        .z_o         (rot_z[i+1])
+        .clk_i      (clk_i),
+        .x_i        (rot_x[k]),
+        .y_i        (rot_y[k]),
+        .z_i        (z_in),
+        .dir_i      (dir),
+        .angle_dir_i(own_dir),
+        .hyp_i      (rot_ctrl[k].hyp),
+        .alt_i      (rot_ctrl[k].alt),
+        .double_i   (rot_ctrl[k].doubled),
+        .hold_i     (hold),
+        .x_o        (rot_x[k+1]),
+        .y_o        (rot_y[k+1]),
+        .z_o        (rot_z[k+1])
     );
 
+    // Record directions
+    // The source bus carries each bit from the register after its stage.
     always_ff @(posedge clk_i) begin
-      rot_word[i+1] <= rot_word[i];
-      rot_word[i+1][i] <= dir;
-      rot_ref_x[i+1] <= rot_ref_x[i];
-      rot_ref_y[i+1] <= rot_ref_y[i];
-      rot_flags[i+1] <= rot_flags[i];
-      rot_ctrl[i+1] <= rot_ctrl[i];
+      rot_word[k+1] <= rot_word[k];
+      if (HAS_OWN) rot_word[k+1][OWN] <= dir;
+      rot_ref_x[k+1] <= ref_in;
+      rot_ref_y[k+1] <= rot_ref_y[k];
+      rot_flags[k+1] <= rot_flags[k];
+      rot_ctrl[k+1]  <= rot_ctrl[k];
+    end
+
+    if (HAS_OWN) begin : g_source
+      assign src_dir_o[k] = rot_word[k+1][k];
     end
   end
 
   // Compensate gain and normalize
-  localparam int unsigned POST = PE_ROT_STAGE + CORDIC_ITERS;
+  localparam int unsigned POST = PE_ROT_STAGE + CHAIN;
 
   logic        is_copy;
   logic [24:0] coef_x_q;
@@ -463,7 +558,7 @@ module um_pe_value
 
   assign is_copy = ctrl[POST].op == PE_COPY;
 
-  // Register the gain coefficients beside the last micro-rotation
+  // Register the gain coefficients beside the last chain stage
   // The coefficient bits gate every partial-product row, so they leave a
   // register of their own rather than a decoder.
   function automatic logic [24:0] gain_coef(logic [1:0] kind);
@@ -475,9 +570,9 @@ module um_pe_value
   endfunction
 
   always_ff @(posedge clk_i) begin
-    coef_x_q <= gain_coef(rot_ctrl[CORDIC_ITERS-1].kind_x);
-    coef_y_q <= gain_coef(rot_ctrl[CORDIC_ITERS-1].kind_y);
-    sum_x_q  <= rot_ctrl[CORDIC_ITERS-1].kind_x == KIND_SUM;
+    coef_x_q <= gain_coef(rot_ctrl[CHAIN-1].kind_x);
+    coef_y_q <= gain_coef(rot_ctrl[CHAIN-1].kind_y);
+    sum_x_q  <= rot_ctrl[CHAIN-1].kind_x == KIND_SUM;
   end
 
   um_flt_t result_x;
@@ -489,14 +584,14 @@ module um_pe_value
       .GAIN (1'b1)
   ) u_post_x (
       .clk_i      (clk_i),
-      .value_i    (rot_x[CORDIC_ITERS]),
-      .extra_i    (rot_y[CORDIC_ITERS]),
+      .value_i    (rot_x[CHAIN]),
+      .extra_i    (rot_y[CHAIN]),
       .coef_i     (coef_x_q),
       .sum_i      (sum_x_q),
-      .ref_i      (rot_ref_x[CORDIC_ITERS]),
-      .zero_i     (rot_flags[CORDIC_ITERS][0]),
+      .ref_i      (rot_ref_x[CHAIN]),
+      .zero_i     (rot_flags[CHAIN][0]),
       .copy_i     (is_copy),
-      .copy_sign_i(rot_flags[CORDIC_ITERS][3]),
+      .copy_sign_i(rot_flags[CHAIN][3]),
       .result_o   (result_x)
   );
 
@@ -505,14 +600,14 @@ module um_pe_value
       .GAIN (1'b1)
   ) u_post_y (
       .clk_i      (clk_i),
-      .value_i    (rot_y[CORDIC_ITERS]),
+      .value_i    (rot_y[CHAIN]),
       .extra_i    ('0),
       .coef_i     (coef_y_q),
       .sum_i      (1'b0),
-      .ref_i      (is_copy ? 12'(rot_ref_y[CORDIC_ITERS]) : rot_ref_x[CORDIC_ITERS]),
-      .zero_i     (rot_flags[CORDIC_ITERS][1]),
+      .ref_i      (is_copy ? 12'(rot_ref_y[CHAIN]) : rot_ref_x[CHAIN]),
+      .zero_i     (rot_flags[CHAIN][1]),
       .copy_i     (is_copy),
-      .copy_sign_i(rot_flags[CORDIC_ITERS][4]),
+      .copy_sign_i(rot_flags[CHAIN][4]),
       .result_o   (result_y)
   );
 
@@ -521,12 +616,12 @@ module um_pe_value
       .GAIN (1'b0)
   ) u_post_z (
       .clk_i      (clk_i),
-      .value_i    (rot_z[CORDIC_ITERS]),
+      .value_i    (rot_z[CHAIN]),
       .extra_i    ('0),
       .coef_i     ('0),
       .sum_i      (1'b0),
       .ref_i      (12'(FLT_BIAS)),
-      .zero_i     (rot_flags[CORDIC_ITERS][2]),
+      .zero_i     (rot_flags[CHAIN][2]),
       .copy_i     (1'b0),
       .copy_sign_i(1'b0),
       .result_o   (result_z)
@@ -536,7 +631,7 @@ module um_pe_value
   um_dir_t out_word_q[POST+1:L_PE];
 
   always_ff @(posedge clk_i) begin
-    out_word_q[POST+1] <= (ctrl[POST].op inside {PE_CVEC, PE_CROTA}) ? rot_word[CORDIC_ITERS] : '0;
+    out_word_q[POST+1] <= (ctrl[POST].op inside {PE_CVEC, PE_CROTA}) ? rot_word[CHAIN] : '0;
     for (int s = POST + 2; s <= L_PE; s++) out_word_q[s] <= out_word_q[s-1];
   end
 

@@ -25,7 +25,7 @@ module um_peb
         .out_o     (out_o[p])
     );
 
-    // Select lockstep value bits
+    // Select registered value bits
     for (genvar i = 0; i < DIR_W; i++) begin : g_bit
       assign lock_dir[p][i] = vdir_i[lock_sel[p][i]][i];
     end

@@ -16,6 +16,13 @@ module um_pev
   um_dir_t                             lock_dir [NUM_VPE];
   um_pe_idx_t [NUM_VPE-1:0][DIR_W-1:0] lock_sel;
 
+  // Tell direction sources apart
+  // A source decides its own directions, so a follower can take them from
+  // its registers PE_LOCK_LAG cycles later.
+  function automatic logic is_source(logic valid, um_pe_op_e op, um_dsrc_e dsrc);
+    return valid && (op inside {PE_CVEC, PE_CROTA} || (op == PE_CROT && dsrc == DSRC_STORE));
+  endfunction
+
   for (genvar p = 0; p < NUM_VPE; p++) begin : g_pe
     um_pe_value u_pe (
         .clk_i     (clk_i),
@@ -24,19 +31,19 @@ module um_pev
         .lock_dir_i(lock_dir[p]),
         .lock_sel_o(lock_sel[p]),
         .src_dir_o (src_dir[p]),
-        .dir_o     (dir_o[p]),
         .out_o     (out_o[p])
     );
 
     // Select lockstep source bits
-    // Lockstep rotations read the source bus, which carries only directions
-    // a PE decides itself. Reading dir_o here would close a loop through the
-    // selectors of two PEs locked to each other.
     for (genvar i = 0; i < DIR_W; i++) begin : g_bit
       assign lock_dir[p][i] = src_dir[lock_sel[p][i]][i];
     end
 
+    assign dir_o[p] = src_dir[p];
+
     // Check ops, sources and latency
+    // A follower of a follower would read bits that are themselves a stage
+    // late, so every follower must name a source of the same step.
     `UM_ASSERT(a_op_legal,
                in_i[p].ctrl.valid |-> in_i[p].ctrl.op inside {PE_NOP, PE_CVEC, PE_CROT, PE_CROTA,
                                                                PE_HLOG, PE_HGM, PE_HEXP, PE_PRE,
@@ -46,10 +53,11 @@ module um_pev
                |-> 32'(in_i[p].ctrl.dir_pe) < NUM_VPE && in_i[p].ctrl.dir_pe != um_pe_idx_t'(p))
     `UM_ASSERT(a_lock_source,
                in_i[p].ctrl.valid && in_i[p].ctrl.op == PE_CROT && in_i[p].ctrl.dsrc == DSRC_LOCK
-               |-> in_i[in_i[p].ctrl.dir_pe].ctrl.valid
-                   && (in_i[in_i[p].ctrl.dir_pe].ctrl.op inside {PE_CVEC, PE_CROTA}
-                       || (in_i[in_i[p].ctrl.dir_pe].ctrl.op == PE_CROT
-                           && in_i[in_i[p].ctrl.dir_pe].ctrl.dsrc == DSRC_STORE)))
+               |-> is_source(
+                   in_i[in_i[p].ctrl.dir_pe].ctrl.valid,
+                   in_i[in_i[p].ctrl.dir_pe].ctrl.op,
+                   in_i[in_i[p].ctrl.dir_pe].ctrl.dsrc
+               ))
     `UM_ASSERT(a_latency_out, in_i[p].ctrl.valid |-> ##L_PE out_o[p].valid)
     /* verilator lint_off TICKCOUNT */
     `UM_ASSERT(a_latency_in, out_o[p].valid |-> $past(in_i[p].ctrl.valid, L_PE))

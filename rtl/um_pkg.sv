@@ -93,9 +93,11 @@ package um_pkg;
   localparam logic [24:0] INV_LN2 = 25'd24204406;
 
   // PE pipeline
+  // A lockstep rotation runs PE_LOCK_LAG cycles behind its direction source.
   localparam int unsigned L_PE = 30;
   localparam int unsigned PE_QUAD_STAGE = 2;
-  localparam int unsigned PE_ROT_STAGE = 5;
+  localparam int unsigned PE_ROT_STAGE = 4;
+  localparam int unsigned PE_LOCK_LAG = 1;
 
   // Processing elements and memories
   localparam int unsigned NUM_VPE = 16;

@@ -12,4 +12,5 @@ rtl/um_pe_value.sv
 rtl/um_pe_basis.sv
 rtl/um_pev.sv
 rtl/um_peb.sv
+rtl/um_pe_lock_check.sv
 dv/unit/um_pe/um_pe.sv

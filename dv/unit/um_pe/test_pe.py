@@ -16,7 +16,8 @@ from um_model import fp, pe  # noqa: E402
 
 L_PE = 30
 QUAD_STAGE = 2
-ROT_STAGE = 5
+ROT_STAGE = 4
+LOCK_LAG = 1
 NUM_VPE = 16
 NUM_BPE = 16
 ITERS = 20
@@ -36,6 +37,11 @@ BOUT_W = 55
 
 # Ops whose directions the model gives and lockstep rotations may follow
 SOURCE_OPS = ('CVEC', 'CROTA')
+
+
+def is_source(op):
+    """A direction source: vectoring, rotation by angle or stored replay."""
+    return op is not None and (op.op in SOURCE_OPS or (op.op == 'CROT' and not op.lock))
 
 
 @dataclass
@@ -252,6 +258,8 @@ class Step:
         for p, op in enumerate(self.bops):
             if op is None:
                 continue
+            if op.lock:
+                assert is_source(self.vops[op.src]), "basis follower without a source"
             source = self.applied[op.src] if op.lock else op.dir
             self.b_expect[p] = pe.bpe(op.x, op.y, source, op.mirror)
 
@@ -365,25 +373,38 @@ class Bench:
                          f"mask {mask:06x} seen {shown}")
 
     def _expect_directions(self, step):
+        """Expect each source's bits on the bus one lag after its stage."""
+        quad_cycle = self.cycle + QUAD_STAGE + LOCK_LAG
         for p, op in enumerate(step.vops):
             if op is None:
                 continue
             word = step.applied[p]
+            if op.op == 'CROT' and op.lock:
+                # Followers publish bits the bus does not define
+                word = None
+            full = (1 << DIR_W) - 1
+            quad = self.dir_expect[quad_cycle].setdefault(p, (0, full))
             if word is None:
-                # Hyperbolic ops publish directions the model does not give
-                for i in range(ITERS):
-                    entry = self.dir_expect[self.cycle + ROT_STAGE + i].setdefault(
-                        p, (0, (1 << DIR_W) - 1))
-                    self.dir_expect[self.cycle + ROT_STAGE + i][p] = (entry[0],
-                                                                      entry[1] & ~(1 << i))
-                continue
-            quad = self.dir_expect[self.cycle + QUAD_STAGE].setdefault(p, (0, (1 << DIR_W) - 1))
-            self.dir_expect[self.cycle + QUAD_STAGE][p] = (quad[0] | (word & (1 << 20)), quad[1])
+                self.dir_expect[quad_cycle][p] = (quad[0], quad[1] & ~(1 << ITERS))
+            else:
+                self.dir_expect[quad_cycle][p] = (quad[0] | (word & (1 << ITERS)), quad[1])
             for i in range(ITERS):
-                entry = self.dir_expect[self.cycle + ROT_STAGE + i].setdefault(
-                    p, (0, (1 << DIR_W) - 1))
-                self.dir_expect[self.cycle + ROT_STAGE + i][p] = (entry[0] | (word & (1 << i)),
-                                                                  entry[1])
+                at = self.cycle + ROT_STAGE + LOCK_LAG + i
+                entry = self.dir_expect[at].setdefault(p, (0, full))
+                if word is None:
+                    self.dir_expect[at][p] = (entry[0], entry[1] & ~(1 << i))
+                else:
+                    self.dir_expect[at][p] = (entry[0] | (word & (1 << i)), entry[1])
+
+    def _count_lockstep(self, step):
+        """Tally followers by kind, mirror and the source's quadrant bit."""
+        followers = [('value', op) for op in step.vops
+                     if op is not None and op.op == 'CROT' and op.lock]
+        followers += [('basis', op) for op in step.bops if op is not None and op.lock]
+        for kind, op in followers:
+            quad = 'quadrant' if step.applied[op.src] >> ITERS else 'no quadrant'
+            mirror = 'mirrored' if op.mirror else 'plain'
+            self.events[f'{kind} follower, {quad}, {mirror}'] += 1
 
     async def run(self, steps, idle_after=L_PE + 2):
         """Issue one step a cycle (None for an idle cycle) and check every cycle."""
@@ -405,6 +426,7 @@ class Bench:
                         bin_ |= pack_bop(op) << (p * BIN_W)
                         self.pending[self.cycle + L_PE].append(('b', p, op, step.b_expect[p]))
                 self._expect_directions(step)
+                self._count_lockstep(step)
                 self.issued += 1
             self.dut.vpe_in_i.value = vin
             self.dut.bpe_in_i.value = bin_
@@ -464,8 +486,7 @@ def random_step(rng):
         for p in locked:
             vops[p].lock = True
             vops[p].src = rng.choice(sources)
-    followable = [p for p, op in enumerate(vops)
-                  if op is not None and op.op in ('CVEC', 'CROTA', 'CROT')]
+    followable = [p for p, op in enumerate(vops) if is_source(op)]
     for p in range(NUM_BPE):
         if rng.random() < 0.15:
             continue
@@ -568,11 +589,60 @@ async def test_lockstep_chains(dut):
             vops[p] = VOp('CROT', *pair(rng), lock=True, src=rng.choice(sources),
                           mirror=rng.random() < 0.5)
         for p in range(NUM_BPE):
-            # Basis rotations follow sources or the value rotations that follow them
-            bops[p] = BOp(*pair(rng), lock=True, src=rng.randrange(NUM_VPE),
+            bops[p] = BOp(*pair(rng), lock=True, src=rng.choice(sources),
                           mirror=rng.random() < 0.5)
         steps.append(Step(vops, bops))
     await run_steps(dut, "lockstep_chains", steps)
+
+
+@cocotb.test()
+async def test_lockstep_lag(dut):
+    """Followers at the lag, quadrant flips, and PEs that swap roles every cycle."""
+    rng = random.Random(111)
+    steps = []
+    for n in range(240):
+        vops = [None] * NUM_VPE
+        bops = [None] * NUM_BPE
+        # Make every fourth PE a source, shifted by one PE each cycle, so a PE
+        # runs a lagging rotation right before or after a source op
+        sources = [p for p in range(NUM_VPE) if (p + n) % 4 == 0]
+        for s in sources:
+            pick = rng.random()
+            if pick < 0.45:
+                vops[s] = VOp('CVEC', *quadrant_pair(rng, rng.randrange(4)))
+            elif pick < 0.8:
+                # Angles past pi/2 set the quadrant bit
+                angle = rng.choice([-1, 1]) * rng.uniform(1.2, 4.6)
+                vops[s] = VOp('CROTA', *pair(rng), z=fp.from_float(angle))
+            else:
+                vops[s] = VOp('CROT', *pair(rng), dir=rng.getrandbits(DIR_W),
+                              mirror=rng.random() < 0.5)
+        for p in range(NUM_VPE):
+            if vops[p] is not None:
+                continue
+            if rng.random() < 0.2:
+                name = rng.choice(['HLOG', 'HGM', 'HEXP', 'PRE'])
+                vops[p] = make_vop(rng, name)
+            else:
+                vops[p] = VOp('CROT', *pair(rng), lock=True, src=rng.choice(sources),
+                              mirror=rng.random() < 0.5)
+        for p in range(NUM_BPE):
+            if rng.random() < 0.15:
+                bops[p] = BOp(*pair(rng), dir=rng.getrandbits(DIR_W), mirror=rng.random() < 0.5)
+            else:
+                bops[p] = BOp(*pair(rng), lock=True, src=rng.choice(sources),
+                              mirror=rng.random() < 0.5)
+        steps.append(Step(vops, bops))
+    bench = Bench(dut, "lockstep_lag")
+    await bench.start()
+    dut._log.info(f"lockstep_lag: {len(steps)} steps")
+    await bench.run(steps)
+    bench.finish()
+    for kind in ('value', 'basis'):
+        for quad in ('quadrant', 'no quadrant'):
+            for mirror in ('mirrored', 'plain'):
+                key = f'{kind} follower, {quad}, {mirror}'
+                assert bench.events[key] > 0, f"lockstep_lag never reached {key}"
 
 
 @cocotb.test()
@@ -594,7 +664,8 @@ async def test_stored_replay(dut):
             if rng.random() < 0.5:
                 bops[p] = BOp(*pair(rng), dir=rng.getrandbits(DIR_W), mirror=rng.random() < 0.5)
             else:
-                bops[p] = BOp(*pair(rng), lock=True, src=rng.randrange(NUM_VPE),
+                stored = [s for s in range(NUM_VPE) if is_source(vops[s])]
+                bops[p] = BOp(*pair(rng), lock=True, src=rng.choice(stored),
                               mirror=rng.random() < 0.5)
         steps.append(Step(vops, bops))
     await run_steps(dut, "stored_replay", steps)

@@ -40,4 +40,11 @@ module um_pe
     .out_o  (bpe_out)
   );
 
+  um_pe_lock_check u_lock_check (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .vpe_in_i(vpe_in),
+    .bpe_in_i(bpe_in)
+  );
+
 endmodule

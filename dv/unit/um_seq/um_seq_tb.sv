@@ -135,6 +135,13 @@ module um_seq_tb;
     .out_o  (bpe_out)
   );
 
+  um_pe_lock_check u_pe_lock_check (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .vpe_in_i (vpe_in),
+    .bpe_in_i (bpe_in)
+  );
+
   // Cases from the reference model
   logic [63:0] cases [CASE_WORDS];
   int          seq_length [ORDER_MAX + 1];
