@@ -1,12 +1,13 @@
 """Top-level test environment"""
 
-import collections
 import logging
 import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import Event, ReadWrite, RisingEdge, Timer
+from cocotb.utils import get_sim_steps
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.axi_channels import AxiARBus, AxiAWBus, AxiBBus, AxiRBus, AxiWBus
 from cocotbext.axi.axi_ram import AxiRamRead, AxiRamWrite
@@ -28,6 +29,14 @@ DECERR = 3
 # Cycles that the channel models add between a handshake and the answer; a
 # latency below this gives this.
 PIPELINE_CYCLES = 2
+
+# Answers queued ahead on the R and B channels. The models queue them after
+# the channel has taken its beat at the edge, so one keeps the channel busy on
+# every cycle and leaves the choice of the next answer to the last cycle.
+QUEUED_ANSWERS = 1
+
+# Largest further delay of a burst when answers may pass each other
+DEFAULT_SPREAD = 32
 
 RESPONSES = {"OKAY": OKAY, "EXOKAY": EXOKAY, "SLVERR": SLVERR, "DECERR": DECERR}
 
@@ -133,18 +142,42 @@ def _beat_addresses(address, length, size, burst, lanes):
                 current = low
 
 
-class _LatencyRead(AxiRamRead):
-    """Read side with a fixed delay from AR to the first R beat.
+class _ReadBurst:
+    """A read burst between its AR handshake and its last R beat."""
 
-    Bursts are accepted while earlier ones wait, so that outstanding reads
-    overlap as they would in a real memory, and R beats come in AR order.
+    def __init__(self, ar, due):
+        self.ar = ar
+        self.id = int(ar.arid)
+        self.due = due
+        self.beats = None
+        self.fault = None
+        self.nbytes = 0
+        self.index = 0
+
+    @property
+    def done(self):
+        return self.beats is not None and self.index == len(self.beats)
+
+
+class _LatencyRead(AxiRamRead):
+    """Read side with a delay from AR to the first R beat.
+
+    Bursts are accepted while earlier ones wait. Out of order, the oldest burst
+    of every ID that is due competes for each R beat, so bursts of different
+    IDs interleave and each ID keeps its own order.
     """
 
-    def __init__(self, bus, clock, reset, reset_active_level, mem, cycle, faults):
+    def __init__(self, bus, clock, reset, reset_active_level, mem, period, faults, rng):
         self.latency = 0
-        self._cycle = cycle
+        self.spread = 0
+        self.in_order = False
+        self.overtakes = 0
+        self.interleaves = 0
+        self._rng = rng
+        self._period = period
         self._faults = faults
-        self._pending = collections.deque()
+        self._pending = []
+        self._last = None
         self._wake = Event()
         self._emit_task = None
         super().__init__(bus, clock, reset, reset_active_level, mem=mem)
@@ -156,65 +189,100 @@ class _LatencyRead(AxiRamRead):
                 self._emit_task.cancel()
                 self._emit_task = None
             self._pending.clear()
+            self._last = None
         elif self._emit_task is None:
             self._emit_task = cocotb.start_soon(self._emit())
 
     async def _process_read(self):
         while True:
             ar = await self.ar_channel.recv()
-            self._pending.append((self._cycle() + self.latency - PIPELINE_CYCLES, ar))
+            due = _now() + (self.latency - PIPELINE_CYCLES + _extra(self)) * self._period
+            self._pending.append(_ReadBurst(ar, due))
             self._wake.set()
 
     async def _emit(self):
         while True:
-            while not self._pending:
+            if not self._pending:
                 self._wake.clear()
                 await self._wake.wait()
-            due, ar = self._pending[0]
-            while self._cycle() < due:
-                await RisingEdge(self.clock)
-            await self._send_burst(ar)
-            self._pending.popleft()
+            await ReadWrite()
+            while self.r_channel.count() < QUEUED_ANSWERS:
+                burst = _choose(self, self._pending)
+                if burst is None:
+                    break
 
-    async def _send_burst(self, ar):
-        arid = int(ar.arid)
+                # Count bursts that pass an older one and beats that cut into a burst
+                if burst.index == 0 and burst is not self._pending[0]:
+                    self.overtakes += 1
+                if self._last is not None and self._last is not burst and not self._last.done:
+                    self.interleaves += 1
+                self._last = burst
+                self.r_channel.send_nowait(self._next_beat(burst))
+                if burst.done:
+                    self._pending.remove(burst)
+            await RisingEdge(self.clock)
+
+    def _open(self, burst):
+        ar = burst.ar
         address = int(ar.araddr)
         length = int(ar.arlen)
         size = int(ar.arsize)
-        burst = AxiBurstType(int(ar.arburst))
+        kind = AxiBurstType(int(ar.arburst))
         nbytes = 2 ** size
         assert nbytes <= self.byte_lanes, f"arsize {size} wider than the bus"
-        if burst == AxiBurstType.INCR:
+        if kind == AxiBurstType.INCR:
             start = (address // nbytes) * nbytes
             assert start // 4096 == (start + nbytes * (length + 1) - 1) // 4096, \
                 f"read burst at 0x{address:x} crosses a 4 KiB boundary"
-        fault = self._faults.match("read", address, nbytes * (length + 1))
-        if fault is not None:
-            self._faults.spend(fault)
+        burst.fault = self._faults.match("read", address, nbytes * (length + 1))
+        if burst.fault is not None:
+            self._faults.spend(burst.fault)
+        burst.beats = list(_beat_addresses(address, length, size, kind, self.byte_lanes))
+        burst.nbytes = nbytes
 
-        # Send the beats; a beat inside the fault carries the error and all-ones data
-        beats = list(_beat_addresses(address, length, size, burst, self.byte_lanes))
-        for index, (word, byte) in enumerate(beats):
-            beat = self.r_channel._transaction_obj()
-            beat.rid = arid
-            beat.rlast = index == length
-            if fault is not None and byte < fault.end and byte + nbytes > fault.start:
-                beat.rresp = fault.resp
-                beat.rdata = (1 << self.width) - 1
-            else:
-                beat.rresp = AxiResp.OKAY
-                beat.rdata = int.from_bytes(self.read(word % self.size, self.byte_lanes), "little")
-            await self.r_channel.send(beat)
+    def _next_beat(self, burst):
+        if burst.beats is None:
+            self._open(burst)
+
+        # Answer a beat inside the fault with the error and all-ones data
+        word, byte = burst.beats[burst.index]
+        fault = burst.fault
+        beat = self.r_channel._transaction_obj()
+        beat.rid = burst.id
+        beat.rlast = burst.index == len(burst.beats) - 1
+        if fault is not None and byte < fault.end and byte + burst.nbytes > fault.start:
+            beat.rresp = fault.resp
+            beat.rdata = (1 << self.width) - 1
+        else:
+            beat.rresp = AxiResp.OKAY
+            beat.rdata = int.from_bytes(self.read(word % self.size, self.byte_lanes), "little")
+        burst.index += 1
+        return beat
+
+
+class _WriteAnswer:
+    def __init__(self, b, due):
+        self.b = b
+        self.id = int(b.bid)
+        self.due = due
 
 
 class _LatencyWrite(AxiRamWrite):
-    """Write side with a fixed delay from the last W beat to B."""
+    """Write side with a delay from the last W beat to B.
 
-    def __init__(self, bus, clock, reset, reset_active_level, mem, cycle, faults):
+    W bursts are taken in AW order, as AXI4 has no write interleaving. Out of
+    order, the oldest due B of every ID competes for the B channel.
+    """
+
+    def __init__(self, bus, clock, reset, reset_active_level, mem, period, faults, rng):
         self.latency = 0
-        self._cycle = cycle
+        self.spread = 0
+        self.in_order = False
+        self.overtakes = 0
+        self._rng = rng
+        self._period = period
         self._faults = faults
-        self._pending = collections.deque()
+        self._pending = []
         self._wake = Event()
         self._emit_task = None
         super().__init__(bus, clock, reset, reset_active_level, mem=mem)
@@ -268,31 +336,69 @@ class _LatencyWrite(AxiRamWrite):
             b = self.b_channel._transaction_obj()
             b.bid = awid
             b.bresp = fault.resp if fault is not None else AxiResp.OKAY
-            self._pending.append((self._cycle() + self.latency - PIPELINE_CYCLES, b))
+            due = _now() + (self.latency - PIPELINE_CYCLES + _extra(self)) * self._period
+            self._pending.append(_WriteAnswer(b, due))
             self._wake.set()
 
     async def _emit(self):
         while True:
-            while not self._pending:
+            if not self._pending:
                 self._wake.clear()
                 await self._wake.wait()
-            due, b = self._pending[0]
-            while self._cycle() < due:
-                await RisingEdge(self.clock)
-            await self.b_channel.send(b)
-            self._pending.popleft()
+            await ReadWrite()
+            while self.b_channel.count() < QUEUED_ANSWERS:
+                answer = _choose(self, self._pending)
+                if answer is None:
+                    break
+                if answer is not self._pending[0]:
+                    self.overtakes += 1
+                self.b_channel.send_nowait(answer.b)
+                self._pending.remove(answer)
+            await RisingEdge(self.clock)
+
+
+def _extra(side):
+    # Draw the further delay of one burst when answers may pass each other
+    if side.in_order or side.spread <= 0:
+        return 0
+    return side._rng.randint(0, side.spread)
+
+
+def _now():
+    # Compare simulation times, because a cycle count kept by another task may
+    # or may not have counted the current edge yet
+    return get_sim_time("step")
+
+
+def _choose(side, pending):
+    """The next answer to send: the oldest one in order, else a random due ID head."""
+    now = _now()
+    if not pending:
+        return None
+    if side.in_order:
+        return pending[0] if pending[0].due <= now else None
+    heads = {}
+    for entry in pending:
+        heads.setdefault(entry.id, entry)
+    due = [entry for entry in heads.values() if entry.due <= now]
+    if len(due) > 1:
+        return side._rng.choice(due)
+    return due[0] if due else None
 
 
 class MemoryModel(AxiRam):
-    """AxiRam with read and write latency and injected error responses."""
+    """AxiRam with latency, answers out of order across IDs and injected errors."""
 
-    def __init__(self, bus, clock, reset, cycle, size=2 ** ADDR_WIDTH):
+    def __init__(self, bus, clock, reset, period, size=2 ** ADDR_WIDTH, seed=1):
         self.faults = FaultList()
         self.write_if = None
         self.read_if = None
         super(AxiRam, self).__init__(size)
-        self.write_if = _LatencyWrite(bus.write, clock, reset, False, self.mem, cycle, self.faults)
-        self.read_if = _LatencyRead(bus.read, clock, reset, False, self.mem, cycle, self.faults)
+        rng = random.Random(seed)
+        self.write_if = _LatencyWrite(bus.write, clock, reset, False, self.mem, period,
+                                      self.faults, random.Random(rng.random()))
+        self.read_if = _LatencyRead(bus.read, clock, reset, False, self.mem, period, self.faults,
+                                    random.Random(rng.random()))
 
     @property
     def read_latency(self):
@@ -309,6 +415,27 @@ class MemoryModel(AxiRam):
     @write_latency.setter
     def write_latency(self, cycles):
         self.write_if.latency = cycles
+
+    @property
+    def in_order(self):
+        return self.read_if.in_order
+
+    @in_order.setter
+    def in_order(self, value):
+        self.read_if.in_order = self.write_if.in_order = bool(value)
+
+    @property
+    def spread(self):
+        return self.read_if.spread
+
+    @spread.setter
+    def spread(self, cycles):
+        self.read_if.spread = self.write_if.spread = int(cycles)
+
+    def order_report(self):
+        """Answers that passed older ones, and R beats that cut into another burst."""
+        return (f"{self.read_if.overtakes} read bursts and {self.write_if.overtakes} write "
+                f"responses passed older ones, {self.read_if.interleaves} R beats interleaved")
 
     @property
     def reads_waiting(self):
@@ -332,7 +459,8 @@ class MdpEnv:
     """Clock, reset, memory, register port and watchdog around um_mdp."""
 
     def __init__(self, dut, period_ns=2, read_latency=0, write_latency=0,
-                 watchdog_cycles=None, seed=1, verbose=False):
+                 watchdog_cycles=None, seed=1, verbose=False, in_order=False,
+                 spread=DEFAULT_SPREAD):
         self.dut = dut
         self.log = dut._log
         self.period_ns = period_ns
@@ -347,9 +475,14 @@ class MdpEnv:
             logging.getLogger(f"cocotb.{dut._name}.{prefix}").setLevel(level)
 
         dut.rst_ni.value = 0
-        self.memory = MemoryModel(manager_bus(dut), dut.clk_i, dut.rst_ni, lambda: self.cycle)
+        # Draw the order of memory answers from the test's own seed
+        test_seed = getattr(cocotb, "RANDOM_SEED", 0)
+        self.memory = MemoryModel(manager_bus(dut), dut.clk_i, dut.rst_ni,
+                                  get_sim_steps(period_ns, "ns"), seed=f"memory {test_seed} {seed}")
         self.memory.read_latency = read_latency
         self.memory.write_latency = write_latency
+        self.memory.in_order = in_order
+        self.memory.spread = spread
         self.regs = AxiLiteMaster(register_bus(dut), dut.clk_i, dut.rst_ni,
                                   reset_active_level=False)
         if watchdog_cycles is not None:
