@@ -42,6 +42,23 @@ module um_ld
     output logic        fin_valid_o,
     output um_job_fin_t fin_o,
 
+    // Re-read of a context's input, idle when left open
+    input  logic                 reread_valid_i = 1'b0,
+    output logic                 reread_ready_o,
+    input  um_ctx_id_t           reread_ctx_i = '0,
+    input  um_job_id_t           reread_job_i = '0,
+    input  um_ring_t             reread_ring_i = '0,
+    input  um_order_t            reread_order_i = '0,
+    input  um_in_fmt_e           reread_fmt_i = IN_B16,
+    input  logic           [7:0] reread_block_exp_i = '0,
+    input  um_addr_t             reread_addr_i = '0,
+    output logic                 reread_done_valid_o,
+    output um_ctx_id_t           reread_done_ctx_o,
+    output um_status_e           reread_done_status_o,
+    output um_stage_slot_t       reread_done_slot_o,
+    output um_scale_t            reread_done_scale_o,
+    output um_flags_t            reread_done_flags_o,
+
     // Context start and load steps
     output logic                          start_valid_o,
     input  logic                          start_ready_i,
@@ -54,6 +71,8 @@ module um_ld
     input logic       ctx_free_valid_i,
     input um_ctx_id_t ctx_free_i
 );
+
+  `include "um_assert.svh"
 
   localparam int unsigned SLOTS = STAGE_SLOTS;
   localparam int unsigned WORD_BITS = 58;
@@ -102,6 +121,7 @@ module um_ld
   um_step_idx_t                                     read_step;
   um_order_t                                        read_order;
   um_scale_t                                        read_scale;
+  logic                                             read_herm;
 
   // Hermitian screen
   logic                                             check_valid;
@@ -116,6 +136,7 @@ module um_ld
   logic                                             check_done_valid;
   um_stage_slot_t                                   check_done_slot;
   logic                                             check_done_fail;
+  logic                                             check_done_zero_line;
   logic           [NUM_BANKS-1:0][   WORD_BITS-1:0] raw_word;
 
   // Only the Hermitian tolerance concerns the load unit
@@ -199,82 +220,101 @@ module um_ld
       .read_step_i (read_step),
       .read_order_i(read_order),
       .read_scale_i(read_scale),
+      .read_herm_i (read_herm),
       .load_data_o (load_data_o),
       .raw_word_o  (raw_word)
   );
 
   um_ld_herm u_herm (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .herm_shift_i (glob_cfg_i.herm_shift),
-      .check_valid_i(check_valid),
-      .check_ready_o(check_ready),
-      .check_slot_i (check_slot),
-      .check_order_i(check_order),
-      .check_scale_i(check_scale),
-      .read_valid_o (check_read_valid),
-      .read_grant_i (check_read_grant),
-      .read_slot_o  (check_read_slot),
-      .read_step_o  (check_read_step),
-      .read_word_i  (raw_word),
-      .done_valid_o (check_done_valid),
-      .done_slot_o  (check_done_slot),
-      .done_fail_o  (check_done_fail)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .herm_shift_i    (glob_cfg_i.herm_shift),
+      .check_valid_i   (check_valid),
+      .check_ready_o   (check_ready),
+      .check_slot_i    (check_slot),
+      .check_order_i   (check_order),
+      .check_scale_i   (check_scale),
+      .read_valid_o    (check_read_valid),
+      .read_grant_i    (check_read_grant),
+      .read_slot_o     (check_read_slot),
+      .read_step_o     (check_read_step),
+      .read_word_i     (raw_word),
+      .done_valid_o    (check_done_valid),
+      .done_slot_o     (check_done_slot),
+      .done_fail_o     (check_done_fail),
+      .done_zero_line_o(check_done_zero_line)
   );
 
   um_ld_ctl #(
       .SLOTS(SLOTS)
   ) u_ctl (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .ring_aborting_i   (ring_aborting_i),
-      .job_valid_i       (job_valid_i),
-      .job_ready_o       (job_ready_o),
-      .job_i             (job_i),
-      .in_req_valid_o    (in_req_valid),
-      .in_req_ready_i    (in_req_ready),
-      .in_req_slot_o     (in_req_slot),
-      .in_req_addr_o     (in_req_addr),
-      .in_req_beats_o    (in_req_beats),
-      .in_req_fmt_o      (in_req_fmt),
-      .in_req_order_o    (in_req_order),
-      .in_req_block_exp_o(in_req_block_exp),
-      .done_valid_i      (done_valid),
-      .done_slot_i       (done_slot),
-      .done_error_i      (done_error),
-      .done_nonfinite_i  (done_nonfinite),
-      .done_zero_line_i  (done_zero_line),
-      .done_nonzero_i    (done_nonzero),
-      .done_max_exp_i    (done_max_exp),
-      .check_valid_o     (check_valid),
-      .check_ready_i     (check_ready),
-      .check_slot_o      (check_slot),
-      .check_order_o     (check_order),
-      .check_scale_o     (check_scale),
-      .check_read_valid_i(check_read_valid),
-      .check_read_grant_o(check_read_grant),
-      .check_read_slot_i (check_read_slot),
-      .check_read_step_i (check_read_step),
-      .check_done_valid_i(check_done_valid),
-      .check_done_slot_i (check_done_slot),
-      .check_done_fail_i (check_done_fail),
-      .claim_valid_o     (claim_valid),
-      .claim_ready_i     (claim_ready),
-      .claim_large_o     (claim_large),
-      .claim_ctx_i       (claim_ctx),
-      .claim_quarter_i   (claim_quarter),
-      .start_valid_o     (start_valid_o),
-      .start_ready_i     (start_ready_i),
-      .start_o           (start_o),
-      .fin_valid_o       (fin_valid_o),
-      .fin_o             (fin_o),
-      .load_req_valid_i  (load_req_valid_i),
-      .load_req_i        (load_req_i),
-      .read_valid_o      (read_valid),
-      .read_slot_o       (read_slot),
-      .read_step_o       (read_step),
-      .read_order_o      (read_order),
-      .read_scale_o      (read_scale)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .ring_aborting_i       (ring_aborting_i),
+      .job_valid_i           (job_valid_i),
+      .job_ready_o           (job_ready_o),
+      .job_i                 (job_i),
+      .reread_valid_i        (reread_valid_i),
+      .reread_ready_o        (reread_ready_o),
+      .reread_ctx_i          (reread_ctx_i),
+      .reread_job_i          (reread_job_i),
+      .reread_ring_i         (reread_ring_i),
+      .reread_order_i        (reread_order_i),
+      .reread_fmt_i          (reread_fmt_i),
+      .reread_block_exp_i    (reread_block_exp_i),
+      .reread_addr_i         (reread_addr_i),
+      .reread_done_valid_o   (reread_done_valid_o),
+      .reread_done_ctx_o     (reread_done_ctx_o),
+      .reread_done_status_o  (reread_done_status_o),
+      .reread_done_slot_o    (reread_done_slot_o),
+      .reread_done_scale_o   (reread_done_scale_o),
+      .reread_done_flags_o   (reread_done_flags_o),
+      .in_req_valid_o        (in_req_valid),
+      .in_req_ready_i        (in_req_ready),
+      .in_req_slot_o         (in_req_slot),
+      .in_req_addr_o         (in_req_addr),
+      .in_req_beats_o        (in_req_beats),
+      .in_req_fmt_o          (in_req_fmt),
+      .in_req_order_o        (in_req_order),
+      .in_req_block_exp_o    (in_req_block_exp),
+      .done_valid_i          (done_valid),
+      .done_slot_i           (done_slot),
+      .done_error_i          (done_error),
+      .done_nonfinite_i      (done_nonfinite),
+      .done_zero_line_i      (done_zero_line),
+      .done_nonzero_i        (done_nonzero),
+      .done_max_exp_i        (done_max_exp),
+      .check_valid_o         (check_valid),
+      .check_ready_i         (check_ready),
+      .check_slot_o          (check_slot),
+      .check_order_o         (check_order),
+      .check_scale_o         (check_scale),
+      .check_read_valid_i    (check_read_valid),
+      .check_read_grant_o    (check_read_grant),
+      .check_read_slot_i     (check_read_slot),
+      .check_read_step_i     (check_read_step),
+      .check_done_valid_i    (check_done_valid),
+      .check_done_slot_i     (check_done_slot),
+      .check_done_fail_i     (check_done_fail),
+      .check_done_zero_line_i(check_done_zero_line),
+      .claim_valid_o         (claim_valid),
+      .claim_ready_i         (claim_ready),
+      .claim_large_o         (claim_large),
+      .claim_ctx_i           (claim_ctx),
+      .claim_quarter_i       (claim_quarter),
+      .start_valid_o         (start_valid_o),
+      .start_ready_i         (start_ready_i),
+      .start_o               (start_o),
+      .fin_valid_o           (fin_valid_o),
+      .fin_o                 (fin_o),
+      .load_req_valid_i      (load_req_valid_i),
+      .load_req_i            (load_req_i),
+      .read_valid_o          (read_valid),
+      .read_slot_o           (read_slot),
+      .read_step_o           (read_step),
+      .read_order_o          (read_order),
+      .read_scale_o          (read_scale),
+      .read_herm_o           (read_herm)
   );
 
   um_alloc u_alloc (
@@ -288,5 +328,68 @@ module um_ld
       .free_valid_i   (ctx_free_valid_i),
       .free_ctx_i     (ctx_free_i)
   );
+
+  // Re-read handshake
+  `UM_ASSERT(ld_reread_aligned, reread_valid_i |-> reread_addr_i[4:0] == 5'd0)
+  `UM_ASSERT_KNOWN(ld_reread_ready_known, reread_ready_o)
+  `UM_ASSERT_KNOWN(ld_reread_done_known, reread_done_valid_o)
+
+`ifndef SYNTHESIS
+  // Hold the request while it waits
+  localparam int unsigned REREAD_REQUEST_W = CTX_W + JOB_ID_W + RING_W + ORDER_W + 2 + 8
+                                           + AXI_ADDR_W;
+
+  logic [REREAD_REQUEST_W-1:0] reread_request;
+
+  assign reread_request = {
+    reread_ctx_i,
+    reread_job_i,
+    reread_ring_i,
+    reread_order_i,
+    reread_fmt_i,
+    reread_block_exp_i,
+    reread_addr_i
+  };
+
+  `UM_ASSERT(ld_reread_stable, reread_valid_i && !reread_ready_o |=> reread_valid_i && $stable
+                               (reread_request))
+
+  // Follow the contexts that the sequencer holds and the re-read in flight
+  logic       [NUM_CTX-1:0] ctx_held_q;
+  logic                     reread_pending_q;
+  um_ctx_id_t               reread_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_held_q <= '0;
+      reread_pending_q <= 1'b0;
+      reread_ctx_q <= '0;
+    end else begin
+      if (claim_valid && claim_ready) begin
+        ctx_held_q[claim_ctx] <= 1'b1;
+      end
+      if (ctx_free_valid_i) begin
+        ctx_held_q[ctx_free_i] <= 1'b0;
+      end
+      if (reread_done_valid_o) begin
+        reread_pending_q <= 1'b0;
+      end
+      if (reread_valid_i && reread_ready_o) begin
+        reread_pending_q <= 1'b1;
+        reread_ctx_q <= reread_ctx_i;
+      end
+    end
+  end
+
+  // A context is kept, and never claimed again, until its re-read is answered
+  `UM_ASSERT(ld_reread_held, reread_valid_i |-> ctx_held_q[reread_ctx_i])
+  `UM_ASSERT(ld_reread_single, reread_valid_i && reread_ready_o |-> !reread_pending_q)
+  `UM_ASSERT(ld_reread_not_freed,
+             ctx_free_valid_i |-> !(reread_pending_q && ctx_free_i == reread_ctx_q))
+  `UM_ASSERT(ld_reread_not_claimed,
+             claim_valid && claim_ready |-> !(reread_pending_q && claim_ctx == reread_ctx_q))
+  `UM_ASSERT(ld_reread_answered,
+             reread_done_valid_o |-> reread_pending_q && reread_done_ctx_o == reread_ctx_q)
+`endif
 
 endmodule

@@ -15,6 +15,23 @@ module um_ld_ctl
     output logic    job_ready_o,
     input  um_job_t job_i,
 
+    // Re-read of a kept context
+    input  logic                 reread_valid_i,
+    output logic                 reread_ready_o,
+    input  um_ctx_id_t           reread_ctx_i,
+    input  um_job_id_t           reread_job_i,
+    input  um_ring_t             reread_ring_i,
+    input  um_order_t            reread_order_i,
+    input  um_in_fmt_e           reread_fmt_i,
+    input  logic           [7:0] reread_block_exp_i,
+    input  um_addr_t             reread_addr_i,
+    output logic                 reread_done_valid_o,
+    output um_ctx_id_t           reread_done_ctx_o,
+    output um_status_e           reread_done_status_o,
+    output um_stage_slot_t       reread_done_slot_o,
+    output um_scale_t            reread_done_scale_o,
+    output um_flags_t            reread_done_flags_o,
+
     // Input read and slot set-up
     output logic                 in_req_valid_o,
     input  logic                 in_req_ready_i,
@@ -47,6 +64,7 @@ module um_ld_ctl
     input  logic           check_done_valid_i,
     input  um_stage_slot_t check_done_slot_i,
     input  logic           check_done_fail_i,
+    input  logic           check_done_zero_line_i,
 
     // Context claim
     output logic        claim_valid_o,
@@ -69,7 +87,8 @@ module um_ld_ctl
     output um_stage_slot_t read_slot_o,
     output um_step_idx_t   read_step_o,
     output um_order_t      read_order_o,
-    output um_scale_t      read_scale_o
+    output um_scale_t      read_scale_o,
+    output logic           read_herm_o
 );
 
   `include "um_assert.svh"
@@ -98,14 +117,19 @@ module um_ld_ctl
     um_addr_t    out_addr;
   } slot_job_t;
 
-  slot_state_e                    state_q       [     SLOTS];
-  slot_job_t                      job_q         [     SLOTS];
-  um_status_e                     status_q      [     SLOTS];
-  um_scale_t                      scale_q       [     SLOTS];
-  um_flags_t                      flags_q       [     SLOTS];
-  logic           [    SLOTS-1:0] older_q       [     SLOTS];
+  slot_state_e                    state_q          [     SLOTS];
+  slot_job_t                      job_q            [     SLOTS];
+  um_status_e                     status_q         [     SLOTS];
+  um_scale_t                      scale_q          [     SLOTS];
+  um_flags_t                      flags_q          [     SLOTS];
+  logic           [    SLOTS-1:0] older_q          [     SLOTS];
 
   logic           [    SLOTS-1:0] slot_free;
+  logic           [    SLOTS-1:0] slot_waiting;
+  logic           [    SLOTS-1:0] slot_moving;
+  logic                           intake_room;
+  logic           [    SLOTS-1:0] reread_q;
+  logic                           reread_reading_q;
   logic           [    SLOTS-1:0] slot_fail;
   logic           [    SLOTS-1:0] slot_ready;
   logic           [    SLOTS-1:0] slot_check;
@@ -117,6 +141,11 @@ module um_ld_ctl
   logic           [NUM_RINGS-1:0] aborting_q;
   logic           [    SLOTS-1:0] slot_large;
   logic                           intake;
+  logic                           reread;
+  logic           [          4:0] intake_beats;
+  logic           [          4:0] reread_beats;
+  um_ctx_id_t                     reread_ctx_q;
+  logic                           reread_done;
   um_stage_slot_t                 intake_slot;
   logic                           fin_found;
   um_stage_slot_t                 fin_slot;
@@ -134,8 +163,10 @@ module um_ld_ctl
   logic                           done_ready;
   logic                           load_read;
 
-  logic                           delay_valid_q [LOAD_DELAY];
-  um_load_req_t                   delay_req_q   [LOAD_DELAY];
+  logic                           delay_valid_q    [LOAD_DELAY];
+  um_load_req_t                   delay_req_q      [LOAD_DELAY];
+  um_order_t                      load_order_q;
+  logic                           load_herm_q;
   logic                           release_valid;
   um_stage_slot_t                 release_slot;
 
@@ -179,6 +210,19 @@ module um_ld_ctl
     end
   end
 
+  // Keep one slot out of reach of jobs that wait for a context. That slot is
+  // free or frees itself (failed, loading or re-reading), so a re-read, which
+  // a held context waits for, always gets a slot. An intake needs two such
+  // slots, as it takes one of them.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      slot_waiting[s] = (state_q[s] inside {SLOT_READ, SLOT_CHECK, SLOT_CHECKING, SLOT_READY})
+                      && !reread_q[s];
+    end
+    slot_moving = ~slot_waiting;
+    intake_room = ((slot_moving & (slot_moving - SLOTS'(1))) != '0);
+  end
+
   // Pick the slot for intake and the slot to report
   always_comb begin
     intake_slot = '0;
@@ -214,17 +258,22 @@ module um_ld_ctl
     end
   end
 
-  assign job_ready_o = active_q && (slot_free != '0);
+  // Take a re-read ahead of a new job, as both start an input read
+  assign reread_ready_o = active_q && (slot_free != '0) && !reread_reading_q;
+  assign reread = reread_valid_i && reread_ready_o;
+  assign job_ready_o = active_q && (slot_free != '0) && intake_room && !reread;
   assign intake = job_valid_i && job_ready_o;
 
   // Request the input read
-  assign in_req_valid_o = intake;
+  assign in_req_valid_o = intake || reread;
   assign in_req_slot_o = intake_slot;
-  assign in_req_addr_o = job_i.in_addr;
-  assign in_req_beats_o = input_beats(job_i.order, job_i.in_fmt);
-  assign in_req_fmt_o = job_i.in_fmt;
-  assign in_req_order_o = job_i.order;
-  assign in_req_block_exp_o = job_i.block_exp;
+  assign in_req_addr_o = reread ? reread_addr_i : job_i.in_addr;
+  assign intake_beats = input_beats(job_i.order, job_i.in_fmt);
+  assign reread_beats = input_beats(reread_order_i, reread_fmt_i);
+  assign in_req_beats_o = reread ? reread_beats : intake_beats;
+  assign in_req_fmt_o = reread ? reread_fmt_i : job_i.in_fmt;
+  assign in_req_order_o = reread ? reread_order_i : job_i.order;
+  assign in_req_block_exp_o = reread ? reread_block_exp_i : job_i.block_exp;
 
   // Decide the job once its whole matrix is in. Its status is decided only
   // now, so a job of an aborting ring is aborted even if a beat failed.
@@ -241,8 +290,11 @@ module um_ld_ctl
       done_pass   = 1'b1;
     end
     done_scale = done_nonzero_i ? (SCALE_W'(done_max_exp_i) - SCALE_W'(FLT_BIAS)) : '0;
-    done_ready = done_valid_i && done_pass && (job_q[done_slot_i].mode != MODE_EVD);
+    done_ready = done_valid_i && done_pass && (job_q[done_slot_i].mode != MODE_EVD)
+               && !reread_q[done_slot_i];
   end
+
+  assign reread_done = done_valid_i && reread_q[done_slot_i];
 
   // Check EVD inputs one at a time
   always_comb begin
@@ -290,13 +342,15 @@ module um_ld_ctl
       for (int s = 0; s < SLOTS; s++) begin
         case (state_q[s])
           SLOT_FREE: begin
-            if (intake && intake_slot == um_stage_slot_t'(s)) begin
+            if ((intake || reread) && intake_slot == um_stage_slot_t'(s)) begin
               state_q[s] <= SLOT_READ;
             end
           end
           SLOT_READ: begin
             if (done_valid_i && done_slot_i == um_stage_slot_t'(s)) begin
-              if (!done_pass) begin
+              if (reread_q[s]) begin
+                state_q[s] <= done_pass ? SLOT_RUN : SLOT_FREE;
+              end else if (!done_pass) begin
                 state_q[s] <= SLOT_FAIL;
               end else if (job_q[s].mode == MODE_EVD) begin
                 state_q[s] <= SLOT_CHECK;
@@ -362,6 +416,13 @@ module um_ld_ctl
         job_q[intake_slot].iter_cap <= job_i.iter_cap;
         job_q[intake_slot].out_addr <= job_i.out_addr;
       end
+      if (reread) begin
+        job_q[intake_slot] <= '0;
+        job_q[intake_slot].job <= reread_job_i;
+        job_q[intake_slot].ring <= reread_ring_i;
+        job_q[intake_slot].mode <= MODE_SQRD;
+        job_q[intake_slot].order <= reread_order_i;
+      end
       if (done_valid_i) begin
         status_q[done_slot_i] <= done_status;
         scale_q[done_slot_i]  <= done_scale;
@@ -369,6 +430,9 @@ module um_ld_ctl
       end
       if (check_done_valid_i && !check_pass) begin
         status_q[check_done_slot_i] <= check_status;
+      end
+      if (check_pass) begin
+        flags_q[check_done_slot_i] <= um_flags_t'(check_done_zero_line_i) << FLAG_ZERO_LINE;
       end
       for (int s = 0; s < SLOTS; s++) begin
         if ((slot_ready[s] || slot_check[s]) && slot_aborting[s]) begin
@@ -421,6 +485,41 @@ module um_ld_ctl
     end
   end
 
+  // Answer the re-read once its input is screened. The sequencer either runs
+  // the load steps from the kept slot or ends the job and frees the context.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reread_q <= '0;
+      reread_reading_q <= 1'b0;
+      reread_ctx_q <= '0;
+      reread_done_valid_o <= 1'b0;
+      reread_done_ctx_o <= '0;
+      reread_done_status_o <= ST_OK;
+      reread_done_slot_o <= '0;
+      reread_done_scale_o <= '0;
+      reread_done_flags_o <= '0;
+    end else begin
+      if (intake) begin
+        reread_q[intake_slot] <= 1'b0;
+      end
+      if (reread) begin
+        reread_q[intake_slot] <= 1'b1;
+        reread_reading_q <= 1'b1;
+        reread_ctx_q <= reread_ctx_i;
+      end else if (reread_done) begin
+        reread_reading_q <= 1'b0;
+      end
+      reread_done_valid_o <= reread_done;
+      if (reread_done) begin
+        reread_done_ctx_o <= reread_ctx_q;
+        reread_done_slot_o <= done_slot_i;
+        reread_done_status_o <= done_status;
+        reread_done_scale_o <= done_pass ? done_scale : '0;
+        reread_done_flags_o <= done_pass ? (um_flags_t'(done_zero_line_i) << FLAG_ZERO_LINE) : '0;
+      end
+    end
+  end
+
   // Hand the claimed context to the sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,14 +562,28 @@ module um_ld_ctl
     end
   end
 
-  // Give the Hermitian screen the cycles that load steps leave free
+  // Look up the job of a load step one cycle before its read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_order_q <= '0;
+      load_herm_q  <= 1'b0;
+    end else begin
+      load_order_q <= job_q[delay_req_q[LOAD_DELAY-2].slot].order;
+      load_herm_q  <= (job_q[delay_req_q[LOAD_DELAY-2].slot].mode == MODE_EVD);
+    end
+  end
+
+  // Give the Hermitian screen the cycles that load steps leave free. Only
+  // load steps of EVD jobs read the Hermitian part, the screen reads the
+  // words as stored.
   assign load_read = delay_valid_q[LOAD_DELAY-1];
   assign check_read_grant_o = !load_read;
   assign read_valid_o = load_read || check_read_valid_i;
   assign read_slot_o = load_read ? delay_req_q[LOAD_DELAY-1].slot : check_read_slot_i;
   assign read_step_o = load_read ? delay_req_q[LOAD_DELAY-1].step : check_read_step_i;
-  assign read_order_o = job_q[read_slot_o].order;
+  assign read_order_o = load_read ? load_order_q : job_q[check_read_slot_i].order;
   assign read_scale_o = scale_q[read_slot_o];
+  assign read_herm_o = load_read && load_herm_q;
 
   // Free the slot once its last step is read
   assign release_valid = load_read && delay_req_q[LOAD_DELAY-1].last;
@@ -501,6 +614,19 @@ module um_ld_ctl
       load_req_valid_i |-> (job_q[load_req_i.slot].order > 4'd4) || (load_req_i.step == '0 && load_req_i.last))
   `UM_ASSERT(ctl_claim_oldest, claim |-> $onehot(oldest))
   `UM_ASSERT(ctl_fin_failed, fin_valid_o |-> fin_o.status != ST_OK)
+
+  // Re-reads
+  `UM_ASSERT(ctl_waiting_bound, $countones(slot_waiting) < SLOTS)
+  `UM_ASSERT(ctl_reread_free, reread |-> slot_free[intake_slot])
+  `UM_ASSERT(ctl_reread_single, reread_done |-> reread_reading_q)
+  `UM_ASSERT(
+      ctl_reread_order,
+      reread |-> reread_order_i >= um_order_t'(ORDER_MIN) && reread_order_i <= um_order_t'(ORDER_MAX))
+  `UM_ASSERT(ctl_reread_fmt, reread |-> reread_fmt_i != um_in_fmt_e'(2'd3))
+  `UM_ASSERT(ctl_reread_no_claim, (reread_q & (slot_ready | slot_fail | slot_check)) == '0)
+  `UM_ASSERT(
+      ctl_reread_done_status,
+      reread_done_valid_o |-> (reread_done_status_o == ST_OK) == (state_q[reread_done_slot_o] == SLOT_RUN))
 
 `ifndef SYNTHESIS
   // Any two waiting slots are ordered one way

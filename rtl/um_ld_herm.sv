@@ -27,7 +27,8 @@ module um_ld_herm
     // Result
     output logic           done_valid_o,
     output um_stage_slot_t done_slot_o,
-    output logic           done_fail_o
+    output logic           done_fail_o,
+    output logic           done_zero_line_o
 );
 
   `include "um_assert.svh"
@@ -82,6 +83,11 @@ module um_ld_herm
   // Pair pipeline
   logic                           pick_valid_q;
   logic                           pick_diag_q;
+  logic           [          2:0] pick_row_q;
+  logic           [          2:0] pick_col_q;
+  logic           [          7:0] line_nonzero_q;
+  logic           [          7:0] line_in_order;
+  logic                           pick_nonzero;
   logic           [WORD_BITS-1:0] pick_upper_q;
   logic           [WORD_BITS-1:0] pick_lower_q;
   cmp_in_t                        cmp_re;
@@ -226,6 +232,8 @@ module um_ld_herm
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_diag_q  <= 1'b0;
+      pick_row_q   <= '0;
+      pick_col_q   <= '0;
       pick_upper_q <= '0;
       pick_lower_q <= '0;
     end else begin
@@ -235,6 +243,8 @@ module um_ld_herm
       lower = place(col_q, row_q, order_q);
       pick_valid_q <= (state_q == HERM_COMPARE);
       pick_diag_q  <= (row_q == col_q);
+      pick_row_q   <= row_q;
+      pick_col_q   <= col_q;
       pick_upper_q <= buffer_q[upper[5:4]][upper[3:0]];
       pick_lower_q <= buffer_q[lower[5:4]][lower[3:0]];
     end
@@ -250,6 +260,7 @@ module um_ld_herm
     upper_im = normalize(pick_upper_q[WORD_BITS-1:PART_W], scale_q);
     lower_re = normalize(pick_lower_q[PART_W-1:0], scale_q);
     lower_im = normalize(pick_lower_q[WORD_BITS-1:PART_W], scale_q);
+    pick_nonzero = (upper_re.exponent != '0) || (!pick_diag_q && upper_im.exponent != '0);
     if (pick_diag_q) begin
       cmp_re = compare_input(1'b0, upper_re, lower_re, 1'b0);
       cmp_im = compare_input(pick_valid_q, upper_im, FLT_ZERO, 1'b0);
@@ -299,6 +310,24 @@ module um_ld_herm
       .over_o     (result_im)
   );
 
+  // Mark the lines of the Hermitian part that hold a nonzero element. Element
+  // (r, c) above the diagonal lands in row r and, mirrored, in row c.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_nonzero_q <= '0;
+    end else if (state_q == HERM_IDLE && check_valid_i) begin
+      line_nonzero_q <= '0;
+    end else if (pick_valid_q && pick_nonzero) begin
+      line_nonzero_q <= line_nonzero_q | (8'd1 << pick_row_q) | (8'd1 << pick_col_q);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      line_in_order[i] = (um_order_t'(i) < order_q);
+    end
+  end
+
   // Count pairs in flight through the comparators
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,6 +344,7 @@ module um_ld_herm
       done_valid_o <= 1'b0;
       done_slot_o <= '0;
       done_fail_o <= 1'b0;
+      done_zero_line_o <= 1'b0;
     end else begin
       if (state_q == HERM_IDLE && check_valid_i) begin
         fail_q <= 1'b0;
@@ -322,8 +352,9 @@ module um_ld_herm
         fail_q <= 1'b1;
       end
       done_valid_o <= (state_q == HERM_DRAIN) && (pending == '0);
-      done_slot_o  <= slot_q;
-      done_fail_o  <= fail_q;
+      done_slot_o <= slot_q;
+      done_fail_o <= fail_q;
+      done_zero_line_o <= ((line_in_order & ~line_nonzero_q) != '0);
     end
   end
 

@@ -21,6 +21,7 @@ module um_ld_stage
     input um_step_idx_t   read_step_i,
     input um_order_t      read_order_i,
     input um_scale_t      read_scale_i,
+    input logic           read_herm_i,
 
     output um_cpx_t [NUM_BANKS-1:0] load_data_o,
 
@@ -42,15 +43,21 @@ module um_ld_stage
   logic         [NUM_BANKS-1:0][WORD_BITS-1:0] read_word;
   stage_part_t  [NUM_BANKS-1:0]                read_re;
   stage_part_t  [NUM_BANKS-1:0]                read_im;
+  stage_part_t  [NUM_BANKS-1:0]                source_re;
+  stage_part_t  [NUM_BANKS-1:0]                source_im;
+  logic         [NUM_BANKS-1:0]                source_diag;
+  um_step_idx_t [NUM_BANKS-1:0]                bank_step;
   logic         [NUM_BANKS-1:0][   ADDR_W-1:0] bank_addr_q;
   logic                                        addr_valid_q;
   um_step_idx_t                                addr_step_q;
   um_order_t                                   addr_order_q;
   um_scale_t                                   addr_scale_q;
+  logic                                        addr_herm_q;
   logic                                        read_valid_q;
   um_step_idx_t                                read_step_q;
   um_order_t                                   read_order_q;
   um_scale_t                                   read_scale_q;
+  logic                                        read_herm_q;
   um_cpx_t      [NUM_BANKS-1:0]                load_data_d;
 
   // Drop the block scale and flush what falls below the range
@@ -100,6 +107,23 @@ module um_ld_stage
     assign read_im[b] = read_word[b][WORD_BITS-1:PART_W];
   end
 
+  // Point the banks of mirrored elements at the rows that hold the upper
+  // triangle. An element (r, c) below the diagonal of an order-5 to 8 EVD
+  // load takes (c, r) from step c >> 1 of the same bank or of the bank eight
+  // apart. The two elements of a bank pair never need one bank at two steps.
+  always_comb begin
+    bank_step = {NUM_BANKS{read_step_i}};
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [2:0] row;
+      logic [2:0] col;
+      row = {read_step_i, 1'(b / 8)};
+      col = 3'(3'(b % 8) - row);
+      if (read_herm_i && read_order_i > um_order_t'(4) && row > col && 4'(row) < read_order_i) begin
+        bank_step[{col[0], 3'(b%8)}] = col[2:1];
+      end
+    end
+  end
+
   // Register the address once per bank to keep its fan-out off the read path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -108,13 +132,17 @@ module um_ld_stage
       addr_step_q  <= '0;
       addr_order_q <= '0;
       addr_scale_q <= '0;
+      addr_herm_q  <= 1'b0;
     end else begin
       addr_valid_q <= read_valid_i;
       if (read_valid_i) begin
-        bank_addr_q  <= {NUM_BANKS{read_slot_i, read_step_i}};
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          bank_addr_q[b] <= {read_slot_i, bank_step[b]};
+        end
         addr_step_q  <= read_step_i;
         addr_order_q <= read_order_i;
         addr_scale_q <= read_scale_i;
+        addr_herm_q  <= read_herm_i;
       end
     end
   end
@@ -126,6 +154,7 @@ module um_ld_stage
       read_step_q  <= '0;
       read_order_q <= '0;
       read_scale_q <= '0;
+      read_herm_q  <= 1'b0;
     end else begin
       read_valid_q <= addr_valid_q;
       if (addr_valid_q) begin
@@ -135,7 +164,32 @@ module um_ld_stage
         read_step_q  <= addr_step_q;
         read_order_q <= addr_order_q;
         read_scale_q <= addr_scale_q;
+        read_herm_q  <= addr_herm_q;
       end
+    end
+  end
+
+  // Take the conjugate of the mirrored word below the diagonal of an EVD load
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [3:0] row;
+      logic [3:0] col;
+      logic       lower;
+      int         source;
+      if (read_order_q <= um_order_t'(4)) begin
+        row = 4'(b / 4);
+        col = 4'(b % 4);
+        source = 4 * (b % 4) + b / 4;
+      end else begin
+        row = {1'b0, read_step_q, 1'(b / 8)};
+        col = {1'b0, 3'(3'(b % 8) - row[2:0])};
+        source = 8 * ((b ^ (b / 8)) % 2) + b % 8;
+      end
+      lower = read_herm_q && (row > col);
+      source_diag[b] = read_herm_q && (row == col);
+      source_re[b] = lower ? read_re[source] : read_re[b];
+      source_im[b] = lower ? read_im[source] : read_im[b];
+      source_im[b].sign = source_im[b].sign ^ lower;
     end
   end
 
@@ -155,8 +209,10 @@ module um_ld_stage
       in_matrix = (row < read_order_q) && (col < read_order_q);
       load_data_d[b] = CPX_ZERO;
       if (read_valid_q && in_matrix) begin
-        load_data_d[b].re = normalize(read_re[b], read_scale_q);
-        load_data_d[b].im = normalize(read_im[b], read_scale_q);
+        load_data_d[b].re = normalize(source_re[b], read_scale_q);
+        if (!source_diag[b]) begin
+          load_data_d[b].im = normalize(source_im[b], read_scale_q);
+        end
       end
     end
   end
@@ -177,17 +233,41 @@ module um_ld_stage
     exponent_over = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (load_data_d[b].re.exponent != '0
-          && SCALE_W'(read_re[b].exponent) - read_scale_q > 10'sd127) begin
+          && SCALE_W'(source_re[b].exponent) - read_scale_q > 10'sd127) begin
         exponent_over = 1'b1;
       end
       if (load_data_d[b].im.exponent != '0
-          && SCALE_W'(read_im[b].exponent) - read_scale_q > 10'sd127) begin
+          && SCALE_W'(source_im[b].exponent) - read_scale_q > 10'sd127) begin
         exponent_over = 1'b1;
       end
     end
   end
 
   `UM_ASSERT(stage_exponent_range, !exponent_over)
+
+  // Every element of a mirrored load finds its source word at its step
+  logic step_clash;
+
+  always_comb begin
+    step_clash = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [2:0] row;
+      logic [2:0] col;
+      logic       check;
+      row = {read_step_i, 1'(b / 8)};
+      col = 3'(3'(b % 8) - row);
+      check = read_valid_i && read_order_i > um_order_t'(4) && 4'(row) < read_order_i
+              && 4'(col) < read_order_i;
+      if (check && read_herm_i && row > col && bank_step[{col[0], 3'(b%8)}] != col[2:1]) begin
+        step_clash = 1'b1;
+      end
+      if (check && !(read_herm_i && row > col) && bank_step[b] != read_step_i) begin
+        step_clash = 1'b1;
+      end
+    end
+  end
+
+  `UM_ASSERT(stage_mirror_step, !step_clash)
 `endif
 
 endmodule

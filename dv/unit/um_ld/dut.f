@@ -1,0 +1,1 @@
+-f rtl/um_ld.f
