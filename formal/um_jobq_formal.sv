@@ -293,7 +293,8 @@ module um_jobq_formal
       assume (bursts_q[desc_beat_ring_i] != 2'd0);
     end
     if (rec_done_valid_i) begin
-      assume (u_jobq.u_jobq_props.bursts_q[rec_done_ring_i] != 2'd0);
+      assume (u_jobq.u_jobq_props.flight_q != '0);
+      assume (rec_done_ring_i == u_jobq.u_jobq_props.flight_ring_q[0]);
     end
 
     // Fins name distinct entries held by the load unit and beyond

@@ -41,8 +41,9 @@ module um_jobq_props
     input logic       [  NUM_RINGS-1:0] ring_error
 );
 
-  localparam int unsigned BURSTS_MAX = 2;
+  localparam int unsigned BURSTS_MAX = 4;
   localparam int unsigned COUNT_W = 4;
+  localparam int unsigned FLIGHT_W = $clog2(BURSTS_MAX + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -58,8 +59,15 @@ module um_jobq_props
   um_ring_idx_t [  NUM_RINGS-1:0] issued_q;
   um_ring_idx_t [  NUM_RINGS-1:0] acked_q;
   logic         [            4:0] beats_due_q  [  NUM_RINGS];
-  logic         [            1:0] bursts_q     [  NUM_RINGS];
-  count_t                         burst_count_q[  NUM_RINGS] [BURSTS_MAX];
+  logic         [   FLIGHT_W-1:0] bursts_q     [  NUM_RINGS];
+
+  // Record bursts in flight over all rings, in the order the store unit answers them
+  logic         [   FLIGHT_W-1:0] flight_q;
+  um_ring_t                       flight_ring_q [BURSTS_MAX];
+  count_t                         flight_count_q[BURSTS_MAX];
+  logic         [  NUM_RINGS-1:0] ack_q;
+  logic                           ack_error_q;
+  count_t                         ack_count_q;
   logic         [     JOB_ID_W:0] jobs_out_q   [  NUM_RINGS];
 
   // Entries handed to the load unit and not yet finished
@@ -99,9 +107,6 @@ module um_jobq_props
         beats_due_q[r] <= '0;
         bursts_q[r] <= '0;
         jobs_out_q[r] <= '0;
-        for (int b = 0; b < BURSTS_MAX; b++) begin
-          burst_count_q[r][b] <= '0;
-        end
       end
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -119,14 +124,7 @@ module um_jobq_props
                          - (JOB_ID_W + 1)'(fin_ring_hit[0][r]) - (JOB_ID_W + 1)'(fin_ring_hit[1][r])
                          - (JOB_ID_W + 1)'(fin_ring_hit[2][r]);
 
-        // Keep the counts of record bursts in flight
-        bursts_q[r] <= bursts_q[r] + 2'(issue) - 2'(ack);
-        if (ack) begin
-          burst_count_q[r][0] <= burst_count_q[r][1];
-        end
-        if (issue) begin
-          burst_count_q[r][(bursts_q[r]-2'(ack))!=2'd0] <= rec_req_o.count;
-        end
+        bursts_q[r] <= bursts_q[r] + FLIGHT_W'(issue) - FLIGHT_W'(ack);
 
         if (ring_start_i[r]) begin
           consumed_q[r] <= '0;
@@ -135,11 +133,52 @@ module um_jobq_props
         end else begin
           consumed_q[r] <= consumed_q[r] + RING_IDX_W'(beat);
           issued_q[r]   <= issued_q[r] + (issue ? RING_IDX_W'(rec_req_o.count) : '0);
-          if (ack && !rec_done_i.error && !ring_error[r]) begin
-            acked_q[r] <= acked_q[r] + RING_IDX_W'(burst_count_q[r][0]);
+          // The job queue registers each report once before CQ_PROD moves
+          if (ack_q[r] && !ack_error_q && !ring_error[r]) begin
+            acked_q[r] <= acked_q[r] + RING_IDX_W'(ack_count_q);
           end
         end
       end
+    end
+  end
+
+  // Delay each report by the register at the job queue's input
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= '0;
+      ack_error_q <= 1'b0;
+      ack_count_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        ack_q[r] <= rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r)) && !ring_start_i[r];
+      end
+      ack_error_q <= rec_done_i.error;
+      ack_count_q <= flight_count_q[0];
+    end
+  end
+
+  // Keep the record bursts in flight as a shift register, oldest first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+      for (int b = 0; b < BURSTS_MAX; b++) begin
+        flight_ring_q[b]  <= '0;
+        flight_count_q[b] <= '0;
+      end
+    end else begin
+      logic [FLIGHT_W-1:0] kept;
+      kept = flight_q - FLIGHT_W'(rec_done_valid_i);
+      if (rec_done_valid_i) begin
+        for (int b = 0; b < BURSTS_MAX - 1; b++) begin
+          flight_ring_q[b]  <= flight_ring_q[b+1];
+          flight_count_q[b] <= flight_count_q[b+1];
+        end
+      end
+      if (rec_take && (kept < FLIGHT_W'(BURSTS_MAX))) begin
+        flight_ring_q[kept[1:0]]  <= rec_req_o.ring;
+        flight_count_q[kept[1:0]] <= rec_req_o.count;
+      end
+      flight_q <= kept + FLIGHT_W'(rec_take);
     end
   end
 
@@ -245,6 +284,7 @@ module um_jobq_props
   always_comb begin
     if (rst_ni) begin
       rec_order : assert (!rec_take || rec_in_order);
+      rec_flight_bound : assert (!rec_take || (flight_q < FLIGHT_W'(BURSTS_MAX)));
       rec_of_consumed : assert (!rec_take || rec_consumed);
       idle_nothing_lost : assert (&idle_complete);
       abort_done_empty : assert (&abort_clean);
@@ -266,6 +306,7 @@ module um_jobq_props
       cover_record : cover (rec_take);
       cover_second_ring :
       cover (rec_take && (rec_req_o.ring != um_ring_t'(0)) && (issued_q[0] != '0));
+      cover_bursts_in_flight : cover (rec_take && (flight_q != '0));
       cover_abort_done : cover (aborting_q[0] && !ring_aborting_o[0] && (issued_q[0] != '0));
       cover_idle_after_fin : cover (!ring_status_o[0].busy && (acked_q[0] >= RING_IDX_W'(2)));
       cover_error_idle : cover (ring_error[0] && !ring_status_o[0].busy && (consumed_q[0] != '0));
@@ -276,6 +317,9 @@ module um_jobq_props
 `ifndef SYNTHESIS
   jobq_rec_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_take |-> rec_in_order);
+  jobq_rec_flight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_take |-> flight_q < FLIGHT_W'(BURSTS_MAX));
   jobq_rec_of_consumed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_take |-> rec_consumed);
   jobq_idle_nothing_lost :
@@ -302,7 +346,7 @@ module um_jobq_props
     && (!st_fin_valid_i || job_out_q[st_fin_i.job]));
   jobq_rec_done_expected :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-    rec_done_valid_i |-> bursts_q[rec_done_i.ring] != '0);
+    rec_done_valid_i |-> (flight_q != '0) && (rec_done_i.ring == flight_ring_q[0]));
   jobq_beat_expected :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
     desc_beat_valid_i |-> beats_due_q[desc_beat_i.ring] != '0);

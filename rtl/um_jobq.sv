@@ -51,6 +51,7 @@ module um_jobq
   localparam int unsigned HELD_W = JOB_ID_W + 1;
   localparam int unsigned DQ_W = $clog2(DISPATCH_DEPTH + 1);
   localparam int unsigned OUT_W = $clog2(DESC_OUTSTANDING + 1);
+  localparam int unsigned QUOTA_W = $bits(ring_cfg_i[0].quota);
 
   // Ring state
   um_ring_idx_t [  NUM_RINGS-1:0] sq_cons_q;
@@ -98,11 +99,58 @@ module um_jobq
   logic                           burst_failed;
   logic                           commit_valid;
 
-  // Fetch only from enabled, idle-state rings
+  // Register the ring configuration and decode the ring sizes, so that no port
+  // reaches the fetch and record adders
+  um_ring_cfg_t [  NUM_RINGS-1:0] cfg_q;
+  um_ring_cfg_t [  NUM_RINGS-1:0] fetch_cfg;
+  logic         [   RING_IDX_W:0] sq_size_q       [NUM_RINGS];
+  logic         [   RING_IDX_W:0] sq_mask_q       [NUM_RINGS];
+  logic         [   RING_IDX_W:0] cq_size_q       [NUM_RINGS];
+  logic         [   RING_IDX_W:0] cq_mask_q       [NUM_RINGS];
+  logic         [    QUOTA_W-1:0] quota_q         [NUM_RINGS];
+  logic         [  NUM_RINGS-1:0] gate_q;
+  logic                           quota_change;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q  <= '0;
+      gate_q <= '0;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        sq_size_q[r] <= '0;
+        sq_mask_q[r] <= '0;
+        cq_size_q[r] <= '0;
+        cq_mask_q[r] <= '0;
+        quota_q[r]   <= '0;
+      end
+    end else begin
+      cfg_q <= ring_cfg_i;
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        sq_size_q[r] <= (RING_IDX_W + 1)'(1) << ring_cfg_i[r].sq_log2_size;
+        sq_mask_q[r] <= ((RING_IDX_W + 1)'(1) << ring_cfg_i[r].sq_log2_size) - 1'b1;
+        cq_size_q[r] <= (RING_IDX_W + 1)'(1) << ring_cfg_i[r].cq_log2_size;
+        cq_mask_q[r] <= ((RING_IDX_W + 1)'(1) << ring_cfg_i[r].cq_log2_size) - 1'b1;
+        quota_q[r]   <= cfg_q[r].quota;
+        gate_q[r]    <= ring_cfg_i[r].enable && !ring_abort_i[r] && !ring_start_i[r];
+      end
+    end
+  end
+
+  // Stop grants for a cycle when a new quota reaches the first register. The
+  // sizing stages use the second register, which takes the value a cycle later.
+  always_comb begin
+    quota_change = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      quota_change = quota_change || (cfg_q[r].quota != quota_q[r]);
+      fetch_cfg[r] = cfg_q[r];
+      fetch_cfg[r].quota = quota_q[r];
+    end
+  end
+
+  // Fetch only from enabled, idle-state rings. An abort or disable stops grants a
+  // cycle after the port, which the abort rules allow for.
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      ring_gate[r] = ring_cfg_i[r].enable && !aborting_q[r] && !ring_abort_i[r]
-                     && !ring_error[r] && !ring_start_i[r];
+      ring_gate[r] = gate_q[r] && !aborting_q[r] && !ring_error[r];
     end
   end
 
@@ -112,8 +160,11 @@ module um_jobq
   ) u_fetch (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .ring_cfg_i      (ring_cfg_i),
+      .ring_cfg_i      (fetch_cfg),
       .ring_start_i    (ring_start_i),
+      .sq_size_i       (sq_size_q),
+      .sq_mask_i       (sq_mask_q),
+      .quota_change_i  (quota_change),
       .ring_gate_i     (ring_gate),
       .held_i          (held),
       .dq_count_i      (dq_count),
@@ -151,7 +202,7 @@ module um_jobq
   um_jobq_check u_check (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ring_cfg_i       (ring_cfg_i),
+      .ring_cfg_i       (cfg_q),
       .beat_valid_i     (desc_beat_valid_i),
       .beat_i           (desc_beat_i),
       .beat_job_i       (alloc_job),
@@ -318,8 +369,10 @@ module um_jobq
   um_jobq_rec u_rec (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .ring_cfg_i       (ring_cfg_i),
+      .ring_cfg_i       (cfg_q),
       .ring_start_i     (ring_start_i),
+      .cq_size_i        (cq_size_q),
+      .cq_mask_i        (cq_mask_q),
       .sq_cons_i        (sq_cons_q),
       .alloc_valid_i    (desc_beat_valid_i),
       .alloc_ring_i     (desc_beat_i.ring),
@@ -390,14 +443,44 @@ module um_jobq
   `UM_ASSERT(beat_has_entry, desc_beat_valid_i |-> alloc_free)
   `UM_ASSERT(start_only_idle, (ring_start_i & busy) == '0)
 
-  // Check order queues and publication
+`ifndef SYNTHESIS
+  // Count entries held and reserved per ring, and last cycle's count
+  logic [HELD_W-1:0] occupied  [NUM_RINGS];
+  logic [HELD_W-1:0] occupied_q[NUM_RINGS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      occupied[r] = held[r] + reserved[r];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        occupied_q[r] <= '0;
+      end
+    end else begin
+      occupied_q <= occupied;
+    end
+  end
+
+  // Check order queues, publication and quotas. The quota of a cycle is the second
+  // QUOTA register, and a ring above a lowered quota may only shrink.
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_quota_assert
+    `UM_ASSERT(held_within_quota,
+               (quota_q[r] != '0) |-> (occupied[r] <= HELD_W'(quota_q[r]))
+               || (occupied[r] <= occupied_q[r]))
+  end
+`endif
+
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_assert
     `UM_ASSERT(order_queue_bound,
                RING_IDX_W'(sq_cons_q[r] - issue_ptr[r]) <= RING_IDX_W'(JOB_ENTRIES))
     `UM_ASSERT(records_in_order,
                !ring_error[r] |-> (RING_IDX_W'(cq_prod[r] + in_flight[r]) == issue_ptr[r]))
+    // Burst reports are registered once before they move CQ_PROD
     `UM_ASSERT(cq_prod_moves_on_done,
-               !(rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r))) |=> $stable(
+               !(rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r))) |=> ##1 $stable(
                    cq_prod[r]
                ) || $past(
                    ring_start_i[r]
@@ -428,10 +511,13 @@ module um_jobq
         else $error("%m: order queue of ring %0d overflows", r);
         assert (ring_error[r] || (RING_IDX_W'(cq_prod[r] + in_flight[r]) == issue_ptr[r]))
         else $error("%m: ring %0d publishes out of order", r);
-        assert (ring_error[r] || (in_flight[r] <= RING_IDX_W'(2 * REC_BURST_MAX)))
+        assert (ring_error[r] || (in_flight[r] <= RING_IDX_W'(4 * REC_BURST_MAX)))
         else $error("%m: ring %0d has too many records in flight", r);
         assert (held[r] >= HELD_W'(RING_IDX_W'(sq_cons_q[r] - issue_ptr[r])) || ring_error[r])
         else $error("%m: ring %0d queues a job without an entry", r);
+        assert ((quota_q[r] == '0) || (occupied[r] <= HELD_W'(quota_q[r]))
+                || (occupied[r] <= occupied_q[r]))
+        else $error("%m: ring %0d holds more than its quota", r);
       end
       for (int e = 0; e < JOB_ENTRIES; e++) begin
         used_count = used_count + (HELD_W + 3)'(used[e]);

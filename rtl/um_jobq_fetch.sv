@@ -13,9 +13,12 @@ module um_jobq_fetch
     input logic                         rst_ni,
     input um_ring_cfg_t [NUM_RINGS-1:0] ring_cfg_i,
     input logic         [NUM_RINGS-1:0] ring_start_i,
+    input logic         [ RING_IDX_W:0] sq_size_i     [NUM_RINGS],
+    input logic         [ RING_IDX_W:0] sq_mask_i     [NUM_RINGS],
+    input logic                         quota_change_i,
     input logic         [NUM_RINGS-1:0] ring_gate_i,
-    input logic         [   HELD_W-1:0] held_i      [NUM_RINGS],
-    input logic         [     DQ_W-1:0] dq_count_i  [NUM_RINGS],
+    input logic         [   HELD_W-1:0] held_i        [NUM_RINGS],
+    input logic         [     DQ_W-1:0] dq_count_i    [NUM_RINGS],
 
     // Descriptor arrival and check results
     input logic     beat_valid_i,
@@ -40,9 +43,16 @@ module um_jobq_fetch
   localparam int unsigned SIZE_W = RING_IDX_W + 1;
   localparam int unsigned SUM_W = HELD_W + 3;
   localparam int unsigned COUNT_W = 4;
+  localparam int unsigned CREDIT_W = 8;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [HELD_W-1:0] held_t;
+  typedef logic signed [CREDIT_W-1:0] credit_t;
+  typedef logic signed [CREDIT_W+1:0] wide_credit_t;
+
+  // Keep at most one burst less than eight descriptors of credit across a round
+  localparam credit_t CREDIT_CARRY = credit_t'(DESC_BURST_MAX - 1);
+  localparam credit_t CREDIT_MAX = credit_t'(8 * 15) + CREDIT_CARRY;
 
   // Fetch pointers and reservations
   um_ring_idx_t [NUM_RINGS-1:0] sq_fetch_q;
@@ -59,6 +69,13 @@ module um_jobq_fetch
   um_addr_t                     addr1_q       [NUM_RINGS];
   held_t                        over_q        [NUM_RINGS];
   held_t                        own2_q        [NUM_RINGS];
+  logic         [NUM_RINGS-1:0] backlog1_q;
+  logic         [NUM_RINGS-1:0] backlog2_q;
+  logic         [NUM_RINGS-1:0] backlog3_q;
+  logic         [NUM_RINGS-1:0] backlog_q;
+  logic         [NUM_RINGS-1:0] capped2_q;
+  logic         [NUM_RINGS-1:0] capped3_q;
+  logic         [NUM_RINGS-1:0] entry_block_q;
   count_t                       part_q        [NUM_RINGS];
   um_addr_t                     addr2_q       [NUM_RINGS];
   held_t                        occ2_q        [NUM_RINGS];
@@ -75,7 +92,7 @@ module um_jobq_fetch
   logic                         req_valid_q;
   um_desc_req_t                 req_q;
   um_ring_t                     cur_q;
-  logic         [          3:0] credit_q;
+  credit_t                      credit_q      [NUM_RINGS];
   logic                         load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -98,8 +115,15 @@ module um_jobq_fetch
         size_q[r] <= '0;
         addr4_q[r] <= '0;
       end
+      backlog1_q <= '0;
+      backlog2_q <= '0;
+      backlog3_q <= '0;
+      backlog_q <= '0;
+      capped2_q <= '0;
+      capped3_q <= '0;
+      entry_block_q <= '0;
       free_shared_q <= '0;
-      total_free_q  <= '0;
+      total_free_q <= '0;
     end else begin
       // Stage 1: occupancy, pending, wrap and 4 KB offset
       for (int r = 0; r < NUM_RINGS; r++) begin
@@ -107,10 +131,11 @@ module um_jobq_fetch
         logic         [SIZE_W-1:0] slot;
         logic         [SIZE_W-1:0] wrap;
         um_ring_idx_t              pending;
-        size = SIZE_W'(1) << ring_cfg_i[r].sq_log2_size;
-        slot = SIZE_W'(sq_fetch_q[r]) & (size - 1'b1);
+        size = sq_size_i[r];
+        slot = SIZE_W'(sq_fetch_q[r]) & sq_mask_i[r];
         wrap = size - slot;
         pending = ring_cfg_i[r].sq_prod - sq_fetch_q[r];
+        backlog1_q[r] <= (pending != '0);
         occ_q[r] <= held_i[r] + reserved_q[r];
         pend_q[r] <= (pending > RING_IDX_W'(DESC_BURST_MAX)) ? count_t'(DESC_BURST_MAX)
                                                             : count_t'(pending);
@@ -134,11 +159,13 @@ module um_jobq_fetch
         if (wrap_q[r] < part) part = wrap_q[r];
         if (room < 8'(part)) part = count_t'(room);
         if (dq_room < (DQ_W + 1)'(part)) part = count_t'(dq_room);
-        over_q[r]  <= (occ_q[r] > quota) ? occ_q[r] : quota;
-        own2_q[r]  <= (quota > occ_q[r]) ? quota - occ_q[r] : '0;
-        occ2_q[r]  <= occ_q[r];
-        part_q[r]  <= part;
+        over_q[r] <= (occ_q[r] > quota) ? occ_q[r] : quota;
+        own2_q[r] <= (quota > occ_q[r]) ? quota - occ_q[r] : '0;
+        capped2_q[r] <= (quota != '0);
+        occ2_q[r] <= occ_q[r];
+        part_q[r] <= part;
         addr2_q[r] <= addr1_q[r];
+        backlog2_q[r] <= backlog1_q[r];
       end
 
       // Stage 3: shared and total free entries
@@ -156,57 +183,117 @@ module um_jobq_fetch
         total_free_q <= (sum_occ >= SUM_W'(JOB_ENTRIES)) ? '0
                         : HELD_W'(SUM_W'(JOB_ENTRIES) - sum_occ);
         for (int r = 0; r < NUM_RINGS; r++) begin
-          own3_q[r]  <= own2_q[r];
+          own3_q[r] <= own2_q[r];
           part3_q[r] <= part_q[r];
           addr3_q[r] <= addr2_q[r];
+          capped3_q[r] <= capped2_q[r];
+          backlog3_q[r] <= backlog2_q[r];
         end
       end
 
       // Stage 4: entries the ring may take and the burst length
       for (int r = 0; r < NUM_RINGS; r++) begin
-        logic   [HELD_W:0] avail;
-        count_t            size;
-        avail = (HELD_W + 1)'(own3_q[r]) + (HELD_W + 1)'(free_shared_q);
-        if (avail > (HELD_W + 1)'(total_free_q)) avail = (HELD_W + 1)'(total_free_q);
+        held_t  avail;
+        count_t size;
+        avail = capped3_q[r] ? own3_q[r] : free_shared_q;
+        if (avail > total_free_q) avail = total_free_q;
         size = part3_q[r];
-        if (avail < (HELD_W + 1)'(size)) size = count_t'(avail);
-        size_q[r]  <= size;
+        if (avail < HELD_W'(size)) size = count_t'(avail);
+        size_q[r] <= size;
         addr4_q[r] <= addr3_q[r];
+        backlog_q[r] <= backlog3_q[r];
+        entry_block_q[r] <= (avail == '0);
       end
     end
   end
 
-  // Weighted round robin over eligible rings
+  // Deficit round robin over eligible rings
   logic     [NUM_RINGS-1:0] eligible;
-  logic                     pick_valid;
+  logic     [NUM_RINGS-1:0] credited;
+  logic     [NUM_RINGS-1:0] waiting;
+  logic     [NUM_RINGS-1:0] candidate;
+  logic                     open;
+  logic                     refill;
   um_ring_t                 pick;
-  logic                     stay;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       eligible[r] = (size_q[r] != '0) && ring_gate_i[r]
                     && (outstanding_q[r] < OUT_W'(DESC_OUTSTANDING));
+      credited[r] = (credit_q[r] > 0);
+      // A ring short of entries waits on its own jobs, which may take without bound
+      waiting[r] = credited[r] && ring_gate_i[r] && backlog_q[r] && !eligible[r]
+                   && !entry_block_q[r];
     end
-    stay = eligible[cur_q] && (credit_q != '0);
-    pick_valid = |eligible;
+    open = !req_valid_q && (quiet_q == '0) && !quota_change_i;
+    refill = open && (eligible != '0) && ((eligible & credited) == '0) && (waiting == '0);
+    candidate = ((eligible & credited) != '0) ? (eligible & credited) : eligible;
     pick = cur_q;
-    if (!stay) begin
-      for (int k = NUM_RINGS; k >= 1; k--) begin
-        if (eligible[2'(cur_q+2'(k))]) begin
-          pick = 2'(cur_q + 2'(k));
-        end
+    for (int k = NUM_RINGS; k >= 1; k--) begin
+      if (candidate[2'(cur_q+2'(k))]) begin
+        pick = 2'(cur_q + 2'(k));
       end
     end
   end
 
-  assign load = !req_valid_q && (quiet_q == '0) && pick_valid && (ring_start_i == '0);
+  assign load = open && (((eligible & credited) != '0) || refill);
+
+  // Grow credits by eight descriptors per unit of weight and round. Every outcome
+  // is formed from registers, so that the grant only selects one.
+  credit_t [NUM_RINGS-1:0] credit_kept;
+  credit_t [NUM_RINGS-1:0] credit_round;
+  credit_t [NUM_RINGS-1:0] credit_kept_spent;
+  credit_t [NUM_RINGS-1:0] credit_round_spent;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      credit_t      quantum;
+      wide_credit_t grown;
+      quantum = credit_t'({4'd0, (ring_cfg_i[r].weight == '0) ? 4'd1 : ring_cfg_i[r].weight}) <<< 3;
+      grown = wide_credit_t'(credit_q[r]) + wide_credit_t'(quantum);
+      credit_kept[r] = credit_q[r];
+      if (!backlog_q[r] || !ring_gate_i[r]) begin
+        credit_round[r] = (credit_q[r] > 0) ? '0 : credit_q[r];
+      end else if (grown > wide_credit_t'(quantum) + wide_credit_t'(CREDIT_CARRY)) begin
+        credit_round[r] = quantum + CREDIT_CARRY;
+      end else begin
+        credit_round[r] = credit_t'(grown);
+      end
+      credit_kept_spent[r]  = credit_kept[r] - credit_t'({1'b0, size_q[r]});
+      credit_round_spent[r] = credit_round[r] - credit_t'({1'b0, size_q[r]});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        credit_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic granted;
+        granted = load && (pick == um_ring_t'(r));
+        if (ring_start_i[r]) begin
+          credit_q[r] <= '0;
+        end else begin
+          unique case ({
+            refill, granted
+          })
+            2'b11:   credit_q[r] <= credit_round_spent[r];
+            2'b10:   credit_q[r] <= credit_round[r];
+            2'b01:   credit_q[r] <= credit_kept_spent[r];
+            default: credit_q[r] <= credit_kept[r];
+          endcase
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
       req_q <= '0;
       cur_q <= '0;
-      credit_q <= '0;
       quiet_q <= '0;
     end else begin
       if (load) begin
@@ -215,16 +302,11 @@ module um_jobq_fetch
         req_q.addr <= addr4_q[pick];
         req_q.beats <= size_q[pick];
         cur_q <= pick;
-        if (stay) begin
-          credit_q <= credit_q - 1'b1;
-        end else begin
-          credit_q <= (ring_cfg_i[pick].weight == '0) ? '0 : ring_cfg_i[pick].weight - 1'b1;
-        end
       end else if (desc_req_ready_i) begin
         req_valid_q <= 1'b0;
       end
-      // Hold the next grant until the sizing stages have seen this one
-      if (load || (ring_start_i != '0)) begin
+      // Hold the next grant until the sizing stages have seen this one or a new quota
+      if (load || (ring_start_i != '0) || quota_change_i) begin
         quiet_q <= QUIET_W'(SIZE_STAGES);
       end else if (quiet_q != '0) begin
         quiet_q <= quiet_q - 1'b1;
@@ -232,7 +314,23 @@ module um_jobq_fetch
     end
   end
 
-  // Track reservations per ring
+  // Track reservations per ring, selecting sums formed from registers
+  um_ring_idx_t [NUM_RINGS-1:0] fetch_next;
+  held_t        [NUM_RINGS-1:0] reserved_grant;
+  held_t        [NUM_RINGS-1:0] reserved_grant_beat;
+  held_t        [NUM_RINGS-1:0] reserved_beat;
+  logic         [     DQ_W-1:0] unresolved_grant    [NUM_RINGS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      fetch_next[r] = sq_fetch_q[r] + RING_IDX_W'(size_q[r]);
+      reserved_grant[r] = reserved_q[r] + HELD_W'(size_q[r]);
+      reserved_grant_beat[r] = reserved_q[r] + HELD_W'(size_q[r]) - 1'b1;
+      reserved_beat[r] = reserved_q[r] - 1'b1;
+      unresolved_grant[r] = unresolved_q[r] + DQ_W'(size_q[r]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_fetch_q <= '0;
@@ -243,22 +341,31 @@ module um_jobq_fetch
       end
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        logic   granted;
-        logic   arrived;
-        logic   resolved;
-        count_t size;
-        granted = load && (pick == um_ring_t'(r));
-        arrived = beat_valid_i && (beat_ring_i == um_ring_t'(r));
+        logic granted;
+        logic arrived;
+        logic resolved;
+        granted  = load && (pick == um_ring_t'(r));
+        arrived  = beat_valid_i && (beat_ring_i == um_ring_t'(r));
         resolved = result_valid_i && (result_ring_i == um_ring_t'(r));
-        size = granted ? size_q[r] : '0;
         if (ring_start_i[r]) begin
           sq_fetch_q[r] <= '0;
-        end else begin
-          sq_fetch_q[r] <= sq_fetch_q[r] + RING_IDX_W'(size);
+        end else if (granted) begin
+          sq_fetch_q[r] <= fetch_next[r];
         end
-        reserved_q[r] <= reserved_q[r] + HELD_W'(size) - HELD_W'(arrived);
+        unique case ({
+          granted, arrived
+        })
+          2'b11:   reserved_q[r] <= reserved_grant_beat[r];
+          2'b10:   reserved_q[r] <= reserved_grant[r];
+          2'b01:   reserved_q[r] <= reserved_beat[r];
+          default: reserved_q[r] <= reserved_q[r];
+        endcase
         outstanding_q[r] <= outstanding_q[r] + OUT_W'(granted) - OUT_W'(arrived && beat_last_i);
-        unresolved_q[r] <= unresolved_q[r] + DQ_W'(size) - DQ_W'(resolved);
+        if (granted) begin
+          unresolved_q[r] <= unresolved_grant[r] - DQ_W'(resolved);
+        end else begin
+          unresolved_q[r] <= unresolved_q[r] - DQ_W'(resolved);
+        end
       end
     end
   end
@@ -268,18 +375,15 @@ module um_jobq_fetch
   assign reserved_o = reserved_q;
   assign outstanding_o = outstanding_q;
 
-  // Check handshake and quota rules
-  logic [SUM_W-1:0] quota_sum_after;
+  // Check handshake, quota and credit rules
+  logic [SUM_W-1:0] committed_after;
 
   always_comb begin
-    quota_sum_after = '0;
+    committed_after = '0;
     for (int r = 0; r < NUM_RINGS; r++) begin
-      held_t occ;
-      occ = held_i[r] + reserved_q[r] + ((load && (pick == um_ring_t'(r))) ? HELD_W'(size_q[r]) : '0);
-      quota_sum_after = quota_sum_after
-                        + SUM_W'((occ > HELD_W'(ring_cfg_i[r].quota)) ? occ
-                                 : HELD_W'(ring_cfg_i[r].quota));
+      committed_after = committed_after + SUM_W'(held_i[r]) + SUM_W'(reserved_q[r]);
     end
+    committed_after = committed_after + (load ? SUM_W'(size_q[pick]) : '0);
   end
 
   `UM_ASSERT(desc_req_stable, desc_req_valid_o && !desc_req_ready_i |=> desc_req_valid_o && $stable
@@ -287,7 +391,15 @@ module um_jobq_fetch
   `UM_ASSERT(
       desc_req_size,
       desc_req_valid_o |-> (desc_req_o.beats != '0) && (desc_req_o.beats <= 4'(DESC_BURST_MAX)))
-  `UM_ASSERT(desc_quota_rule, load |-> (quota_sum_after <= SUM_W'(JOB_ENTRIES)))
+  `UM_ASSERT(desc_table_rule, load |-> (committed_after <= SUM_W'(JOB_ENTRIES)))
+  `UM_ASSERT(
+      desc_quota_cap,
+      load && (ring_cfg_i[pick].quota != '0) |-> (SUM_W'(held_i[pick]) + SUM_W'(reserved_q[pick]) + SUM_W'(size_q[pick]) <= SUM_W'(ring_cfg_i[pick].quota)))
+  `UM_ASSERT(desc_load_credit, load |-> (credit_q[pick] > 0) || refill)
   `UM_ASSERT(desc_arrival_reserved, beat_valid_i |-> (reserved_q[beat_ring_i] != '0))
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_credit_assert
+    `UM_ASSERT(credit_range, (credit_q[r] >= -CREDIT_CARRY) && (credit_q[r] <= CREDIT_MAX))
+  end
 
 endmodule

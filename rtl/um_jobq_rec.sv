@@ -7,6 +7,8 @@ module um_jobq_rec
     input logic                         rst_ni,
     input um_ring_cfg_t [NUM_RINGS-1:0] ring_cfg_i,
     input logic         [NUM_RINGS-1:0] ring_start_i,
+    input logic         [ RING_IDX_W:0] cq_size_i   [NUM_RINGS],
+    input logic         [ RING_IDX_W:0] cq_mask_i   [NUM_RINGS],
     input um_ring_idx_t [NUM_RINGS-1:0] sq_cons_i,
 
     // Order queue and tag writes on arrival
@@ -47,7 +49,8 @@ module um_jobq_rec
 
   `include "um_assert.svh"
 
-  localparam int unsigned REC_OUTSTANDING = 2;
+  localparam int unsigned REC_OUTSTANDING = 4;
+  localparam int unsigned FLIGHT_W = $clog2(REC_OUTSTANDING * REC_BURST_MAX + 1);
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned SLOT_W = $clog2(REC_BURST_MAX);
   localparam int unsigned POS_W = JOB_ID_W;
@@ -55,8 +58,10 @@ module um_jobq_rec
   localparam int unsigned SIZE_W = RING_IDX_W + 1;
 
   typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [FLIGHT_W-1:0] flight_t;
 
   typedef struct packed {
+    um_ring_t                       ring;
     count_t                         count;
     um_job_id_t [REC_BURST_MAX-1:0] jobs;
   } burst_t;
@@ -72,12 +77,12 @@ module um_jobq_rec
   um_ring_idx_t [    NUM_RINGS-1:0] issue_ptr_q;
   um_ring_idx_t [    NUM_RINGS-1:0] cq_prod_q;
   um_ring_idx_t [    NUM_RINGS-1:0] error_index_q;
-  um_ring_idx_t [    NUM_RINGS-1:0] in_flight_q;
+  flight_t      [    NUM_RINGS-1:0] in_flight_q;
   logic         [    NUM_RINGS-1:0] error_q;
   logic         [    NUM_RINGS-1:0] rec_error_q;
   logic         [    NUM_RINGS-1:0] hint_valid_q;
   um_job_id_t   [    NUM_RINGS-1:0] hint_job_q;
-  count_t       [    NUM_RINGS-1:0] limit_q;
+  count_t       [    NUM_RINGS-1:0] limit;
   um_addr_t     [    NUM_RINGS-1:0] addr_q;
 
   // Assembler state
@@ -100,38 +105,51 @@ module um_jobq_rec
   um_addr_t                         burst_addr_q;
   um_record_t   [REC_BURST_MAX-1:0] records_q;
 
-  // Allow two bursts per ring in flight, because one burst per write round trip of
-  // about 100 cycles would hold a ring below one record every 12 cycles
-  logic         [    NUM_RINGS-1:0] fifo_push;
-  logic         [    NUM_RINGS-1:0] fifo_pop;
-  logic         [    NUM_RINGS-1:0] fifo_ready;
-  logic         [    NUM_RINGS-1:0] fifo_valid;
-  burst_t       [    NUM_RINGS-1:0] fifo_data;
-  logic         [              1:0] fifo_count    [NUM_RINGS];
-  burst_t                           push_burst;
+  // Register the burst reports before they reach the pointer adders
+  logic                             done_valid_q;
+  um_rec_done_t                     done_q;
 
-  assign push_burst.count = taken_q;
-  assign push_burst.jobs  = list_q;
-
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_burst_fifo
-    assign fifo_push[r] = (state_q == A_REQ) && rec_req_ready_i && (cur_q == um_ring_t'(r));
-    assign fifo_pop[r]  = rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r));
-
-    um_fifo #(
-        .WIDTH($bits(burst_t)),
-        .DEPTH(REC_OUTSTANDING)
-    ) u_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(fifo_push[r]),
-        .push_ready_o(fifo_ready[r]),
-        .push_data_i (push_burst),
-        .pop_valid_o (fifo_valid[r]),
-        .pop_ready_i (fifo_pop[r]),
-        .pop_data_o  (fifo_data[r]),
-        .count_o     (fifo_count[r])
-    );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+      done_q <= '0;
+    end else begin
+      done_valid_q <= rec_done_valid_i;
+      done_q <= rec_done_i;
+    end
   end
+
+  // Keep up to four bursts of any rings in flight, because a write round trip of about
+  // 100 cycles would otherwise hold the records below one every 12 cycles. The store
+  // unit reports the bursts in the order it accepted them.
+  logic         fifo_push;
+  logic         fifo_pop;
+  logic         fifo_ready;
+  logic         fifo_valid;
+  burst_t       fifo_data;
+  logic   [2:0] fifo_count;
+  burst_t       push_burst;
+
+  assign push_burst.ring = cur_q;
+  assign push_burst.count = taken_q;
+  assign push_burst.jobs = list_q;
+  assign fifo_push = (state_q == A_REQ) && rec_req_ready_i;
+  assign fifo_pop = done_valid_q;
+
+  um_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(REC_OUTSTANDING)
+  ) u_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(fifo_push),
+      .push_ready_o(fifo_ready),
+      .push_data_i (push_burst),
+      .pop_valid_o (fifo_valid),
+      .pop_ready_i (fifo_pop),
+      .pop_data_o  (fifo_data),
+      .count_o     (fifo_count)
+  );
 
   // Order queue and tags
   logic                       oq_read;
@@ -166,35 +184,47 @@ module um_jobq_rec
       .wr_data_i(alloc_tag_i)
   );
 
-  // Precompute burst limit and address per ring
+  // Precompute the three burst bounds and the address per ring, each bound already
+  // limited to a burst. Their minimum is taken when a ring is chosen.
+  count_t [NUM_RINGS-1:0] space_q;
+  count_t [NUM_RINGS-1:0] wrap_q;
+  count_t [NUM_RINGS-1:0] room_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      limit_q <= '0;
+      space_q <= '0;
+      wrap_q  <= '0;
+      room_q  <= '0;
       addr_q  <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        logic   [SIZE_W-1:0] size;
-        logic   [SIZE_W-1:0] used;
-        logic   [SIZE_W-1:0] slot;
-        logic   [SIZE_W-1:0] space;
-        logic   [SIZE_W-1:0] wrap;
-        logic   [       7:0] low;
-        logic   [       8:0] room;
-        count_t              limit;
-        size  = SIZE_W'(1) << ring_cfg_i[r].cq_log2_size;
+        logic [SIZE_W-1:0] size;
+        logic [SIZE_W-1:0] used;
+        logic [SIZE_W-1:0] slot;
+        logic [SIZE_W-1:0] space;
+        logic [SIZE_W-1:0] wrap;
+        logic [       7:0] low;
+        logic [       8:0] room;
+        size  = cq_size_i[r];
         used  = SIZE_W'(issue_ptr_q[r] - ring_cfg_i[r].cq_cons);
-        slot  = SIZE_W'(issue_ptr_q[r]) & (size - 1'b1);
+        slot  = SIZE_W'(issue_ptr_q[r]) & cq_mask_i[r];
         space = (used > size) ? '0 : size - used;
         wrap  = size - slot;
         low   = ring_cfg_i[r].cq_base[11:4] + slot[7:0];
         room  = 9'd256 - 9'(low);
-        limit = count_t'(REC_BURST_MAX);
-        if (space < SIZE_W'(limit)) limit = count_t'(space);
-        if (wrap < SIZE_W'(limit)) limit = count_t'(wrap);
-        if (room < 9'(limit)) limit = count_t'(room);
-        limit_q[r] <= limit;
+        space_q[r] <= (space > SIZE_W'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(space);
+        wrap_q[r]  <= (wrap > SIZE_W'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(wrap);
+        room_q[r]  <= (room > 9'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(room);
         addr_q[r]  <= ring_cfg_i[r].cq_base + (AXI_ADDR_W'(slot) << 4);
       end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      limit[r] = space_q[r];
+      if (wrap_q[r] < limit[r]) limit[r] = wrap_q[r];
+      if (room_q[r] < limit[r]) limit[r] = room_q[r];
     end
   end
 
@@ -205,8 +235,10 @@ module um_jobq_rec
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      candidate[r] = !error_q[r] && !ring_start_i[r] && (issue_ptr_q[r] != sq_cons_i[r])
-                     && (limit_q[r] != '0) && fifo_ready[r]
+      // A ring starts only while idle, with nothing left to publish, so the start
+      // pulse needs no term here
+      candidate[r] = !error_q[r] && (issue_ptr_q[r] != sq_cons_i[r])
+                     && (limit[r] != '0) && fifo_ready
                      && (!hint_valid_q[r] || done_i[hint_job_q[r]]);
     end
     pick_valid = |candidate;
@@ -279,7 +311,7 @@ module um_jobq_rec
             next_pos_q <= issue_ptr_q[pick];
             issued_q <= '0;
             taken_q <= '0;
-            cur_limit_q <= limit_q[pick];
+            cur_limit_q <= limit[pick];
             stop_q <= 1'b0;
             burst_addr_q <= addr_q[pick];
             hint_valid_q[pick] <= 1'b0;
@@ -364,11 +396,11 @@ module um_jobq_rec
   // Free the jobs of a returned burst
   burst_t done_burst;
 
-  assign done_burst = fifo_data[rec_done_i.ring];
+  assign done_burst = fifo_data;
 
   always_comb begin
     retire_set_o = '0;
-    if (rec_done_valid_i) begin
+    if (done_valid_q) begin
       for (int k = 0; k < REC_BURST_MAX; k++) begin
         if (count_t'(k) < done_burst.count) begin
           retire_set_o[done_burst.jobs[k]] = 1'b1;
@@ -377,7 +409,8 @@ module um_jobq_rec
     end
   end
 
-  // Advance pointers and latch record-write errors
+  // Advance pointers and latch record-write errors. The sums are formed from
+  // registers, and the handshakes of this cycle only select among them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_ptr_q <= '0;
@@ -393,10 +426,10 @@ module um_jobq_rec
         logic         returned;
         um_ring_idx_t added;
         um_ring_idx_t removed;
-        pushed = fifo_push[r];
-        returned = fifo_pop[r];
-        added = pushed ? RING_IDX_W'(taken_q) : '0;
-        removed = returned ? RING_IDX_W'(done_burst.count) : '0;
+        pushed = fifo_push && (cur_q == um_ring_t'(r));
+        returned = fifo_pop && (done_burst.ring == um_ring_t'(r));
+        added = RING_IDX_W'(taken_q);
+        removed = RING_IDX_W'(done_burst.count);
         if (ring_start_i[r]) begin
           issue_ptr_q[r] <= '0;
           cq_prod_q[r] <= '0;
@@ -404,9 +437,19 @@ module um_jobq_rec
           in_flight_q[r] <= '0;
           error_q[r] <= 1'b0;
         end else begin
-          issue_ptr_q[r] <= issue_ptr_q[r] + added;
-          in_flight_q[r] <= in_flight_q[r] + added - removed;
-          if (returned && rec_done_i.error) begin
+          if (pushed) begin
+            issue_ptr_q[r] <= issue_ptr_q[r] + added;
+          end
+          unique case ({
+            pushed, returned
+          })
+            2'b10: in_flight_q[r] <= in_flight_q[r] + flight_t'(taken_q);
+            2'b01: in_flight_q[r] <= in_flight_q[r] - flight_t'(done_burst.count);
+            2'b11:
+            in_flight_q[r] <= in_flight_q[r] + flight_t'(taken_q) - flight_t'(done_burst.count);
+            default: in_flight_q[r] <= in_flight_q[r];
+          endcase
+          if (returned && done_q.error) begin
             rec_error_q[r] <= 1'b1;
             if (!error_q[r]) begin
               error_q[r] <= 1'b1;
@@ -422,7 +465,7 @@ module um_jobq_rec
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      rec_busy_o[r] = (fifo_count[r] != '0) || ((state_q != A_IDLE) && (cur_q == um_ring_t'(r)));
+      rec_busy_o[r] = (in_flight_q[r] != '0) || ((state_q != A_IDLE) && (cur_q == um_ring_t'(r)));
     end
   end
 
@@ -430,14 +473,21 @@ module um_jobq_rec
   assign cq_prod_o = cq_prod_q;
   assign error_index_o = error_index_q;
   assign issue_ptr_o = issue_ptr_q;
-  assign in_flight_o = in_flight_q;
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      in_flight_o[r] = RING_IDX_W'(in_flight_q[r]);
+    end
+  end
   assign rec_error_o = rec_error_q;
 
   // Check handshake and ordering rules
   `UM_ASSERT(rec_req_stable, rec_req_valid_o && !rec_req_ready_i |=> rec_req_valid_o && $stable
                              (rec_req_o))
-  `UM_ASSERT(rec_done_expected, rec_done_valid_i |-> fifo_valid[rec_done_i.ring])
-  `UM_ASSERT(rec_push_room, (fifo_push & ~fifo_ready) == '0)
+  `UM_ASSERT(rec_done_expected, done_valid_q |-> fifo_valid)
+  `UM_ASSERT(rec_done_in_order, done_valid_q |-> (done_q.ring == fifo_data.ring))
+  `UM_ASSERT(rec_push_room, fifo_push |-> fifo_ready)
+  `UM_ASSERT(rec_start_idle, (ring_start_i & candidate) == '0)
+  `UM_ASSERT(rec_busy_in_flight, (fifo_count == '0) |-> (in_flight_q == '0))
   `UM_ASSERT(
       rec_burst_in_order,
       rec_req_valid_o |-> (rec_req_o.records[0].index == issue_ptr_q[rec_req_o.ring]) && (rec_req_o.count != '0) && (rec_req_o.count <= count_t'(REC_BURST_MAX)))

@@ -62,54 +62,100 @@ module um_jobq_table
 
   typedef logic [STATUS_W-1:0] status_t;
 
-  logic      [JOB_ENTRIES-1:0] used_q;
-  logic      [JOB_ENTRIES-1:0] done_q;
-  logic      [JOB_ENTRIES-1:0] in_burst_q;
-  logic      [JOB_ENTRIES-1:0] in_record_q;
-  logic      [JOB_ENTRIES-1:0] retire_q;
-  logic      [JOB_ENTRIES-1:0] parity_q;
-  um_ring_t                    ring_q      [JOB_ENTRIES];
-  status_t                     status_q    [JOB_ENTRIES];
-  um_flags_t                   flags_q     [JOB_ENTRIES];
-  um_perm_t                    perm_q      [JOB_ENTRIES];
-  um_iter_t                    iter_q      [JOB_ENTRIES];
-  logic      [     HELD_W-1:0] held_q      [  NUM_RINGS];
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = JOB_ENTRIES / GROUP;
 
-  // Find the lowest free entry
-  always_comb begin
-    alloc_job_o  = '0;
-    alloc_free_o = 1'b0;
-    for (int e = JOB_ENTRIES - 1; e >= 0; e--) begin
-      if (!used_q[e]) begin
-        alloc_job_o  = um_job_id_t'(e);
-        alloc_free_o = 1'b1;
+  // Pick the lowest set bit, first among groups of eight and then within the group
+  function automatic logic [JOB_ENTRIES-1:0] first_open(logic [JOB_ENTRIES-1:0] open);
+    logic [JOB_ENTRIES-1:0] pick;
+    logic [     GROUPS-1:0] group_open;
+    logic [     GROUPS-1:0] group_first;
+    logic                   seen;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_open[g] = |open[g*GROUP+:GROUP];
+    end
+    seen = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_first[g] = group_open[g] && !seen;
+      seen = seen || group_open[g];
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      logic inner_seen;
+      inner_seen = 1'b0;
+      for (int k = 0; k < GROUP; k++) begin
+        pick[g*GROUP+k] = group_first[g] && open[g*GROUP+k] && !inner_seen;
+        inner_seen = inner_seen || open[g*GROUP+k];
       end
     end
+    return pick;
+  endfunction
+
+  // Mark the entries above a one-hot pick, by groups of eight
+  function automatic logic [JOB_ENTRIES-1:0] above(logic [JOB_ENTRIES-1:0] pick);
+    logic [JOB_ENTRIES-1:0] rest;
+    logic                   seen;
+    seen = 1'b0;
+    for (int g = 0; g < GROUPS; g++) begin
+      logic inner_seen;
+      inner_seen = 1'b0;
+      for (int k = 0; k < GROUP; k++) begin
+        rest[g*GROUP+k] = seen || inner_seen;
+        inner_seen = inner_seen || pick[g*GROUP+k];
+      end
+      seen = seen || (|pick[g*GROUP+:GROUP]);
+    end
+    return rest;
+  endfunction
+
+  logic       [JOB_ENTRIES-1:0] used_q;
+  logic       [JOB_ENTRIES-1:0] done_q;
+  logic       [JOB_ENTRIES-1:0] in_burst_q;
+  logic       [JOB_ENTRIES-1:0] in_record_q;
+  logic       [JOB_ENTRIES-1:0] retire_q;
+  logic       [JOB_ENTRIES-1:0] parity_q;
+  um_ring_t                     ring_q         [JOB_ENTRIES];
+  status_t                      status_q       [JOB_ENTRIES];
+  um_flags_t                    flags_q        [JOB_ENTRIES];
+  um_perm_t                     perm_q         [JOB_ENTRIES];
+  um_iter_t                     iter_q         [JOB_ENTRIES];
+  logic       [     HELD_W-1:0] held_q         [  NUM_RINGS];
+  logic       [JOB_ENTRIES-1:0] free_next;
+  logic       [JOB_ENTRIES-1:0] free_kept;
+  logic       [JOB_ENTRIES-1:0] free_taken;
+  um_job_id_t                   free_job;
+  logic                         free_any;
+  logic       [JOB_ENTRIES-1:0] free_next_q;
+  logic                         free_valid_q;
+
+  // Pick the next entry to retire, round robin from a pointer mask. The pick is
+  // registered, and the entry is freed and reported in the cycle after it.
+  logic       [JOB_ENTRIES-1:0] retire_above;
+  logic       [JOB_ENTRIES-1:0] retire_from;
+  logic       [JOB_ENTRIES-1:0] retire_pick;
+  logic       [JOB_ENTRIES-1:0] retire_rest;
+  logic                         retire_any;
+  logic       [JOB_ENTRIES-1:0] retire_mask_q;
+  logic       [JOB_ENTRIES-1:0] retire_pick_q;
+  logic                         retire_valid_q;
+
+  always_comb begin
+    retire_above = retire_q & retire_mask_q;
+    retire_any   = |retire_q;
+    retire_from  = (retire_above != '0) ? retire_above : retire_q;
+    retire_pick  = first_open(retire_from);
+    retire_rest  = above(retire_pick);
   end
 
-  // Pick the next entry to retire, round robin
-  logic       [JOB_ENTRIES-1:0] retire_above;
-  logic                         retire_any;
-  um_job_id_t                   retire_job;
-  um_job_id_t                   retire_ptr_q;
-
-  always_comb begin
-    for (int e = 0; e < JOB_ENTRIES; e++) begin
-      retire_above[e] = retire_q[e] && (um_job_id_t'(e) >= retire_ptr_q);
-    end
-    retire_any = |retire_q;
-    retire_job = '0;
-    if (|retire_above) begin
-      for (int e = JOB_ENTRIES - 1; e >= 0; e--) begin
-        if (retire_above[e]) begin
-          retire_job = um_job_id_t'(e);
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_mask_q  <= '0;
+      retire_pick_q  <= '0;
+      retire_valid_q <= 1'b0;
     end else begin
-      for (int e = JOB_ENTRIES - 1; e >= 0; e--) begin
-        if (retire_q[e]) begin
-          retire_job = um_job_id_t'(e);
-        end
+      retire_valid_q <= retire_any;
+      retire_pick_q  <= retire_pick;
+      if (retire_any) begin
+        retire_mask_q <= retire_rest;
       end
     end
   end
@@ -128,7 +174,7 @@ module um_jobq_table
 
   always_comb begin
     for (int e = 0; e < JOB_ENTRIES; e++) begin
-      alloc_hit[e] = alloc_valid_i && (alloc_job_o == um_job_id_t'(e));
+      alloc_hit[e] = alloc_valid_i && free_next_q[e];
       result_hit[e] = result_valid_i && (result_job_i == um_job_id_t'(e));
       commit_hit[e] = commit_valid_i && in_burst_q[e] && (ring_q[e] == commit_ring_i)
                       && (parity_q[e] == commit_parity_i);
@@ -139,8 +185,8 @@ module um_jobq_table
       record_hit[e] = in_record_set_i && (in_record_job_i == um_job_id_t'(e));
       // Ends a job of a ring in its error state without a record
       error_hit[e] = used_q[e] && ring_error_i[ring_q[e]] && done_q[e] && !in_record_q[e]
-                     && !retire_q[e];
-      free_hit[e] = retire_any && (retire_job == um_job_id_t'(e));
+                     && !retire_q[e] && !retire_pick_q[e];
+      free_hit[e] = retire_valid_q && retire_pick_q[e];
     end
   end
 
@@ -183,7 +229,7 @@ module um_jobq_table
           end else if (record_hit[e]) begin
             in_record_q[e] <= 1'b1;
           end
-          if (free_hit[e]) begin
+          if (retire_any && retire_pick[e]) begin
             retire_q[e] <= 1'b0;
           end else if (retire_set_i[e] || error_hit[e]) begin
             retire_q[e] <= 1'b1;
@@ -228,6 +274,19 @@ module um_jobq_table
     end
   end
 
+  // Read ring and status of the registered pick
+  um_ring_t free_ring;
+  status_t  free_status;
+
+  always_comb begin
+    free_ring   = '0;
+    free_status = '0;
+    for (int e = 0; e < JOB_ENTRIES; e++) begin
+      free_ring   = free_ring | (ring_q[e] & {RING_W{retire_pick_q[e]}});
+      free_status = free_status | (status_q[e] & {STATUS_W{retire_pick_q[e]}});
+    end
+  end
+
   // Count entries held by each ring
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -238,27 +297,61 @@ module um_jobq_table
       for (int r = 0; r < NUM_RINGS; r++) begin
         held_q[r] <= held_q[r]
                      + HELD_W'(alloc_valid_i && (alloc_ring_i == um_ring_t'(r)))
-                     - HELD_W'(retire_any && (ring_q[retire_job] == um_ring_t'(r)));
+                     - HELD_W'(retire_valid_q && (free_ring == um_ring_t'(r)));
       end
     end
   end
 
-  // Retire one entry per cycle and report it. Retire bits absorb any number of
-  // completions in one cycle, so the event output needs no FIFO that could overflow.
+  // Report each freed entry once. Retire bits absorb any number of completions in one
+  // cycle, so the event output needs no FIFO that could overflow.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retire_ptr_q <= '0;
       cpl_event_valid_o <= 1'b0;
       cpl_event_o <= '0;
     end else begin
-      cpl_event_valid_o <= retire_any;
-      if (retire_any) begin
-        retire_ptr_q <= retire_job + 1'b1;
-        cpl_event_o.ring <= ring_q[retire_job];
-        cpl_event_o.status <= um_status_e'(8'(status_q[retire_job]));
+      cpl_event_valid_o <= retire_valid_q;
+      if (retire_valid_q) begin
+        cpl_event_o.ring   <= free_ring;
+        cpl_event_o.status <= um_status_e'(8'(free_status));
       end
     end
   end
+
+  // Keep the next free entry as a one-hot. Both outcomes of this cycle's
+  // allocation are searched, so that the arriving beat only selects between them.
+  // An entry freed in this cycle is found from the next cycle on. The search runs
+  // in groups of eight to keep the priority chains short.
+  always_comb begin
+    logic [JOB_ENTRIES-1:0] open_kept;
+    logic [JOB_ENTRIES-1:0] open_taken;
+    open_kept  = ~used_q;
+    open_taken = ~used_q & ~free_next_q;
+    free_kept  = first_open(open_kept);
+    free_taken = first_open(open_taken);
+    free_next  = alloc_valid_i ? free_taken : free_kept;
+    free_any   = alloc_valid_i ? (open_taken != '0) : (open_kept != '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_next_q  <= '0;
+      free_valid_q <= 1'b0;
+    end else begin
+      free_next_q  <= free_next;
+      free_valid_q <= free_any;
+    end
+  end
+
+  // Encode the free entry for the order queue and the tag store
+  always_comb begin
+    free_job = '0;
+    for (int e = 0; e < JOB_ENTRIES; e++) begin
+      free_job = free_job | (um_job_id_t'(e) & {JOB_ID_W{free_next_q[e]}});
+    end
+  end
+
+  assign alloc_job_o = free_job;
+  assign alloc_free_o = free_valid_q;
 
   assign read_status_o = um_status_e'(8'(status_q[read_job_i]));
   assign read_flags_o = flags_q[read_job_i];
@@ -286,6 +379,10 @@ module um_jobq_table
       !((ld_fin_valid_i && seq_fin_valid_i && (ld_fin_i.job == seq_fin_i.job)) || (ld_fin_valid_i && st_fin_valid_i && (ld_fin_i.job == st_fin_i.job)) || (seq_fin_valid_i && st_fin_valid_i && (seq_fin_i.job == st_fin_i.job))))
   `UM_ASSERT(table_record_done, in_record_set_i |-> done_q[in_record_job_i])
   `UM_ASSERT(table_retire_used, (retire_set_i & ~used_q) == '0)
-  `UM_ASSERT(table_retire_once, (retire_set_i & retire_q) == '0)
+  `UM_ASSERT(table_retire_once, (retire_set_i & (retire_q | retire_pick_q)) == '0)
+  `UM_ASSERT(table_free_onehot, $onehot0(free_next_q) && (free_valid_q == |free_next_q))
+  `UM_ASSERT(table_free_unused, (free_next_q & used_q) == '0)
+  `UM_ASSERT(table_pick_used, retire_valid_q |-> $onehot(retire_pick_q)
+                              && |(retire_pick_q & used_q))
 
 endmodule

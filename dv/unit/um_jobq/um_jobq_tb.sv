@@ -7,6 +7,7 @@ module um_jobq_tb;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned PRINT_LIMIT = 30;
   localparam int unsigned IDLE_CYCLES = 16;
+  localparam int unsigned REC_IN_FLIGHT = 4;
 
   logic clk_i;
   logic rst_ni;
@@ -111,6 +112,7 @@ module um_jobq_tb;
   } flight_t;
 
   typedef struct {
+    int unsigned ring;
     int unsigned count;
     bit          error;
     longint      due;
@@ -119,7 +121,7 @@ module um_jobq_tb;
   entry_t        book        [RINGS][int unsigned];
   um_desc_t      sq_mem      [RINGS][int unsigned];
   pending_beat_t beat_queue  [RINGS][$];
-  rec_burst_t    rec_queue   [RINGS][$];
+  rec_burst_t    rec_queue   [$];
   int unsigned   pass_queue  [RINGS][$];
   flight_t       flight      [$];
 
@@ -145,10 +147,12 @@ module um_jobq_tb;
   int unsigned grants          [RINGS];
   int unsigned published_d1 [RINGS];
   int unsigned published_d2 [RINGS];
+  int unsigned published_d3 [RINGS];
   int unsigned consumed_d1  [RINGS];
   int unsigned consumed_d2  [RINGS];
   bit          error_d1     [RINGS];
   bit          error_d2     [RINGS];
+  bit          error_d3     [RINGS];
   int unsigned index_check_hold;
 
   // Traffic knobs
@@ -161,6 +165,7 @@ module um_jobq_tb;
   int unsigned bad_desc_pct;
   int unsigned fin_latency;
   int unsigned rec_latency;
+  int unsigned rec_error_delay;
   int unsigned desc_latency;
   int unsigned fin_window;
 
@@ -175,6 +180,20 @@ module um_jobq_tb;
   int unsigned rec_errors_injected;
   int unsigned rec_error_pulses;
   int unsigned max_fins_per_cycle;
+  int unsigned max_rec_in_flight;
+  int unsigned desc_count [RINGS];
+  int unsigned desc_total [RINGS];
+  int unsigned freed_total [RINGS];
+  int unsigned held_seen [RINGS];
+  int unsigned quota_d1 [RINGS];
+  int unsigned quota_d2 [RINGS];
+  int unsigned quota_over_cycles;
+  int unsigned quota_lowered;
+  int unsigned backlog_lost;
+  bit          share_counting;
+  int unsigned rec_same_ring_overlap;
+  int unsigned rec_out_of_turn;
+  int unsigned rec_after_error;
   int unsigned seed;
   string       phase_name;
 
@@ -215,7 +234,8 @@ module um_jobq_tb;
         || d.out_addr < cfg.win_base || out_end > longint'(cfg.win_limit)) begin
       return ST_WINDOW;
     end
-    if (d.mode != 0) return ST_UNSUPPORTED;
+    // Sorted QRD runs in this build as well as plain QRD
+    if (d.mode != 4'(MODE_QRD) && d.mode != 4'(MODE_SQRD)) return ST_UNSUPPORTED;
     return ST_OK;
   endfunction
 
@@ -299,6 +319,8 @@ module um_jobq_tb;
     slot = fetched[r] % size;
     addr = longint'(ring_cfg[r].sq_base) + 32 * slot;
     grants[r]++;
+    desc_total[r] += n;
+    if (share_counting) desc_count[r] += n;
     if (n < 1 || n > DESC_BURST_MAX) fail($sformatf("ring %0d burst of %0d", r, n));
     if (fetched[r] + n > submitted[r]) begin
       fail($sformatf("ring %0d fetches %0d past the doorbell (%0d of %0d)", r, n,
@@ -578,47 +600,68 @@ module um_jobq_tb;
     end
     recorded[r] += n;
     records_total += n;
+    burst.ring = r;
     burst.count = n;
     burst.error = 1'b0;
+    burst.due = cycle + 2 + $urandom_range(rec_latency);
     if (inject_rec_error[r] != 0) begin
       burst.error = 1'b1;
+      burst.due += rec_error_delay;
       inject_rec_error[r]--;
     end
-    burst.due = cycle + 2 + $urandom_range(rec_latency);
-    if (rec_queue[r].size() != 0 && rec_queue[r][$].due >= burst.due) begin
-      burst.due = rec_queue[r][$].due + 1;
+    if (rec_queue.size() >= REC_IN_FLIGHT) begin
+      fail($sformatf("record burst accepted with %0d in flight", rec_queue.size()));
     end
-    rec_queue[r].push_back(burst);
+    for (int i = 0; i < rec_queue.size(); i++) begin
+      if (rec_queue[i].ring == r) begin
+        rec_same_ring_overlap++;
+        break;
+      end
+    end
+    rec_queue.push_back(burst);
+    if (rec_queue.size() > max_rec_in_flight) max_rec_in_flight = rec_queue.size();
   endtask
 
-  // Record write response
+  // Count record bursts of a ring accepted and not yet done
+  function automatic int unsigned rec_open(int unsigned r);
+    int unsigned count;
+    count = 0;
+    foreach (rec_queue[i]) if (rec_queue[i].ring == r) count++;
+    return count;
+  endfunction
+
+  // Report record bursts in acceptance order. Each burst draws its own write latency,
+  // so a later burst may finish first and then waits for the earlier ones.
   task automatic send_rec_done();
-    int unsigned start;
     int unsigned r;
     rec_burst_t  burst;
     rec_done_valid <= 1'b0;
-    start = $urandom_range(RINGS - 1);
-    for (int k = 0; k < RINGS; k++) begin
-      r = (start + k) % RINGS;
-      if (rec_queue[r].size() != 0 && rec_queue[r][0].due <= cycle) begin
-        burst = rec_queue[r].pop_front();
-        rec_done_valid <= 1'b1;
-        rec_done.ring <= um_ring_t'(r);
-        rec_done.error <= burst.error;
-        if (burst.error) begin
-          rec_errors_injected++;
-          if (!error_state[r]) begin
-            error_state[r] = 1'b1;
-            error_index[r] = published[r];
-            error_cycle[r] = cycle;
-            to_submit[r] = 0;
-          end
-        end else if (!error_state[r]) begin
-          published[r] += burst.count;
+    if (rec_queue.size() != 0 && rec_queue[0].due <= cycle) begin
+      for (int i = 1; i < rec_queue.size(); i++) begin
+        if (rec_queue[i].due < rec_queue[0].due) begin
+          rec_out_of_turn++;
+          break;
         end
-        last_progress = cycle;
-        break;
       end
+      burst = rec_queue.pop_front();
+      r = burst.ring;
+      rec_done_valid <= 1'b1;
+      rec_done.ring <= um_ring_t'(r);
+      rec_done.error <= burst.error;
+      if (burst.error) begin
+        rec_errors_injected++;
+        if (!error_state[r]) begin
+          error_state[r] = 1'b1;
+          error_index[r] = published[r];
+          error_cycle[r] = cycle;
+          to_submit[r] = 0;
+        end
+      end else if (!error_state[r]) begin
+        published[r] += burst.count;
+      end else begin
+        rec_after_error++;
+      end
+      last_progress = cycle;
     end
   endtask
 
@@ -669,29 +712,30 @@ module um_jobq_tb;
       rec_req_ready <= 1'b0;
       rec_done_valid <= 1'b0;
     end else begin
-      // Compare published indices with the model, two cycles behind it
+      // Compare published indices with the model three cycles behind it, and consumed
+      // indices two cycles behind it, because the unit registers each burst report
       if (index_check_hold != 0) begin
         index_check_hold--;
       end else begin
         for (int r = 0; r < RINGS; r++) begin
-          if (ring_status[r].cq_prod != 16'(published_d2[r])) begin
+          if (ring_status[r].cq_prod != 16'(published_d3[r])) begin
             fail($sformatf("ring %0d cq_prod %0d, model %0d", r, ring_status[r].cq_prod,
-                           16'(published_d2[r])));
+                           16'(published_d3[r])));
           end
           if (ring_status[r].sq_cons != 16'(consumed_d2[r])) begin
             fail($sformatf("ring %0d sq_cons %0d, model %0d", r, ring_status[r].sq_cons,
                            16'(consumed_d2[r])));
           end
-          if (ring_status[r].error != error_d2[r]) begin
+          if (ring_status[r].error != error_d3[r]) begin
             fail($sformatf("ring %0d error flag %0d, model %0d", r, ring_status[r].error,
-                           error_d2[r]));
+                           error_d3[r]));
           end
         end
       end
 
       // A ring that reads as idle must have no job, read or record write left
       for (int r = 0; r < RINGS; r++) begin
-        if (!ring_status[r].busy && (beat_queue[r].size() != 0 || rec_queue[r].size() != 0
+        if (!ring_status[r].busy && (beat_queue[r].size() != 0 || rec_open(r) != 0
                                      || ring_jobs_in_flight(r) != 0)) begin
           fail($sformatf("ring %0d reads as idle with work left", r));
         end
@@ -702,24 +746,50 @@ module um_jobq_tb;
       if (rec_req_valid && rec_req_ready) take_rec_req();
       if (cpl_event_valid) begin
         seen_events[cpl_event.ring][cpl_event.status]++;
+        freed_total[cpl_event.ring]++;
         last_progress = cycle;
       end
       for (int r = 0; r < RINGS; r++) begin
         if (rec_error[r]) rec_error_pulses++;
       end
 
+      // Check quotas on the entries seen at the ports, against the quota that the
+      // unit uses, written two cycles before
+      begin
+        int unsigned sum;
+        sum = 0;
+        for (int r = 0; r < RINGS; r++) begin
+          int unsigned held;
+          held = tb_held(r);
+          sum += held;
+          if (quota_d2[r] != 0 && held > quota_d2[r]) begin
+            quota_over_cycles++;
+            if (held > held_seen[r]) begin
+              fail($sformatf("ring %0d rises to %0d entries over its quota %0d", r, held,
+                             quota_d2[r]));
+            end
+          end
+          held_seen[r] = held;
+          quota_d2[r] = quota_d1[r];
+          quota_d1[r] = ring_cfg[r].quota;
+        end
+        if (sum > JOB_ENTRIES) fail($sformatf("%0d entries held in all", sum));
+      end
+
       desc_req_ready <= chance(desc_ready_pct);
       send_beat();
       job_ready <= chance(job_ready_pct);
       send_fins();
-      rec_req_ready <= chance(rec_ready_pct);
+      rec_req_ready <= chance(rec_ready_pct) && (rec_queue.size() < REC_IN_FLIGHT);
       send_rec_done();
       software();
     end
+    published_d3 = published_d2;
     published_d2 = published_d1;
     published_d1 = published;
     consumed_d2 = consumed_d1;
     consumed_d1 = consumed;
+    error_d3 = error_d2;
     error_d2 = error_d1;
     error_d1 = error_state;
   end
@@ -736,9 +806,9 @@ module um_jobq_tb;
           int open_jobs;
           open_jobs = 0;
           foreach (flight[i]) if (flight[i].ring == r) open_jobs++;
-          if (open_jobs != 0 || beat_queue[r].size() != 0 || rec_queue[r].size() != 0) begin
+          if (open_jobs != 0 || beat_queue[r].size() != 0 || rec_open(r) != 0) begin
             fail($sformatf("ring %0d ends its abort with %0d jobs, %0d beats, %0d bursts open",
-                           r, open_jobs, beat_queue[r].size(), rec_queue[r].size()));
+                           r, open_jobs, beat_queue[r].size(), rec_open(r)));
           end
           if (fetched[r] != consumed[r]) fail($sformatf("ring %0d ends its abort mid-fetch", r));
         end
@@ -752,9 +822,14 @@ module um_jobq_tb;
     book[r].delete();
     sq_mem[r].delete();
     beat_queue[r].delete();
-    rec_queue[r].delete();
+    for (int i = rec_queue.size() - 1; i >= 0; i--) begin
+      if (rec_queue[i].ring == r) rec_queue.delete(i);
+    end
     pass_queue[r].delete();
     submitted[r] = 0;
+    desc_total[r] = 0;
+    freed_total[r] = 0;
+    held_seen[r] = 0;
     fetched[r] = 0;
     consumed[r] = 0;
     recorded[r] = 0;
@@ -839,7 +914,7 @@ module um_jobq_tb;
     open_jobs = 0;
     foreach (flight[i]) if (flight[i].ring == r) open_jobs++;
     return !ring_status[r].busy && !ring_aborting[r] && beat_queue[r].size() == 0
-           && rec_queue[r].size() == 0 && open_jobs == 0
+           && rec_open(r) == 0 && open_jobs == 0
            && (to_submit[r] == 0 || !enabled[r] || error_state[r])
            && (fetched[r] == submitted[r] || !enabled[r] || error_state[r]);
   endfunction
@@ -924,6 +999,7 @@ module um_jobq_tb;
     fin_latency = 150;
     rec_latency = 60;
     desc_latency = 30;
+    rec_error_delay = 0;
     fin_window = 0;
   endtask
 
@@ -955,6 +1031,161 @@ module um_jobq_tb;
     wait_cycles(cycles);
     rst_ni = 1'b1;
   endtask
+
+  // Start four backlogged rings with weights 1 to 4 and no quota
+  task automatic start_backlog();
+    set_knobs(0);
+    submit_pct = 100;
+    consume_pct = 100;
+    bad_desc_pct = 0;
+    fin_latency = 20;
+    rec_latency = 4;
+    desc_latency = 2;
+    for (int r = 0; r < RINGS; r++) begin
+      configure_ring(r, 7, 7, 40'h00_4000_0000 + 40'h10_0000 * r,
+                     40'h00_5000_0000 + 40'h10_0000 * r, r + 1, 0);
+      start_ring(r);
+    end
+    submit_all(100000);
+  endtask
+
+  // Count fetched descriptors over a window and compare them with the weight shares
+  task automatic measure_shares(int unsigned warm, int unsigned length);
+    int unsigned total;
+    int unsigned weight_sum;
+    wait_cycles(warm);
+    for (int r = 0; r < RINGS; r++) desc_count[r] = 0;
+    share_counting = 1'b1;
+    for (int unsigned c = 0; c < length; c++) begin
+      @(negedge clk_i);
+      for (int r = 0; r < RINGS; r++) begin
+        if (16'(submitted[r] - fetched[r]) < 16'(DESC_BURST_MAX)) backlog_lost++;
+      end
+    end
+    share_counting = 1'b0;
+    total = 0;
+    weight_sum = 0;
+    for (int r = 0; r < RINGS; r++) begin
+      total += desc_count[r];
+      weight_sum += ring_cfg[r].weight;
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      real expected;
+      real bound;
+      expected = real'(total) * ring_cfg[r].weight / weight_sum;
+      bound = 16.0 * ring_cfg[r].weight + 112.0;
+      $display("um_jobq_tb: ring %0d weight %0d fetched %0d descriptors, share %.3f, expected %.1f +- %.0f",
+               r, ring_cfg[r].weight, desc_count[r], real'(desc_count[r]) / total, expected,
+               bound);
+      if (real'(desc_count[r]) > expected + bound || real'(desc_count[r]) < expected - bound) begin
+        fail($sformatf("ring %0d fetched %0d descriptors, weight share %.1f", r, desc_count[r],
+                       expected));
+      end
+    end
+    if (total < 1000) fail($sformatf("only %0d descriptors in the share window", total));
+    if (backlog_lost != 0) begin
+      $display("um_jobq_tb: %0d ring-cycles with fewer than 8 descriptors waiting", backlog_lost);
+    end
+    for (int r = 0; r < RINGS; r++) to_submit[r] = 0;
+    wait_idle('1);
+    backlog_lost = 0;
+  endtask
+
+  // Write quotas at random under traffic, lowering some below the entries held
+  task automatic quota_writes();
+    int unsigned quota [RINGS];
+    set_knobs(20);
+    submit_pct = 100;
+    consume_pct = 100;
+    fin_latency = 300;
+    fin_window = 32;
+    for (int r = 0; r < RINGS; r++) begin
+      configure_ring(r, 6, 6, 40'h00_6000_0000 + 40'h10_0000 * r,
+                     40'h00_7000_0000 + 40'h10_0000 * r, 1 + r % 2, (r % 2 == 0) ? 24 : 0);
+      quota[r] = ring_cfg[r].quota;
+      start_ring(r);
+    end
+    quota_over_cycles = 0;
+    quota_lowered = 0;
+    submit_all(100000);
+    for (int step = 0; step < 60; step++) begin
+      int unsigned r;
+      int unsigned value;
+      int unsigned others;
+      wait_cycles(60 + $urandom_range(120));
+      r = $urandom_range(RINGS - 1);
+      others = 0;
+      for (int k = 0; k < RINGS; k++) if (k != r) others += quota[k];
+      unique case ($urandom_range(3))
+        0: value = 0;
+        1: value = 1 + $urandom_range(3);
+        2: value = (tb_held(r) > 2) ? tb_held(r) / 2 : 1;
+        default: value = 8 + $urandom_range(40);
+      endcase
+      // Keep the sum within the table, as the register file does
+      if (others + value > JOB_ENTRIES) value = JOB_ENTRIES - others;
+      if (value != 0 && value < tb_held(r)) quota_lowered++;
+      @(negedge clk_i);
+      quota[r] = value;
+      ring_cfg[r].quota = 8'(value);
+    end
+    for (int r = 0; r < RINGS; r++) to_submit[r] = 0;
+    wait_idle('1);
+    $display("um_jobq_tb: %0d quotas lowered below the entries held, %0d ring-cycles above a quota",
+             quota_lowered, quota_over_cycles);
+    if (quota_lowered == 0 || quota_over_cycles == 0) begin
+      fail("no quota was lowered below the entries of its ring");
+    end
+    for (int r = 0; r < RINGS; r++) ring_cfg[r].quota = '0;
+  endtask
+
+  // Send records fast against a slow store unit, and fail one burst of ring 1
+  task automatic record_bursts();
+    set_knobs(0);
+    submit_pct = 100;
+    consume_pct = 100;
+    bad_desc_pct = 10;
+    fin_latency = 10;
+    rec_latency = 100;
+    max_rec_in_flight = 0;
+    rec_same_ring_overlap = 0;
+    rec_out_of_turn = 0;
+    rec_after_error = 0;
+    for (int r = 0; r < RINGS; r++) begin
+      configure_ring(r, 6, 6, 40'h00_8000_0000 + 40'h10_0000 * r,
+                     40'h00_9000_0fa0 + 40'h10_0000 * r, 1, 0);
+      start_ring(r);
+    end
+    submit_all(100000);
+    wait_cycles(1500);
+
+    // Leave ring 1 alone, so that its bursts queue behind the failed one
+    for (int r = 0; r < RINGS; r++) if (r != 1) to_submit[r] = 0;
+    wait_idle(4'b1101);
+    rec_error_delay = 150;
+    inject_rec_error[1] = 1;
+    while (!error_state[1] && cycle - last_progress < WATCHDOG_CYCLES) @(negedge clk_i);
+    to_submit[1] = 0;
+    wait_idle('1);
+    $display("um_jobq_tb: up to %0d record bursts in flight, %0d behind one of their ring, %0d done out of turn, %0d after a failure",
+             max_rec_in_flight, rec_same_ring_overlap, rec_out_of_turn, rec_after_error);
+    if (max_rec_in_flight < REC_IN_FLIGHT) fail("never four record bursts in flight");
+    if (rec_same_ring_overlap == 0) fail("never two record bursts of one ring in flight");
+    if (rec_out_of_turn == 0) fail("no record burst finished out of turn");
+    if (rec_after_error == 0) fail("no burst in flight behind a failed one");
+    if (!error_state[1]) fail("ring 1 did not enter its error state");
+    check_ring(1);
+    start_ring(1);
+    for (int r = 0; r < RINGS; r++) if (r != 1) check_ring(r);
+  endtask
+
+  // Entries a ring holds as seen at the ports: requested descriptors less freed entries
+  function automatic int unsigned tb_held(int unsigned r);
+    int unsigned pending;
+    pending = (desc_req_valid && !desc_req_ready && desc_req.ring == um_ring_t'(r)) ?
+              desc_req.beats : 0;
+    return desc_total[r] + pending - freed_total[r];
+  endfunction
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1035,7 +1266,7 @@ module um_jobq_tb;
     abort_ring(1);
     wait_cycles(20);
     job_ready_pct = 70;
-    fin_window = 32;
+    fin_window = 64;
     hold_cq[2] = 1'b1;
     wait_cycles(200);
     $display("um_jobq_tb: ring 0 aborts with %0d jobs in flight", ring_jobs_in_flight(0));
@@ -1110,34 +1341,43 @@ module um_jobq_tb;
     wait_idle('1);
     end_phase();
 
-    begin_phase("weighted shares");
-    set_knobs(0);
-    submit_pct = 100;
-    consume_pct = 100;
-    bad_desc_pct = 0;
-    fin_latency = 20;
-    rec_latency = 4;
-    desc_latency = 2;
+    // Weights 1:2:3:4, every ring backlogged, grants limited by the request port
+    begin_phase("weighted shares at the request port");
+    start_backlog();
     // Make grants the bottleneck, so that no ring waits on its own reads
     desc_ready_pct = 3;
-    // Keep every ring backlogged: large aligned rings and equal reservations
-    for (int r = 0; r < RINGS; r++) begin
-      configure_ring(r, 7, 7, 40'h00_4000_0000 + 40'h10_0000 * r,
-                     40'h00_5000_0000 + 40'h10_0000 * r, (r == 3) ? 0 : r + 1, 32);
-      start_ring(r);
-      grants[r] = 0;
+    measure_shares(1500, 8000);
+    end_phase();
+
+    // Long descriptor reads, so that rings with credit wait on their own reads
+    begin_phase("weighted shares with slow descriptor reads");
+    start_backlog();
+    desc_latency = 300;
+    measure_shares(1500, 10000);
+    end_phase();
+
+    begin_phase("quota writes under traffic");
+    quota_writes();
+    end_phase();
+
+    begin_phase("record bursts in flight");
+    record_bursts();
+    end_phase();
+
+    // Abort a ring with many long jobs out, so that outcomes gather on all three ports
+    begin_phase("outcomes on three ports");
+    for (int attempt = 0; attempt < 4 && max_fins_per_cycle < 3; attempt++) begin
+      set_knobs(0);
+      bad_desc_pct = 0;
+      fin_latency = 600;
+      fin_window = 64;
+      submit_all(60);
+      wait_cycles(400);
+      abort_ring(0);
+      wait_idle('1);
+      check_ring(0);
+      start_ring(0);
     end
-    submit_all(600);
-    wait_cycles(6000);
-    $display("um_jobq_tb: backlogged descriptor bursts per ring %0d %0d %0d %0d (weights 1 2 3 0)",
-             grants[0], grants[1], grants[2], grants[3]);
-    // Allow a quarter of slack on each share
-    if (4 * grants[1] < 6 * grants[0] || 4 * grants[1] > 10 * grants[0]
-        || 4 * grants[2] < 9 * grants[0] || 4 * grants[2] > 15 * grants[0]
-        || 4 * grants[3] < 3 * grants[0] || 4 * grants[3] > 5 * grants[0]) begin
-      fail("descriptor bursts do not follow the ring weights");
-    end
-    wait_idle('1);
     end_phase();
 
     begin_phase("heavy backpressure");
