@@ -14,7 +14,8 @@ FILELISTS    := $(wildcard rtl/*.f)
 
 SEED         ?= 1
 RANDOM_START ?= 1
-JOBS         ?= 2
+# Parallel simulations, up to six
+JOBS         ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ $$n -gt 6 ] && n=6; echo $$n)
 PNR_CORES    ?= 2
 
 # Clock gate modules kept as black boxes by the elaboration check
@@ -33,10 +34,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test model-test gmd-study elab mutants coverage formal synth pnr clean
+.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr clean
 
 help:
-	@echo "Targets: lint test model-test gmd-study elab mutants coverage formal synth pnr clean venv format"
+	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -69,12 +70,18 @@ test:
 
 # Check the reference model against NumPy
 model-test:
-	cd dv/model && $(PYTHON) -m um_model.selftest && $(PYTHON) tests/test_job_ring.py
+	cd dv/model && $(PYTHON) -m um_model.selftest && $(PYTHON) tests/test_job_ring.py \
+	  && $(PYTHON) tests/test_gmd.py && $(PYTHON) tests/test_evd.py
 
 # Run the GMD diagonal accuracy study on the bit-exact model
 gmd-study:
 	@mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/studies/gmd_diag.py --csv $(BUILD)/model/gmd_diag.csv
+
+# Run the EVD accuracy study on the bit-exact model
+evd-study:
+	@mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/studies/evd_accuracy.py --csv $(BUILD)/model/evd_accuracy.csv
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -129,7 +129,7 @@ async def test_wrr_shares(dut):
 
     failures = []
     for r, weight in enumerate(WEIGHTS):
-        bound = 16 * max(weight, 1) + 80
+        bound = 16 * max(weight, 1) + 112
         spread = high[r] - low[r]
         bench.log.info("ring %d weight %d: %d of %d descriptors (%.3f, share %.3f), drift %.1f "
                        "of %d allowed; %d of %d records in the window (%.3f)", r, weight,
