@@ -128,34 +128,77 @@ module um_pe_basis
     rot_word[0]  <= word_q[4];
   end
 
-  // Run micro-rotations
-  for (genvar i = 0; i < CORDIC_ITERS; i++) begin : g_rot
-    ctrl_t ctrl_i;
-    logic  dir;
-    logic  unused_z;
+  // Decode direction terms a stage ahead
+  // Each half lane adds or subtracts by lp & lock bit | ln & !lock bit | c,
+  // from registers of its own. The x lane subtracts where y adds.
+  typedef struct packed {
+    logic c;
+    logic ln;
+    logic lp;
+  } sub_terms_t;
 
-    assign ctrl_i = ctrl[LOCK_ROT_STAGE+i];
-    assign dir = valid[LOCK_ROT_STAGE+i]
-                 && (ctrl_i.lock ? (lock_dir_i[i] ^ ctrl_i.mirror) : rot_word[i][i]);
-    assign lock_sel_o[i] = ctrl_i.dir_pe;
+  function automatic sub_terms_t sub_terms(logic v, logic lock, logic mirror, logic w, logic q);
+    sub_terms_t t;
+    t.lp = v && lock && !(mirror ^ q);
+    t.ln = v && lock && (mirror ^ q);
+    t.c  = v ? (!lock && (w ^ q)) : q;
+    return t;
+  endfunction
+
+  // Run micro-rotations
+  sub_terms_t [3:0] terms_q[CORDIC_ITERS];
+
+  for (genvar i = 0; i < CORDIC_ITERS; i++) begin : g_rot
+    localparam int unsigned S = LOCK_ROT_STAGE + i;
+
+    // Load the lane terms
+    // Synthesis joins equal registers, so the lane copies are kept apart.
+    if (i == 0) begin : g_terms_first
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        terms_q[i] <= {
+          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, word_q[4][0], 1'b0)}},
+          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, word_q[4][0], 1'b1)}}
+        };
+      end
+    end else begin : g_terms
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        terms_q[i] <= {
+          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, rot_word[i-1][i], 1'b0)}},
+          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, rot_word[i-1][i], 1'b1)}}
+        };
+      end
+    end
+
+    logic [3:0] sub;
+    logic       unused_z;
+
+    for (genvar h = 0; h < 4; h++) begin : g_lane
+      assign sub[h] = (terms_q[i][h].lp && lock_dir_i[i]) || (terms_q[i][h].ln && !lock_dir_i[i])
+                      || terms_q[i][h].c;
+    end
+
+    assign lock_sel_o[i] = ctrl[S].dir_pe;
 
     um_pe_rot_stage #(
         .CIRC_SHIFT(i),
         .ANGLE_W   (1)
     ) u_stage (
-        .clk_i      (clk_i),
-        .x_i        (rot_x[i]),
-        .y_i        (rot_y[i]),
-        .z_i        (1'b0),
-        .dir_i      (dir),
-        .angle_dir_i(1'b0),
-        .hyp_i      (2'b00),
-        .alt_i      (2'b00),
-        .double_i   (1'b0),
-        .hold_i     (3'b000),
-        .x_o        (rot_x[i+1]),
-        .y_o        (rot_y[i+1]),
-        .z_o        (unused_z)
+        .clk_i        (clk_i),
+        .x_i          (rot_x[i]),
+        .y_i          (rot_y[i]),
+        .z_i          (1'b0),
+        .sub_i        (sub),
+        .angle_dir_i  (1'b0),
+        .shift_x_sel_i({2{3'b001}}),
+        .shift_y_sel_i({2{3'b001}}),
+        .hyp_i        (1'b0),
+        .double_i     (1'b0),
+        .hold_i       (5'b00000),
+        .x_o          (rot_x[i+1]),
+        .y_o          (rot_y[i+1]),
+        .z_o          (unused_z)
     );
 
     always_ff @(posedge clk_i) begin

@@ -24,42 +24,52 @@ module um_pe_hexp
   localparam logic [7:0] EXP_SATURATE = 8'd136;
 
   // Form |Z|
-  logic [  SIG_W-1:0] sig;
-  logic               exact;
-  logic               saturate;
-  logic [        3:0] up;
-  logic [        7:0] down;
-  logic [ WIDE_W-1:0] magnitude;
-  logic [SMALL_W-1:0] small_mag;
+  // The shift by e - 123 is taken as a shift by the low three exponent bits
+  // followed by a fixed one, so no subtract sits ahead of the shifter. The
+  // small path is formed a stage later from registered fields.
+  logic [ SIG_W-1:0] sig;
+  logic              exact;
+  logic              saturate;
+  logic [ FIX_W-1:0] partial;
+  logic [WIDE_W-1:0] magnitude;
 
   assign sig = (x_i.exponent != '0) ? {1'b1, x_i.fraction} : '0;
   assign exact = x_i.exponent >= EXP_EXACT;
   assign saturate = x_i.exponent >= EXP_SATURATE;
-  assign up = 4'(x_i.exponent - EXP_EXACT);
-  assign down = EXP_EXACT - x_i.exponent;
+  assign partial = FIX_W'(sig) << x_i.exponent[2:0];
 
   always_comb begin
     if (saturate) begin
       magnitude = x_i.sign ? WIDE_W'(64'd1 << (WIDE_W - 1)) : WIDE_W'((64'd1 << (WIDE_W - 1)) - 1);
-    end else if (exact) begin
-      magnitude = WIDE_W'(sig) << up;
-    end else begin
+    end else if (!exact) begin
       magnitude = '0;
+    end else if (x_i.exponent[7]) begin
+      magnitude = WIDE_W'(partial) << 5;
+    end else begin
+      magnitude = WIDE_W'(partial >> 3);
     end
-    small_mag = (exact || down >= 8'(SMALL_W)) ? '0 : ({sig, 1'b0} >> down);
   end
 
-  logic [ WIDE_W-1:0] magnitude_q1;
-  logic [SMALL_W-1:0] small_mag_q1;
-  logic               sign_q1;
-  logic               exact_q1;
+  logic [WIDE_W-1:0] magnitude_q1;
+  logic [ SIG_W-1:0] sig_q1;
+  logic [       7:0] exponent_q1;
+  logic              sign_q1;
+  logic              exact_q1;
 
   always_ff @(posedge clk_i) begin
     magnitude_q1 <= magnitude;
-    small_mag_q1 <= small_mag;
+    sig_q1       <= sig;
+    exponent_q1  <= x_i.exponent;
     sign_q1      <= x_i.sign;
     exact_q1     <= exact;
   end
+
+  // Shift the small magnitude
+  logic [        7:0] down;
+  logic [SMALL_W-1:0] small_mag;
+
+  assign down = EXP_EXACT - exponent_q1;
+  assign small_mag = (exact_q1 || down >= 8'(SMALL_W)) ? '0 : ({sig_q1, 1'b0} >> down);
 
   // Compress rows of |Z| x INVLN2 and add the low half
   // Ties round up for positive Z and down in magnitude for negative Z.
@@ -99,7 +109,7 @@ module um_pe_hexp
     high_carry_q2 <= prod_carry[PROD_W-1:LOW_W];
     low_carry_q2  <= low_sum[LOW_W];
     magnitude_q2  <= magnitude_q1[REST_W-1:0];
-    small_mag_q2  <= small_mag_q1;
+    small_mag_q2  <= small_mag;
     sign_q2       <= sign_q1;
     exact_q2      <= exact_q1;
   end

@@ -10,19 +10,20 @@ module um_pe_rot_stage
     parameter int          HYP_ANGLE  = 0,
     parameter int unsigned ANGLE_W    = WIDE_W
 ) (
-    input  logic                      clk_i,
-    input  um_fix_t                   x_i,
-    input  um_fix_t                   y_i,
-    input  logic signed [ANGLE_W-1:0] z_i,
-    input  logic                      dir_i,
-    input  logic                      angle_dir_i,
-    input  logic        [        1:0] hyp_i,
-    input  logic        [        1:0] alt_i,
-    input  logic                      double_i,
-    input  logic        [        2:0] hold_i,
-    output um_fix_t                   x_o,
-    output um_fix_t                   y_o,
-    output logic signed [ANGLE_W-1:0] z_o
+    input  logic                           clk_i,
+    input  um_fix_t                        x_i,
+    input  um_fix_t                        y_i,
+    input  logic signed [ANGLE_W-1:0]      z_i,
+    input  logic        [        3:0]      sub_i,
+    input  logic                           angle_dir_i,
+    input  logic        [        1:0][2:0] shift_x_sel_i,
+    input  logic        [        1:0][2:0] shift_y_sel_i,
+    input  logic                           hyp_i,
+    input  logic                           double_i,
+    input  logic        [        4:0]      hold_i,
+    output um_fix_t                        x_o,
+    output um_fix_t                        y_o,
+    output logic signed [ANGLE_W-1:0]      z_o
 );
 
   // Fill in missing shift choices
@@ -46,78 +47,124 @@ module um_pe_rot_stage
     return (amount == 0) ? 1'b0 : value[amount-1];
   endfunction
 
-  // Split the mode selects between the two updates to halve their load
-  logic hyp_for_x;
-  logic hyp_for_y;
-  logic alt_for_x;
-  logic alt_for_y;
-
-  assign hyp_for_x = HYPERBOLIC && hyp_i[0];
-  assign hyp_for_y = HYPERBOLIC && hyp_i[1];
-  assign alt_for_x = alt_i[0];
-  assign alt_for_y = alt_i[1];
-
   // Shift terms, keep rounding bits
+  // Each half of a lane takes a one-hot shift select from a register of its
+  // own, so only an AND-OR level sits between the registers and the adder.
+  localparam int unsigned HALF = FIX_W / 2;
+
+  function automatic um_fix_t pick(um_fix_t value, logic [1:0][2:0] sel);
+    um_fix_t base;
+    um_fix_t other;
+    um_fix_t hyp;
+    um_fix_t result;
+    base  = shifted(value, BASE_SHIFT);
+    other = shifted(value, OTHER_SHIFT);
+    hyp   = shifted(value, HYP_SHIFT_J);
+    for (int b = 0; b < FIX_W; b++) begin
+      result[b] = (sel[b/HALF][0] && base[b]) || (sel[b/HALF][1] && other[b])
+                  || (sel[b/HALF][2] && hyp[b]);
+    end
+    return result;
+  endfunction
+
+  function automatic logic pick_round(um_fix_t value, logic [2:0] sel);
+    return (sel[0] && round_bit(value, BASE_SHIFT)) || (sel[1] && round_bit(value, OTHER_SHIFT)) ||
+        (sel[2] && round_bit(value, HYP_SHIFT_J));
+  endfunction
+
   um_fix_t shift_x;
   um_fix_t shift_y;
   logic    round_x;
   logic    round_y;
 
-  always_comb begin
-    if (hyp_for_y) begin
-      shift_x = shifted(x_i, HYP_SHIFT_J);
-      round_x = round_bit(x_i, HYP_SHIFT_J);
-    end else if (alt_for_y) begin
-      shift_x = shifted(x_i, OTHER_SHIFT);
-      round_x = round_bit(x_i, OTHER_SHIFT);
-    end else begin
-      shift_x = shifted(x_i, BASE_SHIFT);
-      round_x = round_bit(x_i, BASE_SHIFT);
-    end
-    if (hyp_for_x) begin
-      shift_y = shifted(y_i, HYP_SHIFT_J);
-      round_y = round_bit(y_i, HYP_SHIFT_J);
-    end else if (alt_for_x) begin
-      shift_y = shifted(y_i, OTHER_SHIFT);
-      round_y = round_bit(y_i, OTHER_SHIFT);
-    end else begin
-      shift_y = shifted(y_i, BASE_SHIFT);
-      round_y = round_bit(y_i, BASE_SHIFT);
-    end
-  end
+  assign shift_x = pick(x_i, shift_x_sel_i);
+  assign shift_y = pick(y_i, shift_y_sel_i);
+  assign round_x = pick_round(x_i, shift_x_sel_i[0]);
+  assign round_y = pick_round(y_i, shift_y_sel_i[0]);
 
   // Add with rounding bit as carry-in
-  logic    sub_x;
-  logic    sub_y;
+  // Each half lane takes its own copy of the add/subtract bit.
+  um_fix_t sub_x;
+  um_fix_t sub_y;
   um_fix_t next_x;
   um_fix_t next_y;
 
-  assign sub_x  = hyp_for_x ? dir_i : !dir_i;
-  assign sub_y  = dir_i;
+  for (genvar b = 0; b < FIX_W; b++) begin : g_sub
+    assign sub_x[b] = sub_i[b/HALF];
+    assign sub_y[b] = sub_i[2+b/HALF];
+  end
 
-  assign next_x = x_i + (sub_x ? ~shift_y : shift_y) + FIX_W'(sub_x ^ round_y);
-  assign next_y = y_i + (sub_y ? ~shift_x : shift_x) + FIX_W'(sub_y ^ round_x);
+  // Split each add at the half lane and select the upper sum by the lower
+  // carry. Synthesis otherwise builds one ripple chain over all 26 bits,
+  // which misses the clock once the wires are counted.
+  function automatic um_fix_t add_select(um_fix_t a, um_fix_t b, logic carry_in);
+    logic [HALF:0] low;
+    logic [FIX_W-HALF-1:0] high_0;
+    logic [FIX_W-HALF-1:0] high_1;
+    low    = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]} + (HALF + 1)'(carry_in);
+    high_0 = a[FIX_W-1:HALF] + b[FIX_W-1:HALF];
+    high_1 = a[FIX_W-1:HALF] + b[FIX_W-1:HALF] + 1'b1;
+    return {low[HALF] ? high_1 : high_0, low[HALF-1:0]};
+  endfunction
 
-  // Pick signed angle step
-  // The angle takes its own direction, so a lockstep bit never reaches the
-  // angle adder of a rotation whose angle is discarded.
+  assign next_x = add_select(x_i, sub_x ^ shift_y, sub_i[0] ^ round_y);
+  assign next_y = add_select(y_i, sub_y ^ shift_x, sub_i[2] ^ round_x);
+
+  // Add the angle step
+  // Both signed sums are formed and the angle direction picks one, so the
+  // direction, which follows the sign of z, arrives after the adders. A wide
+  // angle is split at its half like the lanes.
   logic [ANGLE_W-1:0] step;
+  logic [ANGLE_W-1:0] up_z;
+  logic [ANGLE_W-1:0] down_z;
+  logic [ANGLE_W-1:0] next_z;
 
   always_comb begin
-    if (hyp_for_y && double_i) begin
-      step = angle_dir_i ? ANGLE_W'(2 * HYP_ANGLE) : ANGLE_W'(-2 * HYP_ANGLE);
-    end else if (hyp_for_y) begin
-      step = angle_dir_i ? ANGLE_W'(HYP_ANGLE) : ANGLE_W'(-HYP_ANGLE);
+    if (HYPERBOLIC && hyp_i && double_i) begin
+      step = ANGLE_W'(2 * HYP_ANGLE);
+    end else if (HYPERBOLIC && hyp_i) begin
+      step = ANGLE_W'(HYP_ANGLE);
     end else begin
-      step = angle_dir_i ? ANGLE_W'(CIRC_ANGLE) : ANGLE_W'(-CIRC_ANGLE);
+      step = ANGLE_W'(CIRC_ANGLE);
     end
   end
 
-  // Hold lanes, z by its own select
+  if (ANGLE_W > 2) begin : g_angle_split
+    localparam int unsigned ANGLE_HALF = ANGLE_W / 2;
+
+    function automatic logic [ANGLE_W-1:0] split_add(logic [ANGLE_W-1:0] a, logic [ANGLE_W-1:0] b,
+                                                     logic carry_in);
+      logic [ANGLE_HALF:0] low;
+      logic [ANGLE_W-ANGLE_HALF-1:0] high_0;
+      logic [ANGLE_W-ANGLE_HALF-1:0] high_1;
+      low    = {1'b0, a[ANGLE_HALF-1:0]} + {1'b0, b[ANGLE_HALF-1:0]} + (ANGLE_HALF + 1)'(carry_in);
+      high_0 = a[ANGLE_W-1:ANGLE_HALF] + b[ANGLE_W-1:ANGLE_HALF];
+      high_1 = a[ANGLE_W-1:ANGLE_HALF] + b[ANGLE_W-1:ANGLE_HALF] + 1'b1;
+      return {low[ANGLE_HALF] ? high_1 : high_0, low[ANGLE_HALF-1:0]};
+    endfunction
+
+    assign up_z   = split_add(z_i, step, 1'b0);
+    assign down_z = split_add(z_i, ~step, 1'b1);
+  end else begin : g_angle
+    assign up_z   = z_i + step;
+    assign down_z = z_i - step;
+  end
+
+  assign next_z = angle_dir_i ? up_z : down_z;
+
+  // Hold lanes, each half by its own select
+  um_fix_t hold_x;
+  um_fix_t hold_y;
+
+  for (genvar b = 0; b < FIX_W; b++) begin : g_hold
+    assign hold_x[b] = hold_i[b/HALF];
+    assign hold_y[b] = hold_i[2+b/HALF];
+  end
+
   always_ff @(posedge clk_i) begin
-    x_o <= hold_i[0] ? x_i : next_x;
-    y_o <= hold_i[1] ? y_i : next_y;
-    z_o <= hold_i[2] ? z_i : z_i + step;
+    x_o <= (hold_x & x_i) | (~hold_x & next_x);
+    y_o <= (hold_y & y_i) | (~hold_y & next_y);
+    z_o <= hold_i[4] ? z_i : next_z;
   end
 
 endmodule

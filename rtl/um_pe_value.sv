@@ -309,26 +309,68 @@ module um_pe_value
   assign src_dir_o[DIR_QUAD_BIT]  = word_q[LOCK_QUAD_STAGE][DIR_QUAD_BIT];
   assign lock_sel_o[DIR_QUAD_BIT] = ctrl[LOCK_QUAD_STAGE].dir_pe;
 
+  // Decode start selects a stage ahead
+  // Each half lane takes a one-hot select of its own, and each pre-add its
+  // own halving bit, so no op decode sits ahead of the start values.
+  typedef struct packed {
+    logic align;
+    logic lock;
+    logic hyp;
+    logic hexp;
+    logic pre_full;
+    logic pre_half;
+  } start_sel_t;
+
+  // Only the op, lock and halving fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic start_sel_t start_sel(logic v, ctrl_t c);
+    start_sel_t t;
+    t.lock     = v && c.op == PE_CROT && c.lock;
+    t.hyp      = c.op inside {PE_HLOG, PE_HGM};
+    t.hexp     = c.op == PE_HEXP;
+    t.pre_full = c.op == PE_PRE && !c.half;
+    t.pre_half = c.op == PE_PRE && c.half;
+    t.align    = !(t.lock || t.hyp || t.hexp || c.op == PE_PRE);
+    return t;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  start_sel_t [3:0] start_sel_q;
+  logic       [1:0] pre_half_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    start_sel_q <= {4{start_sel(valid[2], ctrl[2])}};
+    pre_half_q  <= {2{ctrl[2].half}};
+  end
+
   // Take lockstep quadrant and pre-add
   // A lockstep rotation picks the negated pair when its source's quadrant
   // bit is set. The pre-add halves with the carry-in, (S + 1) >>> 1, and
   // subtracts through the negated y.
   logic    lock_quad;
-  um_fix_t lock_x;
-  um_fix_t lock_y;
   um_fix_t pre_sum;
   um_fix_t pre_diff;
-  logic    pre_half;
 
-  assign lock_quad = valid[LOCK_QUAD_STAGE] && ctrl[LOCK_QUAD_STAGE].lock
-                     && lock_dir_i[DIR_QUAD_BIT];
-  assign lock_x = lock_quad ? align_neg_x : align_x;
-  assign lock_y = lock_quad ? align_neg_y : align_y;
-  assign pre_half = ctrl[3].half;
-  assign pre_sum = align_x + align_y + FIX_W'(pre_half);
-  assign pre_diff = align_x + align_neg_y + FIX_W'(pre_half);
+  assign lock_quad = lock_dir_i[DIR_QUAD_BIT];
+  assign pre_sum   = align_x + align_y + FIX_W'(pre_half_q[0]);
+  assign pre_diff  = align_x + align_neg_y + FIX_W'(pre_half_q[1]);
 
   // Pick start values
+  function automatic um_fix_t start_pick(start_sel_t lo, start_sel_t hi, logic negate,
+                                         um_fix_t plain, um_fix_t neg, um_fix_t hyp, um_fix_t hexp,
+                                         um_fix_t pre);
+    um_fix_t    result;
+    start_sel_t t;
+    for (int b = 0; b < FIX_W; b++) begin
+      t = (b < FIX_W / 2) ? lo : hi;
+      result[b] = (t.align && plain[b]) || (t.lock && (negate ? neg[b] : plain[b]))
+                  || (t.hyp && hyp[b]) || (t.hexp && hexp[b]) || (t.pre_full && pre[b])
+                  || (t.pre_half && pre[(b < FIX_W - 1) ? b + 1 : b]);
+    end
+    return result;
+  endfunction
+
   um_fix_t                  start_x;
   um_fix_t                  start_y;
   logic signed [WIDE_W-1:0] start_z;
@@ -337,36 +379,21 @@ module um_pe_value
   logic                     zero_y;
   logic                     zero_z;
 
+  assign start_x = start_pick(
+      start_sel_q[0], start_sel_q[1], lock_quad, align_x, align_neg_x, hyp_x_q[3], HYP_INV, pre_sum
+  );
+  assign start_y = start_pick(
+      start_sel_q[2], start_sel_q[3], lock_quad, align_y, align_neg_y, hyp_y_q[3], '0, pre_diff
+  );
+
   always_comb begin
-    start_x   = align_x;
-    start_y   = align_y;
     start_z   = '0;
     start_ref = 12'(align_ref_x);
     unique case (ctrl[3].op)
       PE_CVEC:  start_z = word_q[3][DIR_QUAD_BIT] ? WIDE_W'(FIX_PI) : '0;
-      PE_CROT: begin
-        start_x = lock_x;
-        start_y = lock_y;
-      end
       PE_CROTA: start_z = WIDE_W'(angle);
-      PE_HLOG: begin
-        start_x = hyp_x_q[3];
-        start_y = hyp_y_q[3];
-        start_z = log_offset_q3;
-      end
-      PE_HGM: begin
-        start_x   = hyp_x_q[3];
-        start_y   = hyp_y_q[3];
-        start_ref = 12'(mean_ref_q[3]);
-      end
-      PE_HEXP: begin
-        start_x = HYP_INV;
-        start_y = '0;
-      end
-      PE_PRE: begin
-        start_x = pre_half ? (pre_sum >>> 1) : pre_sum;
-        start_y = pre_half ? (pre_diff >>> 1) : pre_diff;
-      end
+      PE_HLOG:  start_z = log_offset_q3;
+      PE_HGM:   start_ref = 12'(mean_ref_q[3]);
       default:  ;
     endcase
     zero_x = ctrl[3].op inside {PE_NOP, PE_HLOG} || (ctrl[3].op == PE_HGM && !positive_q[3]);
@@ -431,6 +458,91 @@ module um_pe_value
           kind_y: start_kind_y
       };
 
+  // Decode lane controls of each chain stage
+  // A stage takes its add/subtract terms, one-hot shift selects and holds
+  // from registers loaded a cycle ahead, per lane and half lane. The sum of
+  // the terms is the direction of the stage, exclusive-or a lane polarity
+  // that is set where the x update of a circular rotation subtracts.
+  typedef struct packed {
+    logic c;
+    logic zn;
+    logic zp;
+    logic yn;
+    logic yp;
+    logic ln;
+    logic lp;
+  } sub_terms_t;
+
+  typedef struct packed {
+    logic [1:0][2:0]  shift_x;
+    logic [1:0][2:0]  shift_y;
+    logic [4:0]       hold;
+    sub_terms_t [3:0] sub;
+    logic [2:0]       angle;
+  } lane_ctrl_t;
+
+  function automatic sub_terms_t sub_terms(int k, logic v, logic [4:0] c, logic w, logic q);
+    logic locked;
+    logic by_y;
+    logic by_z;
+    logic by_word;
+    logic none;
+    sub_terms_t t;
+    locked  = k >= int'(PE_LOCK_LAG) && v && c[3];
+    by_y    = !locked && v && c[0];
+    by_z    = !locked && v && !c[0] && c[1];
+    by_word = !locked && v && !c[0] && !c[1] && k < int'(CORDIC_ITERS) && c[2];
+    none    = !(locked || by_y || by_z || by_word);
+    t.lp    = locked && !(c[4] ^ q);
+    t.ln    = locked && (c[4] ^ q);
+    t.yp    = by_y && q;
+    t.yn    = by_y && !q;
+    t.zp    = by_z && !q;
+    t.zn    = by_z && q;
+    t.c     = (by_word && (w ^ q)) || (none && q);
+    return t;
+  endfunction
+
+  // Only the mode fields of the control are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic lane_ctrl_t lane_ctrl(int k, logic v, rot_ctrl_t c, logic w);
+    logic             hyp_for_x;
+    logic             hyp_for_y;
+    logic       [4:0] modes;
+    logic             hold_xy;
+    lane_ctrl_t       l;
+    hyp_for_x = k >= int'(PE_LOCK_LAG) && c.hyp[0];
+    hyp_for_y = k >= int'(PE_LOCK_LAG) && c.hyp[1];
+    modes     = {c.mirror, c.locked, c.stored, c.by_z, c.by_y};
+    l.shift_y = {2{hyp_for_x, !hyp_for_x && c.alt[0], !hyp_for_x && !c.alt[0]}};
+    l.shift_x = {2{hyp_for_y, !hyp_for_y && c.alt[1], !hyp_for_y && !c.alt[1]}};
+    if (k < int'(PE_LOCK_LAG)) begin
+      hold_xy   = c.hold || c.lag;
+      l.hold[4] = c.lag;
+    end else if (k >= int'(CORDIC_ITERS)) begin
+      hold_xy   = c.hold || !c.lag;
+      l.hold[4] = !c.lag;
+    end else begin
+      hold_xy   = c.hold;
+      l.hold[4] = 1'b0;
+    end
+    l.hold[3:0] = {4{hold_xy}};
+    l.sub[1:0] = {2{sub_terms(k, v, modes, w, !hyp_for_x)}};
+    l.sub[3:2] = {2{sub_terms(k, v, modes, w, 1'b0)}};
+    l.angle = {
+      v && !c.by_y && !c.by_z && k < int'(CORDIC_ITERS) && c.stored && w,
+      v && !c.by_y && c.by_z,
+      v && c.by_y
+    };
+    return l;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic sub_sum(sub_terms_t t, logic lock_bit, logic y_sign, logic z_sign);
+    return (t.lp && lock_bit) || (t.ln && !lock_bit) || (t.yp && y_sign) || (t.yn && !y_sign)
+           || (t.zp && z_sign) || (t.zn && !z_sign) || t.c;
+  endfunction
+
   // Hold rotation chain state
   um_fix_t                  rot_x    [CHAIN+1];
   um_fix_t                  rot_y    [CHAIN+1];
@@ -440,6 +552,7 @@ module um_pe_value
   logic        [       7:0] rot_ref_y[CHAIN+1];
   logic        [       4:0] rot_flags[CHAIN+1];
   rot_ctrl_t                rot_ctrl [CHAIN+1];
+  lane_ctrl_t               lane_q   [  CHAIN];
 
   always_ff @(posedge clk_i) begin
     rot_x[0]     <= start_x;
@@ -465,49 +578,72 @@ module um_pe_value
     // exponential's lag in the first chain stage absorbs.
     logic signed [WIDE_W-1:0] z_in;
     logic signed [      11:0] ref_in;
+    logic                     z_sign;
 
     if (k == PE_LOCK_LAG) begin : g_exp_start
-      assign z_in   = rot_ctrl[k].hexp ? hexp_rest : rot_z[k];
-      assign ref_in = rot_ctrl[k].hexp ? hexp_ref : rot_ref_x[k];
+      // Copy the select per half word and for the sign, kept apart like the
+      // lane controls
+      logic [3:0] hexp_q;
+
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        hexp_q <= {4{rot_ctrl[k-1].hexp}};
+      end
+
+      assign z_in[WIDE_W/2-1:0] = hexp_q[0] ? hexp_rest[WIDE_W/2-1:0] : rot_z[k][WIDE_W/2-1:0];
+      assign z_in[WIDE_W-1:WIDE_W/2] = hexp_q[1] ? hexp_rest[WIDE_W-1:WIDE_W/2]
+                                                 : rot_z[k][WIDE_W-1:WIDE_W/2];
+      assign ref_in = hexp_q[2] ? hexp_ref : rot_ref_x[k];
+      assign z_sign = hexp_q[3] ? hexp_rest[WIDE_W-1] : rot_z[k][WIDE_W-1];
     end else begin : g_chain_start
       assign z_in   = rot_z[k];
       assign ref_in = rot_ref_x[k];
+      assign z_sign = rot_z[k][WIDE_W-1];
     end
 
-    // Pick the direction of this stage
-    // A lockstep bit comes from the source's register of the stage before,
-    // so only the source select sits ahead of the adders.
-    logic       own_dir;
-    logic       dir;
-    logic [2:0] hold;
+    // Load the lane controls a stage ahead
+    // Copies of equal bits are kept apart on purpose, since synthesis joins
+    // equal registers and the joined bit would drive every lane again. The
+    // reset clears the terms with the valid bits, so the source bits read 0.
+    lane_ctrl_t lane_next;
 
-    always_comb begin
-      own_dir = 1'b0;
-      if (valid[S]) begin
-        if (rot_ctrl[k].by_y) own_dir = !rot_y[k][FIX_W-1];
-        else if (rot_ctrl[k].by_z) own_dir = z_in[WIDE_W-1];
-        else if (HAS_OWN && rot_ctrl[k].stored) own_dir = rot_word[k][OWN];
+    if (k == 0) begin : g_lane_first
+      assign lane_next = lane_ctrl(k, valid[S-1], rot_start, word_q[3][0]);
+    end else begin : g_lane
+      assign lane_next = lane_ctrl(k, valid[S-1], rot_ctrl[k-1], rot_word[k-1][OWN]);
+    end
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_q[k] <= '0;
+      end else begin
+        lane_q[k] <= lane_next;
       end
     end
 
+    // Sum the direction terms
+    // A lockstep bit comes from the source's register of the stage before,
+    // so only the source select sits ahead of the term gates.
+    logic       lock_bit;
+    logic       y_sign;
+    logic [3:0] sub;
+    logic       angle_dir;
+
+    assign y_sign = rot_y[k][FIX_W-1];
+
     if (HAS_LAG) begin : g_lock
-      assign dir = (valid[S] && rot_ctrl[k].locked)
-                   ? (lock_dir_i[LAGGED] ^ rot_ctrl[k].mirror) : own_dir;
+      assign lock_bit = lock_dir_i[LAGGED];
       assign lock_sel_o[LAGGED] = rot_ctrl[k].dir_pe;
     end else begin : g_own
-      assign dir = own_dir;
+      assign lock_bit = 1'b0;
     end
 
-    // Hold the lanes
-    // A holding op discards its angle, so between the first and last chain
-    // stages the angle lane never holds and its adder sees no hold select.
-    if (!HAS_LAG) begin : g_hold_lag
-      assign hold = {rot_ctrl[k].lag, {2{rot_ctrl[k].hold || rot_ctrl[k].lag}}};
-    end else if (!HAS_OWN) begin : g_hold_own
-      assign hold = {!rot_ctrl[k].lag, {2{rot_ctrl[k].hold || !rot_ctrl[k].lag}}};
-    end else begin : g_hold
-      assign hold = {1'b0, {2{rot_ctrl[k].hold}}};
+    for (genvar h = 0; h < 4; h++) begin : g_sub
+      assign sub[h] = sub_sum(lane_q[k].sub[h], lock_bit, y_sign, z_sign);
     end
+    assign angle_dir = (lane_q[k].angle[0] && !y_sign) || (lane_q[k].angle[1] && z_sign)
+                       || lane_q[k].angle[2];
 
     um_pe_rot_stage #(
         .CIRC_SHIFT(HAS_OWN ? k : -1),
@@ -517,26 +653,27 @@ module um_pe_value
         .HYP_ANGLE (HAS_LAG ? ATANH[LAGGED] : 0),
         .ANGLE_W   (WIDE_W)
     ) u_stage (
-        .clk_i      (clk_i),
-        .x_i        (rot_x[k]),
-        .y_i        (rot_y[k]),
-        .z_i        (z_in),
-        .dir_i      (dir),
-        .angle_dir_i(own_dir),
-        .hyp_i      (rot_ctrl[k].hyp),
-        .alt_i      (rot_ctrl[k].alt),
-        .double_i   (rot_ctrl[k].doubled),
-        .hold_i     (hold),
-        .x_o        (rot_x[k+1]),
-        .y_o        (rot_y[k+1]),
-        .z_o        (rot_z[k+1])
+        .clk_i        (clk_i),
+        .x_i          (rot_x[k]),
+        .y_i          (rot_y[k]),
+        .z_i          (z_in),
+        .sub_i        (sub),
+        .angle_dir_i  (angle_dir),
+        .shift_x_sel_i(lane_q[k].shift_x),
+        .shift_y_sel_i(lane_q[k].shift_y),
+        .hyp_i        (rot_ctrl[k].hyp[1]),
+        .double_i     (rot_ctrl[k].doubled),
+        .hold_i       (lane_q[k].hold),
+        .x_o          (rot_x[k+1]),
+        .y_o          (rot_y[k+1]),
+        .z_o          (rot_z[k+1])
     );
 
     // Record directions
     // The source bus carries each bit from the register after its stage.
     always_ff @(posedge clk_i) begin
       rot_word[k+1] <= rot_word[k];
-      if (HAS_OWN) rot_word[k+1][OWN] <= dir;
+      if (HAS_OWN) rot_word[k+1][OWN] <= sub[2];
       rot_ref_x[k+1] <= ref_in;
       rot_ref_y[k+1] <= rot_ref_y[k];
       rot_flags[k+1] <= rot_flags[k];
