@@ -62,6 +62,7 @@ module um_ctx
   logic [SCALAR_BANKS-1:0] scalar_wr_d, scalar_wr_q;
   logic [SCALAR_BANKS-1:0][SCALAR_ADDR_W-1:0] scalar_addr_d, scalar_addr_q;
   um_flt_t [SCALAR_BANKS-1:0] scalar_data_d, scalar_data_q;
+  um_gmd_src_e [SCALAR_BANKS-1:0] scalar_tag_d, scalar_tag_q;
   logic [DIR_BANKS-1:0] dir_wr_d, dir_wr_q;
   logic [DIR_BANKS-1:0][DIR_ADDR_W-1:0] dir_addr_d, dir_addr_q;
   um_dir_t [DIR_BANKS-1:0] dir_data_d, dir_data_q;
@@ -297,6 +298,7 @@ module um_ctx
     for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
       scalar_wr_d[k] = write.valid && write.scalar[k].sel.en;
       scalar_addr_d[k] = {write.ctx, write.scalar[k].hi};
+      scalar_tag_d[k] = scalar_wr_d[k] ? write.scalar[k].tag : GMD_SRC_NONE;
       scalar_data_d[k] = pick_result(
         write.scalar[k].sel.src,
         write.scalar[k].sel.basis,
@@ -338,6 +340,7 @@ module um_ctx
     wr_data_q <= wr_data_d;
     scalar_addr_q <= scalar_addr_d;
     scalar_data_q <= scalar_data_d;
+    scalar_tag_q <= scalar_tag_d;
     dir_addr_q <= dir_addr_d;
     dir_data_q <= dir_data_d;
   end
@@ -353,6 +356,7 @@ module um_ctx
     for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
       wb_data_o.scalar[k].en   = scalar_wr_q[k];
       wb_data_o.scalar[k].hi   = scalar_addr_q[k][SCALAR_HI_W-1:0];
+      wb_data_o.scalar[k].tag  = scalar_tag_q[k];
       wb_data_o.scalar[k].data = scalar_data_q[k];
     end
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin

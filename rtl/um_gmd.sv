@@ -127,8 +127,8 @@ module um_gmd
   );
 
   // A start drops the answer of the context's previous job
-  function automatic logic killed(logic valid, um_ctx_id_t ctx);
-    return valid && start_valid && start_ctx == ctx;
+  function automatic logic killed(logic valid, um_ctx_id_t ctx, logic start, um_ctx_id_t start_at);
+    return valid && start && start_at == ctx;
   endfunction
 
   // Pick a waiting context whose writes have all arrived
@@ -170,8 +170,8 @@ module um_gmd
       pick_valid_q <= 1'b0;
       view_valid_q <= 1'b0;
     end else begin
-      pick_valid_q <= pick && !killed(pick, pick_ctx);
-      view_valid_q <= pick_valid_q && !killed(pick_valid_q, pick_ctx_q);
+      pick_valid_q <= pick && !killed(pick, pick_ctx, start_valid, start_ctx);
+      view_valid_q <= pick_valid_q && !killed(pick_valid_q, pick_ctx_q, start_valid, start_ctx);
     end
   end
 
@@ -232,7 +232,7 @@ module um_gmd
     if (!rst_ni) begin
       plan_valid_q <= 1'b0;
     end else begin
-      plan_valid_q <= view_valid_q && !killed(view_valid_q, view_q.ctx);
+      plan_valid_q <= view_valid_q && !killed(view_valid_q, view_q.ctx, start_valid, start_ctx);
     end
   end
 
@@ -284,7 +284,8 @@ module um_gmd
     if (!rst_ni) begin
       choice_valid_q <= 1'b0;
     end else begin
-      choice_valid_q <= plan_valid_q && !killed(plan_valid_q, plan_q.view.ctx);
+      choice_valid_q <= plan_valid_q &&
+          !killed(plan_valid_q, plan_q.view.ctx, start_valid, start_ctx);
     end
   end
 
@@ -306,7 +307,8 @@ module um_gmd
     if (!rst_ni) begin
       choice_valid_q2 <= 1'b0;
     end else begin
-      choice_valid_q2 <= choice_valid_q && !killed(choice_valid_q, choice_q.view.ctx);
+      choice_valid_q2 <= choice_valid_q &&
+          !killed(choice_valid_q, choice_q.view.ctx, start_valid, start_ctx);
     end
   end
 
@@ -325,7 +327,8 @@ module um_gmd
     if (!rst_ni) begin
       choice_valid_q3 <= 1'b0;
     end else begin
-      choice_valid_q3 <= choice_valid_q2 && !killed(choice_valid_q2, choice_q2.view.ctx);
+      choice_valid_q3 <= choice_valid_q2 &&
+          !killed(choice_valid_q2, choice_q2.view.ctx, start_valid, start_ctx);
     end
   end
 
@@ -343,7 +346,9 @@ module um_gmd
   logic          ending;
   um_dec_rsp_t   rsp;
 
-  assign answer = choice_valid_q3 && !killed(choice_valid_q3, choice_q3.view.ctx);
+  assign answer = choice_valid_q3 && !killed(
+      choice_valid_q3, choice_q3.view.ctx, start_valid, start_ctx
+  );
   assign answer_ctx = choice_q3.view.ctx;
   assign answer_stage = choice_q3.view.stage;
   assign deficient = choice_q3.span.low[KEY_W-1:FLT_FRAC_W] == '0 ||

@@ -15,17 +15,6 @@ package um_gmd_pkg;
   typedef logic [GMD_SLOTS-1:0] um_gmd_slots_t;
   typedef logic [GMD_ROUND_W-1:0] um_gmd_round_t;
 
-  // Group that wrote a scalar entry
-  typedef enum logic [2:0] {
-    GMD_SRC_NONE = 3'd0,
-    GMD_SRC_G    = 3'd1,
-    GMD_SRC_MEAN = 3'd2,
-    GMD_SRC_GMP  = 3'd3,
-    GMD_SRC_EQC  = 3'd4,
-    GMD_SRC_EQT  = 3'd5,
-    GMD_SRC_EQU1 = 3'd6
-  } um_gmd_src_e;
-
   // Scalar writes of one writeback, one per bank
   typedef struct packed {
     um_gmd_src_e            src;

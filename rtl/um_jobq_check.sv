@@ -154,7 +154,8 @@ module um_jobq_check
       bad_iter_q <= (desc.mode == 4'(MODE_EVD))
                     && ((desc.iter_cap == '0) || (desc.iter_cap > 7'(ITER_CAP_MAX)));
       misaligned_q <= (desc.in_addr[4:0] != '0) || (desc.out_addr[4:0] != '0);
-      unsupported_q <= (desc.mode != 4'(MODE_QRD)) && (desc.mode != 4'(MODE_SQRD));
+      unsupported_q <= (desc.mode != 4'(MODE_QRD)) && (desc.mode != 4'(MODE_SQRD))
+                       && !((desc.mode == 4'(MODE_GMD)) && (desc.order inside {4'd2, 4'd4, 4'd8}));
       in_end_q <= END_W'(desc.in_addr) + END_W'(in_size);
       out_end_q <= END_W'(desc.out_addr) + END_W'(out_size);
     end

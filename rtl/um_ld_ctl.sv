@@ -115,6 +115,9 @@ module um_ld_ctl
     um_shift_e   shift_sel;
     logic [6:0]  iter_cap;
     um_addr_t    out_addr;
+    um_addr_t    in_addr;
+    um_in_fmt_e  in_fmt;
+    logic [7:0]  block_exp;
   } slot_job_t;
 
   slot_state_e                    state_q          [     SLOTS];
@@ -415,6 +418,9 @@ module um_ld_ctl
         job_q[intake_slot].shift_sel <= job_i.shift_sel;
         job_q[intake_slot].iter_cap <= job_i.iter_cap;
         job_q[intake_slot].out_addr <= job_i.out_addr;
+        job_q[intake_slot].in_addr <= job_i.in_addr;
+        job_q[intake_slot].in_fmt <= job_i.in_fmt;
+        job_q[intake_slot].block_exp <= job_i.block_exp;
       end
       if (reread) begin
         job_q[intake_slot] <= '0;
@@ -422,6 +428,9 @@ module um_ld_ctl
         job_q[intake_slot].ring <= reread_ring_i;
         job_q[intake_slot].mode <= MODE_SQRD;
         job_q[intake_slot].order <= reread_order_i;
+        job_q[intake_slot].in_addr <= reread_addr_i;
+        job_q[intake_slot].in_fmt <= reread_fmt_i;
+        job_q[intake_slot].block_exp <= reread_block_exp_i;
       end
       if (done_valid_i) begin
         status_q[done_slot_i] <= done_status;
@@ -541,6 +550,9 @@ module um_ld_ctl
         start_o.scale <= scale_q[head_slot];
         start_o.flags <= flags_q[head_slot];
         start_o.out_addr <= job_q[head_slot].out_addr;
+        start_o.in_addr <= job_q[head_slot].in_addr;
+        start_o.in_fmt <= job_q[head_slot].in_fmt;
+        start_o.block_exp <= job_q[head_slot].block_exp;
       end
     end
   end

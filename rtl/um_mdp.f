@@ -2,6 +2,7 @@ rtl/um_pkg.sv
 rtl/um_step_pkg.sv
 rtl/um_regs_pkg.sv
 rtl/um_st_pkg.sv
+rtl/um_gmd_pkg.sv
 rtl/um_fifo.sv
 rtl/um_ram_1r1w.sv
 rtl/um_regs_axil.sv
@@ -27,6 +28,9 @@ rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv
 rtl/um_seq_pivot.sv
+rtl/um_gmd_fix.sv
+rtl/um_gmd_track.sv
+rtl/um_gmd.sv
 rtl/um_ctx_mem.sv
 rtl/um_ctx.sv
 rtl/um_pe_lzc.sv

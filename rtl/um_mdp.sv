@@ -75,79 +75,99 @@ module um_mdp
 );
 
   // Registers and job queue
-  um_ring_cfg_t             [NUM_RINGS-1:0] ring_cfg;
-  um_ring_status_t          [NUM_RINGS-1:0] ring_status;
-  logic                     [NUM_RINGS-1:0] ring_start;
-  logic                     [NUM_RINGS-1:0] ring_abort;
-  logic                     [NUM_RINGS-1:0] ring_aborting;
-  logic                     [NUM_RINGS-1:0] rec_error;
-  um_glob_cfg_t                             glob_cfg;
-  logic                                     cpl_event_valid;
-  um_cpl_event_t                            cpl_event;
+  um_ring_cfg_t              [NUM_RINGS-1:0] ring_cfg;
+  um_ring_status_t           [NUM_RINGS-1:0] ring_status;
+  logic                      [NUM_RINGS-1:0] ring_start;
+  logic                      [NUM_RINGS-1:0] ring_abort;
+  logic                      [NUM_RINGS-1:0] ring_aborting;
+  logic                      [NUM_RINGS-1:0] rec_error;
+  um_glob_cfg_t                              glob_cfg;
+  logic                                      cpl_event_valid;
+  um_cpl_event_t                             cpl_event;
 
   // Descriptor fetch and dispatch
-  logic                                     desc_req_valid;
-  logic                                     desc_req_ready;
-  um_desc_req_t                             desc_req;
-  logic                                     desc_beat_valid;
-  um_desc_beat_t                            desc_beat;
-  logic                                     job_valid;
-  logic                                     job_ready;
-  um_job_t                                  job;
+  logic                                      desc_req_valid;
+  logic                                      desc_req_ready;
+  um_desc_req_t                              desc_req;
+  logic                                      desc_beat_valid;
+  um_desc_beat_t                             desc_beat;
+  logic                                      job_valid;
+  logic                                      job_ready;
+  um_job_t                                   job;
 
   // Job outcomes
-  logic                                     ld_fin_valid;
-  um_job_fin_t                              ld_fin;
-  logic                                     seq_fin_valid;
-  um_job_fin_t                              seq_fin;
-  logic                                     st_fin_valid;
-  um_job_fin_t                              st_fin;
+  logic                                      ld_fin_valid;
+  um_job_fin_t                               ld_fin;
+  logic                                      seq_fin_valid;
+  um_job_fin_t                               seq_fin;
+  logic                                      st_fin_valid;
+  um_job_fin_t                               st_fin;
 
   // Completion records
-  logic                                     rec_req_valid;
-  logic                                     rec_req_ready;
-  um_rec_req_t                              rec_req;
-  logic                                     rec_done_valid;
-  um_rec_done_t                             rec_done;
+  logic                                      rec_req_valid;
+  logic                                      rec_req_ready;
+  um_rec_req_t                               rec_req;
+  logic                                      rec_done_valid;
+  um_rec_done_t                              rec_done;
 
   // Context start, load and release
-  logic                                     start_valid;
-  logic                                     start_ready;
-  um_ctx_start_t                            start;
-  logic                                     load_req_valid;
-  um_load_req_t                             load_req;
-  um_cpx_t                  [NUM_BANKS-1:0] load_data;
-  logic                                     ctx_free_valid;
-  um_ctx_id_t                               ctx_free;
+  logic                                      start_valid;
+  logic                                      start_ready;
+  um_ctx_start_t                             start;
+  logic                                      load_req_valid;
+  um_load_req_t                              load_req;
+  um_cpx_t                   [NUM_BANKS-1:0] load_data;
+  logic                                      ctx_free_valid;
+  um_ctx_id_t                                ctx_free;
 
   // Steps and writeback
-  logic                                     step_valid;
-  um_step_pkg::um_step_t                    step;
-  um_step_pkg::um_wb_t                      wb;
-  um_step_pkg::um_wb_data_t                 wb_data;
+  logic                                      step_valid;
+  um_step_pkg::um_step_t                     step;
+  um_step_pkg::um_wb_t                       wb;
+  um_step_pkg::um_wb_data_t                  wb_data;
 
   // Decisions
-  logic                                     dec_req_valid;
-  um_step_pkg::um_dec_req_t                 dec_req;
-  logic                                     dec_rsp_valid;
-  um_step_pkg::um_dec_rsp_t                 dec_rsp;
+  logic                                      dec_req_valid;
+  um_step_pkg::um_dec_req_t                  dec_req;
+  logic                                      dec_rsp_valid;
+  um_step_pkg::um_dec_rsp_t                  dec_rsp;
+  logic                                      gmd_rsp_valid;
+  um_step_pkg::um_dec_rsp_t                  gmd_rsp;
+  um_gmd_pkg::um_gmd_snoop_t                 gmd_snoop;
+
+  // Re-read of the GMD rank fallback
+  logic                                      reread_valid;
+  logic                                      reread_ready;
+  um_ctx_id_t                                reread_ctx;
+  um_job_id_t                                reread_job;
+  um_ring_t                                  reread_ring;
+  um_order_t                                 reread_order;
+  logic                                      reread_done_valid;
+  um_ctx_id_t                                reread_done_ctx;
+  um_status_e                                reread_done_status;
+  um_stage_slot_t                            reread_done_slot;
+  um_scale_t                                 reread_done_scale;
+  um_flags_t                                 reread_done_flags;
+  um_in_fmt_e                                reread_fmt;
+  logic                      [          7:0] reread_block_exp;
+  um_addr_t                                  reread_addr;
 
   // Processing elements
-  um_vpe_in_t               [  NUM_VPE-1:0] vpe_in;
-  um_vpe_out_t              [  NUM_VPE-1:0] vpe_out;
-  um_dir_t                  [  NUM_VPE-1:0] vpe_dir;
-  um_bpe_in_t               [  NUM_BPE-1:0] bpe_in;
-  um_bpe_out_t              [  NUM_BPE-1:0] bpe_out;
+  um_vpe_in_t                [  NUM_VPE-1:0] vpe_in;
+  um_vpe_out_t               [  NUM_VPE-1:0] vpe_out;
+  um_dir_t                   [  NUM_VPE-1:0] vpe_dir;
+  um_bpe_in_t                [  NUM_BPE-1:0] bpe_in;
+  um_bpe_out_t               [  NUM_BPE-1:0] bpe_out;
 
   // Store path
-  logic                                     resv_valid;
-  logic                                     resv_ready;
-  um_store_resv_t                           resv;
-  logic                                     store_valid;
-  um_store_tag_t                            store_tag;
-  um_cpx_t                  [NUM_BANKS-1:0] store_v;
-  um_cpx_t                  [NUM_BANKS-1:0] store_l;
-  um_cpx_t                  [NUM_BANKS-1:0] store_p;
+  logic                                      resv_valid;
+  logic                                      resv_ready;
+  um_store_resv_t                            resv;
+  logic                                      store_valid;
+  um_store_tag_t                             store_tag;
+  um_cpx_t                   [NUM_BANKS-1:0] store_v;
+  um_cpx_t                   [NUM_BANKS-1:0] store_l;
+  um_cpx_t                   [NUM_BANKS-1:0] store_p;
 
   um_regs u_regs (
       .clk_i            (clk_i),
@@ -215,69 +235,101 @@ module um_mdp
   );
 
   um_ld u_ld (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .m_axi_arid_o     (m_axi_arid_o),
-      .m_axi_araddr_o   (m_axi_araddr_o),
-      .m_axi_arlen_o    (m_axi_arlen_o),
-      .m_axi_arsize_o   (m_axi_arsize_o),
-      .m_axi_arburst_o  (m_axi_arburst_o),
-      .m_axi_arcache_o  (m_axi_arcache_o),
-      .m_axi_arprot_o   (m_axi_arprot_o),
-      .m_axi_arvalid_o  (m_axi_arvalid_o),
-      .m_axi_arready_i  (m_axi_arready_i),
-      .m_axi_rid_i      (m_axi_rid_i),
-      .m_axi_rdata_i    (m_axi_rdata_i),
-      .m_axi_rresp_i    (m_axi_rresp_i),
-      .m_axi_rlast_i    (m_axi_rlast_i),
-      .m_axi_rvalid_i   (m_axi_rvalid_i),
-      .m_axi_rready_o   (m_axi_rready_o),
-      .glob_cfg_i       (glob_cfg),
-      .ring_aborting_i  (ring_aborting),
-      .desc_req_valid_i (desc_req_valid),
-      .desc_req_ready_o (desc_req_ready),
-      .desc_req_i       (desc_req),
-      .desc_beat_valid_o(desc_beat_valid),
-      .desc_beat_o      (desc_beat),
-      .job_valid_i      (job_valid),
-      .job_ready_o      (job_ready),
-      .job_i            (job),
-      .fin_valid_o      (ld_fin_valid),
-      .fin_o            (ld_fin),
-      .start_valid_o    (start_valid),
-      .start_ready_i    (start_ready),
-      .start_o          (start),
-      .load_req_valid_i (load_req_valid),
-      .load_req_i       (load_req),
-      .load_data_o      (load_data),
-      .ctx_free_valid_i (ctx_free_valid),
-      .ctx_free_i       (ctx_free)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .m_axi_arid_o        (m_axi_arid_o),
+      .m_axi_araddr_o      (m_axi_araddr_o),
+      .m_axi_arlen_o       (m_axi_arlen_o),
+      .m_axi_arsize_o      (m_axi_arsize_o),
+      .m_axi_arburst_o     (m_axi_arburst_o),
+      .m_axi_arcache_o     (m_axi_arcache_o),
+      .m_axi_arprot_o      (m_axi_arprot_o),
+      .m_axi_arvalid_o     (m_axi_arvalid_o),
+      .m_axi_arready_i     (m_axi_arready_i),
+      .m_axi_rid_i         (m_axi_rid_i),
+      .m_axi_rdata_i       (m_axi_rdata_i),
+      .m_axi_rresp_i       (m_axi_rresp_i),
+      .m_axi_rlast_i       (m_axi_rlast_i),
+      .m_axi_rvalid_i      (m_axi_rvalid_i),
+      .m_axi_rready_o      (m_axi_rready_o),
+      .glob_cfg_i          (glob_cfg),
+      .ring_aborting_i     (ring_aborting),
+      .desc_req_valid_i    (desc_req_valid),
+      .desc_req_ready_o    (desc_req_ready),
+      .desc_req_i          (desc_req),
+      .desc_beat_valid_o   (desc_beat_valid),
+      .desc_beat_o         (desc_beat),
+      .job_valid_i         (job_valid),
+      .job_ready_o         (job_ready),
+      .job_i               (job),
+      .fin_valid_o         (ld_fin_valid),
+      .fin_o               (ld_fin),
+      .start_valid_o       (start_valid),
+      .start_ready_i       (start_ready),
+      .start_o             (start),
+      .load_req_valid_i    (load_req_valid),
+      .load_req_i          (load_req),
+      .load_data_o         (load_data),
+      .ctx_free_valid_i    (ctx_free_valid),
+      .ctx_free_i          (ctx_free),
+      .reread_valid_i      (reread_valid),
+      .reread_ready_o      (reread_ready),
+      .reread_ctx_i        (reread_ctx),
+      .reread_job_i        (reread_job),
+      .reread_ring_i       (reread_ring),
+      .reread_order_i      (reread_order),
+      .reread_fmt_i        (reread_fmt),
+      .reread_block_exp_i  (reread_block_exp),
+      .reread_addr_i       (reread_addr),
+      .reread_done_valid_o (reread_done_valid),
+      .reread_done_ctx_o   (reread_done_ctx),
+      .reread_done_status_o(reread_done_status),
+      .reread_done_slot_o  (reread_done_slot),
+      .reread_done_scale_o (reread_done_scale),
+      .reread_done_flags_o (reread_done_flags)
   );
 
   um_seq u_seq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .glob_cfg_i      (glob_cfg),
-      .ring_aborting_i (ring_aborting),
-      .start_valid_i   (start_valid),
-      .start_ready_o   (start_ready),
-      .start_i         (start),
-      .load_req_valid_o(load_req_valid),
-      .load_req_o      (load_req),
-      .ctx_free_valid_o(ctx_free_valid),
-      .ctx_free_o      (ctx_free),
-      .step_valid_o    (step_valid),
-      .step_o          (step),
-      .wb_i            (wb),
-      .resv_valid_o    (resv_valid),
-      .resv_ready_i    (resv_ready),
-      .resv_o          (resv),
-      .dec_req_valid_o (dec_req_valid),
-      .dec_req_o       (dec_req),
-      .dec_rsp_valid_i (dec_rsp_valid),
-      .dec_rsp_i       (dec_rsp),
-      .fin_valid_o     (seq_fin_valid),
-      .fin_o           (seq_fin)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .glob_cfg_i          (glob_cfg),
+      .ring_aborting_i     (ring_aborting),
+      .start_valid_i       (start_valid),
+      .start_ready_o       (start_ready),
+      .start_i             (start),
+      .load_req_valid_o    (load_req_valid),
+      .load_req_o          (load_req),
+      .ctx_free_valid_o    (ctx_free_valid),
+      .ctx_free_o          (ctx_free),
+      .step_valid_o        (step_valid),
+      .step_o              (step),
+      .wb_i                (wb),
+      .resv_valid_o        (resv_valid),
+      .resv_ready_i        (resv_ready),
+      .resv_o              (resv),
+      .dec_req_valid_o     (dec_req_valid),
+      .dec_req_o           (dec_req),
+      .dec_rsp_valid_i     (dec_rsp_valid),
+      .dec_rsp_i           (dec_rsp),
+      .gmd_rsp_valid_i     (gmd_rsp_valid),
+      .gmd_rsp_i           (gmd_rsp),
+      .reread_valid_o      (reread_valid),
+      .reread_ready_i      (reread_ready),
+      .reread_ctx_o        (reread_ctx),
+      .reread_job_o        (reread_job),
+      .reread_ring_o       (reread_ring),
+      .reread_order_o      (reread_order),
+      .reread_fmt_o        (reread_fmt),
+      .reread_block_exp_o  (reread_block_exp),
+      .reread_addr_o       (reread_addr),
+      .reread_done_valid_i (reread_done_valid),
+      .reread_done_ctx_i   (reread_done_ctx),
+      .reread_done_status_i(reread_done_status),
+      .reread_done_slot_i  (reread_done_slot),
+      .reread_done_scale_i (reread_done_scale),
+      .reread_done_flags_i (reread_done_flags),
+      .fin_valid_o         (seq_fin_valid),
+      .fin_o               (seq_fin)
   );
 
   um_seq_pivot u_pivot (
@@ -288,6 +340,31 @@ module um_mdp
       .wb_data_i  (wb_data),
       .rsp_valid_o(dec_rsp_valid),
       .rsp_o      (dec_rsp)
+  );
+
+  // Scalar writes of every written step with their source tags
+  always_comb begin
+    gmd_snoop.valid = wb_data.valid;
+    gmd_snoop.ctx   = wb_data.ctx;
+    for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
+      gmd_snoop.scalar[k].src = wb_data.scalar[k].en ? wb_data.scalar[k].tag
+                                                     : um_step_pkg::GMD_SRC_NONE;
+      gmd_snoop.scalar[k].hi = wb_data.scalar[k].hi;
+      gmd_snoop.scalar[k].data = wb_data.scalar[k].data;
+    end
+  end
+
+  um_gmd u_gmd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .glob_cfg_i   (glob_cfg),
+      .start_valid_i(start_valid && start_ready),
+      .start_i      (start),
+      .snoop_i      (gmd_snoop),
+      .req_valid_i  (dec_req_valid),
+      .req_i        (dec_req),
+      .rsp_valid_o  (gmd_rsp_valid),
+      .rsp_o        (gmd_rsp)
   );
 
   um_ctx u_ctx (

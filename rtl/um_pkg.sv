@@ -308,6 +308,9 @@ package um_pkg;
 
   // Context start from the load unit to the sequencer
   typedef struct packed {
+    um_addr_t       in_addr;
+    um_in_fmt_e     in_fmt;
+    logic [7:0]     block_exp;
     um_ctx_id_t     ctx;
     um_quarter_t    quarter;
     um_stage_slot_t slot;

@@ -33,8 +33,27 @@ module um_seq
     output um_dec_req_t dec_req_o,
     input  logic        dec_rsp_valid_i,
     input  um_dec_rsp_t dec_rsp_i,
+    input  logic        gmd_rsp_valid_i,
+    input  um_dec_rsp_t gmd_rsp_i,
 
-    // Aborted jobs
+    // Re-read of a GMD job that restarts as sorted QRD
+    output logic                 reread_valid_o,
+    input  logic                 reread_ready_i,
+    output um_ctx_id_t           reread_ctx_o,
+    output um_job_id_t           reread_job_o,
+    output um_ring_t             reread_ring_o,
+    output um_order_t            reread_order_o,
+    output um_in_fmt_e           reread_fmt_o,
+    output logic           [7:0] reread_block_exp_o,
+    output um_addr_t             reread_addr_o,
+    input  logic                 reread_done_valid_i,
+    input  um_ctx_id_t           reread_done_ctx_i,
+    input  um_status_e           reread_done_status_i,
+    input  um_stage_slot_t       reread_done_slot_i,
+    input  um_scale_t            reread_done_scale_i,
+    input  um_flags_t            reread_done_flags_i,
+
+    // Aborted jobs and failed re-reads
     output logic        fin_valid_o,
     output um_job_fin_t fin_o
 );
@@ -68,6 +87,7 @@ module um_seq
   um_gen_t [NUM_CTX-1:0] gen_q, gen_d;
   um_map_t [NUM_CTX-1:0] map_q, map_d;
   um_packed_t [NUM_CTX-1:0] next_q, next_d;
+  um_packed_t [NUM_CTX-1:0] spare_q, spare_d;
   um_elem_mask_t [NUM_CTX-1:0] pending_q, pending_d;
   um_scalar_mask_t [NUM_CTX-1:0] spending_q, spending_d;
   um_dir_mask_t [NUM_CTX-1:0] dpending_q, dpending_d;
@@ -77,6 +97,8 @@ module um_seq
   ctx_vec_t aborted_q, aborted_d;
   ctx_vec_t live_q, live_d;
   ctx_vec_t ready_q, ready_d;
+  um_iter_t [NUM_CTX-1:0] iter_q, iter_d;
+  um_status_e [NUM_CTX-1:0] status_q, status_d;
   um_layout_t      [     NUM_CTX-1:0] layout;
   ctx_vec_t                           abort_now;
   ctx_vec_t                           retiring;
@@ -133,6 +155,9 @@ module um_seq
   um_ctx_id_t                         rsp_ctx_q;
   logic            [             2:0] rsp_pivot_q;
   um_map_t                            rsp_map;
+  logic                               gmd_valid_q;
+  um_dec_rsp_t                        gmd_rsp_q;
+  um_dec_point_e                      commit_point;
 
   // Steps in flight
   um_flight_t      [FLIGHT_DEPTH-1:0] flight_q;
@@ -171,6 +196,19 @@ module um_seq
   um_ctx_id_t                         free_ctx_q;
   logic                               fin_valid_q;
   um_job_fin_t                        fin_q;
+
+  // Re-read
+  logic                               reread_valid_q;
+  um_ctx_id_t                         reread_ctx_q;
+  logic                               reread_pick_valid;
+  um_ctx_id_t                         reread_pick;
+  um_ctx_id_t                         reread_rr_q;
+  logic                               done_valid_q;
+  um_ctx_id_t                         done_ctx_q;
+  um_status_e                         done_status_q;
+  um_stage_slot_t                     done_slot_q;
+  um_scale_t                          done_scale_q;
+  um_flags_t                          done_flags_q;
 
   logic                               unused_cfg;
   assign unused_cfg = ^glob_cfg_i;
@@ -227,7 +265,8 @@ module um_seq
     sel_flight.kind = sel_next.kind;
     sel_flight.index = sel_next.index;
     sel_flight.last = sel_next.last;
-    sel_flight.decide = sel_next.decide;
+    sel_flight.decide = sel_next.decide && (gen_q[sel_ctx].seg == SEG_DECIDE);
+    sel_flight.gmd = (gen_q[sel_ctx].mode == MODE_GMD);
     sel_flight.count = sel_next.count;
     sel_flight.group = sel_next.group;
     sel_flight.vbase = sel_next.vbase;
@@ -326,6 +365,7 @@ module um_seq
     ctx_vec_t           waiting;
     ctx_vec_t           freeing;
     logic     [CTX_W:0] pick;
+    logic               held;
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
       waiting[x] = (phase_q[x] == PH_RESV) && !abort_now[x];
       freeing[x] = (phase_q[x] == PH_FREE);
@@ -336,6 +376,18 @@ module um_seq
     pick = rr_pick(freeing, free_rr_q);
     free_pick_valid = pick[CTX_W];
     free_pick = pick[CTX_W-1:0];
+
+    // A context asks for its re-read once nothing of it is in flight
+    // Only one re-read is outstanding until its answer, because the load
+    // unit keeps one pending re-read.
+    held = 1'b0;
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      waiting[x] = (phase_q[x] == PH_REREAD) && (inflight_q[x] == '0) && !packing_q[x];
+      held |= (phase_q[x] == PH_HELD);
+    end
+    pick = rr_pick(waiting, reread_rr_q);
+    reread_pick_valid = pick[CTX_W] && !reread_valid_q && !held;
+    reread_pick = pick[CTX_W-1:0];
   end
 
   // Accept starts only out of reset
@@ -370,6 +422,19 @@ module um_seq
   assign unused_rsp = ^{dec_rsp_i.payload[DEC_PAYLOAD_W-1:3], dec_rsp_i.done, dec_rsp_i.fallback,
                         dec_rsp_i.flags, dec_rsp_i.iterations};
 
+  // Take a GMD answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gmd_valid_q <= 1'b0;
+    end else begin
+      gmd_valid_q <= gmd_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gmd_rsp_q <= gmd_rsp_i;
+  end
+
   assign rsp_map = map_swap(map_q[rsp_ctx_q], gen_q[rsp_ctx_q].k, rsp_pivot_q);
 
   // Context table update
@@ -379,8 +444,11 @@ module um_seq
     gen_d = gen_q;
     map_d = map_q;
     next_d = next_q;
+    spare_d = spare_q;
     aborted_d = aborted_q;
     live_d = live_q;
+    iter_d = iter_q;
+    status_d = status_q;
     need_pack_d = need_pack_q;
     packing_d = packing_q;
 
@@ -390,11 +458,17 @@ module um_seq
       logic sel_now;
       logic packed_now;
       logic answer_now;
+      logic gmd_now;
+      logic done_now;
+      logic taken;
+      logic shift;
       hold_now = hold_valid_q && (hold_ctx_q == CTX_W'(x));
       commit_now = commit_valid_q && (commit_ctx_q == CTX_W'(x)) && (phase_q[x] != PH_DRAIN);
       sel_now = sel_valid && (sel_ctx == CTX_W'(x));
       packed_now = packed_valid && (packed_ctx == CTX_W'(x));
       answer_now = rsp_valid_q && (rsp_ctx_q == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
+      gmd_now = gmd_valid_q && (gmd_rsp_q.ctx == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
+      done_now = done_valid_q && (done_ctx_q == CTX_W'(x)) && (phase_q[x] == PH_HELD);
 
       // Pending bits and steps in flight
       retiring[x] = clear_valid && (clear_ctx == CTX_W'(x));
@@ -414,24 +488,52 @@ module um_seq
         end
       end
 
+      // Keep up to two packed compute steps
+      // The selected step counts as gone from its select on. A pack is asked
+      // for while a place is free and the sequence has not stopped.
+      taken = (sel_now || hold_now || commit_now) && (next_q[x].kind == STEP_COMPUTE);
+      if (phase_q[x] == PH_COMPUTE && !packing_q[x]
+          && !(spare_q[x].valid && next_q[x].valid && !taken)
+          && gen_q[x].seg != SEG_DONE && !seg_decides(
+              gen_q[x].seg
+          )) begin
+        need_pack_d[x] = 1'b1;
+      end
+
       // Pick for packing and packed result
+      // At the commit of a compute step the spare step moves up, and a step
+      // handed over in the same cycle takes the place behind it.
+      shift = commit_now && (commit_kind_q == STEP_COMPUTE);
       if (pick_valid && pick_ctx == CTX_W'(x)) begin
         need_pack_d[x] = 1'b0;
         packing_d[x]   = 1'b1;
       end
+      if (shift) begin
+        next_d[x] = spare_q[x];
+        spare_d[x].valid = 1'b0;
+      end
       if (packed_now) begin
         packing_d[x] = 1'b0;
         if (phase_q[x] == PH_COMPUTE) begin
-          next_d[x] = packed_step;
-          gen_d[x]  = packed_gen;
+          gen_d[x] = packed_gen;
+          if (shift ? spare_q[x].valid : next_q[x].valid) begin
+            spare_d[x] = packed_step;
+          end else begin
+            next_d[x] = packed_step;
+          end
         end
       end
 
       // Phase
       if (start_accept && start_i.ctx == CTX_W'(x)) begin
         phase_d[x] = PH_LOAD;
-        job_d[x] = start_i;
-        gen_d[x] = gen_start(start_i.mode);
+        job_d[x]   = start_i;
+        if (start_i.mode == MODE_GMD && start_i.flags[FLAG_ZERO_LINE]) begin
+          job_d[x].flags[FLAG_RANK_FALLBACK] = 1'b1;
+        end
+        gen_d[x] = gen_start(start_i.mode, start_i.flags[FLAG_ZERO_LINE]);
+        iter_d[x] = '0;
+        status_d[x] = ST_ABORTED;
         map_d[x] = map_identity();
         aborted_d[x] = 1'b0;
         live_d[x] = 1'b1;
@@ -449,13 +551,10 @@ module um_seq
             end
           end
           STEP_COMPUTE: begin
-            next_d[x].valid = 1'b0;
             if (commit_done_q) begin
               phase_d[x] = PH_RESV;
             end else if (commit_decide_q) begin
               phase_d[x] = PH_DECIDE;
-            end else begin
-              need_pack_d[x] = 1'b1;
             end
           end
           default: begin
@@ -471,6 +570,7 @@ module um_seq
       end else if (abort_now[x]) begin
         phase_d[x] = PH_DRAIN;
         next_d[x].valid = 1'b0;
+        spare_d[x].valid = 1'b0;
         need_pack_d[x] = 1'b0;
         aborted_d[x] = 1'b1;
       end else if (answer_now) begin
@@ -478,8 +578,33 @@ module um_seq
         map_d[x] = rsp_map;
         gen_d[x] = gen_resume(gen_q[x]);
         need_pack_d[x] = 1'b1;
+      end else if (gmd_now && gmd_rsp_q.done) begin
+        phase_d[x] = PH_RESV;
+        job_d[x].flags = job_q[x].flags | gmd_rsp_q.flags;
+        iter_d[x] = gmd_rsp_q.iterations;
+      end else if (gmd_now && gmd_rsp_q.fallback) begin
+        phase_d[x] = PH_REREAD;
+      end else if (gmd_now) begin
+        phase_d[x] = PH_COMPUTE;
+        gen_d[x] = gen_gmd_answer(gen_q[x], gmd_rsp_q.payload, layout[x].order);
+        need_pack_d[x] = 1'b1;
       end else if (phase_q[x] == PH_DRAIN && inflight_q[x] == '0 && !packing_q[x]) begin
         phase_d[x] = PH_FREE;
+      end else if (reread_valid_q && reread_ready_i && reread_ctx_q == CTX_W'(x)) begin
+        phase_d[x] = PH_HELD;
+      end else if (done_now && done_status_q == ST_OK) begin
+        // Load the new input and run it as sorted QRD
+        phase_d[x] = PH_LOAD;
+        job_d[x].slot = done_slot_q;
+        job_d[x].scale = done_scale_q;
+        job_d[x].flags = done_flags_q | um_flags_t'(1 << FLAG_RANK_FALLBACK);
+        gen_d[x] = gen_start(MODE_SQRD, 1'b0);
+        map_d[x] = map_identity();
+        next_d[x] = transfer_step(STEP_LOAD, '0, layout[x].order <= 4'd4);
+      end else if (done_now) begin
+        phase_d[x]   = PH_FREE;
+        aborted_d[x] = 1'b1;
+        status_d[x]  = done_status_q;
       end else if (resv_pick_valid && resv_pick == CTX_W'(x)) begin
         phase_d[x] = PH_RESV_OUT;
       end else if (resv_valid_q && resv_ready_i && resv_ctx_q == CTX_W'(x)) begin
@@ -522,11 +647,14 @@ module um_seq
       aborted_q <= '0;
       live_q <= '0;
       ready_q <= '0;
+      iter_q <= '0;
+      status_q <= {NUM_CTX{ST_ABORTED}};
       need_pack_q <= '0;
       packing_q <= '0;
       last_sel_q <= '0;
       rr_q <= '0;
       next_q <= '0;
+      spare_q <= '0;
     end else begin
       phase_q <= phase_d;
       pending_q <= pending_d;
@@ -536,13 +664,16 @@ module um_seq
       aborted_q <= aborted_d;
       live_q <= live_d;
       ready_q <= ready_d;
+      iter_q <= iter_d;
+      status_q <= status_d;
       need_pack_q <= need_pack_d;
       packing_q <= packing_d;
       last_sel_q <= sel_valid ? (ctx_vec_t'(1) << sel_ctx) : '0;
       if (sel_valid) begin
         rr_q <= sel_ctx + CTX_W'(1);
       end
-      next_q <= next_d;
+      next_q  <= next_d;
+      spare_q <= spare_d;
     end
   end
 
@@ -598,10 +729,18 @@ module um_seq
     end
   end
 
+  always_comb begin
+    case (gen_q[commit_ctx_q].seg)
+      SEG_RANK: commit_point = DEC_RANK;
+      SEG_ROUND, SEG_START: commit_point = DEC_ROUND;
+      default: commit_point = DEC_PIVOT;
+    endcase
+  end
+
   always_ff @(posedge clk_i) begin
     dec_req_q.ctx <= commit_ctx_q;
     dec_req_q.mode <= job_q[commit_ctx_q].mode;
-    dec_req_q.point <= DEC_PIVOT;
+    dec_req_q.point <= commit_point;
     dec_req_q.order <= job_q[commit_ctx_q].order;
     dec_req_q.k <= gen_q[commit_ctx_q].k;
     dec_req_q.pair <= gen_q[commit_ctx_q].pair;
@@ -661,10 +800,10 @@ module um_seq
       resv_q.out_fmt <= job_q[resv_pick].out_fmt;
       resv_q.scale <= job_q[resv_pick].scale;
       resv_q.flags <= job_q[resv_pick].flags;
-      resv_q.perm <= (job_q[resv_pick].mode == MODE_SQRD) ? map_perm(
+      resv_q.perm <= (gen_q[resv_pick].mode == MODE_SQRD) ? map_perm(
           map_q[resv_pick], job_q[resv_pick].order
       ) : '0;
-      resv_q.iterations <= '0;
+      resv_q.iterations <= iter_q[resv_pick];
       resv_q.out_addr <= job_q[resv_pick].out_addr;
     end
   end
@@ -690,11 +829,48 @@ module um_seq
   always_ff @(posedge clk_i) begin
     free_ctx_q <= free_pick;
     fin_q.job <= job_q[free_pick].job;
-    fin_q.status <= ST_ABORTED;
+    fin_q.status <= status_q[free_pick];
     fin_q.flags <= job_q[free_pick].flags;
     fin_q.perm <= '0;
     fin_q.iterations <= '0;
   end
+
+  // Re-read request and answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reread_valid_q <= 1'b0;
+      reread_rr_q <= '0;
+      done_valid_q <= 1'b0;
+    end else begin
+      if (reread_valid_q && reread_ready_i) begin
+        reread_valid_q <= 1'b0;
+      end else if (reread_pick_valid) begin
+        reread_valid_q <= 1'b1;
+        reread_rr_q <= reread_pick + CTX_W'(1);
+      end
+      done_valid_q <= reread_done_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reread_pick_valid) begin
+      reread_ctx_q <= reread_pick;
+    end
+    done_ctx_q <= reread_done_ctx_i;
+    done_status_q <= reread_done_status_i;
+    done_slot_q <= reread_done_slot_i;
+    done_scale_q <= reread_done_scale_i;
+    done_flags_q <= reread_done_flags_i;
+  end
+
+  assign reread_valid_o = reread_valid_q;
+  assign reread_ctx_o = reread_ctx_q;
+  assign reread_job_o = job_q[reread_ctx_q].job;
+  assign reread_ring_o = job_q[reread_ctx_q].ring;
+  assign reread_order_o = job_q[reread_ctx_q].order;
+  assign reread_fmt_o = job_q[reread_ctx_q].in_fmt;
+  assign reread_block_exp_o = job_q[reread_ctx_q].block_exp;
+  assign reread_addr_o = job_q[reread_ctx_q].in_addr;
 
   assign ctx_free_valid_o = free_valid_q;
   assign ctx_free_o = free_ctx_q;
@@ -711,7 +887,7 @@ module um_seq
   `UM_ASSERT(seq_not_consecutive, sel_valid && hold_valid_q |-> sel_ctx != hold_ctx_q)
   `UM_ASSERT(seq_not_committing, sel_valid && commit_valid_q |-> sel_ctx != commit_ctx_q)
   `UM_ASSERT(seq_start_idle, start_accept |-> !live_q[start_i.ctx])
-  `UM_ASSERT(seq_start_mode, start_accept |-> start_i.mode inside {MODE_QRD, MODE_SQRD})
+  `UM_ASSERT(seq_start_mode, start_accept |-> start_i.mode inside {MODE_QRD, MODE_SQRD, MODE_GMD})
   `UM_ASSERT(seq_start_order,
              start_accept |-> start_i.order >= 4'(ORDER_MIN) && start_i.order <= 4'(ORDER_MAX))
   `UM_ASSERT(seq_free_live, free_pick_valid |-> live_q[free_pick])
@@ -724,10 +900,15 @@ module um_seq
   `UM_ASSERT(seq_decide_silent, sel_valid |-> phase_q[sel_ctx] != PH_DECIDE)
   `UM_ASSERT(seq_pack_computing, packed_valid |-> phase_q[packed_ctx] inside {PH_COMPUTE, PH_DRAIN})
   `UM_ASSERT(seq_pack_alone, pick_valid |-> !packing_q[pick_ctx])
+  `UM_ASSERT(
+      seq_spare_behind,
+      pick_valid |-> !spare_q[pick_ctx].valid || sel_valid && sel_ctx == pick_ctx || hold_valid_q && hold_ctx_q == pick_ctx || commit_valid_q && commit_ctx_q == pick_ctx)
   `UM_ASSERT(seq_writeback_slot, clear_valid |=> ##1 wb_i.valid && wb_i.ctx == $past(clear_ctx, 2))
   `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, 2) && wb_i.kind == $past
                                      (clear_kind, 2))
   `UM_ASSERT(seq_resv_stable, resv_valid_q && !resv_ready_i |=> resv_valid_q && $stable(resv_q))
+  `UM_ASSERT(seq_reread_held, reread_valid_q |-> phase_q[reread_ctx_q] == PH_REREAD)
+  `UM_ASSERT(seq_reread_answer, done_valid_q |-> phase_q[done_ctx_q] == PH_HELD)
 
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_ctx_check
     `UM_ASSERT(seq_inflight_no_wrap,

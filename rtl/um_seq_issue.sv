@@ -122,8 +122,27 @@ module um_seq_issue
     return field;
   endfunction
 
+  // Operand source of a GMD operand
+  function automatic um_src_t opd_src(um_opd_t opd, logic wide);
+    um_bank_t bank;
+    bank = elem_bank(opd.row, opd.col, wide);
+    case (opd.kind)
+      OPD_V:   return '{kind: SRC_V, bank: bank, im: opd.im};
+      OPD_L:   return '{kind: SRC_L, bank: bank, im: opd.im};
+      OPD_P:   return '{kind: SRC_P, bank: bank, im: opd.im};
+      OPD_S:   return '{kind: SRC_SCALAR, bank: BANK_W'(opd.entry[SCALAR_BANK_W-1:0]), im: 1'b0};
+      default: return '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+    endcase
+  endfunction
+
   um_layout_t layout;
   logic compute;
+  um_gmd_desc_t [MAX_GROUPS-1:0] desc;
+  logic [MAX_GROUPS-1:0] gmd_active;
+  logic [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_rd;
+  um_word_t [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_word;
+  logic [SCALAR_BANKS-1:0] gmd_srd;
+  logic [SCALAR_BANKS-1:0][SCALAR_HI_W-1:0] gmd_shi;
   logic [MAX_GROUPS-1:0] active;
   bank_mask_t [MAX_GROUPS-1:0] v_s, v_t, l_s, l_t, p_s, p_t;
   logic [MAX_GROUPS-1:0][SCALAR_BANKS-1:0] scalar_rd;
@@ -131,7 +150,7 @@ module um_seq_issue
   um_word_t [MAX_GROUPS-1:0][NUM_BANKS-1:0] lword_s, lword_t;
 
   logic unused_decide;
-  assign unused_decide = step_i.decide;
+  assign unused_decide = ^{step_i.decide, step_i.gmd};
 
   assign layout = step_i.layout;
   assign compute = step_i.valid && (step_i.kind == STEP_COMPUTE);
@@ -199,8 +218,51 @@ module um_seq_issue
     end
   end
 
+  // Reads of the GMD groups
+  // Several lanes can read one element or entry, always at the same word.
+  always_comb begin
+    um_opd_t [2:0] opd;
+    gmd_rd   = '0;
+    gmd_word = '0;
+    gmd_srd  = '0;
+    gmd_shi  = '0;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      gmd_active[g] = active[g] && gmd_group(step_i.group[g].kind);
+      desc[g] = gmd_desc(step_i.group[g], layout.order);
+      for (int unsigned p = 0; p < NUM_VPE + NUM_BPE; p++) begin
+        opd = '0;
+        if (p < NUM_VPE && desc[g].v[p%NUM_VPE].valid) begin
+          opd = {desc[g].v[p%NUM_VPE].z, desc[g].v[p%NUM_VPE].y, desc[g].v[p%NUM_VPE].x};
+        end else if (p >= NUM_VPE && desc[g].b[p%NUM_BPE].valid) begin
+          opd = {um_opd_t'('0), desc[g].b[p%NUM_BPE].y, desc[g].b[p%NUM_BPE].x};
+        end
+        for (int unsigned o = 0; o < 3; o++) begin
+          if (gmd_active[g]) begin
+            case (opd[o].kind)
+              OPD_V, OPD_L, OPD_P: begin
+                gmd_rd[opd[o].kind-OPD_V][elem_bank(opd[o].row, opd[o].col, layout.wide)] = 1'b1;
+                gmd_word[opd[o].kind-OPD_V][elem_bank(opd[o].row, opd[o].col, layout.wide)] =
+                    elem_word(opd[o].row[2:1], layout.quarter, layout.wide);
+              end
+              OPD_S: begin
+                gmd_srd[opd[o].entry[SCALAR_BANK_W-1:0]] = 1'b1;
+                gmd_shi[opd[o].entry[SCALAR_BANK_W-1:0]] =
+                    opd[o].entry[SCALAR_IDX_W-1:SCALAR_BANK_W];
+              end
+              default: ;
+            endcase
+          end
+        end
+      end
+    end
+  end
+
   // Bank reads
   always_comb begin
+    um_vpe_step_t vfield;
+    um_bpe_step_t bfield;
+    vfield = '0;
+    bfield = '0;
     issue_o = '0;
     issue_o.ctx = step_i.ctx;
     issue_o.kind = step_i.kind;
@@ -230,12 +292,22 @@ module um_seq_issue
         issue_o.scalar[c].en |= scalar_rd[g][c];
       end
     end
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        issue_o.bank[m][b].en |= gmd_rd[m][b];
+        issue_o.bank[m][b].word |= gmd_word[m][b];
+      end
+    end
+    for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
+      issue_o.scalar[c].en |= gmd_srd[c];
+      issue_o.scalar[c].hi |= gmd_shi[c];
+    end
 
     // PE controls and operands
     // Each PE takes the fields of the one group whose PE range holds it.
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
       for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        if (active[g]) begin
+        if (active[g] && !gmd_active[g]) begin
           issue_o.vpe[p] |= vpe_field(
               step_i.group[g],
               step_i.vbase[g][PE_IDX_W-1:0],
@@ -247,9 +319,48 @@ module um_seq_issue
         end
       end
     end
+    // GMD lanes from the group's PE base, rotations following its first lane
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      for (int unsigned p = 0; p < NUM_VPE; p++) begin
+        if (gmd_active[g] && desc[g].v[p].valid) begin
+          vfield = '{
+              ctrl: '{
+                  valid: 1'b1,
+                  op: desc[g].v[p].op,
+                  dsrc: DSRC_LOCK,
+                  dir_pe: (desc[g].v[p].op == PE_CROT) ? step_i.vbase[g][PE_IDX_W-1:0] : '0,
+                  mirror: 1'b0,
+                  half: desc[g].v[p].half
+              },
+              x: opd_src(desc[g].v[p].x, layout.wide),
+              y: opd_src(desc[g].v[p].y, layout.wide),
+              z: opd_src(desc[g].v[p].z, layout.wide),
+              dir_bank: '0
+          };
+          issue_o.vpe[PE_IDX_W'(step_i.vbase[g]+PE_COUNT_W'(p))] |= vfield;
+        end
+      end
+      for (int unsigned p = 0; p < NUM_BPE; p++) begin
+        if (gmd_active[g] && desc[g].b[p].valid) begin
+          bfield = '{
+              ctrl: '{
+                  valid: 1'b1,
+                  dsrc: DSRC_LOCK,
+                  dir_pe: step_i.vbase[g][PE_IDX_W-1:0],
+                  mirror: 1'b0
+              },
+              x: opd_src(desc[g].b[p].x, layout.wide),
+              y: opd_src(desc[g].b[p].y, layout.wide),
+              dir_bank: '0
+          };
+          issue_o.bpe[PE_IDX_W'(step_i.bbase[g]+PE_COUNT_W'(p))] |= bfield;
+        end
+      end
+    end
+
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
       for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        if (active[g]) begin
+        if (active[g] && !gmd_active[g]) begin
           issue_o.bpe[p] |= bpe_field(
               step_i.group[g].kind,
               step_i.group[g].s,

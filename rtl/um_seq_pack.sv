@@ -27,6 +27,7 @@ module um_seq_pack
     um_map_t    map;
     logic [3:0] order;
     logic       wide;
+    logic       gmd;
   } stage_t;
 
   typedef logic [PE_COUNT_W:0] sum_t;
@@ -71,6 +72,7 @@ module um_seq_pack
     in_q.map   <= map_i;
     in_q.order <= order_i;
     in_q.wide  <= wide_i;
+    in_q.gmd   <= gen_i.mode == MODE_GMD;
     in_gen_q   <= gen_i;
   end
 
@@ -83,6 +85,7 @@ module um_seq_pack
     gen1_q.map   <= in_q.map;
     gen1_q.order <= in_q.order;
     gen1_q.wide  <= in_q.wide;
+    gen1_q.gmd   <= in_q.gmd;
     gen1_valid_q <= {step[1].valid, step[0].valid};
     gen1_group_q <= {step[1].group, step[0].group};
     gen1_state_q <= {step[1].next, step[0].next, in_gen_q};
@@ -97,6 +100,7 @@ module um_seq_pack
     gen2_q.map   <= gen1_q.map;
     gen2_q.order <= gen1_q.order;
     gen2_q.wide  <= gen1_q.wide;
+    gen2_q.gmd   <= gen1_q.gmd;
     gen2_valid_q <= {step[3].valid, step[2].valid, gen1_valid_q};
     gen2_group_q <= {step[3].group, step[2].group, gen1_group_q};
     gen2_state_q <= {step[3].next, step[2].next, gen1_state_q};
@@ -105,7 +109,7 @@ module um_seq_pack
   // Map the groups to banks, PEs and elements
   for (genvar g = 0; g < MAX_GROUPS; g++) begin : g_use
     assign usage[g] = group_use(
-        gen2_valid_q[g], gen2_group_q[g], gen2_q.map, gen2_q.order, gen2_q.wide
+        gen2_valid_q[g], gen2_group_q[g], gen2_q.map, gen2_q.order, gen2_q.wide, gen2_q.gmd
     );
   end
 
@@ -176,12 +180,14 @@ module um_seq_pack
       written |= candidate.touch;
       swritten |= candidate.stouch;
     end
-    fit_packed.valid = (count != '0);
+    // A GMD plan can reach a decision with no group before it. The step is
+    // then empty and only carries the decide mark.
+    fit_gen = use_state_q[count];
     fit_packed.kind = STEP_COMPUTE;
     fit_packed.count = count;
-    fit_gen = use_state_q[count];
     fit_packed.done = (fit_gen.seg == SEG_DONE);
-    fit_packed.decide = (fit_gen.seg == SEG_DECIDE);
+    fit_packed.decide = seg_decides(fit_gen.seg);
+    fit_packed.valid = (count != '0) || fit_packed.decide;
   end
 
   // Hand the step to the context table

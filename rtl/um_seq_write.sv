@@ -119,6 +119,113 @@ module um_seq_write
     return term;
   endfunction
 
+  // Write of one GMD destination
+  function automatic term_t gmd_term(um_opd_t opd, um_wsel_t sel, logic wide, um_quarter_t quarter);
+    term_t term;
+    term = '0;
+    term.hit = (opd.kind != OPD_ZERO);
+    term.mem = (opd.kind == OPD_L) ? MEM_L : (opd.kind == OPD_P) ? MEM_P : MEM_V;
+    term.scalar = (opd.kind == OPD_S);
+    term.bank = term.scalar ? BANK_W'(opd.entry[SCALAR_BANK_W-1:0]) :
+        elem_bank(opd.row, opd.col, wide);
+    term.value.word = term.scalar ? um_word_t'(opd.entry[SCALAR_IDX_W-1:SCALAR_BANK_W]) :
+        elem_word(opd.row[2:1], quarter, wide);
+    if (opd.im && !term.scalar) begin
+      term.value.im = sel;
+    end else begin
+      term.value.re = sel;
+    end
+    return term;
+  endfunction
+
+  // Writes of the GMD groups and the G writes of its left groups
+  // A scalar write keeps its upper entry bits in the word field of the term.
+  um_bank_wr_t [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_bank;
+  um_scalar_wr_t [SCALAR_BANKS-1:0] gmd_scalar;
+
+  always_comb begin
+    um_gmd_desc_t       desc;
+    um_blane_t          blane;
+    term_t        [3:0] term;
+    um_pe_idx_t         pe;
+    um_gmd_src_e        tag;
+    logic               wide;
+    um_quarter_t        quarter;
+    gmd_bank = '0;
+    gmd_scalar = '0;
+    desc = '0;
+    blane = '0;
+    term = '0;
+    pe = '0;
+    tag = GMD_SRC_NONE;
+    wide = step_i.layout.wide;
+    quarter = step_i.layout.quarter;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      desc = gmd_desc(step_i.group[g], step_i.layout.order);
+      if (step_i.kind == STEP_COMPUTE && 3'(g) < step_i.count) begin
+        if (gmd_group(step_i.group[g].kind)) begin
+          for (int unsigned p = 0; p < NUM_VPE + NUM_BPE + 1; p++) begin
+            term  = '0;
+            tag   = GMD_SRC_NONE;
+            blane = desc.b[p%NUM_BPE];
+
+            // Value lanes, basis lanes, then the cleared element
+            if (p < NUM_VPE && desc.v[p%NUM_VPE].valid) begin
+              pe = PE_IDX_W'(step_i.vbase[g] + PE_COUNT_W'(p));
+              tag = desc.v[p%NUM_VPE].tag;
+              term[0] = gmd_term(desc.v[p%NUM_VPE].xd, from_pe(WS_X, 1'b0, pe), wide, quarter);
+              term[1] = gmd_term(desc.v[p%NUM_VPE].yd, from_pe(WS_Y, 1'b0, pe), wide, quarter);
+              term[2] = gmd_term(desc.v[p%NUM_VPE].zd, from_pe(WS_Z, 1'b0, pe), wide, quarter);
+              term[3] = gmd_term(desc.v[p%NUM_VPE].xs, from_pe(WS_X, 1'b0, pe), wide, quarter);
+            end else if (p >= NUM_VPE && p < NUM_VPE + NUM_BPE && blane.valid) begin
+              pe = PE_IDX_W'(step_i.bbase[g] + PE_COUNT_W'(p - NUM_VPE));
+              term[0] = gmd_term(blane.x, from_pe(WS_X, 1'b1, pe), wide, quarter);
+              term[1] = gmd_term(blane.y, from_pe(WS_Y, 1'b1, pe), wide, quarter);
+            end else if (p == NUM_VPE + NUM_BPE) begin
+              if (desc.clear_re) begin
+                term[0] = gmd_term(desc.clear, SEL_ZERO, wide, quarter);
+                term[0].value.im = '0;
+                term[0].value.re = SEL_ZERO;
+              end
+              if (desc.clear_im) begin
+                term[1] = gmd_term(desc.clear, SEL_ZERO, wide, quarter);
+                term[1].value.re = '0;
+                term[1].value.im = SEL_ZERO;
+              end
+            end
+            for (int unsigned i = 0; i < 4; i++) begin
+              for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+                for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+                  if (term[i].hit && !term[i].scalar && term[i].mem == um_mem_e'(m)
+                      && term[i].bank == um_bank_t'(b)) begin
+                    gmd_bank[m][b] |= term[i].value;
+                  end
+                end
+              end
+              for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
+                if (term[i].hit && term[i].scalar && term[i].bank == um_bank_t'(c)) begin
+                  gmd_scalar[c].hi |= term[i].value.word[SCALAR_HI_W-1:0];
+                  gmd_scalar[c].sel |= term[i].value.re;
+                  if (i != 3) begin
+                    gmd_scalar[c].tag = um_gmd_src_e'(gmd_scalar[c].tag | tag);
+                  end
+                end
+              end
+            end
+          end
+        end else if (step_i.gmd && g_write(step_i.group[g], step_i.layout.order)) begin
+          for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
+            if (step_i.group[g].k + 3'd1 == 3'(c)) begin
+              gmd_scalar[c].hi |= SCALAR_HI_W'(1);
+              gmd_scalar[c].sel |= from_pe(WS_X, 1'b0, step_i.vbase[g][PE_IDX_W-1:0]);
+              gmd_scalar[c].tag = um_gmd_src_e'(gmd_scalar[c].tag | GMD_SRC_G);
+            end
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     logic  [2:0] row;
     logic  [2:0] col;
@@ -204,6 +311,14 @@ module um_seq_write
             end
           end
         end
+      end
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+          write_o.bank[m][b] |= gmd_bank[m][b];
+        end
+      end
+      for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
+        write_o.scalar[c] |= gmd_scalar[c];
       end
     end
   end

@@ -9,13 +9,15 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from um_model import fp, qrd, sqrd  # noqa: E402
+from um_model import fp, gmd, job as model_job, qrd, sqrd  # noqa: E402
 
 ORDERS = range(2, 9)
 PER_ORDER = 6
 BATCH = 64
 SEED = 20261220
 KIND = {"C2R": 0, "R2Z": 1}
+GMD_ORDERS = (2, 4, 8)
+GMD_PER_ORDER = 5
 
 
 def word(cpx):
@@ -48,6 +50,37 @@ def sorted_job(words, n):
     return lines
 
 
+def low_rank(rng, n, rank):
+    left = [[complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in range(rank)] for _ in range(n)]
+    right = [[complex(rng.gauss(0, 1), rng.gauss(0, 1)) for _ in range(n)] for _ in range(rank)]
+    return [fp.cpx_from_complex(sum(left[r][i] * right[i][c] for i in range(rank)))
+            for r in range(n) for c in range(n)]
+
+
+def gmd_job(words, n):
+    # R is the value memory, and a fallback job's P comes from its column map. A rank
+    # fallback reads the same input again.
+    words, _ = fp.normalize_matrix([tuple(w) for w in words])
+    zero_line = model_job.has_zero_line(qrd.as_matrix(list(words), n))
+    result = gmd.run(list(words), n)
+    if zero_line or result.flags & 1 << model_job.FLAG_RANK_FALLBACK:
+        fallback = sqrd.run(list(words), n)
+        value, left, right = fallback.value, fallback.left, result.p
+        flags = 1 << model_job.FLAG_RANK_FALLBACK
+        if zero_line:
+            flags |= 1 << model_job.FLAG_ZERO_LINE
+    else:
+        value, left, right = result.r, result.q, result.p
+        flags = result.flags
+    lines = [n, int(zero_line) | 2 * int(result.flags >> model_job.FLAG_RANK_FALLBACK & 1)]
+    lines += [word(w) for w in words]
+    lines += [word(w) for row in value for w in row]
+    lines += [word(w) for row in left for w in row]
+    lines += [word(w) for row in right for w in row]
+    lines += [result.rounds, flags, result.perm]
+    return lines
+
+
 def write_hex(path, lines):
     out = Path(path)
     out.parent.mkdir(parents=True, exist_ok=True)
@@ -63,6 +96,7 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "dv" / "tests" / "cases" / "seq_qrd.hex"))
     parser.add_argument("--sorted-out",
                         default=str(ROOT / "dv" / "tests" / "cases" / "seq_sqrd.hex"))
+    parser.add_argument("--gmd-out", default=str(ROOT / "dv" / "tests" / "cases" / "seq_gmd.hex"))
     args = parser.parse_args()
     rng = random.Random(SEED)
     lines = []
@@ -116,6 +150,26 @@ def main():
     for entry in sorted_jobs:
         sorted_lines += entry
     write_hex(args.sorted_out, sorted_lines)
+
+    # GMD of the orders that need no SCALE, the second matrix of each with a zero row and
+    # the third of rank N - 1
+    gmd_rng = random.Random(SEED + 1)
+    gmd_jobs = []
+    for n in GMD_ORDERS:
+        for index in range(GMD_PER_ORDER):
+            words = gaussian(gmd_rng, n)
+            if index == 1:
+                row = gmd_rng.randrange(n)
+                for c in range(n):
+                    words[row * n + c] = (0, 0)
+            if index == 2:
+                words = low_rank(gmd_rng, n, n - 1)
+            gmd_jobs.append(gmd_job(words, n))
+        print(f"make_cases: GMD order {n} done", flush=True)
+    gmd_lines = [len(gmd_jobs)]
+    for entry in gmd_jobs:
+        gmd_lines += entry
+    write_hex(args.gmd_out, gmd_lines)
 
 
 if __name__ == "__main__":

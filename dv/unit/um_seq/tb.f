@@ -1,5 +1,6 @@
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
+rtl/um_gmd_pkg.sv
 rtl/um_ram_1r1w.sv
 rtl/um_ctx_mem.sv
 rtl/um_ctx.sv
@@ -8,6 +9,9 @@ rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv
 rtl/um_seq_pivot.sv
+rtl/um_gmd_fix.sv
+rtl/um_gmd_track.sv
+rtl/um_gmd.sv
 rtl/um_pe_align.sv
 rtl/um_pe_angle.sv
 rtl/um_pe_basis.sv

@@ -4,6 +4,7 @@ module um_seq_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_gmd_pkg::*;
 
   localparam int CASE_WORDS = 16384;
   localparam int MAX_JOBS = 1024;
@@ -35,6 +36,18 @@ module um_seq_tb;
   um_dec_req_t                 dec_req;
   logic                        dec_rsp_valid;
   um_dec_rsp_t                 dec_rsp;
+  logic                        gmd_rsp_valid;
+  um_dec_rsp_t                 gmd_rsp;
+  um_gmd_snoop_t               gmd_snoop;
+  logic                        reread_valid;
+  logic                        reread_ready = 1'b0;
+  um_ctx_id_t                  reread_ctx;
+  um_job_id_t                  reread_job;
+  um_ring_t                    reread_ring;
+  um_order_t                   reread_order;
+  logic                        reread_done_valid = 1'b0;
+  um_ctx_id_t                  reread_done_ctx = '0;
+  um_stage_slot_t              reread_done_slot = '0;
   um_vpe_in_t  [NUM_VPE-1:0]   vpe_in;
   um_vpe_out_t [NUM_VPE-1:0]   vpe_out;
   um_dir_t     [NUM_VPE-1:0]   vpe_dir;
@@ -73,6 +86,23 @@ module um_seq_tb;
     .dec_req_o        (dec_req),
     .dec_rsp_valid_i  (dec_rsp_valid),
     .dec_rsp_i        (dec_rsp),
+    .gmd_rsp_valid_i  (gmd_rsp_valid),
+    .gmd_rsp_i        (gmd_rsp),
+    .reread_valid_o       (reread_valid),
+    .reread_ready_i       (reread_ready),
+    .reread_ctx_o         (reread_ctx),
+    .reread_job_o         (reread_job),
+    .reread_ring_o        (reread_ring),
+    .reread_order_o       (reread_order),
+    .reread_fmt_o         (),
+    .reread_block_exp_o   (),
+    .reread_addr_o        (),
+    .reread_done_valid_i  (reread_done_valid),
+    .reread_done_ctx_i    (reread_done_ctx),
+    .reread_done_status_i (ST_OK),
+    .reread_done_slot_i   (reread_done_slot),
+    .reread_done_scale_i  ('0),
+    .reread_done_flags_i  ('0),
     .fin_valid_o      (fin_valid),
     .fin_o            (fin)
   );
@@ -104,6 +134,30 @@ module um_seq_tb;
     .wb_data_i   (wb_data),
     .rsp_valid_o (dec_rsp_valid),
     .rsp_o       (dec_rsp)
+  );
+
+  // GMD decisions from the scalar writes and their tags
+  always_comb begin
+    gmd_snoop.valid = wb_data.valid;
+    gmd_snoop.ctx = wb_data.ctx;
+    for (int k = 0; k < SCALAR_BANKS; k++) begin
+      gmd_snoop.scalar[k].src = wb_data.scalar[k].en ? wb_data.scalar[k].tag : GMD_SRC_NONE;
+      gmd_snoop.scalar[k].hi = wb_data.scalar[k].hi;
+      gmd_snoop.scalar[k].data = wb_data.scalar[k].data;
+    end
+  end
+
+  um_gmd u_gmd (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .glob_cfg_i    (glob_cfg),
+    .start_valid_i (start_valid && start_ready),
+    .start_i       (start),
+    .snoop_i       (gmd_snoop),
+    .req_valid_i   (dec_req_valid),
+    .req_i         (dec_req),
+    .rsp_valid_o   (gmd_rsp_valid),
+    .rsp_o         (gmd_rsp)
   );
 
   // Directed checks of the context-memory paths that QRD does not use
@@ -155,6 +209,16 @@ module um_seq_tb;
   logic [53:0] sorted_r [MAX_JOBS][64];
   logic [53:0] sorted_q [MAX_JOBS][64];
   um_perm_t    sorted_perm [MAX_JOBS];
+  logic [53:0] gmd_r [MAX_JOBS][64];
+  logic [53:0] gmd_q [MAX_JOBS][64];
+  logic [53:0] gmd_p [MAX_JOBS][64];
+  bit          gmd_zero [MAX_JOBS];
+  bit          gmd_rank [MAX_JOBS];
+  int          gmd_rounds [MAX_JOBS];
+  um_flags_t   gmd_flags [MAX_JOBS];
+  um_perm_t    gmd_perm [MAX_JOBS];
+  int          gmd_base;
+  int          gmd_jobs;
   int          sorted_jobs;
   int          main_jobs;
   int          batch_jobs;
@@ -184,6 +248,9 @@ module um_seq_tb;
     int          steps;
     logic [53:0] r_seen [64];
     logic [53:0] q_seen [64];
+    logic [53:0] p_seen [64];
+    bit          gmd;
+    longint      started;
     longint      last_write [3][64];
     longint      scalar_write [8];
     int          mode;
@@ -216,6 +283,12 @@ module um_seq_tb;
   int     sorted_choices = 0;
   int     factor_checked = 0;
   int     decide_aborts = 0;
+  int     gmd_checked = 0;
+  int     gmd_matched = 0;
+  int     gmd_fallbacks = 0;
+  int     gmd_rereads = 0;
+  int     gmd_decide_aborts = 0;
+  int     reread_wait = -1;
   bit     choice_aborts = 1'b0;
   longint last_pulse = -1000;
   real    factor_worst = 0.0;
@@ -361,6 +434,14 @@ module um_seq_tb;
     return -1;
   endfunction
 
+  // Free slot for a re-read, other than the one of a start being presented
+  function automatic int reread_slot();
+    for (int s = 0; s < STAGE_SLOTS; s++) begin
+      if (!slot_busy[s] && !(start_valid && int'(start.slot) == s)) return s;
+    end
+    return -1;
+  endfunction
+
   // Sorted QRD sequence in positions, from the QRD sequence of the cases
   function automatic logic [15:0] group_code(int kind, int s, int t, int k);
     return 16'((kind << 12) | (s << 8) | (t << 4) | k);
@@ -415,6 +496,36 @@ module um_seq_tb;
     if (ctx_table[ctx].mode == 1) return sqrd_length[order];
     return seq_length[order];
   endfunction
+
+  // Read the GMD cases, placed after the QRD cases and the batch
+  task automatic read_gmd(string path);
+    int position;
+    $readmemh(path, cases);
+    gmd_jobs = int'(cases[0]);
+    gmd_base = main_jobs + batch_jobs;
+    position = 1;
+    for (int j = gmd_base; j < gmd_base + gmd_jobs; j++) begin
+      int n;
+      n = int'(cases[position]);
+      case_order[j] = n;
+      gmd_zero[j] = cases[position + 1][0];
+      gmd_rank[j] = cases[position + 1][1];
+      position += 2;
+      for (int e = 0; e < n * n; e++) case_in[j][e] = cases[position + e][53:0];
+      position += n * n;
+      for (int e = 0; e < n * n; e++) gmd_r[j][e] = cases[position + e][53:0];
+      position += n * n;
+      for (int e = 0; e < n * n; e++) gmd_q[j][e] = cases[position + e][53:0];
+      position += n * n;
+      for (int e = 0; e < n * n; e++) gmd_p[j][e] = cases[position + e][53:0];
+      position += n * n;
+      gmd_rounds[j] = int'(cases[position]);
+      gmd_flags[j] = um_flags_t'(cases[position + 1]);
+      gmd_perm[j] = um_perm_t'(cases[position + 2]);
+      position += 3;
+    end
+    $display("um_seq_tb: read %0d GMD cases from %s", gmd_jobs, path);
+  endtask
 
   // Position of a memory column in the model's map
   function automatic int position_of(int ctx, int col);
@@ -615,6 +726,8 @@ module um_seq_tb;
     int             order;
     issue = step.issue;
     order = ctx_table[ctx].order;
+    // GMD groups are checked through the results only
+    if (ctx_table[ctx].mode == 2) return;
     for (int p = 0; p < NUM_VPE; p++) owned_v[p] = 1'b0;
     for (int p = 0; p < NUM_BPE; p++) owned_b[p] = 1'b0;
     for (int p = 0; p < NUM_VPE; p++) begin
@@ -879,7 +992,8 @@ module um_seq_tb;
         ctx_table[x].quarter = quarter;
         ctx_table[x].ring = stream_ring[0];
         ctx_table[x].phase = stream_phase[0];
-        ctx_table[x].mode = stream_mode[0];
+        ctx_table[x].gmd = (stream_mode[0] == 2);
+        ctx_table[x].mode = (stream_mode[0] == 2 && gmd_zero[stream_case[0]]) ? 1 : stream_mode[0];
         start_valid <= 1'b1;
         start <= '0;
         start.ctx <= CTX_W'(x);
@@ -887,7 +1001,10 @@ module um_seq_tb;
         start.slot <= STAGE_SLOT_W'(slot);
         start.job <= JOB_ID_W'(job_counter);
         start.ring <= RING_W'(stream_ring[0]);
-        start.mode <= (stream_mode[0] == 1) ? MODE_SQRD : MODE_QRD;
+        start.mode <= (stream_mode[0] == 2) ? MODE_GMD : (stream_mode[0] == 1) ? MODE_SQRD : MODE_QRD;
+        if (stream_mode[0] == 2 && gmd_zero[stream_case[0]]) begin
+          start.flags <= um_flags_t'(1 << FLAG_ZERO_LINE);
+        end
         start.order <= ORDER_W'(order);
         start.out_fmt <= OUT_B32;
         start.out_addr <= AXI_ADDR_W'(job_counter * 4096);
@@ -936,6 +1053,40 @@ module um_seq_tb;
                                                           : 'x;
       load_scheduled[(cycle + 1) % SCHEDULE] = 1'b0;
 
+      // Re-read the input of a rank fallback into a new slot
+      // The context then loads again and runs as sorted QRD.
+      reread_done_valid <= 1'b0;
+      if (reread_valid && reread_ready) begin
+        int x;
+        x = int'(reread_ctx);
+        if (!ctx_table[x].gmd || int'(reread_order) != ctx_table[x].order
+            || int'(reread_job) != ctx_table[x].job % 128 || int'(reread_ring) != ctx_table[x].ring) begin
+          fail($sformatf("re-read request of context %0d", x));
+        end
+        if (!gmd_rank[ctx_table[x].case_index]) fail($sformatf("context %0d re-read without a rank fallback", x));
+        reread_wait = 60;
+        reread_done_ctx <= reread_ctx;
+        gmd_rereads++;
+      end else if (reread_wait > 0) begin
+        reread_wait--;
+      end else if (reread_wait == 0 && reread_slot() >= 0) begin
+        int x;
+        int slot;
+        x = int'(reread_done_ctx);
+        slot = reread_slot();
+        slot_busy[slot] = 1'b1;
+        slot_ctx[slot] = x;
+        reread_done_valid <= 1'b1;
+        reread_done_slot <= STAGE_SLOT_W'(slot);
+        reread_wait = -1;
+        ctx_table[x].mode = 1;
+        ctx_table[x].next_group = 0;
+        ctx_table[x].next_load = 0;
+        ctx_table[x].decisions = 0;
+        for (int j = 0; j < 8; j++) ctx_table[x].model_map[j] = j;
+      end
+      reread_ready <= (reread_wait < 0) && ($urandom_range(99) < 50);
+
       // Release contexts
       // A context may be released once its last store step has read the
       // memories, before its data reaches the store unit.
@@ -964,6 +1115,7 @@ module um_seq_tb;
         ctx_table[x].next_load = 0;
         ctx_table[x].next_store = 0;
         ctx_table[x].steps = 0;
+        ctx_table[x].started = cycle;
         ctx_table[x].decisions = 0;
         for (int j = 0; j < 8; j++) begin
           ctx_table[x].model_map[j] = j;
@@ -1128,7 +1280,16 @@ module um_seq_tb;
         if (int'(resv.order) != ctx_table[x].order || int'(resv.job) != (ctx_table[x].job % 128)) begin
           fail($sformatf("reservation fields of context %0d", x));
         end
-        if (ctx_table[x].mode == 1) begin
+        if (ctx_table[x].gmd) begin
+          int c;
+          c = ctx_table[x].case_index;
+          if (resv.mode != MODE_GMD || resv.flags !== gmd_flags[c] || resv.perm !== gmd_perm[c]
+              || int'(resv.iterations) != gmd_rounds[c]) begin
+            fail($sformatf("ctx %0d GMD case %0d: reservation flags %h perm %h rounds %0d, the model gives %h %h %0d",
+                           x, c, resv.flags, resv.perm, resv.iterations, gmd_flags[c],
+                           gmd_perm[c], gmd_rounds[c]));
+          end
+        end else if (ctx_table[x].mode == 1) begin
           um_perm_t perm;
           perm = '0;
           for (int j = 0; j < ctx_table[x].order; j++) perm[3 * j +: 3] = 3'(ctx_table[x].model_map[j]);
@@ -1172,6 +1333,7 @@ module um_seq_tb;
           if (row < order && col < order) begin
             ctx_table[x].r_seen[row * order + col] = store_v[b];
             ctx_table[x].q_seen[row * order + col] = store_l[b];
+            ctx_table[x].p_seen[row * order + col] = store_p[b];
           end else if (store_v[b] !== '0 || store_l[b] !== '0) begin
             fail($sformatf("ctx %0d: word outside the matrix is not zero", x));
           end
@@ -1182,14 +1344,40 @@ module um_seq_tb;
           real error;
           c = ctx_table[x].case_index;
           mismatches = 0;
-          error = factor_error(x);
-          factor_checked++;
+          error = ctx_table[x].gmd ? 0.0 : factor_error(x);
+          if (!ctx_table[x].gmd) factor_checked++;
           if (error > factor_worst) factor_worst = error;
           if (error > 1.0 / 512.0) begin
             fail($sformatf("case %0d (N=%0d, mode %0d): Q R misses the input by %g", c, order,
                            ctx_table[x].mode, error));
           end
-          if (ctx_table[x].mode == 1) begin
+          if (ctx_table[x].gmd) begin
+            // A fallback job stores P from its map, so P memory is not compared
+            for (int e = 0; e < order * order; e++) begin
+              if (ctx_table[x].r_seen[e] !== gmd_r[c][e] || ctx_table[x].q_seen[e] !== gmd_q[c][e]
+                  || (!gmd_zero[c] && !gmd_rank[c] && ctx_table[x].p_seen[e] !== gmd_p[c][e])) begin
+                if (mismatches < 3) begin
+                  $display("um_seq_tb: GMD case %0d N=%0d element %0d: R %h expected %h, Q %h expected %h, P %h expected %h",
+                           c, order, e, ctx_table[x].r_seen[e], gmd_r[c][e],
+                           ctx_table[x].q_seen[e], gmd_q[c][e], ctx_table[x].p_seen[e],
+                           gmd_p[c][e]);
+                end
+                mismatches++;
+              end
+            end
+            gmd_checked++;
+            if (ctx_table[x].phase == 6) begin
+              $display("um_seq_tb: GMD case %0d N=%0d: %0d steps, %0d rounds, stored %0d cycles after its start",
+                       c, order, ctx_table[x].steps, gmd_rounds[c], cycle - ctx_table[x].started);
+            end
+            if (gmd_zero[c] || gmd_rank[c]) gmd_fallbacks++;
+            if (mismatches != 0) begin
+              fail($sformatf("GMD case %0d (N=%0d): %0d elements differ from the model", c,
+                             order, mismatches));
+            end else begin
+              gmd_matched++;
+            end
+          end else if (ctx_table[x].mode == 1) begin
             mismatches = sorted_shape_errors(x);
             if (mismatches != 0) begin
               fail($sformatf("case %0d (N=%0d): sorted R has %0d elements out of shape", c, order,
@@ -1287,7 +1475,10 @@ module um_seq_tb;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int x = 0; x < NUM_CTX; x++) begin
-        if (u_seq.abort_now[x] && u_seq.phase_q[x] == PH_DECIDE) decide_aborts++;
+        if (u_seq.abort_now[x] && u_seq.phase_q[x] == PH_DECIDE) begin
+          decide_aborts++;
+          if (ctx_table[x].gmd) gmd_decide_aborts++;
+        end
       end
       if (choice_aborts && ring_aborting[2]) begin
         ring_aborting[2] <= 1'b0;
@@ -1334,7 +1525,10 @@ module um_seq_tb;
     read_cases(path);
     if (!$value$plusargs("sorted=%s", path)) path = "dv/tests/cases/seq_sqrd.hex";
     read_sorted(path);
+    if (!$value$plusargs("gmd=%s", path)) path = "dv/tests/cases/seq_gmd.hex";
+    read_gmd(path);
     build_sorted();
+    glob_cfg.rank_shift = 6'd16;
     ring_aborting = '0;
     load_data = '0;
     for (int x = 0; x < NUM_CTX; x++) ctx_table[x].busy = 1'b0;
@@ -1375,6 +1569,27 @@ module um_seq_tb;
     $display("um_seq_tb: sorted QRD, %0d jobs", stream_case.size());
     wait_idle("sorted QRD");
 
+    // GMD of orders 2, 4 and 8, then GMD, QRD and sorted QRD interleaved
+    for (int pass = 0; pass < 2; pass++) begin
+      order_index.delete();
+      for (int j = 0; j < gmd_jobs; j++) order_index.push_back(gmd_base + j);
+      if (pass == 1) order_index.shuffle();
+      foreach (order_index[i]) begin
+        stream_case.push_back(order_index[i]);
+        stream_ring.push_back(i % 4);
+        stream_phase.push_back(6);
+        stream_mode.push_back(2);
+        if (pass == 1) begin
+          stream_case.push_back(i % main_jobs);
+          stream_ring.push_back((i + 1) % 4);
+          stream_phase.push_back(6);
+          stream_mode.push_back(i % 2);
+        end
+      end
+    end
+    $display("um_seq_tb: GMD, %0d jobs", stream_case.size());
+    wait_idle("GMD");
+
     // 4x4 batch at full rate
     for (int r = 0; r < BATCH_REPEAT; r++) begin
       for (int j = 0; j < batch_jobs; j++) begin
@@ -1393,6 +1608,12 @@ module um_seq_tb;
       stream_ring.push_back(j % 4);
       stream_phase.push_back(3);
       stream_mode.push_back(j % 2);
+      if (j < gmd_jobs) begin
+        stream_case.push_back(gmd_base + j);
+        stream_ring.push_back((j + 2) % 4);
+        stream_phase.push_back(3);
+        stream_mode.push_back(2);
+      end
     end
     resv_percent = 20;
     fork
@@ -1416,6 +1637,12 @@ module um_seq_tb;
         stream_ring.push_back((j + pass) % 4);
         stream_phase.push_back(3);
         stream_mode.push_back(1);
+      end
+      for (int j = 0; j < gmd_jobs; j++) begin
+        stream_case.push_back(gmd_base + j);
+        stream_ring.push_back((j + pass) % 4);
+        stream_phase.push_back(3);
+        stream_mode.push_back(2);
       end
     end
     choice_aborts = 1'b1;
@@ -1488,7 +1715,11 @@ module um_seq_tb;
              sorted_checked, sorted_matched, sorted_groups, sorted_choices);
     $display("um_seq_tb: %0d factorizations within 2^-9, worst %g", factor_checked,
              factor_worst);
-    $display("um_seq_tb: %0d contexts aborted while waiting for a pivot choice", decide_aborts);
+    $display("um_seq_tb: %0d contexts aborted while waiting for a decision, %0d of them GMD",
+             decide_aborts, gmd_decide_aborts);
+    $display("um_seq_tb: %0d GMD jobs matched the model bit for bit out of %0d, %0d of them fallbacks, %0d re-reads",
+             gmd_matched, gmd_checked, gmd_fallbacks, gmd_rereads);
+    if (gmd_checked == 0 || gmd_matched != gmd_checked) fail("GMD jobs missing or not matching the model");
     if (sorted_checked == 0 || sorted_matched != sorted_checked) begin
       fail("sorted QRD jobs missing or not matching the model");
     end
