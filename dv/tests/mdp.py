@@ -74,6 +74,7 @@ INT_ABORT_DONE = 1 << 2
 
 NUM_RINGS = 4
 JOB_ENTRIES = 128
+RECORD_BURSTS_IN_FLIGHT = 4
 INDEX_MASK = 0xFFFF
 POISON = 0xA5
 TARGET_QRD4_CYCLES = 12
@@ -168,7 +169,7 @@ class Coverage:
 
 
 class Monitor:
-    """Samples every handshake of both ports on each rising edge."""
+    """Samples every handshake of both ports and the rises of irq_o on each rising edge."""
 
     MANAGER = ("awvalid_o", "awready_i", "wvalid_o", "wready_i", "bvalid_i", "bready_o",
                "arvalid_o", "arready_i", "rvalid_i", "rready_o")
@@ -181,6 +182,7 @@ class Monitor:
         self.writes = []
         self.axil = collections.defaultdict(list)
         self.reset_cycles = []
+        self.irq_rises = collections.defaultdict(list)
         self._sig = {name: getattr(dut, "m_axi_" + name) for name in self.MANAGER}
         self._clear()
 
@@ -191,6 +193,7 @@ class Monitor:
         self.w_beats = []
         self.w_strobes = []
         self.w_done = collections.deque()
+        self.irq_level = 0
         self.reads_out = 0
         self.writes_out = 0
 
@@ -206,18 +209,24 @@ class Monitor:
                 continue
             if self.reset_cycles and self.reset_cycles[-1][1] is None:
                 self.reset_cycles[-1][1] = self.cycle
-            try:
-                self._sample()
-            except BenchError as error:
-                self.bench.fail(str(error))
+            self._sample()
 
     def _fire(self, valid, ready):
         return int(self._sig[valid].value) and int(self._sig[ready].value)
 
     def _sample(self):
+        # Run every channel even when one of them fails a check. An error raised in a
+        # hook would otherwise drop the W beat of its cycle and report a false error later.
+        for step in (self._sample_registers, self._sample_reads, self._sample_aw,
+                     self._sample_w, self._sample_b, self._sample_irq):
+            try:
+                step()
+            except BenchError as error:
+                self.bench.fail(str(error))
+
+    def _sample_registers(self):
         dut = self.dut
         cycle = self.cycle
-        bench = self.bench
 
         # Register port handshakes
         for channel in ("aw", "w", "ar"):
@@ -228,6 +237,11 @@ class Monitor:
             if int(getattr(dut, f"s_axil_{channel}valid_o").value) and \
                     int(getattr(dut, f"s_axil_{channel}ready_i").value):
                 self.axil[channel].append(cycle)
+
+    def _sample_reads(self):
+        dut = self.dut
+        cycle = self.cycle
+        bench = self.bench
 
         # Read address
         if self._fire("arvalid_o", "arready_i"):
@@ -261,6 +275,11 @@ class Monitor:
                 burst.done_cycle = cycle
                 bench.on_read_done(burst)
 
+    def _sample_aw(self):
+        dut = self.dut
+        cycle = self.cycle
+        bench = self.bench
+
         # Write address
         if self._fire("awvalid_o", "awready_i"):
             burst = WriteBurst(int(dut.m_axi_awid_o.value), int(dut.m_axi_awaddr_o.value),
@@ -279,6 +298,10 @@ class Monitor:
                 bench.fail(f"{self.writes_out} write transactions outstanding")
             bench.on_write_issue(burst)
 
+    def _sample_w(self):
+        dut = self.dut
+        bench = self.bench
+
         # Write data, paired with the addresses in order
         if self._fire("wvalid_o", "wready_i"):
             self.w_beats.append(int(dut.m_axi_wdata_o.value))
@@ -294,6 +317,11 @@ class Monitor:
                                  f"for awlen {burst.beats - 1}")
             bench.on_write_data(burst)
 
+    def _sample_b(self):
+        dut = self.dut
+        cycle = self.cycle
+        bench = self.bench
+
         # Write response
         if self._fire("bvalid_i", "bready_o"):
             bid = int(dut.m_axi_bid_i.value)
@@ -304,6 +332,15 @@ class Monitor:
             burst.b_cycle = cycle
             self.writes_out -= 1
             bench.on_write_done(burst)
+
+    def _sample_irq(self):
+        level = int(self.dut.irq_o.value) if self.dut.irq_o.value.is_resolvable else 0
+        rising = level & ~self.irq_level
+        self.irq_level = level
+        for r in range(NUM_RINGS):
+            if rising >> r & 1:
+                self.irq_rises[r].append(self.cycle)
+                self.bench.on_irq(r, self.cycle)
 
     def _check_request(self, kind, burst, max_beats):
         dut = self.dut
@@ -357,11 +394,19 @@ class RingState:
         self.published = 0
         self.next_record = 0
         self.outcomes = {}
-        self.error_cycle = None
         self.bursts = []
         self.abort_cycle = None
         self.stopped = False
+        self.issued = []
         self.record_bursts = []
+        self.written_records = set()
+
+        # Track the failed record burst, the bursts sent ahead of it and ERR
+        self.failed = None
+        self.report_wait = []
+        self.report_cycle = None
+        self.error_cycle = None
+        self.error_checked = False
 
     @property
     def submitted(self):
@@ -414,6 +459,7 @@ class Bench:
         self.past_reads = set()
         self.past_writes = set()
         self.descriptor_beats = None
+        self.int_enable = {}
         self._monitor_task = None
 
     async def start(self):
@@ -484,6 +530,8 @@ class Bench:
 
     async def rwrite(self, r, offset, value, expect=OKAY):
         await self.write(ring_reg(r, offset), value, expect)
+        if offset == INT_ENABLE and expect == OKAY:
+            self.int_enable[r] = value
 
     async def rread(self, r, offset):
         return await self.read(ring_reg(r, offset))
@@ -531,6 +579,10 @@ class Bench:
                              f"STATUS 0x{status:x}")
         if accepted:
             state = self.rings[r]
+            left = len(self.monitor.wait_b[16 + r]) + len(self.monitor.open_reads[16 + r])
+            if left:
+                raise BenchError(f"ring {r}: enable accepted with {left} of its bursts "
+                                 f"outstanding")
             pass_low, pass_high = self.pass_counts(state)
             self.past_low.update(pass_low)
             self.past_high.update(pass_high)
@@ -583,6 +635,7 @@ class Bench:
         self.past_reads = set()
         self.past_writes = set()
         self.latest_output = {}
+        self.int_enable = {}
 
     async def disable(self, r):
         state = self.rings[r]
@@ -906,10 +959,27 @@ class Bench:
         state = self.rings.get(r)
         if state is None:
             raise BenchError(f"record burst on ring {r}, which the test did not set up")
-        if state.error_cycle is not None and burst.cycle > state.error_cycle + 2:
-            raise BenchError(f"ring {r}: record burst at 0x{burst.addr:x} in cycle {burst.cycle}, "
-                             f"after the error state began in cycle {state.error_cycle}")
         burst.ring = r
+        state.issued.append(burst)
+
+        # Count record bursts between AW and B over all rings
+        in_flight = sum(len(self.monitor.wait_b[16 + s]) for s in range(NUM_RINGS))
+        self.cover.high("record_bursts_in_flight", in_flight)
+        if in_flight > RECORD_BURSTS_IN_FLIGHT:
+            raise BenchError(f"{in_flight} record bursts in flight in cycle {burst.cycle}, "
+                             f"at most {RECORD_BURSTS_IN_FLIGHT}")
+
+        # Bound the bursts of a ring after its failed one
+        if state.failed is not None:
+            later = self.later_bursts(state)
+            self.cover.high("record_bursts_after_failure", len(later))
+            if len(later) > RECORD_BURSTS_IN_FLIGHT:
+                raise BenchError(f"ring {r}: record burst at 0x{burst.addr:x} in cycle "
+                                 f"{burst.cycle} is the {len(later)}th after the failed one")
+
+    def later_bursts(self, state):
+        """Record bursts of a ring sent after its failed one."""
+        return [b for b in state.issued if b.cycle > state.failed.cycle]
 
     def on_write_data(self, burst):
         if burst.ring is None:
@@ -921,11 +991,13 @@ class Bench:
         burst.count = count
         burst.first = state.next_record
         model = state.model
+        self._check_record_slots(state, burst)
         try:
             model.check_record_burst(burst.first, count, burst.addr, state.cq_cons, strobes)
         except ring.RingError as error:
             raise BenchError(str(error)) from None
         state.next_record = burst.first + count
+        state.written_records.update(range(burst.first, burst.first + count))
         state.record_bursts.append(burst)
         self.cover.hit(f"record_burst_{count}")
         first_slot = burst.first % state.config.cq_size
@@ -934,23 +1006,43 @@ class Bench:
         if burst.first >= state.config.cq_size:
             self.cover.hit("cq_wrapped")
 
+    def _check_record_slots(self, state, burst):
+        """Find a burst that writes a slot of its ring a second time in one pass."""
+        size = state.config.cq_size
+        if not burst.strobes or not burst.strobes[0]:
+            return
+        lowest = (burst.strobes[0] & -burst.strobes[0]).bit_length() - 1
+        slot = (burst.addr + lowest - state.config.cq_base) // job.RECORD_BYTES
+        if not 0 <= slot < size or slot == burst.first % size:
+            return
+        for k in range(max(0, burst.first - size), burst.first):
+            if k % size == slot and k in state.written_records:
+                raise BenchError(f"ring {state.r}: record burst at 0x{burst.addr:x} in cycle "
+                                 f"{burst.cycle} writes slot {slot} again (record {k}), "
+                                 f"expected record {burst.first} in slot {burst.first % size}")
+
     def on_write_done(self, burst):
         if burst.ring is None:
             if burst.resp != OKAY:
                 self.cover.hit("output_write_error")
             return
         state = self.rings[burst.ring]
+        self._report_progress(burst)
         if burst.data is None:
             raise BenchError(f"B for record burst at 0x{burst.addr:x} before its data")
-        if state.error_cycle is not None:
-            return
         if burst.resp != OKAY:
-            state.error_cycle = burst.b_cycle
-            state.model.record_error(burst.first)
             self.rec_errors += 1
             self.cover.hit("record_burst_error")
-            self.log.info("ring %d: record burst %d+%d failed in cycle %d", burst.ring,
-                          burst.first, burst.count, burst.b_cycle)
+
+        # Publish nothing after the failed burst, even with OKAY
+        if state.failed is not None:
+            self.cover.hit("record_burst_after_failure_" + ("okay" if burst.resp == OKAY
+                                                             else "error"))
+            self.log.info("ring %d: record burst %d+%d after the failed one, B in cycle %d",
+                          burst.ring, burst.first, burst.count, burst.b_cycle)
+            return
+        if burst.resp != OKAY:
+            self._record_failed(state, burst)
             return
         payload = burst.payload()
         offset = state.model.record_address(burst.first) % job.BEAT_BYTES
@@ -965,6 +1057,116 @@ class Bench:
             self.statuses[outcome.status] += 1
             self.cover.hit(f"status_{status_name(outcome.status)}")
         state.published = burst.first + burst.count
+
+    def _record_failed(self, state, burst):
+        r = burst.ring
+        state.failed = burst
+        if burst.first != state.published:
+            raise BenchError(f"ring {r}: record burst {burst.first}+{burst.count} failed with "
+                             f"{state.published} records published")
+        state.model.record_error(burst.first)
+
+        # The failure is reported once the record bursts sent ahead of it have their B
+        state.report_wait = [b for b in self.monitor.writes
+                             if b.id >= 16 and b.cycle < burst.cycle and b.b_cycle is None]
+        if not state.report_wait:
+            state.report_cycle = burst.b_cycle
+        else:
+            self.cover.hit("record_error_report_waits")
+        self.log.info("ring %d: record burst %d+%d failed in cycle %d, %d record bursts sent "
+                      "ahead of it still wait for B", r, burst.first, burst.count,
+                      burst.b_cycle, len(state.report_wait))
+        if self.monitor.irq_level >> r & 1:
+            self.log.info("ring %d: irq_o already high, so the start of the error state is "
+                          "not timed", r)
+
+    def _report_progress(self, burst):
+        for state in self.rings.values():
+            if state.failed is None or state.report_cycle is not None:
+                continue
+            state.report_wait = [b for b in state.report_wait if b is not burst]
+            if not state.report_wait:
+                state.report_cycle = burst.b_cycle
+
+    def on_irq(self, r, cycle):
+        """Time the start of a ring's error state from the rise of irq_o with ERR alone."""
+        state = self.rings.get(r)
+        if state is None or state.failed is None or state.error_cycle is not None:
+            return
+        enabled = self.int_enable.get(r, 0)
+        if not enabled & INT_ERR or enabled & INT_CPL or \
+                (enabled & INT_ABORT_DONE and state.abort_cycle is not None):
+            return
+
+        # irq_o follows INT_STATUS one cycle later
+        state.error_cycle = cycle - 1
+        self.log.info("ring %d: ERR raised in cycle %d", r, state.error_cycle)
+        if state.report_cycle is None:
+            raise BenchError(f"ring {r}: ERR raised in cycle {state.error_cycle} before the B of "
+                             f"the record burst at 0x{state.report_wait[0].addr:x}, sent ahead "
+                             f"of the failed one")
+        if state.error_cycle <= state.report_cycle:
+            raise BenchError(f"ring {r}: ERR raised in cycle {state.error_cycle}, not after the "
+                             f"failure could be reported in cycle {state.report_cycle}")
+        self.cover.high("error_report_delay", state.error_cycle - state.report_cycle)
+
+    async def check_error_state(self, r, cycles=400_000):
+        """Rules of a ring's error state, once the ring has no job and no burst left."""
+        state = self.rings[r]
+        failed = state.failed
+        if failed is None or state.error_checked:
+            return
+        state.error_checked = True
+        await self.wait_status(r, STATUS_BUSY, 0, cycles=cycles, what="idle in its error state")
+        if self.monitor.wait_b[16 + r]:
+            raise BenchError(f"ring {r}: not busy with a record burst waiting for B")
+
+        # Check the count and slots of the later bursts
+        later = self.later_bursts(state)
+        if len(later) > RECORD_BURSTS_IN_FLIGHT:
+            raise BenchError(f"ring {r}: {len(later)} record bursts after the failed one")
+        end = failed.first + failed.count
+        for burst in later:
+            if burst.first != end:
+                raise BenchError(f"ring {r}: record burst {burst.first}+{burst.count} after the "
+                                 f"failed one, expected record {end} first")
+            end += burst.count
+        if state.published != failed.first:
+            raise BenchError(f"ring {r}: {state.published} records published, failed burst "
+                             f"starts at {failed.first}")
+
+        # Check the registers, frozen at the first unreported index
+        prod = await self.rread(r, CQ_PROD)
+        index = await self.rread(r, ERR_INDEX)
+        status = await self.rread(r, STATUS)
+        if prod != failed.first & INDEX_MASK or index != failed.first & INDEX_MASK:
+            raise BenchError(f"ring {r}: CQ_PROD {prod} and ERR_INDEX {index}, expected "
+                             f"{failed.first}")
+        if not status & STATUS_ERROR or status & STATUS_ENABLED:
+            raise BenchError(f"ring {r}: STATUS 0x{status:x} in the error state")
+        for k in range(max(state.cq_cons, failed.first - state.config.cq_size), failed.first):
+            self.check_record_memory(r, k)
+
+        # Count the bursts in flight when the error state began. The ring's own are those
+        # whose B came after it, and other rings' count if sent before the report.
+        if state.error_cycle is None:
+            self.log.warning("ring %d: ERR not seen on irq_o, so the bursts in flight at the "
+                             "start of the error state were not counted", r)
+        else:
+            begin = state.error_cycle
+            own = [b for b in later if b.b_cycle > begin]
+            others = [b for b in self.monitor.writes if 16 <= b.id and b.id != 16 + r and
+                      b.cycle <= state.report_cycle and
+                      (b.b_cycle is None or b.b_cycle > begin)]
+            if len(own) + len(others) > RECORD_BURSTS_IN_FLIGHT:
+                raise BenchError(
+                    f"ring {r}: error state from cycle {begin} with {len(own)} of its record "
+                    f"bursts (AW {[b.cycle for b in own]}) and {len(others)} of other rings "
+                    f"still waiting for B, at most {RECORD_BURSTS_IN_FLIGHT} in flight")
+        self.log.info("ring %d: error at record %d, B in cycle %d, reported by cycle %s, ERR "
+                      "in cycle %s, %d later bursts (AW %s, B %s)", r, failed.first,
+                      failed.b_cycle, state.report_cycle, state.error_cycle, len(later),
+                      [b.cycle for b in later], [b.b_cycle for b in later])
 
     def _check_output_burst(self, burst):
         if burst.strobes and any(mask != (1 << 32) - 1 for mask in burst.strobes):
@@ -1049,6 +1251,9 @@ class Bench:
         if outcome.flags & ((1 << job.FLAG_SATURATED) | (1 << job.FLAG_UNDERFLOW)):
             self.cover.hit("numeric_skipped_flagged")
             return
+        if desc.mode == job.MODE_GMD:
+            self.check_gmd_factors(r, k, outcome)
+            return
         value, left = job.decode_region(outcome.region, desc.mode, desc.order, desc.out_fmt)
         reference = job.words_to_numpy(outcome.words, outcome.scale)
         n = desc.order
@@ -1068,6 +1273,20 @@ class Bench:
         if recon > bound or unitarity > bound:
             raise BenchError(f"ring {r} job {k} N={desc.order}: reconstruction {recon:.3g}, "
                              f"unitarity {unitarity:.3g}, bound {bound:.3g}")
+
+    def check_gmd_factors(self, r, k, outcome):
+        desc = outcome.desc
+        errors = gmd_errors(outcome)
+        bound = ACCURACY_BOUND if desc.out_fmt == job.OUT_B32 else HALF_BOUND
+        if not errors.triangular:
+            raise BenchError(f"ring {r} job {k} GMD N={desc.order}: R is not upper triangular "
+                             f"with a real non-negative diagonal")
+        self.cover.hit("gmd_fallback" if errors.fallback else "gmd_equalized")
+        worst = max(errors.recon, errors.left, errors.right)
+        if worst > bound:
+            raise BenchError(f"ring {r} job {k} GMD N={desc.order}: reconstruction "
+                             f"{errors.recon:.3g}, unitarity of Q {errors.left:.3g} and of P "
+                             f"{errors.right:.3g}, bound {bound:.3g}")
 
     def pass_counts(self, state):
         """Lowest and highest status counts of a ring's current pass."""
@@ -1110,8 +1329,42 @@ class Bench:
         self.check_outputs(numeric)
         if counters:
             await self.check_counters()
+        for r in sorted(self.rings):
+            await self.check_error_state(r)
         self.cover.report(self.log)
         self.check()
+
+
+@dataclass
+class GmdErrors:
+    recon: float
+    left: float
+    right: float
+    diagonal: np.ndarray
+    triangular: bool
+    fallback: bool
+
+
+def gmd_errors(outcome, reference=None):
+    """Errors of H = Q R P^H and of the bases of a GMD outcome, from its output region."""
+    desc = outcome.desc
+    n = desc.order
+    value, left, right = job.decode_region(outcome.region, job.MODE_GMD, n, desc.out_fmt)
+    if reference is None:
+        reference = job.words_to_numpy(outcome.words, outcome.scale)
+    eye = np.eye(n)
+    norm = np.linalg.norm(reference)
+    product = left @ value @ right.conj().T
+    recon = np.linalg.norm(product - reference) / norm if norm else np.linalg.norm(product)
+    fallback = bool(outcome.flags & (1 << job.FLAG_RANK_FALLBACK))
+    diagonal = np.diag(value)
+    triangular = not np.any(np.tril(value, -1) != 0) and not np.any(diagonal.imag != 0) and \
+        not np.any(diagonal.real < 0)
+    if not fallback:
+        triangular = triangular and not np.any(value.imag != 0)
+    return GmdErrors(recon, np.max(np.abs(left.conj().T @ left - eye)),
+                     np.max(np.abs(right.conj().T @ right - eye)), diagonal.real, triangular,
+                     fallback)
 
 
 def sweep_matrices(rng, n, count):

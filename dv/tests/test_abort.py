@@ -3,9 +3,10 @@
 import cocotb
 import numpy as np
 
-from mdp import (CQ_PROD, CTRL_ABORT, CTRL_ENABLE, INT_ABORT_DONE, INT_ENABLE, INT_STATUS,
-                 STATUS, STATUS_ABORTING, STATUS_BUSY, STATUS_ENABLED, STATUS_ERROR, SCALE, Bench,
-                 BenchError, gaussian, job)
+from mdp import (CQ_CONS, CQ_PROD, CTRL_ABORT, CTRL_ENABLE, ERR_INDEX, INT_ABORT_DONE,
+                 INT_ENABLE, INT_ERR, INT_STATUS, SQ_CONS, SQ_PROD, STATUS, STATUS_ABORTING,
+                 STATUS_BUSY, STATUS_ENABLED, STATUS_ERROR, SCALE, Bench, BenchError, gaussian,
+                 job)
 
 
 def plan_mid_traffic(bench):
@@ -138,28 +139,40 @@ async def test_abort_error_state(dut):
     cq3 = bench.rings[3].setup.cq_base
     bench.env.add_fault(cq3, cq3 + 16, "write", "SLVERR", sticky=False)
     await bench.start_rings()
-    await bench.rwrite(3, INT_ENABLE, INT_ABORT_DONE)
+    await bench.rwrite(3, INT_ENABLE, INT_ERR | INT_ABORT_DONE)
     state = bench.rings[3]
     for r in (3, 0):
         await bench.push(r)
 
-    # Abort ring 3 in its error state
-    await bench.wait_until(lambda: state.error_cycle is not None, 500_000, "record error on ring 3")
+    # Wait for ERR, which times the start of the error state
+    await bench.wait_until(lambda: state.error_cycle is not None, 500_000, "ERR on ring 3")
     status = await bench.rread(3, STATUS)
     if not status & STATUS_ERROR or not status & STATUS_BUSY:
         raise BenchError(f"ring 3 STATUS 0x{status:x}, expected busy in its error state")
+    if not await bench.rread(3, INT_STATUS) & INT_ERR:
+        raise BenchError("ring 3 INT_STATUS.ERR not set with irq_o high")
+    await bench.rwrite(3, INT_STATUS, INT_ERR)
+    bench.log.info("ring 3: %d record bursts sent after the failed one by cycle %d",
+                   len(bench.later_bursts(state)), bench.cycle)
+
+    # Abort ring 3 in its error state and see it end without records
     await bench.abort(3)
     await wait_abort_done(bench, 3)
-    if await bench.rread(3, CQ_PROD) != state.model.error_index:
-        raise BenchError("CQ_PROD of ring 3 moved during the abort")
-    late = [b for b in bench.monitor.writes if b.id == 19 and b.cycle > state.error_cycle + 2]
-    if late:
-        raise BenchError(f"{len(late)} record bursts of ring 3 after its error state began")
+    await bench.check_error_state(3)
+    bench.cover.hit("abort_in_error_state")
 
     # Check the other ring and enable ring 3 again
     await bench.drain([0])
     await bench.finish()
+    error_index = state.model.error_index
     await bench.enable(3)
+    for offset in (SQ_PROD, SQ_CONS, CQ_PROD, CQ_CONS, ERR_INDEX):
+        value = await bench.rread(3, offset)
+        if value:
+            raise BenchError(f"ring 3 register 0x{offset:02x} reads {value} after the re-enable")
+    if await bench.rread(3, STATUS) & STATUS_ERROR:
+        raise BenchError("ring 3 still in its error state after the re-enable")
+    bench.log.info("ring 3 enabled again after its error at record %d", error_index)
     for _ in range(6):
         bench.add_job(3, gaussian(rng, 2))
     await bench.drain([3])

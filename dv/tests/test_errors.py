@@ -225,3 +225,54 @@ async def test_record_error(dut):
     await bench.drain([1])
     await bench.finish()
     bench.log.info("ring 1 ran a new pass after the re-enable")
+
+
+def plan_error_passes(bench, passes):
+    rng = np.random.default_rng(56)
+    bench.define_ring(2, sq_log2=5, cq_log2=6, quota=16)
+    for r in (0, 1, 3):
+        bench.define_ring(r, sq_log2=9, cq_log2=9)
+        for _ in range(60 * passes):
+            bench.add_job(r, gaussian(rng, int(rng.integers(2, 5))))
+    return rng
+
+
+@cocotb.test()
+async def test_record_error_passes(dut):
+    passes = 6 * SCALE
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
+    rng = plan_error_passes(bench, passes)
+    await bench.start_rings()
+    await bench.rwrite(2, INT_ENABLE, INT_ERR)
+    for r in (0, 1, 3):
+        await bench.push(r)
+    await bench.clocks(400)
+
+    # Fail one record burst of ring 2 in every pass while the other rings keep writing
+    state = bench.rings[2]
+    cq2 = state.setup.cq_base
+    for number in range(passes):
+        for _ in range(12):
+            bench.add_job(2, gaussian(rng, 2))
+        k = 3 + number % 5
+        bench.env.add_fault(cq2 + 16 * k, cq2 + 16 * k + 16, "write", "SLVERR", sticky=False)
+        await bench.push(2)
+        await bench.wait_until(lambda: state.error_cycle is not None, 200_000,
+                               f"ERR on ring 2 in pass {number}")
+        await bench.rwrite(2, INT_STATUS, INT_ERR)
+        bench.log.info("pass %d: record burst %d+%d failed with B in cycle %d, reported from "
+                       "cycle %d", number, state.failed.first, state.failed.count,
+                       state.failed.b_cycle, state.report_cycle)
+        await bench.check_error_state(2)
+        await bench.enable(2)
+
+    # Finish every ring and check the counters over all passes
+    await bench.drain(cycles=2_000_000)
+    await bench.finish()
+    if await bench.read(CNT_REC_ERROR) != passes:
+        raise BenchError(f"CNT_REC_ERROR is not {passes}")
+    waited = bench.cover.points["record_error_report_waits"]
+    bench.log.info("%d of %d failures waited for the B of an earlier record burst", waited,
+                   passes)
+    if not waited:
+        bench.log.warning("cover: no failure waited for the B of an earlier record burst")

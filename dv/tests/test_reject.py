@@ -52,10 +52,10 @@ def plan_validation(bench):
         (job.ST_MISALIGNED, dict(in_offset=16)),
         (job.ST_MISALIGNED, dict(out_offset=8)),
         (job.ST_MISALIGNED, dict(in_offset=1, out_offset=31)),
-        (job.ST_UNSUPPORTED, dict(mode=job.MODE_GMD, order=2, in_fmt=job.IN_B16)),
+        (job.ST_UNSUPPORTED, dict(mode=job.MODE_GMD, order=3, in_fmt=job.IN_B16)),
         (job.ST_UNSUPPORTED, dict(mode=job.MODE_EVD, iter_cap=1)),
         (job.ST_UNSUPPORTED, dict(mode=job.MODE_EVD, iter_cap=64, shift_sel=1)),
-        (job.ST_UNSUPPORTED, dict(mode=job.MODE_GMD, order=8)),
+        (job.ST_UNSUPPORTED, dict(mode=job.MODE_GMD, order=7)),
         (job.ST_OK, dict(iter_cap=0)),
         (job.ST_OK, dict(iter_cap=127, shift_sel=1)),
     ]

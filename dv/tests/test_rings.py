@@ -1,5 +1,7 @@
 """Ring arbitration, ordering, backpressure and wrap tests"""
 
+import collections
+
 import cocotb
 import numpy as np
 
@@ -18,14 +20,11 @@ def mixed_jobs(bench, r, rng, count, orders=range(2, 9)):
 
 
 def plan_weights(bench):
-    """Jobs that end ST_UNSUPPORTED without memory access, so that the job table keeps room.
-
-    A ring is eligible only while it may take a job-table entry. With real jobs the
-    table stays full, each freed entry ends the round, and the weights cannot show.
-    """
+    # Keep QUOTA 0 on every ring, because shares are only kept under different quotas
+    # while no ring waits for a job-table entry
     weights = (0, 1, 2, 3)
     for r, weight in enumerate(weights):
-        bench.define_ring(r, sq_log2=10, cq_log2=10, weight=weight)
+        bench.define_ring(r, sq_log2=10, cq_log2=10, weight=weight, quota=0)
         for _ in range(160 * max(weight, 1)):
             desc = job.Descriptor(in_addr=bench.alloc(r, 64), out_addr=bench.alloc(r, 128),
                                   tag=0x7000_0000 | r << 24 | bench.rings[r].submitted,
@@ -35,26 +34,41 @@ def plan_weights(bench):
     return weights
 
 
-def burst_shares(bench):
-    """Descriptor bursts of each ring while every ring still had descriptors waiting."""
-    events = []
+def backlog_end(bench):
+    """AR handshake of the burst that took the last descriptor of the first ring to run dry."""
+    ends = []
     for r, state in bench.rings.items():
+        fetched = 0
         for burst in state.bursts:
-            events.append((burst.done_cycle, r, burst.beats))
-    events.sort()
-    left = {r: state.submitted for r, state in bench.rings.items()}
-    bursts = {r: 0 for r in bench.rings}
-    started = set()
-    for _, r, beats in events:
-        if min(left.values()) <= 0:
-            break
-        left[r] -= beats
+            fetched += burst.beats
+            if fetched >= state.submitted:
+                ends.append((burst.cycle, r))
+                break
+    if len(ends) < len(bench.rings):
+        raise BenchError("a ring never fetched its last descriptor")
+    return min(ends)
 
-        # Count from the first burst after every ring has had one
-        if len(started) == len(bench.rings):
-            bursts[r] += 1
-        started.add(r)
-    return bursts
+
+def descriptor_drift(bench, weights, start, end):
+    """Descriptors per ring and the widest |D_r - D w_r / W| over intervals in [start, end]."""
+    total_weight = sum(max(w, 1) for w in weights)
+    share = {r: max(w, 1) / total_weight for r, w in enumerate(weights)}
+    fetched = collections.Counter()
+    total = 0
+    low = {r: 0.0 for r in share}
+    high = {r: 0.0 for r in share}
+
+    # Follow the lead of each ring over its share, burst by burst
+    for burst in sorted(bench.monitor.reads, key=lambda b: b.cycle):
+        if burst.id < 16 or not start <= burst.cycle <= end:
+            continue
+        fetched[burst.id - 16] += burst.beats
+        total += burst.beats
+        for r in share:
+            lead = fetched[r] - total * share[r]
+            low[r] = min(low[r], lead)
+            high[r] = max(high[r], lead)
+    return fetched, total, share, {r: high[r] - low[r] for r in share}
 
 
 def plan_mixed(bench):
@@ -98,25 +112,36 @@ async def test_weights(dut):
     weights = plan_weights(bench)
     bench.check_quotas = True
     await bench.start_rings()
-    bench.log.info("weights %s, %s jobs", weights, [s.submitted for s in bench.rings.values()])
+
+    # Ring every doorbell and start once the last SQ_PROD has reached the fetch logic
+    for r in bench.rings:
+        await bench.push(r)
+    start = bench.last_axil_b() + 3
+    bench.log.info("weights %s, %s jobs, every ring backlogged from cycle %d", weights,
+                   [s.submitted for s in bench.rings.values()], start)
     await bench.drain(cycles=2_500_000)
     await bench.finish()
+    end, dry = backlog_end(bench)
+    bench.log.info("ring %d ran out of descriptors to fetch in cycle %d", dry, end)
 
-    # Compare burst shares with the weights while every ring was backlogged
-    bursts = burst_shares(bench)
-    total = sum(bursts.values())
-    effective = [max(w, 1) for w in weights]
-    bench.log.info("descriptor bursts while all rings were backlogged: %s", bursts)
-    if total < 40:
-        raise BenchError(f"only {total} bursts while every ring was backlogged")
-    for r, weight in enumerate(effective):
-        share = bursts[r] / total
-        expected = weight / sum(effective)
-        bench.log.info("ring %d weight %d: share %.3f, expected %.3f", r, weights[r], share,
-                       expected)
-        if abs(share - expected) > 0.25 * expected + 0.02:
-            raise BenchError(f"ring {r} took {share:.3f} of the bursts, weight share "
-                             f"{expected:.3f}")
+    # Compare descriptors with the weights while every ring was backlogged
+    fetched, total, share, drift = descriptor_drift(bench, weights, start, end)
+    failures = []
+    for r, weight in enumerate(weights):
+        bound = 16 * max(weight, 1) + 112
+        bench.log.info("ring %d weight %d: %d of %d descriptors (%.3f, share %.3f), drift %.1f "
+                       "of %d allowed", r, weight, fetched[r], total,
+                       fetched[r] / total if total else 0, share[r], drift[r], bound)
+        if drift[r] > bound:
+            failures.append(f"ring {r} weight {weight}: descriptors drift {drift[r]:.1f} from "
+                            f"the share {share[r]:.3f} over the backlogged period, at most "
+                            f"{bound} ({fetched[r]} of {total} fetched)")
+    submitted = sum(s.submitted for s in bench.rings.values())
+    if total < submitted // 2:
+        failures.append(f"only {total} of {submitted} descriptors fetched while every ring "
+                        f"was backlogged")
+    if failures:
+        raise BenchError("; ".join(failures))
 
 
 @cocotb.test()

@@ -253,6 +253,7 @@ def test_ring_sequence():
             desc.order = 9
         if kind == 'unsupported':
             desc.mode = job.MODE_GMD
+            desc.order = 3
         if kind == 'window':
             desc.out_addr = WINDOW[1]
         memory.write(in_addr, data)
@@ -332,6 +333,73 @@ def test_ring_abort_and_errors():
     assert model.records_due() == 2 and len(model.expected_records()) == 2
     model.enable()
     assert model.jobs == [] and model.pending() == 0
+
+
+class OneShotError(Memory):
+    """Memory whose reads of one range fail from the given call on."""
+
+    def __init__(self, start, end, failing_call):
+        super().__init__()
+        self.range = (start, end)
+        self.failing_call = failing_call
+        self.calls = 0
+
+    def read(self, addr, length):
+        start, end = self.range
+        if addr < end and start < addr + length:
+            self.calls += 1
+            if self.calls >= self.failing_call:
+                raise job.AxiError()
+        return super().read(addr, length)
+
+
+def test_gmd_jobs():
+    print("GMD: supported orders, region of R, Q and P, record, fallbacks and the re-read")
+    generator = np.random.default_rng(SEED + 7)
+    for n in range(2, 9):
+        desc = job.Descriptor(in_addr=0x10000, out_addr=0x20000, mode=job.MODE_GMD, order=n)
+        expected = job.ST_OK if n in job.SUPPORTED_GMD_ORDERS else job.ST_UNSUPPORTED
+        assert job.validate(desc, *WINDOW) == expected, n
+        assert job.region_size(job.MODE_GMD, n, job.OUT_B32) == 3 * job.matrix_bytes(n, job.OUT_B32)
+
+    # Plain GMD: rounds in the record, the region in the order R, Q, P
+    matrix = gaussian(generator, 4)
+    result = run(Memory(), matrix, job.IN_B32, job.OUT_B32, mode=job.MODE_GMD)
+    assert result.status == job.ST_OK and result.record.perm == 0 and result.flags == 0
+    assert result.record.iterations == result.factors['rounds'] >= 1
+    value, left, right = job.decode_region(result.region, job.MODE_GMD, 4, job.OUT_B32)
+    assert np.allclose(left @ value @ right.conj().T, job.words_to_numpy(result.words, result.scale),
+                       atol=2.0 ** -10)
+    assert len(result.reads) == 1 and len(result.region) == 3 * 128
+
+    # Zero row: both fallback flags, P a permutation, no re-read
+    zero_row = gaussian(generator, 4)
+    zero_row[2, :] = 0
+    memory = Memory()
+    result = run(memory, zero_row, job.IN_B32, job.OUT_B16, mode=job.MODE_GMD)
+    assert result.flags & 0xF == (1 << job.FLAG_ZERO_LINE | 1 << job.FLAG_RANK_FALLBACK)
+    assert result.record.iterations == 0 and len(memory.reads) == 1
+    right = job.decode_region(result.region, job.MODE_GMD, 4, job.OUT_B16)[2]
+    column_map = result.factors['map']
+    assert all(right[column_map[j], j] == 1 for j in range(4)) and np.sum(right) == 4
+
+    # Rank deficiency: the input is read twice, and a failing re-read ends the job
+    low = gaussian(generator, 4)[:, :2] @ gaussian(generator, 4)[:2, :]
+    memory = Memory()
+    result = run(memory, low, job.IN_B32, job.OUT_B32, mode=job.MODE_GMD)
+    assert result.flags == 1 << job.FLAG_RANK_FALLBACK and result.record.perm
+    assert memory.reads == [(0x10000, 128)] * 2 and result.reads == [(0x10000, 128)] * 2
+    memory = OneShotError(0x10000, 0x10020, failing_call=2)
+    result = run(memory, low, job.IN_B32, job.OUT_B32, mode=job.MODE_GMD)
+    assert result.status == job.ST_READ_ERROR and result.writes == [] and len(result.reads) == 2
+    assert result.record == job.Record(tag=5, index=9, status=job.ST_READ_ERROR)
+
+    # Raise the rank shift so that the same matrix equalizes instead
+    desc, data = job.make_job(low, job.IN_B32, job.OUT_B32, in_addr=0x10000, out_addr=0x20000,
+                              mode=job.MODE_GMD)
+    result = job.run_job(desc, lambda addr, length: data[addr - 0x10000:addr - 0x10000 + length],
+                         *WINDOW, rank_shift=63)
+    assert not result.flags & 1 << job.FLAG_RANK_FALLBACK and result.record.perm == 0
 
 
 def main():

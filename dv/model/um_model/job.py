@@ -6,7 +6,7 @@ from fractions import Fraction
 
 import numpy as np
 
-from . import fp, qrd, sqrd
+from . import fp, gmd, qrd, sqrd
 
 BEAT_BYTES = 32
 DESC_BYTES = 32
@@ -48,8 +48,11 @@ FLAG_ROUND_CAP = 3
 FLAG_SATURATED = 4
 FLAG_UNDERFLOW = 5
 
-SUPPORTED_MODES = frozenset({MODE_QRD, MODE_SQRD})
+SUPPORTED_MODES = frozenset({MODE_QRD, MODE_SQRD, MODE_GMD})
+# GMD orders this build runs, the others end ST_UNSUPPORTED
+SUPPORTED_GMD_ORDERS = frozenset({2, 4, 8})
 HERM_SHIFT_RESET = 12
+RANK_SHIFT_RESET = 16
 
 
 class AxiError(Exception):
@@ -177,7 +180,8 @@ def split_bursts(addr, length):
 
 # Validation
 
-def validate(desc, win_base, win_limit, supported_modes=SUPPORTED_MODES):
+def validate(desc, win_base, win_limit, supported_modes=SUPPORTED_MODES,
+             supported_gmd_orders=SUPPORTED_GMD_ORDERS):
     """Status of the job queue's checks, in precedence order; ST_OK when the job goes ahead."""
     if desc.mode > MODE_GMD or desc.in_fmt == 3:
         return ST_BAD_MODE
@@ -194,6 +198,8 @@ def validate(desc, win_base, win_limit, supported_modes=SUPPORTED_MODES):
         if end > 1 << ADDR_W or start < win_base or end > win_limit:
             return ST_WINDOW
     if desc.mode not in supported_modes:
+        return ST_UNSUPPORTED
+    if desc.mode == MODE_GMD and desc.order not in supported_gmd_orders:
         return ST_UNSUPPORTED
     return ST_OK
 
@@ -355,21 +361,8 @@ class JobResult:
                        record=failed_record(self.desc.tag if self.desc else 0, self.index, status))
 
 
-def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESET):
-    """Whole job: validation, input read, screening, decomposition, store and record.
-
-    read(addr, length) returns bytes and raises AxiError for an error response.
-    It is called once per input burst. desc may be a Descriptor or its bytes.
-    """
-    if not isinstance(desc, Descriptor):
-        desc = Descriptor.from_bytes(desc)
-    index &= 0xFFFF
-
-    status = validate(desc, win_base, win_limit)
-    if status != ST_OK:
-        return JobResult(desc, index, status, record=failed_record(desc.tag, index, status))
-
-    # Read the input in bursts
+def _read_input(desc, read):
+    """Input bursts, their bytes and whether any burst returned an error."""
     reads = split_bursts(desc.in_addr, input_size(desc.order, desc.in_fmt))
     data = bytearray()
     read_error = False
@@ -382,29 +375,109 @@ def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESE
         if len(chunk) != length:
             raise ValueError(f"read callback returned {len(chunk)} bytes for {length}")
         data += chunk
+    return reads, bytes(data), read_error
+
+
+def permutation_matrix(column_map):
+    """P of the GMD fallback: element (m[j], j) is one."""
+    n = len(column_map)
+    return tuple(tuple((fp.ONE if r == column_map[c] else 0, 0) for c in range(n))
+                 for r in range(n))
+
+
+@dataclass
+class _GmdOutcome:
+    status: int
+    matrices: list = None
+    scale: int = 0
+    flags: int = 0
+    perm: int = 0
+    rounds: int = 0
+    reads: list = field(default_factory=list)
+    factors: dict = field(default_factory=dict)
+
+
+def _gmd(desc, loaded, read, rank_shift):
+    """GMD of a loaded job, with the re-read of the rank fallback."""
+    n = desc.order
+    result = gmd.run(loaded.words, n, rank_shift)
+    if not result.flags & 1 << FLAG_RANK_FALLBACK:
+        flags = loaded.flags | result.flags
+        factors = {'R': result.r, 'Q': result.q, 'P': result.p, 'rounds': result.rounds}
+        if flags & 1 << FLAG_ZERO_LINE:
+            flags |= 1 << FLAG_RANK_FALLBACK
+            factors['map'] = sqrd.decode_perm(result.perm, n)
+        return _GmdOutcome(ST_OK, [result.r, result.q, result.p], loaded.scale, flags,
+                           result.perm, result.rounds, [], factors)
+
+    # Restart as sorted QRD on the second read, screened for errors and non-finite parts only
+    reads, data, read_error = _read_input(desc, read)
+    if read_error:
+        return _GmdOutcome(ST_READ_ERROR, reads=reads)
+    converted, nonfinite, offset = convert_input(data, n, desc.in_fmt, desc.block_exp)
+    if nonfinite:
+        return _GmdOutcome(ST_NONFINITE, reads=reads)
+    words, scale = fp.normalize_matrix(converted)
+    sorted_result = sqrd.run(words, n)
+    p_words = permutation_matrix(sorted_result.column_map)
+    factors = {'R': sorted_result.r, 'Q': sorted_result.left, 'P': p_words, 'rounds': 0,
+               'map': sorted_result.column_map, 'reread_words': words}
+    return _GmdOutcome(ST_OK, [sorted_result.r, sorted_result.left, p_words], scale + offset,
+                       1 << FLAG_RANK_FALLBACK, sorted_result.perm, 0, reads, factors)
+
+
+def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESET,
+            rank_shift=RANK_SHIFT_RESET):
+    """Whole job: validation, input read, screening, decomposition, store and record.
+
+    read(addr, length) returns bytes and raises AxiError for an error response.
+    It is called once per input burst, and again for the re-read of a GMD job
+    that fails the rank test. desc may be a Descriptor or its bytes.
+    """
+    if not isinstance(desc, Descriptor):
+        desc = Descriptor.from_bytes(desc)
+    index &= 0xFFFF
+
+    status = validate(desc, win_base, win_limit)
+    if status != ST_OK:
+        return JobResult(desc, index, status, record=failed_record(desc.tag, index, status))
+
+    # Read the input in bursts
+    reads, data, read_error = _read_input(desc, read)
     if read_error:
         return JobResult(desc, index, ST_READ_ERROR, reads=reads,
                          record=failed_record(desc.tag, index, ST_READ_ERROR))
 
-    loaded = load(desc, bytes(data), herm_shift)
+    loaded = load(desc, data, herm_shift)
     if loaded.status != ST_OK:
         return JobResult(desc, index, loaded.status, reads=reads,
                          record=failed_record(desc.tag, index, loaded.status))
 
     # Decompose
     perm = 0
+    iterations = 0
+    scale = loaded.scale
     factors = {}
-    if desc.mode == MODE_SQRD:
+    flags = loaded.flags
+    if desc.mode == MODE_GMD:
+        outcome = _gmd(desc, loaded, read, rank_shift)
+        reads = reads + outcome.reads
+        if outcome.status != ST_OK:
+            return JobResult(desc, index, outcome.status, reads=reads,
+                             record=failed_record(desc.tag, index, outcome.status))
+        matrices, scale, flags = outcome.matrices, outcome.scale, outcome.flags
+        perm, iterations, factors = outcome.perm, outcome.rounds, outcome.factors
+    elif desc.mode == MODE_SQRD:
         sorted_result = sqrd.run(loaded.words, desc.order)
-        r_words, q_words = sorted_result.r, sorted_result.left
+        matrices = [sorted_result.r, sorted_result.left]
         perm = sorted_result.perm
-        factors['map'] = sorted_result.column_map
+        factors = {'map': sorted_result.column_map, 'R': matrices[0], 'Q': matrices[1]}
     else:
-        r_words, q_words = qrd.qrd(loaded.words, desc.order)
-    factors.update({'R': r_words, 'Q': q_words})
+        matrices = list(qrd.qrd(loaded.words, desc.order))
+        factors = {'R': matrices[0], 'Q': matrices[1]}
 
-    region, store_flags = store_region([r_words, q_words], desc.out_fmt, loaded.scale)
-    flags = loaded.flags | store_flags
+    region, store_flags = store_region(matrices, desc.out_fmt, scale)
+    flags |= store_flags
     writes = []
     offset = 0
     for addr, length in split_bursts(desc.out_addr, len(region)):
@@ -412,7 +485,8 @@ def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESE
         offset += length
     return JobResult(desc, index, ST_OK, flags, loaded.words, loaded.scale,
                      factors, region, reads, writes,
-                     Record(tag=desc.tag, index=index, status=ST_OK, flags=flags, perm=perm))
+                     Record(tag=desc.tag, index=index, status=ST_OK, flags=flags, perm=perm,
+                            iterations=iterations))
 
 
 # Test-input helpers

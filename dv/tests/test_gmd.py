@@ -1,0 +1,671 @@
+"""GMD tests at the top level"""
+
+import collections
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+from scipy.linalg import svdvals
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABORTING,  # noqa: E402
+                 STATUS_BUSY, Bench, BenchError, conditioned, gaussian, gmd_errors, job, sqrd)
+
+FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
+FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
+ORDERS = tuple(range(2, 9))
+ACCURACY_SEED = 4242
+DIAGONAL_BOUND = 2.0 ** -11
+# Diagonal elements that rank deficiency makes zero, relative to the input norm
+RANK_BOUND = 2.0 ** -12
+MEMORY_LATENCY = 100
+RATE_BATCH = 64
+TARGET_GMD8_CYCLES = 250
+SLOT_BATCH = 546
+TARGET_SLOT_CYCLES = 136_500
+# Read latency that keeps a re-read outstanding while the test aborts its ring
+REREAD_LATENCY = 3_000
+# More failing re-reads than order-8 contexts, so that a leak of each would stall the block
+REREAD_VICTIMS = 20
+FALLBACK = 1 << job.FLAG_RANK_FALLBACK
+ZERO_LINE = 1 << job.FLAG_ZERO_LINE
+ROUND_CAP = 1 << job.FLAG_ROUND_CAP
+STORE_FLAGS = 1 << job.FLAG_SATURATED | 1 << job.FLAG_UNDERFLOW
+
+
+@dataclass
+class Case:
+    ring: int
+    matrix: np.ndarray
+    in_fmt: int = job.IN_B32
+    out_fmt: int = job.OUT_B32
+    mode: int = job.MODE_GMD
+    kind: str = "gaussian"
+    detail: dict = field(default_factory=dict)
+
+
+def scaled(rng, n, in_fmt):
+    """Gaussian matrix at a random scale that the input format can carry."""
+    if in_fmt == job.IN_B32:
+        exponent = int(rng.integers(-40, 40))
+    elif in_fmt == job.IN_B16:
+        exponent = int(rng.integers(-5, 6))
+    else:
+        exponent = int(rng.integers(-30, 30))
+    return gaussian(rng, n, 2.0 ** exponent)
+
+
+def rank_deficient(rng, n, rank):
+    left = rng.standard_normal((n, rank)) + 1j * rng.standard_normal((n, rank))
+    right = rng.standard_normal((rank, n)) + 1j * rng.standard_normal((rank, n))
+    return left @ right / math.sqrt(2 * rank)
+
+
+def accuracy_matrices(count):
+    """The accuracy set of the QRD test: seeded 8x8 matrices with condition numbers up to 1,000."""
+    rng = np.random.default_rng(ACCURACY_SEED)
+    for _ in range(count):
+        cond = 10.0 ** rng.uniform(0, 3)
+        yield conditioned(rng, 8, cond)
+
+
+def model_job(case, rank_shift=job.RANK_SHIFT_RESET):
+    desc, data = job.make_job(case.matrix, case.in_fmt, case.out_fmt, 0x1000, 0x10000, 1,
+                              case.mode)
+    return job.run_job(desc, lambda addr, length: data[addr - 0x1000:addr - 0x1000 + length],
+                       0, 1 << 20, rank_shift=rank_shift)
+
+
+def draw_until(rng, make, wanted, tries, what):
+    """Draw matrices until the model gives the wanted flags, so that a plan keeps its case."""
+    for _ in range(tries):
+        matrix = make(rng)
+        outcome = model_job(Case(0, matrix))
+        if outcome.status == job.ST_OK and outcome.flags & wanted == wanted:
+            return matrix
+    raise BenchError(f"plan: no {what} in {tries} draws")
+
+
+def expected_status(case):
+    if case.mode == job.MODE_GMD and case.matrix.shape[0] not in job.SUPPORTED_GMD_ORDERS:
+        return job.ST_UNSUPPORTED
+    return job.ST_OK
+
+
+# Plans
+
+def plan_orders():
+    rng = np.random.default_rng(81)
+    per_case = 2 if LONG else 1
+    cases = []
+    for n in ORDERS:
+        for in_fmt in FORMATS_IN:
+            for out_fmt in FORMATS_OUT:
+                count = per_case if n in job.SUPPORTED_GMD_ORDERS else 1
+                for _ in range(count):
+                    cases.append(Case(len(cases) % NUM_RINGS, scaled(rng, n, in_fmt), in_fmt,
+                                      out_fmt))
+    return cases
+
+
+def plan_special():
+    rng = np.random.default_rng(82)
+    cases = []
+
+    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
+        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+
+    for n in sorted(job.SUPPORTED_GMD_ORDERS):
+        # Equal singular values need no round
+        for in_fmt in (job.IN_B32, job.IN_FIXED):
+            unitary, _ = np.linalg.qr(gaussian(rng, n))
+            add(0, "equal", 0.75 * unitary, in_fmt)
+
+        # The zero matrix in every format
+        for in_fmt in FORMATS_IN:
+            add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, FORMATS_OUT[n % 3 % 2])
+
+        # Zero row and zero column
+        matrix = gaussian(rng, n)
+        matrix[int(rng.integers(n)), :] = 0
+        add(0, "zero row", matrix)
+        add(1, "zero row", matrix, job.IN_FIXED, job.OUT_B16)
+        matrix = gaussian(rng, n)
+        matrix[:, int(rng.integers(n))] = 0
+        add(1, "zero column", matrix)
+
+        # Rank N - 1 and N - 2 in binary32, where the rank survives the conversion
+        for rank in (n - 1, n - 2):
+            if rank >= 1:
+                add(0, "rank", rank_deficient(rng, n, rank), rank=rank)
+                add(1, "rank", rank_deficient(rng, n, rank), job.IN_B32, job.OUT_B16, rank=rank)
+
+    # Round cap at the reset rank shift, from near-singular matrices
+    for n, exponent in ((2, 14), (4, 15)):
+        matrix = draw_until(rng, lambda g: conditioned(g, n, 2.0 ** exponent), ROUND_CAP, 40,
+                            f"round cap of order {n}")
+        add(0, "round cap", matrix)
+    return cases
+
+
+def plan_mixed():
+    rng = np.random.default_rng(83)
+    count = 48 if LONG else 20
+    cases = []
+    modes = (job.MODE_QRD, job.MODE_SQRD, job.MODE_GMD)
+    for r in range(NUM_RINGS):
+        for index in range(count):
+            mode = modes[(index + r) % 3] if r < 2 else modes[int(rng.integers(3))]
+            if mode == job.MODE_GMD:
+                n = int(rng.choice(sorted(job.SUPPORTED_GMD_ORDERS)))
+            else:
+                n = int(rng.integers(2, 9))
+            in_fmt = FORMATS_IN[int(rng.integers(3))]
+            cases.append(Case(r, scaled(rng, n, in_fmt), in_fmt,
+                              FORMATS_OUT[int(rng.integers(2))], mode))
+    return cases
+
+
+def plan_batch(batch, seed):
+    rng = np.random.default_rng(seed)
+    return [Case(0, gaussian(rng, 8)) for _ in range(batch)]
+
+
+def plan_accuracy(count):
+    return [Case(index % 2, matrix) for index, matrix in enumerate(accuracy_matrices(count))]
+
+
+# Checks on outcomes, from the bench or from the model alone
+
+def check_status(where, case, outcome):
+    wanted = expected_status(case)
+    if outcome.status != wanted:
+        raise BenchError(f"{where}: {job.STATUS_NAMES.get(outcome.status)}, expected "
+                         f"{job.STATUS_NAMES[wanted]}")
+
+
+def check_gmd(where, case, outcome):
+    """Factors, flags, perm and iterations of one GMD job that ended ST_OK."""
+    n = case.matrix.shape[0]
+    record = outcome.record
+    flags = outcome.flags & ~STORE_FLAGS
+    errors = gmd_errors(outcome)
+    bound = ACCURACY_BOUND if case.out_fmt == job.OUT_B32 else HALF_BOUND
+    if not errors.triangular:
+        raise BenchError(f"{where}: R is not upper triangular with a real non-negative diagonal")
+    if not outcome.flags & STORE_FLAGS and max(errors.recon, errors.left, errors.right) > bound:
+        raise BenchError(f"{where}: H = Q R P^H to {errors.recon:.3g}, unitarity of Q "
+                         f"{errors.left:.3g} and of P {errors.right:.3g}, bound {bound:.3g}")
+
+    if flags & FALLBACK:
+        column_map = sqrd.decode_perm(record.perm, n)
+        if sorted(column_map) != list(range(n)) or record.perm >> (3 * n) or record.iterations:
+            raise BenchError(f"{where}: fallback with perm 0x{record.perm:06x} and "
+                             f"{record.iterations} iterations")
+        _, _, right = job.decode_region(outcome.region, job.MODE_GMD, n, case.out_fmt)
+        wanted = np.zeros((n, n))
+        wanted[column_map, range(n)] = 1
+        if np.any(right != wanted):
+            raise BenchError(f"{where}: P is not the permutation of perm {column_map}")
+    else:
+        if record.perm or not 0 <= record.iterations <= 2 * n:
+            raise BenchError(f"{where}: perm 0x{record.perm:06x}, {record.iterations} rounds")
+        if bool(flags & ROUND_CAP) != (record.iterations == 2 * n):
+            raise BenchError(f"{where}: {record.iterations} rounds with flags 0x{flags:02x}")
+
+    # Check what each kind of input must give
+    kind = case.kind
+    if kind == "equal" and (flags or record.iterations):
+        raise BenchError(f"{where}: equal singular values gave flags 0x{flags:02x} and "
+                         f"{record.iterations} rounds")
+    if kind.startswith("zero") and flags != ZERO_LINE | FALLBACK:
+        raise BenchError(f"{where}: flags 0x{flags:02x}, expected zero line and fallback")
+    if kind == "zero matrix":
+        value, left, right = job.decode_region(outcome.region, job.MODE_GMD, n, case.out_fmt)
+        if np.any(value != 0) or np.any(right != np.eye(n)):
+            raise BenchError(f"{where}: zero matrix with a nonzero R or P other than I")
+    if kind == "rank":
+        if flags != FALLBACK:
+            raise BenchError(f"{where}: rank {case.detail['rank']} gave flags 0x{flags:02x}")
+        if case.out_fmt == job.OUT_B32:
+            value = job.decode_region(outcome.region, job.MODE_GMD, n, case.out_fmt)[0]
+            norm = np.linalg.norm(job.words_to_numpy(outcome.words, outcome.scale))
+            tail = np.abs(np.diag(value)[case.detail["rank"]:]) / norm
+            if np.any(tail > RANK_BOUND):
+                raise BenchError(f"{where}: last diagonal elements {tail} of the input norm")
+    if kind == "round cap" and (flags != ROUND_CAP or record.iterations != 2 * n):
+        raise BenchError(f"{where}: flags 0x{flags:02x} and {record.iterations} rounds, "
+                         f"expected the cap of {2 * n}")
+    if kind == "gaussian" and flags:
+        raise BenchError(f"{where}: Gaussian input gave flags 0x{flags:02x}")
+    return errors
+
+
+def check_all(items, log):
+    """Status of every job and the GMD rules of every GMD job that ended ST_OK."""
+    kinds = collections.Counter()
+    for where, case, outcome in items:
+        check_status(where, case, outcome)
+        kinds[f"{case.kind} {job.STATUS_NAMES[outcome.status]}"] += 1
+        if case.mode == job.MODE_GMD and outcome.status == job.ST_OK:
+            check_gmd(where, case, outcome)
+    log("checked: " + ", ".join(f"{count} {name}" for name, count in sorted(kinds.items())))
+    return kinds
+
+
+def diagonal_error(outcome, errors):
+    """Largest relative distance of R's diagonal from the geometric mean of the singular values."""
+    singular = svdvals(job.words_to_numpy(outcome.words, outcome.scale))
+    mean = math.exp(np.mean(np.log(singular)))
+    return float(np.max(np.abs(errors.diagonal - mean)) / mean)
+
+
+def accuracy_misses(items, log):
+    """Print every matrix that misses a bound and return the number of misses."""
+    misses = 0
+    worst = [0.0, 0.0, 0.0]
+    for where, case, outcome in items:
+        if outcome.status != job.ST_OK or outcome.flags:
+            misses += 1
+            log(f"miss: {where} {job.STATUS_NAMES.get(outcome.status)} flags "
+                f"0x{outcome.flags:02x}")
+            continue
+        errors = gmd_errors(outcome)
+        diagonal = diagonal_error(outcome, errors)
+        unitarity = max(errors.left, errors.right)
+        worst = [max(worst[0], errors.recon), max(worst[1], unitarity), max(worst[2], diagonal)]
+        if errors.recon > ACCURACY_BOUND or unitarity > ACCURACY_BOUND or \
+                diagonal > DIAGONAL_BOUND:
+            misses += 1
+            log(f"miss: {where} reconstruction 2^{math.log2(errors.recon):.2f} unitarity "
+                f"2^{math.log2(unitarity):.2f} diagonal 2^{math.log2(diagonal):.2f} "
+                f"({outcome.record.iterations} rounds)")
+    count = len(items)
+    log(f"accuracy: {count - misses} of {count} matrices within the bounds, worst "
+        f"reconstruction 2^{math.log2(worst[0] or 2.0 ** -99):.2f}, unitarity "
+        f"2^{math.log2(worst[1] or 2.0 ** -99):.2f}, diagonal "
+        f"2^{math.log2(worst[2] or 2.0 ** -99):.2f}")
+    return misses
+
+
+# Bench helpers
+
+def submit(bench, cases, sq_log2=7, cq_log2=7):
+    """Define the rings of the cases and queue every case."""
+    bench.cases = {}
+    for r in sorted({case.ring for case in cases}):
+        if r not in bench.rings:
+            bench.define_ring(r, sq_log2=sq_log2, cq_log2=cq_log2)
+    for case in cases:
+        index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode)
+        bench.cases[(case.ring, index)] = case
+
+
+def bench_items(bench, count=None):
+    """(where, case, outcome) of every published job; count is the number expected."""
+    items = []
+    for (r, k), case in sorted(bench.cases.items()):
+        outcome = bench.rings[r].outcomes.get(k)
+        if outcome is None:
+            raise BenchError(f"ring {r} job {k} ({case.kind}) has no record")
+        items.append((f"ring {r} job {k} ({case.kind}, mode {case.mode}, "
+                      f"N={case.matrix.shape[0]}, in {case.in_fmt}, out {case.out_fmt})",
+                      case, outcome))
+    if count is not None and len(items) != count:
+        raise BenchError(f"{len(items)} records, expected {count}")
+    return items
+
+
+def model_items(cases):
+    """The same items from the model alone."""
+    items = []
+    index = collections.Counter()
+    for case in cases:
+        items.append((f"ring {case.ring} job {index[case.ring]} ({case.kind}, mode {case.mode}, "
+                      f"N={case.matrix.shape[0]}, in {case.in_fmt}, out {case.out_fmt})",
+                      case, model_job(case)))
+        index[case.ring] += 1
+    return items
+
+
+async def start_rings(bench):
+    await bench.start()
+    for r in sorted(bench.rings):
+        await bench.setup_ring(r)
+
+
+def log_of(bench):
+    return bench.log.info
+
+
+# Orders and formats
+
+@cocotb.test()
+async def test_orders_and_formats(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
+    cases = plan_orders()
+    submit(bench, cases)
+    await start_rings(bench)
+    bench.log.info("%d GMD jobs over orders 2 to 8 (this build runs %s), 3 input and 2 output "
+                   "formats", len(cases), sorted(job.SUPPORTED_GMD_ORDERS))
+    await bench.drain(cycles=2_500_000)
+    await bench.finish()
+    check_all(bench_items(bench, len(cases)), log_of(bench))
+
+
+# Equal singular values, zero inputs, rank deficiency and the round cap
+
+@cocotb.test()
+async def test_special_inputs(dut):
+    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=3_000_000)
+    cases = plan_special()
+    submit(bench, cases)
+    await start_rings(bench)
+    bench.log.info("%d GMD jobs with equal singular values, zero lines, zero matrices, rank "
+                   "deficiency and the round cap", len(cases))
+    await bench.drain(cycles=2_500_000)
+    await bench.finish()
+    kinds = check_all(bench_items(bench, len(cases)), log_of(bench))
+    if not kinds["round cap ST_OK"] or not kinds["rank ST_OK"]:
+        raise BenchError("the round cap or the rank fallback was not reached")
+
+
+# GMD, QRD and sorted QRD together
+
+def gmd_overlaps(bench):
+    """Pairs of a GMD job and another job that were between input read and output at once."""
+    read_done, first_write = {}, {}
+    for burst in bench.monitor.reads:
+        if burst.id < 16 and burst.done_cycle is not None:
+            read_done.setdefault(burst.addr, burst.done_cycle)
+    for burst in bench.monitor.writes:
+        if burst.id < 16:
+            first_write.setdefault(burst.addr, burst.cycle)
+    intervals = collections.defaultdict(list)
+    for (r, k), case in bench.cases.items():
+        desc = bench.rings[r].outcomes[k].desc
+        start, end = read_done.get(desc.in_addr), first_write.get(desc.out_addr)
+        if start is not None and end is not None:
+            intervals[case.mode == job.MODE_GMD].append((start, end))
+    return sum(1 for start, end in intervals[True] for other_start, other_end in intervals[False]
+               if other_start < end and start < other_end)
+
+
+@cocotb.test()
+async def test_mixed_modes(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=4_000_000)
+    cases = plan_mixed()
+    submit(bench, cases)
+    await start_rings(bench)
+    bench.log.info("%d QRD, sorted QRD and GMD jobs mixed over %d rings", len(cases), NUM_RINGS)
+    await bench.drain(cycles=3_500_000)
+    await bench.finish()
+    check_all(bench_items(bench, len(cases)), log_of(bench))
+    pairs = gmd_overlaps(bench)
+    passed = bench.cover.points["output_out_of_ring_order"]
+    bench.log.info("%d pairs of a GMD job and another job in flight together, %d output "
+                   "regions written ahead of an older job of their ring", pairs, passed)
+    if not pairs or not passed:
+        raise BenchError("no GMD job overlapped another job, or every ring retired in order")
+
+
+# Accuracy
+
+@cocotb.test()
+async def test_accuracy_set(dut):
+    count = 300 if LONG else 16
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=12_000_000)
+    cases = plan_accuracy(count)
+    submit(bench, cases, sq_log2=8, cq_log2=8)
+    await start_rings(bench)
+    await bench.drain(cycles=10_000_000)
+    await bench.finish(numeric=False)
+    misses = accuracy_misses(bench_items(bench, count), log_of(bench))
+    if misses > count // 100:
+        raise BenchError(f"{misses} of {count} matrices miss the bounds")
+
+
+# Rates at the specified memory latency
+
+def record_cycle(state, k):
+    """B handshake of the record burst that carries record k."""
+    for burst in state.record_bursts:
+        if burst.first <= k < burst.first + burst.count:
+            if burst.resp != 0 or burst.b_cycle is None:
+                raise BenchError(f"record {k} was carried by a burst without an OKAY B")
+            return burst.b_cycle
+    raise BenchError(f"no record burst carried record {k}")
+
+
+async def run_batch(dut, batch, sq_log2, seed, watchdog):
+    """One batch of 8x8 GMD jobs behind one doorbell; returns the cycles to its last record."""
+    bench = Bench(dut, read_latency=MEMORY_LATENCY, write_latency=MEMORY_LATENCY,
+                  watchdog=watchdog)
+    bench.mem.spread = 0
+    cases = plan_batch(batch, seed)
+    submit(bench, cases, sq_log2=sq_log2, cq_log2=sq_log2)
+    await start_rings(bench)
+    state = bench.rings[0]
+    await bench.push(0)
+    bench.log.info("doorbell for %d 8x8 GMD jobs in cycle %d", batch, state.doorbell_cycle)
+    await bench.drain(cycles=watchdog, interval=500)
+    await bench.finish()
+    items = bench_items(bench, batch)
+    check_all(items, log_of(bench))
+    rounds = collections.Counter(outcome.record.iterations for _, _, outcome in items)
+    bench.log.info("rounds per job: %s", dict(sorted(rounds.items())))
+    return bench, record_cycle(state, batch - 1) - state.doorbell_cycle
+
+
+@cocotb.test()
+async def test_gmd8_rate(dut):
+    bench, cycles = await run_batch(dut, RATE_BATCH, 7, 91, 2_000_000)
+    per_matrix = cycles / RATE_BATCH
+    bench.log.info("8x8 GMD, binary32 Q, R and P, latency %d: %.1f cycles per matrix from the "
+                   "doorbell to the last record over %d jobs, target %d", MEMORY_LATENCY,
+                   per_matrix, RATE_BATCH, TARGET_GMD8_CYCLES)
+    if per_matrix > TARGET_GMD8_CYCLES:
+        raise BenchError(f"8x8 GMD rate {per_matrix:.1f} cycles per matrix, target "
+                         f"{TARGET_GMD8_CYCLES}")
+
+
+@cocotb.test(skip=not LONG)
+async def test_gmd8_slot(dut):
+    bench, cycles = await run_batch(dut, SLOT_BATCH, 10, 92, 4_000_000)
+    bench.log.info("8x8 GMD slot of %d jobs, latency %d: %d cycles from the doorbell to the "
+                   "last record, target %d", SLOT_BATCH, MEMORY_LATENCY, cycles,
+                   TARGET_SLOT_CYCLES)
+    if cycles > TARGET_SLOT_CYCLES:
+        raise BenchError(f"slot of {SLOT_BATCH} 8x8 GMD jobs took {cycles} cycles, target "
+                         f"{TARGET_SLOT_CYCLES}")
+
+
+# Re-read of the rank fallback
+
+def reread_cases(seed, victims, others):
+    """Rank-deficient 8x8 GMD jobs on ring 0 between 4x4 QRD jobs, and a mix of orders on ring 1."""
+    rng = np.random.default_rng(seed)
+    cases = []
+    for _ in range(victims):
+        matrix = draw_until(rng, lambda g: rank_deficient(g, 8, 7), FALLBACK, 4, "rank fallback")
+        cases.append(Case(0, matrix, kind="reread"))
+        cases += [Case(0, gaussian(rng, 4), mode=job.MODE_QRD) for _ in range(2)]
+    modes = (job.MODE_GMD, job.MODE_SQRD, job.MODE_QRD)
+    for index in range(others):
+        n = (8, 8, 4, 2)[index % 4]
+        cases.append(Case(1, gaussian(rng, n), mode=modes[index % 3]))
+    return cases
+
+
+def input_reads(bench, address):
+    return [b for b in bench.monitor.reads if b.id < 16 and b.addr == address]
+
+
+async def wait_reads(bench, address, count, done, cycles, what):
+    """The count-th input read of job 0 of ring 0, once issued or once done."""
+    def seen():
+        outcome = bench.rings[0].outcomes.get(0)
+        if outcome is not None:
+            raise BenchError(f"job 0 ended {job.STATUS_NAMES.get(outcome.status)} before its "
+                             f"{what.replace(' of job 0', '')}")
+        reads = input_reads(bench, address)
+        return len(reads) >= count and (not done or reads[count - 1].done_cycle is not None)
+    await bench.wait_until(seen, cycles, what)
+    return input_reads(bench, address)[count - 1]
+
+
+async def more_jobs(bench, r, seed, count):
+    """Run 8x8 jobs on a ring after the failed ones, to show that their contexts came back."""
+    rng = np.random.default_rng(seed)
+    for index in range(count):
+        mode = job.MODE_QRD if index % 4 == 3 else job.MODE_GMD
+        matrix = gaussian(rng, 8)
+        k = bench.add_job(r, matrix, mode=mode)
+        bench.cases[(r, k)] = Case(r, matrix, mode=mode, kind="after")
+    await bench.drain(cycles=1_000_000)
+
+
+@cocotb.test()
+async def test_reread_abort(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=4_000_000)
+    submit(bench, reread_cases(95, 1, 24))
+    desc = bench.rings[0].specs[0].desc
+    await start_rings(bench)
+    for r in (0, 1):
+        await bench.push(r)
+
+    # Slow the memory once the first read is in, so that the re-read is still out at the abort
+    await wait_reads(bench, desc.in_addr, 1, True, 200_000, "first input read of job 0")
+    bench.mem.read_latency = REREAD_LATENCY
+    reread = await wait_reads(bench, desc.in_addr, 2, False, 200_000, "re-read of job 0")
+    bench.log.info("re-read of job 0 issued in cycle %d, aborting ring 0", reread.cycle)
+    await bench.abort(0)
+    bench.mem.read_latency = 40
+    if reread.done_cycle is not None:
+        raise BenchError(f"re-read of job 0 returned in cycle {reread.done_cycle}, before the "
+                         f"abort")
+
+    # Keep ABORTING until the re-read has returned
+    while reread.done_cycle is None:
+        status = await bench.rread(0, STATUS)
+        if not status & STATUS_ABORTING and reread.done_cycle is None:
+            raise BenchError(f"ring 0 finished its abort in cycle {bench.cycle} with the "
+                             f"re-read of job 0 outstanding")
+    await bench.wait_status(0, STATUS_ABORTING, 0, what="end of the abort")
+    bench.log.info("re-read returned in cycle %d, abort over by cycle %d", reread.done_cycle,
+                   bench.cycle)
+    await bench.drain(cycles=1_500_000)
+
+    outcome = bench.rings[0].outcomes.get(0)
+    seen = job.STATUS_NAMES.get(outcome.status) if outcome else "without a record"
+    if seen != "ST_ABORTED":
+        raise BenchError(f"job 0, aborted during its re-read, ended {seen}")
+    for where, case, result in bench_items(bench):
+        if case.ring == 1:
+            check_status(where, case, result)
+
+    # Start a new pass of ring 0, whose job numbers begin at 0 again
+    await bench.wait_status(0, STATUS_BUSY, 0, what="idle after the abort")
+    await bench.enable(0)
+    bench.cases = {key: case for key, case in bench.cases.items() if key[0] != 0}
+    await more_jobs(bench, 0, 96, 20)
+    await bench.finish()
+    check_all(bench_items(bench), log_of(bench))
+
+
+async def arm_rereads(bench, addresses, faults):
+    """Add a one-shot SLVERR for each address once its first input read has returned."""
+    seen = 0
+    waiting = []
+    while len(faults) < len(addresses):
+        await RisingEdge(bench.dut.clk_i)
+        reads = bench.monitor.reads
+        waiting += [b for b in reads[seen:] if b.id < 16 and b.addr in addresses]
+        seen = len(reads)
+        for burst in [b for b in waiting if b.done_cycle is not None]:
+            waiting.remove(burst)
+            if burst.addr not in faults:
+                faults[burst.addr] = bench.env.add_fault(burst.addr, burst.addr + 32, "read",
+                                                         "SLVERR")
+
+
+@cocotb.test()
+async def test_reread_error(dut):
+    victims = REREAD_VICTIMS * (2 if LONG else 1)
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=6_000_000)
+    submit(bench, reread_cases(97, victims, 24))
+    state = bench.rings[0]
+    addresses = {state.specs[k].desc.in_addr for (r, k), case in bench.cases.items()
+                 if r == 0 and case.kind == "reread"}
+
+    # Let the model see the first read of each victim succeed and the second fail
+    plain_read = state.model.read
+    calls = collections.Counter()
+
+    def read(address, length):
+        if address in addresses:
+            calls[address] += 1
+            if calls[address] == 2:
+                raise job.AxiError()
+        return plain_read(address, length)
+
+    state.model.read = read
+    faults = {}
+    await start_rings(bench)
+    arming = cocotb.start_soon(arm_rereads(bench, addresses, faults))
+    for r in (0, 1):
+        await bench.push(r)
+    await bench.drain(cycles=3_000_000)
+    arming.cancel()
+
+    # Check that each re-read alone met the error and ended its job
+    for (r, k), case in sorted(bench.cases.items()):
+        if case.kind != "reread":
+            continue
+        outcome = bench.rings[r].outcomes[k]
+        fault = faults.get(outcome.desc.in_addr)
+        hits = fault.hits if fault else 0
+        if outcome.status != job.ST_READ_ERROR or hits != 1:
+            raise BenchError(f"ring {r} job {k} with SLVERR on its re-read ended "
+                             f"{job.STATUS_NAMES.get(outcome.status)}, {hits} bursts faulted")
+    bench.log.info("%d jobs ended ST_READ_ERROR on their re-read", victims)
+
+    # Fill every order-8 context, which a leaked context would stall
+    await more_jobs(bench, 0, 98, 24)
+    await bench.finish()
+    check_all([item for item in bench_items(bench) if item[1].kind != "reread"], log_of(bench))
+
+
+# Plans through the model alone
+
+def model_run(names):
+    plans = {"orders": plan_orders, "special": plan_special, "mixed": plan_mixed,
+             "accuracy": lambda: plan_accuracy(300 if LONG else 16),
+             "rate": lambda: plan_batch(RATE_BATCH, 91)}
+    failed = 0
+    for name in names or list(plans):
+        print(f"{name}: building the plan", flush=True)
+        cases = plans[name]()
+        print(f"{name}: {len(cases)} jobs through the model", flush=True)
+        items = model_items(cases)
+        try:
+            if name == "accuracy":
+                misses = accuracy_misses(items, print)
+                if misses > len(items) // 100:
+                    raise BenchError(f"{misses} of {len(items)} matrices miss the bounds")
+            else:
+                check_all(items, print)
+            print(f"{name}: pass", flush=True)
+        except BenchError as error:
+            failed += 1
+            print(f"{name}: FAIL {error}", flush=True)
+    return failed == 0
+
+
+if __name__ == "__main__":
+    sys.exit(0 if model_run(sys.argv[1:]) else 1)
