@@ -197,7 +197,7 @@ K = 1.6467602581 is the circular gain of 20 stages:
   G(A) = (A x KINV + 2^23) >>> 24.
 
 Normalization turns a fixed result V with reference exponent R into an
-internal float. With P the bit position of the leading one of |V|, the
+internal float. With P the bit position of the leading one of the magnitude of V, the
 exponent is R + P - 22 and the fraction is the 18 bits below the leading one,
 rounded to nearest, ties to even, on the bits below them. A carry out of the
 fraction increments the exponent. V = 0 gives zero. An exponent below 1 gives
@@ -256,9 +256,25 @@ latency. Results that an operation does not define are zero.
    * - ``PRE`` pre-add
      - S = X + Y and D = X - Y after alignment. With the halving option,
        S = (S + 1) >>> 1 and D = (D + 1) >>> 1. x_o = norm(S), y_o = norm(D).
+   * - ``SCALE`` pre-add and scale
+     - S = X + Y after alignment, V = (S x C + 2^23) >>> 24 in the gain
+       multiplier, x_o = norm(V) with the reference exponent of the
+       alignment. The constant C = round(2^(L - 1) / N x 2^24), with
+       L = ceil(log2 N), is chosen by the operation code: 11184811 (2/3,
+       N = 3 and 6), 13421773 (4/5, N = 5) or 9586981 (4/7, N = 7). If both
+       operands are zero the result is zero.
    * - ``COPY``
      - x_o = x and y_o = y, bit for bit, even for a zero word with other
        bits set.
+   * - ``CROTZ`` rotation with zero pass
+     - As ``CROT``, except when the source's direction word is 0x0FFFFF,
+       the word of a ``CVEC`` of two zeros. The PE then skips the 20
+       micro-rotations and the gain: x_o = norm(X) and y_o = norm(Y) of the
+       aligned operands, so an operand with the reference exponent passes
+       unchanged. The word is compared before the mirror is applied. A
+       lockstep follower learns it from a zero bit that its ``CVEC`` source
+       publishes with q. Basis PEs run ``CROTZ`` too. EVD uses it in its
+       tridiagonal reduction.
 
 sqrt(x^2 - y^2) is issued as ``PRE`` followed by ``HGM`` of its two results.
 That costs one more dependent step than a fused operation, and it keeps the
@@ -271,14 +287,75 @@ Pipeline
 --------
 
 Every PE has a latency of exactly ``L_PE`` = 30 cycles from operands to
-results. Micro-rotation i of an operation issued in cycle c runs in cycle
-c + ``PE_ROT_STAGE`` + i in every PE, value and basis, so a lockstep
-rotation reads the direction of stage i from its source PE in the same
-cycle. The quadrant bit of a source is valid at stage ``PE_QUAD_STAGE``.
-Both constants are in ``um_pkg``.
+results, whatever the operation and whether it leads or follows in lockstep.
+A lockstep rotation, value or basis, runs ``PE_LOCK_LAG`` = 1 cycle behind its
+direction source and takes each direction bit from the register in which the
+source stored it, so every stage holds at most one select and one 26-bit add.
+To keep ``L_PE`` fixed, the value PE has a rotation chain of 21 stages. The
+operations that do not lag run micro-rotation i in chain stage i and hold in
+the last stage. The lagging ones (lockstep ``CROT``, ``HLOG``, ``HGM`` and
+``HEXP``) hold in chain stage 0 and run micro-rotation i in chain stage i + 1.
+The hyperbolic operations lag because the exponential's range reduction
+ends in stage 4. A basis PE always runs at the lag.
 
-The lockstep source of a value PE must be a direction source of its own,
-that is a ``CVEC`` or a ``CROTA``, because a value rotation that follows
-another lockstep rotation would close a combinational loop through the
-direction selectors. A basis PE can follow any value PE. The sequencer never
-builds a value chain, and an assertion in ``um_pev`` flags one.
+For an operation issued in cycle c, stage s below runs in cycle c + s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Value PE
+     - Basis PE
+   * - 0
+     - Exponent compare, log rows, hyperbolic start values, angle and
+       exponential reduction
+     - Exponent compare
+   * - 1
+     - Alignment shift, log offset, ``HGM`` pre-add
+     - Alignment shift
+   * - 2 (``PE_QUAD_STAGE``)
+     - Rounding and sign with the PE's own quadrant bit
+     - Rounding and sign with a stored quadrant bit
+   * - 3
+     - Lockstep quadrant bit, ``PRE`` add, start values
+     - Lockstep quadrant bit
+   * - 4 (``PE_ROT_STAGE``)
+     - Chain stage 0: micro-rotation 0 of a source, lagging operations hold
+     - Delay
+   * - 5 to 23
+     - Chain stage k = s - 4: micro-rotation k, or k - 1 when lagging
+     - Micro-rotation s - 5
+   * - 24
+     - Chain stage 20: micro-rotation 19 when lagging, the others hold
+     - Micro-rotation 19
+   * - 25 to 29
+     - Gain (two stages) and normalization (three stages)
+     - The same
+   * - 30 (``L_PE``)
+     - Results
+     - Results
+
+A lockstep rotation negates both aligned operands in stage 3 when its
+source's quadrant bit is set. Both values come from the alignment, so no add
+follows the select. ``PRE`` forms S + h and D + h in one add each, with the
+halving option h as the carry-in and D taken as x plus the negated y, and
+shifts right by h. The constants ``L_PE``, ``PE_QUAD_STAGE``,
+``PE_ROT_STAGE`` and ``PE_LOCK_LAG`` are in ``um_pkg``. The time from issue
+to dependent issue (T) stays at 34 cycles, within the limit of 35.
+
+Lockstep sources
+~~~~~~~~~~~~~~~~
+
+The direction bus of ``um_pev`` (``dir_o``) holds registered bits. For a
+value PE that runs a direction source issued in cycle c, bit i (d_i) is valid
+in cycle c + ``PE_ROT_STAGE`` + ``PE_LOCK_LAG`` + i, and bit 20 (q) in cycle
+c + ``PE_QUAD_STAGE`` + ``PE_LOCK_LAG``. The bits of any other operation are
+not defined.
+
+A direction source is a ``CVEC``, a ``CROTA`` or a ``CROT`` with a stored
+word, on a value PE in the same step. The lockstep source of a value or basis
+PE must be one of these, because a lockstep rotation publishes its bits one
+stage late. The sequencer names the group's vectoring PE. An assertion in
+``um_pev`` flags a value rotation that follows anything else, and
+``um_pe_lock_check``, which sees the operations of both arrays, flags such a
+basis rotation.

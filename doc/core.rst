@@ -52,7 +52,8 @@ the writes of one step never meet the writes of another.
 Step pipeline
 ~~~~~~~~~~~~~
 
-Each context keeps its next step pre-packed, with a registered ready bit.
+Each context keeps its next step pre-packed, with a registered ready bit,
+and a compute context can keep one more packed step behind it.
 Issue takes two stages because selecting a context and expanding its groups
 do not fit in one cycle:
 
@@ -63,13 +64,12 @@ do not fit in one cycle:
 2. Expand. The selected step is expanded into the full step register.
 
 The select is followed by a hold and a commit stage, which move the context
-to its next phase and, for a compute step, ask the packer for the next step.
+to its next phase and, for a compute step, move the step behind up.
 A context in the hold or commit stage is not ready, so a context issues at
-most every fourth cycle. That costs nothing at the rates needed, because a
-dependent step waits far longer.
+most every fourth cycle.
 
 The packer works in the background, one context per cycle, and refills the
-pre-packed step of a context that has none:
+packed steps of a context:
 
 .. list-table::
    :header-rows: 1
@@ -92,14 +92,17 @@ pre-packed step of a context that has none:
        context table.
 
 A packed step is therefore ready six cycles after the pick at the earliest.
-A compute step is asked for in the commit stage of the step before it, two
-cycles after its select, so the packer adds nothing to a dependent step,
-which waits for a writeback 34 cycles after its predecessor issues. A
-context whose steps are independent, such as the first C2R steps of an
-order-8 column, issues every tenth cycle instead of every fourth. The pick
-takes no context that is already being packed, and the pre-packed step of a
-context is written only by the packer, so no stage searches the context
-table.
+A compute context asks for a pack whenever one of its two places is free
+and its sequence has not stopped at its end or at a decision, and the step
+that has been selected counts as gone from its select on. The step behind
+is therefore packed while the one before it waits, so the packer adds
+nothing to a dependent step, which waits for a writeback 34 cycles after
+its predecessor issues, and a context whose steps are independent, such as
+the first C2R steps of an order-8 column, issues every fourth cycle. A
+step handed over in the cycle of a commit takes the place behind the step
+that moves up. The pick takes no context that is already being packed, and
+the packed steps of a context are written only by the packer, so no stage
+searches the context table.
 
 All offsets below are counted from the issue cycle c, the cycle in which
 ``step_valid`` is high.
@@ -175,12 +178,13 @@ step carries one word per bank, a step cannot read one bank at two words.
    * - ``valid``, ``ctx``, ``kind``
      - The step being written
    * - ``decide``
-     - The step is the last before a decision, and its writeback carries
+     - The step is the last before a pivot choice, and its writeback carries
        the data that the decision needs
    * - ``bank[m][b]``
      - Word, and a result select for each of the real and imaginary parts
    * - ``scalar[k]``
-     - Upper entry bits and a result select
+     - Upper entry bits, a result select and the source tag
+       (``um_gmd_src_e``) of the group that writes the bank
    * - ``dir[k]``
      - Enable, upper entry bits and the value PE whose direction word is
        written
@@ -261,6 +265,49 @@ placed at a later step are among those of an earlier step and never run
 out, so two groups on one left-basis column always share a value element,
 and the value bits cover the left basis too.
 
+GMD adds the groups of ``doc/decompositions.rst`` (``RC2R`` to ``EQY``).
+The step package describes each of them element by element and entry by
+entry (``gmd_desc``), and the banks, PEs, elements and scalar entries of
+the fit, the operands of the issue half and the writes of the write half
+all follow from that one description. The left groups of GMD are the
+``C2R`` and ``R2Z`` of QRD, and the one that writes b_kk for the last time
+also writes G_k.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Value PEs
+     - Basis PEs
+     - Banks
+   * - ``RC2R(k, c)``
+     - N - k
+     - N
+     - V column c from row k, P column c
+   * - ``RR2Z(k, s, t)``
+     - 2 (N - k) - 1
+     - 2N
+     - V columns s and t from row k, P columns s and t
+   * - ``EQR(k)``
+     - k + 2
+     - 2N
+     - V columns k - 1 and k of rows 0 to k, P columns k - 1 and k, scalar
+       T0 and T3
+   * - ``EQL(k)``
+     - N - k + 1
+     - 2N
+     - V rows k - 1 and k from column k - 1, L columns k - 1 and k, scalar
+       entry k
+   * - Scalar groups
+     - One per operation
+     - 0
+     - The entries they read and write, and the diagonal elements of
+       ``EQA`` and ``EQB``
+
+The right basis P takes the pending bits of V. A left-basis element of
+``EQL`` also takes the bit of the value element with the same row and
+column, so that ``EQL`` never passes an earlier group on those columns.
+
 Load and store steps
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -306,6 +353,10 @@ Context life cycle
      - Aborted, waiting until no step is in flight.
    * - Free
      - Waiting to send ``ctx_free``.
+   * - Re-read
+     - A GMD job failed its rank test and waits to present ``reread``.
+   * - Held
+     - ``reread`` accepted, waiting for ``reread_done``.
 
 The reservation is presented as soon as the last compute step has been
 selected, while it and earlier steps are still in flight, so that the store unit's answer overlaps
@@ -377,12 +428,24 @@ because it must first load and compute.
    * - ``flags``, ``iterations``
      - Flags and iteration count for the completion record
 
-The deciding units accept a request in every cycle, and the sequencer
-accepts an answer in every cycle. The writeback data bus
-(``um_wb_data_t``, from ``um_ctx``) carries, in the writeback cycle of every
-written step, its context, kind and ``decide`` mark, the write enable, upper
-entry bits and data of every scalar bank, and the part enables, word and
-data of every value-memory bank.
+The deciding units accept a request in every cycle. The sequencer has one
+answer port for the pivot unit (``dec_rsp``) and one for ``um_gmd``
+(``gmd_rsp``), and applies an answer from each in the same cycle, because a
+context waits for one decision at a time. The point of a request follows
+from the segment the generator stopped in: ``SEG_DECIDE`` asks
+``DEC_PIVOT``, ``SEG_RANK`` asks ``DEC_RANK``, and ``SEG_ROUND`` and
+``SEG_START`` ask ``DEC_ROUND``. The writeback data bus (``um_wb_data_t``,
+from ``um_ctx``) carries, in the writeback cycle of every written step, its
+context, kind and ``decide`` mark, the write enable, upper entry bits,
+source tag and data of every scalar bank, and the part enables, word and
+data of every value-memory bank. The top level builds the snoop of
+``um_gmd`` from it, with the tag of every bank that is not written set to
+``GMD_SRC_NONE``.
+
+A GMD plan can reach a decision with no group in between, for example when
+a round has an empty active set and an empty set before it. The pack then
+holds an empty compute step with only the decide mark, which issues and
+writes nothing, so that every request still follows a committed step.
 
 The pivot unit ``um_seq_pivot`` answers ``DEC_PIVOT``. It takes the norms
 that the marked step writes, with the written scalar banks as the candidate
@@ -391,15 +454,134 @@ registered levels (pairs, quads and the last two), the lower original index
 winning a tie. The answer leaves three cycles after the writeback. The
 sequencer then swaps the chosen column into the position being decided.
 
+GMD decisions
+~~~~~~~~~~~~~
+
+``um_gmd`` answers the ``DEC_RANK`` and ``DEC_ROUND`` requests of GMD
+contexts. It keeps its own copies of the scalar entries that the decisions
+need, taken from the scalar writes of the writeback, so that it never reads
+the scalar file. A request is answered once every write it waits for has
+arrived, which may be before or after the marked step writes back.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``glob_cfg_i``
+     - in
+     - ``rank_shift`` is the exponent p of the rank test
+   * - ``start_valid_i``, ``start_i``
+     - in
+     - Every accepted context start (``start_valid`` and ``start_ready``).
+       A start with ``mode`` = ``MODE_GMD`` makes the context known and
+       clears its state. Any start of the context drops the writes and the
+       answer of its previous job that are still inside the unit.
+   * - ``snoop_i``
+     - in
+     - ``um_gmd_snoop_t``: valid, context and, per scalar bank, the source
+       tag, upper entry bits and data of the write, in the writeback cycle
+       of every load and compute step
+   * - ``req_valid_i``, ``req_i``
+     - in
+     - Requests, one per cycle at most. Points other than ``DEC_RANK`` and
+       ``DEC_ROUND`` are ignored.
+   * - ``rsp_valid_o``, ``rsp_o``
+     - out
+     - Answers, one per request, at most one per cycle
+
+The source tag (``um_gmd_src_e`` in ``um_step_pkg``) names the group that wrote each bank. The sequencer carries it in the flight record and on the writeback data bus, and the top level builds ``snoop_i`` from that bus.
+Every scalar write of a GMD context must carry the tag of its group, and
+the unit takes only these combinations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag
+     - Group
+     - Entries taken
+   * - ``GMD_SRC_G``
+     - The left group that writes G_k (last ``R2Z`` of left step k, or
+       ``C2R(N - 1, N - 1)``)
+     - 8 to 15
+   * - ``GMD_SRC_MEAN``
+     - ``GMT`` of the last level L
+     - 0
+   * - ``GMD_SRC_GMP``
+     - ``GMP(d)``
+     - 1 to 7
+   * - ``GMD_SRC_EQC``
+     - ``EQC(k)``
+     - T0 and T1 of node k
+   * - ``GMD_SRC_EQT``
+     - ``EQT(k)``
+     - 9 to 15
+   * - ``GMD_SRC_EQU1``
+     - ``EQU1(j)``
+     - 1 to 7
+   * - ``GMD_SRC_NONE``
+     - Every other group, and banks not written
+     - none
+
+A context asks in this order: ``DEC_RANK`` once, then ``DEC_ROUND`` for the
+round decision of round 1, then ``DEC_ROUND`` alternately for the start
+decision and the round decision of every later round. The unit tells the
+two kinds of ``DEC_ROUND`` apart by this order. The ``k``, ``pair`` and
+``round`` fields of the request are not used.
+
+.. list-table:: Answers
+   :header-rows: 1
+
+   * - Decision
+     - Waits for
+     - Answer
+   * - Rank
+     - The G writes of entries 8 + ((i + 1) mod 8), i = 0 to N - 1
+     - ``fallback`` and ``FLAG_RANK_FALLBACK`` when B is rank deficient,
+       payload zero
+   * - Start
+     - Nothing
+     - The active set K in payload bits 7:0
+   * - Round
+     - The ``EQC`` writes of T0 and T1 and the ``EQT`` write of every node
+       in K, and the ``EQU1`` write of every node in K'
+     - ``done``, with ``FLAG_ROUND_CAP`` when the cap ended the job and a
+       zero payload, or K in bits 7:0 and the targets in bits 15:8
+
+The set K has bit k for node k (bit 0 is zero). The target of node k is in
+payload bits 9 + 2j to 8 + 2j with j = (k - 1) / 2, encoded as
+``GMD_T0`` = 0 (s1), ``GMD_T1`` = 1 (s2) and ``GMD_T4`` = 2 (t0), and is
+zero for a node outside K. ``iterations`` holds the rounds counted before
+the decision, which is the record's value when ``done`` is set. In round 1
+the unit relies on the ``GMP`` writes reaching it no later than the ``EQT``
+writes, which the group order guarantees.
+
+The answer leaves eight cycles after the request, or twelve cycles after
+the last awaited write was on ``snoop_i``, whichever is later (the unit
+testbench measures both). m must reach the unit at least three cycles
+before the first ``GMP`` write, which the dependency of ``GMW`` on m
+guarantees.
+
+The tolerance test converts m and every V_k write like the ``HEXP``
+argument, and stores one bit per node. The rank test keeps a copy of G_0 to
+G_(N-1), and the target choice copies of s1 and s2 of every slot and of t0
+of every node. All copies are arrays of 32 words or less and are kept in
+flops through ``um_ram_1r1w``.
+
 Re-read
 ~~~~~~~
 
 A GMD job that restarts as sorted QRD keeps its context and asks the load
-unit for its input again with ``reread``. The load unit reads the input into
-the last staging slot, which no new job takes, so a re-read never waits
-behind jobs that are waiting for a context. Only one re-read is in flight at
-a time. The input is screened as for a sorted-QRD job (read error, then
-non-finite parts), and ``reread_done`` returns the outcome.
+unit for its input again with ``reread``. Jobs that wait for a context
+(reading, screened or waiting for their claim) never hold more than 15 of
+the 16 staging slots, and a re-read is taken ahead of a new job. A re-read
+therefore finds a free slot at once, or waits only until a job that already
+has its context has read its last load step. A slot reserved for re-reads
+alone would leave 15 slots to new jobs, and ``tests/test_rate`` then
+measured 12.9 cycles per 4x4 QRD against the target of 12. Only one re-read
+is in flight at a time. The input is screened as for a sorted-QRD job (read
+error, then non-finite parts), and ``reread_done`` returns the outcome.
 
 .. list-table:: ``reread`` request
    :header-rows: 1
@@ -424,20 +606,30 @@ non-finite parts), and ``reread_done`` returns the outcome.
    * - ``reread_done_status_o``
      - ``ST_OK``, ``ST_READ_ERROR``, ``ST_NONFINITE`` or ``ST_ABORTED``
    * - ``reread_done_slot_o``
-     - Staging slot for the load steps (15)
+     - Staging slot of the re-read, named by the load steps
    * - ``reread_done_scale_o``, ``reread_done_flags_o``
      - Block scale and ``FLAG_ZERO_LINE`` of the new input, zero unless
        ``ST_OK``
 
+The sequencer presents ``reread`` for a context in the re-read phase once
+nothing of it is in flight and no pack is under way, round robin, and only
+while no other context waits for its ``reread_done``. It names the context,
+the job-table entry, the ring and the order. The start record carries no
+input address, format or block exponent, so the top level keeps them for
+every GMD job by its job-table entry when the job queue hands the job to the
+load unit, and drives them from there.
+
 With ``ST_OK`` the sequencer loads the context again through ``load_req``
-with the answered slot, and the slot is freed by the last load step. With
+with the answered slot, scale and flags, to which it adds
+``FLAG_RANK_FALLBACK``, and the slot is freed by the last load step. The
+context then runs sorted QRD from ``SEG_MAG`` with an identity map. With
 any other status the job ends. The sequencer reports ``fin`` with that status
 and releases the context with ``ctx_free``, and the slot is already free.
 From ``reread`` until ``reread_done`` the context stays held, so the
 sequencer neither frees it nor lets an abort of its ring release it. The
 load unit answers ``ST_ABORTED`` when the ring was aborting at the end of the
 read. While ``reread_valid_i`` is low the other request ports are ignored,
-so a top level without GMD ties it low and leaves the rest open.
+so a top level without GMD ties it low and the other inputs to zero.
 
 Signals
 ~~~~~~~
@@ -477,14 +669,17 @@ Signals
    * - ``reread``
      - sequencer to load unit
      - valid/ready, once per GMD job that restarts as sorted QRD. Ready
-       while the re-read slot is free, and low in reset.
+       while a staging slot is free and no other re-read is being read,
+       and low in reset.
    * - ``reread_done``
      - load unit to sequencer
      - Valid only, once per accepted ``reread``, at least one cycle after
        the last R beat of the re-read.
    * - ``fin``
      - sequencer to job queue
-     - With ``ctx_free`` of an aborted context, status ``ST_ABORTED``.
+     - With ``ctx_free`` of an aborted context, status ``ST_ABORTED``, or
+       of a context whose re-read failed, with the status of
+       ``reread_done``.
    * - ``wb_data``
      - context memory to deciding units
      - Cycle c + ``STEP_WB_OFFSET`` of every load and compute step.
@@ -492,9 +687,12 @@ Signals
      - sequencer to deciding units
      - Valid only, in the cycle after the commit of a marked step.
    * - ``dec_rsp``
-     - deciding units to sequencer
+     - pivot unit to sequencer
      - Valid only. The pivot unit answers three cycles after the marked
        step's writeback.
+   * - ``gmd_rsp``
+     - ``um_gmd`` to sequencer
+     - Valid only, once per ``DEC_RANK`` or ``DEC_ROUND`` request.
 
 Packing changes only when a group runs, never what it computes, because
 every element sees its operations in sequence order.
@@ -622,18 +820,28 @@ the list length and are built at elaboration (``TREE_TABLE`` in
    * - ``seg``
      - Segment of the sequence (``um_seg_e``)
    * - ``k``
-     - Column step, or the position being chosen in ``SEG_DECIDE``
+     - Column step, the position being chosen in ``SEG_DECIDE``, the level
+       in ``SEG_MEAN`` or the node in ``SEG_EQUALIZE``
    * - ``row``
-     - Row of a C2R or MAG loop
+     - Row of a C2R, MAG or HLOG loop, or column of an RC2R loop
    * - ``pair``
      - Pair of a tree, counted over all its rounds
+   * - ``part``
+     - Part of the GMD round plan (below)
+   * - ``active``, ``previous``
+     - The GMD active sets K and K', bit k for node k
+   * - ``target``
+     - The target codes of ``um_gmd``, two bits per node slot
+   * - ``first``
+     - The GMD job is in its first round
    * - ``round``, ``lo``, ``hi``
-     - Kept for GMD and EVD
+     - Kept for EVD
 
 The column map m (eight 3-bit entries) is kept beside the state and starts
 as the identity. The reservation carries it in ``resv.perm`` in the record's
-encoding (m[j] in bits 3j + 2 to 3j for j below N, zero above) for sorted
-QRD, and ``perm`` is zero for QRD.
+encoding (m[j] in bits 3j + 2 to 3j for j below N, zero above) whenever the
+context runs sorted QRD, a GMD fallback included, and ``perm`` is zero
+otherwise.
 
 .. list-table:: Segments of QRD and sorted QRD
    :header-rows: 1
@@ -663,47 +871,86 @@ QRD, and ``perm`` is zero for QRD.
 
 QRD starts in ``SEG_C2R`` and sorted QRD in ``SEG_MAG``. A pack that ends
 in ``SEG_DONE`` marks its step as the last of the sequence, and one that
-ends in ``SEG_DECIDE`` marks it ``decide``.
+ends in a decision segment (``SEG_DECIDE``, ``SEG_RANK``, ``SEG_ROUND`` or
+``SEG_START``) marks it ``decide``. Only a step before ``SEG_DECIDE``
+carries the mark on to its write half, so that the pivot unit sees no GMD
+step.
 
-GMD and EVD states
-~~~~~~~~~~~~~~~~~~
+GMD sequence
+~~~~~~~~~~~~
 
-GMD and EVD have no sequence yet. Their segments, group kinds and decision
-points are reserved so that they add states without changing the packer.
+GMD runs the sequence of ``doc/decompositions.rst``. It starts in
+``SEG_C2R`` like QRD. After the tree of left step k it runs ``SEG_BIDIAG``
+(``RC2R(k, row)`` for row = k + 1 to N - 1) and then ``SEG_RTREE``, the R2Z
+tree of ``TREE_TABLE`` over the columns k + 1 to N - 1 with ``RR2Z``
+groups, left out when one column is left. After ``C2R(N - 1, N - 1)`` the
+generator stops in ``SEG_RANK``. When the rank test passes, ``SEG_LOG``
+runs ``HLOG(row)`` for every diagonal element and ``SEG_MEAN`` runs
+``GMT(k)`` for the levels of the mean tree. ``SEG_EQUALIZE`` then walks the
+parts of the round plan. Each part is one group kind over its node set,
+ascending or descending:
 
-GMD starts in ``SEG_BIDIAG``, which alternates left groups on column k (the
-``C2R`` and ``R2Z`` of QRD, Q in lockstep and mirrored) with right groups on
-row k (``GROUP_RC2R`` and ``GROUP_RR2Z``, which rotate columns of V and P in
-lockstep, P not mirrored), with k and pair as loop counters. A
-``DEC_RANK`` decision then compares the smallest and largest diagonal
-element, and its answer either continues or restarts the job as sorted QRD
-with ``fallback`` set. ``SEG_MEAN`` runs ``GROUP_LOG`` on each diagonal
-element, a ``GROUP_SUM`` tree of pre-adds on the scalar file, ``GROUP_SCALE``
-for orders other than 2, 4 and 8, and ``GROUP_EXP``. ``SEG_EQUALIZE`` runs
-rounds of ``GROUP_EQUAL`` on node pairs of one parity, with ``round``
-counting the rounds, and a ``DEC_ROUND`` decision after each round plans the
-next one or ends the job (``done``).
+.. list-table::
+   :header-rows: 1
 
-EVD starts in ``SEG_TRIDIAG``, which applies two-sided groups
-(``GROUP_TC2R``, ``GROUP_TR2Z``) column by column. Each shifted QR
-iteration runs ``SEG_SHIFT`` (``GROUP_SHIFT`` subtracts mu from the diagonal
-of the window lo to hi), ``SEG_CHAIN`` (``GROUP_CHAIN``, R2Z on adjacent
-rows with their directions written to the direction store), ``SEG_REPLAY``
-(``GROUP_REPLAY``, the stored directions replayed on the columns) and
-``GROUP_UNSHIFT``. A ``DEC_WINDOW`` decision after each iteration returns
-the deflated window lo and hi, or ``done``, and a ``DEC_SHIFT`` decision
-gives the Wilkinson shift where the descriptor selects it. ``round`` counts
-the iterations up to the descriptor's cap.
+   * - Parts
+     - Groups
+     - Then
+   * - 0 to 7
+     - ``GMW``, ``EQA``, ``GMP(1)``, ``EQB``, ``GMP(2)``, ``EQC``,
+       ``GMP(4)``, ``EQT``
+     - ``SEG_ROUND`` (part 8)
+   * - 9 to 14
+     - ``EQY``, ``EQD``, ``EQE``, ``EQF``, ``EQR``, ``EQL``
+     - ``SEG_START`` (part 15)
+   * - 16 to 21
+     - ``EQA``, ``EQU0``, ``EQU1``, ``EQB``, ``EQC``, ``EQT``
+     - ``SEG_ROUND`` (part 22)
+
+The node groups run over K, ``EQU0`` and ``EQU1`` over K', a ``GMP`` level
+only while its distance is below N, and ``EQY`` over the even nodes in the
+first round and over K' later, up to node N - 2. A part with an empty set
+is skipped, so a pack can go from one part to the next inside a step.
+
+.. list-table:: Answers of ``um_gmd``
+   :header-rows: 1
+
+   * - Segment
+     - Answer
+     - Next
+   * - ``SEG_RANK``
+     - Rank passed
+     - ``SEG_LOG`` with K the odd nodes, K' empty and ``first`` set
+   * - ``SEG_RANK``
+     - ``fallback``
+     - Re-read phase, then sorted QRD from ``SEG_MAG``
+   * - ``SEG_ROUND``
+     - ``done``
+     - Reserve phase, with the answer's flags and ``iterations``
+   * - ``SEG_ROUND``
+     - K and targets
+     - Part 9
+   * - ``SEG_START``
+     - K
+     - K' takes the old K, ``first`` clears, part 16
+
+A GMD job whose screening found a zero line runs as sorted QRD from the
+start, with ``FLAG_RANK_FALLBACK`` added to its flags. The job keeps
+``MODE_GMD``, so the store unit writes P from the map. EVD has no sequence
+yet, and its group kinds and segments are reserved.
 
 Sequencer testbench
 -------------------
 
 The unit testbench (``dv/unit/um_seq``, run by ``make test``) connects the
-sequencer, the context memory, the pivot unit and both PE arrays, and stands
-in for the load and store units. It reads its matrices and the expected R
-and Q from ``dv/tests/cases/seq_qrd.hex``, and the expected sorted-QRD
-results of the same matrices from ``dv/tests/cases/seq_sqrd.hex``. Both are
-written by ``dv/unit/um_seq/make_cases.py`` from the reference model. For
+sequencer, the context memory, the pivot unit, ``um_gmd`` and both PE
+arrays, and stands in for the load and store units. It reads its matrices
+and the expected R and Q from ``dv/tests/cases/seq_qrd.hex``, the expected
+sorted-QRD results of the same matrices from ``dv/tests/cases/seq_sqrd.hex``,
+and GMD matrices of orders 2, 4 and 8 with their expected value memory, Q,
+P, rounds, flags and permutation from ``dv/tests/cases/seq_gmd.hex``. All
+three are written by ``dv/unit/um_seq/make_cases.py`` from the reference
+model. For
 every issued step it checks that each group is the next one of its
 context's sequence, that every operand of the group names the expected
 element of its own context (a step that used one bank for two groups would
@@ -724,6 +971,16 @@ model bit for bit, R must be zero below the diagonal in pivot order with a
 real non-negative diagonal, and Q times the value memory must match the
 input within 2^-9 of its largest part, a check that QRD jobs pass too.
 
+GMD jobs are checked through their results only, not group by group. The
+value memory, Q and P must match the model bit for bit, and the
+reservation must carry the model's flags, permutation and rounds. Of the
+five matrices of each order, one has a zero row and runs as sorted QRD from
+the start, and one has rank N - 1 and restarts as sorted QRD after a
+re-read, which the testbench answers with ``ST_OK`` and a new slot 60
+cycles after the request. A fallback job is checked group by group as
+sorted QRD from its first load, and its P memory is not compared, because
+the store unit builds P from the map.
+
 .. list-table::
    :header-rows: 1
 
@@ -734,15 +991,18 @@ input within 2^-9 of its largest part, a check that QRD jobs pass too.
        column, all zero), twice, with up to 32 contexts interleaved
    * - Sorted QRD
      - The mixed set as sorted QRD, then sorted and plain QRD alternating
+   * - GMD
+     - The GMD set twice, the second time shuffled and alternating with
+       QRD and sorted QRD
    * - 4x4 batch
      - 256 matrices started as fast as contexts free up, for the rate
    * - Abort
-     - The mixed set again, sorted and plain QRD alternating, with ring 2
-       aborting for 600 cycles
-   * - Aborts during pivot choices
-     - The mixed set of order 3 and up as sorted QRD, twice, with ring 2
-       aborting for one cycle whenever one of its contexts waits for a
-       choice, at most every 150 cycles
+     - The mixed set again, sorted and plain QRD alternating, with the GMD
+       set among them, and ring 2 aborting for 600 cycles
+   * - Aborts during decisions
+     - The mixed set of order 3 and up as sorted QRD and the GMD set, twice,
+       with ring 2 aborting for one cycle whenever one of its contexts waits
+       for a decision, at most every 150 cycles
    * - Reset
      - The mixed set again, with a reset after 300 cycles, a start presented
        during the reset and the whole set run after it

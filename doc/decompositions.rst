@@ -2,9 +2,11 @@ Sorted QRD, EVD and GMD
 =======================
 
 This chapter specifies the decompositions that reuse the QRD machinery of
-the compute core. The current release runs plain QRD only. A job of any
-other mode passes validation and then completes with ``ST_UNSUPPORTED``
-without touching memory.
+the compute core. This release runs sorted QRD, and GMD of orders 2, 4
+and 8. EVD and GMD of the other orders are specified here, and their
+reference models exist, but such a job passes validation and then completes
+with ``ST_UNSUPPORTED`` without touching memory. GMD of orders 3, 5, 6 and 7
+waits for the ``SCALE`` operation of the processing elements.
 
 Sorted QRD
 ----------
@@ -20,7 +22,7 @@ operations, so the bank rule of the compute core holds for every map.
 Groups
 ~~~~~~
 
-Sorted QRD uses the ``C2R`` and ``R2Z`` groups of QRD and five groups of its
+Sorted QRD uses the ``C2R`` and ``R2Z`` groups of QRD and six groups of its
 own. Each of the five is one group with one value PE per column it names, no
 basis PE, and no direction output that anything replays. Their results go
 to the right-basis memory P, which sorted QRD uses as scratch space, and to
@@ -110,76 +112,802 @@ diagonal elements wherever the pivot order places the dependent columns.
 EVD
 ---
 
-EVD computes C = U Lambda U^H of the Hermitian part of the input (the load
-unit mirrors the upper triangle and clears the imaginary part of the
-diagonal). Tridiagonal reduction applies two-sided C2R and R2Z groups and
-leaves a real symmetric tridiagonal T in the value memory, with U in L.
+EVD computes C = U Lambda U^H, where C is Hermitian, Lambda is real
+diagonal and U is unitary. The load unit first screens the input for
+asymmetry (``ST_NOT_HERMITIAN`` under ``TOL.HERM_SHIFT``, see the screening
+rules in ``doc/interface.rst``) and then writes the Hermitian part of the
+input into the value memory V, as the block-exponent normalization section
+of ``doc/arithmetic.rst`` defines it. C below is always that Hermitian part.
+The left-basis memory L starts as the identity and ends as U. A job runs a
+tridiagonal reduction, which leaves a real symmetric tridiagonal T in V, and
+then shifted QR iterations on an active window of T until every
+off-diagonal element has deflated or the iteration cap is reached.
 
-Shifted QR then runs on the active window [lo, hi]. One iteration subtracts
-the shift mu from the window's diagonal, runs a chain of R2Z groups on
-adjacent rows with their directions written to the direction store, replays
-the stored directions on the columns (RQ), and adds mu back. The shift is the
-Rayleigh quotient t_hh or, when the descriptor selects it, the Wilkinson
-shift (the eigenvalue of the trailing 2 x 2 block nearer to t_hh, from one
-``CVEC`` and pre-adds, with no divide).
+The groups of EVD follow a fixed order for every job of an order, except
+for the windows and the Wilkinson side, which ``um_evd`` chooses at
+decision points. Every group reads and writes
+each bank of V, L, the scalar file and the direction store at most once,
+and every group that touches two rows or two columns pairs opposite
+parities, so the bank rule of the compute core holds for every order from 2
+to 8.
 
-Deflation compares magnitudes. The off-diagonal element e_k between t_kk and
-t_(k+1)(k+1) deflates when
+Below, v_rc is element (r, c) of V, t_kk is the diagonal of T and e_k is
+the off-diagonal element at (k + 1, k) and (k, k + 1).
 
-  |e_k| <= 2^-d x (|t_kk| + |t_(k+1)(k+1)|)
+Tridiagonal reduction
+~~~~~~~~~~~~~~~~~~~~~
 
-with d from the tolerance register. Both diagonal magnitudes are used,
-because a signed sum of two negative or opposite eigenvalues would never let
-an already diagonal window deflate. A deflated element is set to zero and
-the window shrinks. The job ends when the window is empty, or when the
-iteration count reaches the descriptor's cap (1 to 64). A job that reaches
-its cap returns its last iterate with ``FLAG_ITER_CAP``. Eigenvalues are
-returned on the diagonal in the order the iteration leaves them, and the
-record's ``iterations`` field gives the count.
+Reduction step k, for k = 0 to N - 2, clears column k below row k + 1 with
+row groups on rows k + 1 to N - 1, and then applies the same rotations to
+the columns. The row groups are the ``C2R`` and ``R2Z`` groups of QRD column
+step k, on rows k + 1 to N - 1 instead of k to N - 1, and each writes its
+direction word to the direction store. The column groups have no vectoring
+operation. They replay the stored words on columns k + 1 to N - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Value PEs
+     - Basis PEs
+     - Operation
+   * - ``TC2R(r, k)``
+     - N - k
+     - N
+     - ``CVEC`` on (Re v_rk, Im v_rk), x_o to Re v_rk, Im v_rk cleared, the
+       word to direction entry r. ``CROTZ`` in lockstep on (Re v_rc, Im v_rc)
+       for c = k + 1 to N - 1, in place. The basis PEs rotate column r of L
+       with ``CROTZ``, mirrored.
+   * - ``TR2Z(s, t, k)``
+     - 2 (N - k) - 1
+     - 2N
+     - ``CVEC`` on (Re v_sk, Re v_tk), x_o to Re v_sk, v_tk cleared, the
+       word to direction entry 8 + t. ``CROTZ`` in lockstep on
+       (Re v_sc, Re v_tc) and (Im v_sc, Im v_tc) for c = k + 1 to N - 1,
+       x_o to row s and y_o to row t. The basis PEs rotate columns s and t
+       of L with ``CROTZ``, not mirrored.
+   * - ``CC2R(r, k)``
+     - N - k - 1, plus 1 for r = k + 1
+     - 0
+     - ``CROTZ`` replaying direction entry r, mirrored, on
+       (Re v_ir, Im v_ir) for i = k + 1 to N - 1, in place. For r = k + 1,
+       a ``COPY`` on (Re v_(k+1)k, zero) writes x_o to Re v_k(k+1) and zero
+       to Im v_k(k+1). For r > k + 1, v_kr is written as zero.
+   * - ``CR2Z(s, t, k)``
+     - 2 (N - k - 1)
+     - 0
+     - ``CROTZ`` replaying direction entry 8 + t, not mirrored, on
+       (Re v_is, Re v_it) and (Im v_is, Im v_it) for i = k + 1 to N - 1,
+       x_o to column s and y_o to column t.
+
+A group that replays a stored word is its own direction source, so its
+rotations need no lockstep partner. The mirror of ``CC2R`` undoes the phase
+that ``TC2R`` took off row r, because C' = G C G^H needs the conjugate
+rotation on the columns. ``CR2Z`` is not mirrored for the same reason that
+the left basis of an ``R2Z`` is not.
+
+Step k issues, in this order:
+
+1. ``TC2R(r, k)`` for r = k + 1 to N - 1.
+2. ``TR2Z(s, t, k)`` for the pairs of the R2Z tree of QRD over the row list
+   (k + 1, ..., N - 1), with parity(k + 1) in place of parity(k), so that
+   row k + 1 survives. Rounds and pairs are issued in the order of QRD.
+3. ``CC2R(r, k)`` for r = k + 1 to N - 1.
+4. ``CR2Z(s, t, k)`` for the same pairs in the same order.
+
+For N = 8 the pairs of step 0 are (2, 3), (5, 4), (6, 7), then (1, 2),
+(6, 5), then (1, 6), and those of step 1 are (2, 3), (5, 4), (6, 7), then
+(5, 6), then (2, 5). Step N - 2 has one row and no pairs, so it is
+``TC2R(N - 1, N - 2)`` and ``CC2R(N - 1, N - 2)``. For N = 2 the reduction
+is these two groups and nothing else.
+
+Column groups do not touch row k. In exact arithmetic the column
+operations turn row k into the conjugate of column k, which the row groups
+have already reduced to (e_k, 0, ..., 0), so ``CC2R`` writes that result
+directly: e_k into v_k(k+1) by the copy and zero elsewhere. Row k is never
+read again by the reduction.
+
+The imaginary part of a diagonal element is cleared by the last column
+group of step k that touches it, because only then is the element real in
+exact arithmetic: ``CR2Z(s, t, k)`` writes zero to Im v_tt, the last pair of
+the tree also writes zero to Im v_ss (s = k + 1), and in step N - 2
+``CC2R(N - 1, N - 2)`` writes zero to Im v_(N-1)(N-1). The rotation results
+for those parts are discarded. Element v_00 keeps the real value the load
+unit wrote.
+
+After the reduction, V holds T exactly: every element outside the three
+central diagonals is zero, the diagonal is real, and e_k is real and not
+negative, with the same word at (k + 1, k) and at (k, k + 1).
+
+The rotations of the reduction run ``CROTZ``. A ``CVEC`` of two zeros emits
+the word 0x0FFFFF, a rotation by -99.88 degrees, and a ``CROT`` with that
+word would turn two diagonal elements of a block-diagonal input into a full
+2 x 2 block. ``CROTZ`` passes its operands instead, so a diagonal input
+leaves the reduction unchanged with U equal to the identity.
+
+An order-8 reduction has 98 groups. Its step 0 keeps 13 words in the
+direction store at once, in entries 1 to 7 and 10 to 15.
+
+Shifted QR iteration
+~~~~~~~~~~~~~~~~~~~~
+
+One iteration works on the window [lo, hi] (hi > lo) that the last
+decision returned, and on the real parts of V only. The imaginary parts of
+T stay zero. With the shift mu it computes T - mu I = Q R on the window by
+Givens rotations, then R Q + mu I, and U Q. Scalar entries 16 to 19 hold mu
+and the terms of the Wilkinson shift. Direction entry i holds the word of
+the rotation on rows i and i + 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Value PEs
+     - Basis PEs
+     - Operation
+   * - ``MU(h)``
+     - 1
+     - 0
+     - ``COPY`` on (Re v_hh, zero), x_o to scalar entry 16 (mu)
+   * - ``WMID(h)``
+     - 1
+     - 0
+     - ``PRE`` with halving on (Re v_(h-1)(h-1), Re v_hh), x_o
+       (the midpoint m) to entry 17 and y_o (delta) to entry 18
+   * - ``WRAD(h)``
+     - 1
+     - 0
+     - ``CVEC`` on (entry 18, Re v_h(h-1)), x_o (the radius r) to entry 19
+   * - ``WPICK(h, u)``
+     - 1
+     - 0
+     - ``PRE`` without halving on (entry 17, entry 19), x_o (m + r) to
+       entry 16 if u = 1, else y_o (m - r)
+   * - ``SHIFT(a, b)``
+     - b - a + 1
+     - 0
+     - ``PRE`` on (Re v_ii, entry 16) for i = a to b, y_o to Re v_ii
+   * - ``CHAIN(i)``
+     - 2, or 3 if i + 2 <= hi
+     - 2N
+     - ``CVEC`` on (Re v_ii, Re v_(i+1)i), x_o to Re v_ii, zero to
+       Re v_(i+1)i, the word to direction entry i. ``CROT`` in lockstep on
+       (Re v_i(i+1), Re v_(i+1)(i+1)), x_o to Re v_i(i+1) and y_o to
+       Re v_(i+1)(i+1). If i + 2 <= hi, ``CROT`` on (zero, Re v_(i+1)(i+2)),
+       y_o to Re v_(i+1)(i+2) and x_o discarded. The basis PEs rotate columns
+       i and i + 1 of L, not mirrored.
+   * - ``REPLAY(i)``
+     - 2
+     - 0
+     - ``CROT`` replaying direction entry i, not mirrored, on
+       (Re v_ii, Re v_i(i+1)), x_o to Re v_ii and y_o discarded, and on
+       (zero, Re v_(i+1)(i+1)), x_o to Re v_(i+1)i and Re v_i(i+1), y_o to
+       Re v_(i+1)(i+1)
+   * - ``UNSHIFT(a, b)``
+     - b - a + 1
+     - 0
+     - ``PRE`` on (Re v_ii, entry 16) for i = a to b, x_o to Re v_ii
+   * - ``DEFL(k)``
+     - 0
+     - 0
+     - Zero to v_(k+1)k and v_k(k+1), both parts
+
+An iteration issues, in this order:
+
+1. The shift: ``MU(hi)`` for the Rayleigh quotient (``shift_sel`` 0), or
+   ``WMID(hi)``, ``WRAD(hi)`` and ``WPICK(hi, u)`` for the Wilkinson shift
+   (``shift_sel`` 1), with u from the decision.
+2. ``SHIFT`` over the window.
+3. ``CHAIN(lo)``, then ``CHAIN(i)`` and ``REPLAY(i - 1)`` for i = lo + 1 to
+   hi - 1, then ``REPLAY(hi - 1)``.
+4. ``UNSHIFT`` over the window.
+5. The window decision.
+
+``SHIFT`` and ``UNSHIFT`` cover the window in one group for N up to 4. For
+N from 5 to 8, diagonal elements i and i + 4 share a bank, so a window of
+more than four elements takes two groups, (lo, lo + 3) and then
+(lo + 4, hi).
+
+The chain is the QR decomposition of the shifted window. ``CHAIN(i)``
+nulls the lower element of column i against the diagonal, which is the
+``R2Z`` of QRD restricted to the three nonzero columns of a tridiagonal
+row. The fill-in at (i, i + 2) is not kept, because the replay never needs
+it. ``REPLAY(i)`` applies the rotation of ``CHAIN(i)`` to columns i and
+i + 1, which is the R Q product in the order lo to hi - 1. It computes only
+the diagonal and the lower element, writes e_i to both off-diagonal
+positions, and discards the upper results. ``REPLAY(i - 1)`` comes after
+``CHAIN(i)`` because it needs r_ii, the diagonal element that ``CHAIN(i)``
+leaves. A replay and the chain group two rows further down touch different
+elements, so the packer can put them in one step. L takes the
+rotation of every ``CHAIN`` in lockstep, which gives U Q.
+
+The Rayleigh shift is mu = t_hh, with h = hi. The Wilkinson shift is the
+eigenvalue of the trailing block [[a, b], [b, c]] (a = t_(h-1)(h-1),
+b = e_(h-1), c = t_hh) nearer to c. With m = (a + c) / 2,
+delta = (a - c) / 2 and r = sqrt(delta^2 + b^2), the eigenvalues are
+m + r and m - r, and the nearer one is m + r when a < c and m - r
+otherwise. ``WRAD`` gives r, because a ``CVEC`` returns the magnitude
+whatever the signs of its operands. ``um_evd`` takes the side u from its
+own copies of a and c (u = 1 when a < c as signed values), so no PE needs
+a sign test and nothing is divided.
+
+Deflation and the window
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``um_evd`` keeps its own copy of the real parts of v_ii and v_(k+1)k of each
+EVD context. It updates the copy from every value write of the context on
+the writeback data bus, load steps included, so the copy equals V when a
+marked step has written back.
+
+At each window decision, every off-diagonal element e_k that is not zero is
+tested against its diagonal neighbours a = t_kk and b = t_(k+1)(k+1). The
+element deflates when::
+
+  |e_k| <= 2^-d x (|a| + |b|)
+
+with d = ``TOL.DEFL_SHIFT``. Magnitudes are used because a signed sum of
+two eigenvalues of opposite sign, or of two negative ones, would never let
+an already diagonal window deflate. The test is computed exactly as
+follows, with no divider. Let x_a, x_b and x_e be the biased exponents of
+a, b and e_k, M_a, M_b and M_e their 19-bit significands (zero for a zero
+word), and E = max(x_a, x_b). The sum S is
+(M_a >> (E - x_a)) + (M_b >> (E - x_b)), where a zero operand adds zero,
+so the smaller magnitude is truncated to the grid of the larger. With
+g = x_e + d - E:
+
+- if a and b are both zero, e_k does not deflate;
+- if g < 0, it deflates;
+- if g = 0, it deflates when M_e <= S;
+- if g = 1, it deflates when 2 M_e <= S;
+- if g > 1, it does not deflate.
+
+The truncation makes the test slightly strict, never loose.
+
+The deflation mask is the set of the elements that pass. The window then
+becomes the bottom-most unreduced block, that is the block of consecutive
+surviving elements (not zero and not in the mask) with the highest index:
+hi is one more than the highest surviving k, and lo is the lowest index
+from which every element up to hi - 1 survives. A block that splits off
+above it waits until everything below it has deflated, so an inner
+deflation is handled like one at the bottom, and the window always lies
+below any pending block. If no element survives, the window is empty.
+
+After the answer, the sequencer issues ``DEFL(k)`` for every k in the mask,
+in increasing order, so a deflated element is zero in V and in the copy of
+``um_evd``. The job ends after these groups when the window is empty. Otherwise, if the job has
+run as many iterations as its ``iter_cap`` (1 to 64), it ends there too,
+with ``FLAG_ITER_CAP``, and returns its last iterate, whose undeflated
+off-diagonal elements stay in V. Otherwise the next iteration starts on the
+new window. The record's ``iterations`` field is the number of iterations
+run, zero when the reduction already leaves a diagonal T, and equal to
+``iter_cap`` when the flag is set.
+
+Decision points
+~~~~~~~~~~~~~~~
+
+EVD has one decision point, ``DEC_WINDOW``. The first comes after the
+reduction, with ``CC2R(N - 1, N - 2)`` in the marked step, and then one
+follows each iteration, with the last ``UNSHIFT`` group in the marked step.
+``um_evd`` evaluates the tests when the marked step has written back and
+answers with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Content
+   * - ``payload`` bits 2:0 and 5:3
+     - lo and hi of the new window, zero when the job ends
+   * - ``payload`` bits 12:6
+     - The deflation mask, bit 6 + k for e_k
+   * - ``payload`` bit 13
+     - u, the Wilkinson side for the new window (the sequencer ignores it
+       for the Rayleigh shift)
+   * - ``done``
+     - The window is empty or the cap is reached
+   * - ``flags``, ``iterations``
+     - ``FLAG_ITER_CAP`` when the cap ended the job, and the count so far
+
+The iteration count is the generator's ``round``, and ``um_evd`` compares
+it with the job's ``iter_cap``. The Wilkinson side comes with the window, so
+``DEC_SHIFT`` is not used.
+
+Results
+~~~~~~~
+
+The eigenvalues are the diagonal of V, in the order the iteration leaves
+them, which is not sorted. The store unit writes V, scaled by S, as the
+first matrix of the output region and U from L as the second, both in the
+layout of ``doc/interface.rst``. V is real and symmetric. Outside its
+diagonal it is zero, except for the undeflated elements of a job that
+reached its cap.
+
+Special inputs need no special case:
+
+- A diagonal input, negative definite ones such as diag(-1, -2) included,
+  leaves the reduction unchanged, because every vectoring there sees two
+  zeros and ``CROTZ`` passes its operands. Every e_k is then zero, the first
+  decision ends the job with zero iterations and U is the identity, for any
+  cap.
+- Indefinite and negative-definite inputs deflate like positive ones,
+  because the test uses magnitudes.
+- The null eigenvalues of a rank-deficient covariance come out as values
+  near the rounding level of the largest element, of either sign.
+- The all-zero matrix gives T = 0 and ends at the first decision with zero
+  iterations, U the identity and ``FLAG_ZERO_LINE`` from the load unit.
+- Repeated eigenvalues split T into blocks in exact arithmetic, so the
+  reduction leaves some off-diagonal elements at rounding level, and these
+  deflate at the first decision.
+
+The Rayleigh shift can stall when the eigenvalues of the window lie
+symmetrically about t_hh, so that T - mu I has pairs of eigenvalues of
+equal magnitude. A block-diagonal input made of two equal 4 x 4
+tridiagonal Toeplitz blocks does this and runs to its cap of 64 with
+``FLAG_ITER_CAP``, while the Wilkinson shift finishes it in 12 iterations.
+Software that cannot rule out such inputs should select the Wilkinson
+shift.
+
+Accuracy and schedule
+~~~~~~~~~~~~~~~~~~~~~
+
+The EVD accuracy study (``dv/model/studies/evd_accuracy.py``, described in
+``dv/model/studies/README.rst``) runs this specification on the bit-exact
+model. On the covariances C = H H^H of the 300 Gaussian 8 x 8 channels of
+the requirements (H of condition 1,000 at most), every matrix meets the
+reconstruction and unitarity bounds of 2^-12 with either shift. The
+largest errors are 2^-15.75 in reconstruction and 2^-15.98 in unitarity
+with the Rayleigh shift, and 2^-16.05 and 2^-16.38 with the Wilkinson
+shift, and no eigenvalue differs from SciPy's by more than 2^-16.07 of the
+largest one. The Rayleigh shift takes 11 to 19 iterations (mean 13.6) and
+the Wilkinson shift 9 to 15 (mean 11.1).
+
+An order-8 reduction packs into 74 compute steps with a dependency depth of
+42 T. A whole order-8 job takes 226 compute steps and 176 T on average with
+the Rayleigh shift, and 220 steps and 173 T with the Wilkinson shift, about
+6,000 cycles for one job alone.
 
 GMD
 ---
 
 GMD computes H = Q R P^H, where R is upper triangular and every diagonal
-element equals r, the geometric mean of the singular values.
+element equals r, the geometric mean of the singular values of H. R is left
+in the value memory, Q in the left-basis memory L and P in the right-basis
+memory P. A job runs the bidiagonalization, the rank test, the geometric
+mean with the first prefix sums, and then equalization rounds until the
+diagonal is equal. Every group reads and writes each bank of the value,
+basis and scalar memories at most once, and every value operation that
+touches two rows or two columns pairs opposite parities, so the bank rule of
+the compute core holds.
 
-Bidiagonalization alternates left groups on column k (Q in lockstep,
-mirrored as in QRD) and right groups on row k, and leaves a real
-non-negative bidiagonal B. A right group rotates columns of the value
-matrix, and P receives the same column rotation without mirroring, so that
-P holds P and not its conjugate. Then r = exp((1/N) sum ln b_kk): ``HLOG``
-of each diagonal element, a sum tree of ``PRE`` operations, a scaling by
-the constant 1/N, and ``HEXP``. For N = 2, 4 and 8 the scaling is the
-halving of the sum tree. For the other orders it needs a scaling operation
-that reuses the gain multiplier with a constant chosen by N, which is added
-to the PE together with GMD.
+Bidiagonalization
+~~~~~~~~~~~~~~~~~
 
-Equalization works on adjacent pairs so R stays upper triangular. With
-l_i = ln(d_i / r) and the prefix sums S_k = l_0 + ... + l_(k-1)
-(S_0 = S_N = 0), an operation on the pair (k - 1, k) changes only S_k and
-can move it anywhere in the interval set by the block's two singular values.
-A round takes the nodes of one parity, moves each S_k to the point of its
-interval nearest zero, and skips nodes already at zero. The job ends when
-every S_k is zero within tolerance, or after 2N rounds with
-``FLAG_ROUND_CAP``. Odd N needs no special case, because the nodes and not
-the diagonal elements are paired.
+The left groups are the ``C2R`` and ``R2Z`` groups of QRD, with Q in L as in
+QRD. The right groups work on row k and rotate columns. P takes the same
+column rotation, not mirrored, because a column operation A G on the value
+matrix needs P G to keep H = Q A P^H.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Value PEs
+     - Basis PEs
+   * - ``RC2R(k, c)``
+     - ``CVEC`` on (Re a_kc, Im a_kc), x_o to Re a_kc and Im a_kc cleared.
+       ``CROT`` in lockstep on (Re a_rc, Im a_rc) for r = k + 1 to N - 1,
+       written in place. N - k PEs.
+     - Column c of P, (Re p_ic, Im p_ic) for i = 0 to N - 1, not mirrored
+   * - ``RR2Z(k, s, t)``
+     - ``CVEC`` on (Re a_ks, Re a_kt), x_o to Re a_ks and all of a_kt
+       cleared. Two ``CROT`` per row r = k + 1 to N - 1, on
+       (Re a_rs, Re a_rt) and (Im a_rs, Im a_rt), x_o to column s and y_o to
+       column t. 2 (N - k) - 3 PEs.
+     - Columns s and t of P, (Re p_is, Re p_it) and (Im p_is, Im p_it) for
+       i = 0 to N - 1, not mirrored
+
+The sequence of order N is, for k = 0 to N - 1:
+
+1. Left step k, which is column step k of QRD: ``C2R(r, k)`` for r = k to
+   N - 1, then the R2Z tree over the rows k to N - 1.
+2. If k is at most N - 2, right step k: ``RC2R(k, c)`` for c = k + 1 to
+   N - 1 in that order, then the R2Z tree of QRD built over the column list
+   (k + 1, ..., N - 1) with k + 1 in place of k. Each pair (s, t) of the
+   tree runs ``RR2Z(k, s, t)``, and column k + 1 survives.
+
+For N = 8 the first right step runs ``RC2R(0, 1)`` to ``RC2R(0, 7)``, then
+``RR2Z(0, 2, 3)``, ``RR2Z(0, 5, 4)``, ``RR2Z(0, 6, 7)``, then
+``RR2Z(0, 1, 2)``, ``RR2Z(0, 6, 5)``, then ``RR2Z(0, 1, 6)``. An order-8
+bidiagonalization has 113 groups in 85 steps and 46 T of dependency depth.
+
+The result is a real non-negative upper bidiagonal B in the value memory.
+Its imaginary parts and all elements off the two diagonals are exactly zero.
+The group that writes b_kk for the last time, that is the last ``R2Z`` of
+left step k (the group of the tree's last round) or ``C2R(N - 1, N - 1)``,
+also writes its x_o to scalar entry G_k.
+
+Scalar entries
+~~~~~~~~~~~~~~
+
+With u_i = ln b_ii, the mean m = (u_0 + ... + u_(N-1)) / N and
+l_i = u_i - m = ln(b_ii / r), the prefix sums are
+S_k = l_0 + ... + l_(k-1), with S_0 = S_N = 0. Equalization works on the
+nodes k = 1 to N - 1. The PEs keep V_k = m - S_k and Y_k = 2m - S_k in the
+scalar file, where V_0 = m and Y_0 = 2m. The value r = exp(m) itself
+appears only as t0 of node 1. The PEs form every sum, and ``um_gmd`` only
+compares snooped values, apart from the one subtraction of its tolerance
+test (see Round plan).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Name
+     - Use
+   * - 0
+     - m
+     - Mean of the logs, written by the last level of the mean tree
+   * - k = 1 to 7
+     - V_k
+     - Also the first two levels of the mean tree, and T2 of even nodes
+   * - 8
+     - Y_0
+     - Also G_7
+   * - 8 + k, k = 1 to 7
+     - Y_k
+     - Also G_(k-1), and T4 of node k
+   * - 16 to 31
+     - node entries
+     - T0, T1, T3 and T2 of odd nodes, as in the table below
+
+G_i is entry 8 + ((i + 1) mod 8). It holds b_ii and then u_i, and it is
+dead once ``GMW`` has read it. The five working entries of node k are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Node k
+     - T0
+     - T1
+     - T2
+     - T3
+     - T4
+   * - 1
+     - 19
+     - 20
+     - 31
+     - 21
+     - 9
+   * - 2
+     - 19
+     - 20
+     - 2
+     - 21
+     - 10
+   * - 3
+     - 22
+     - 23
+     - 25
+     - 24
+     - 11
+   * - 4
+     - 22
+     - 23
+     - 4
+     - 24
+     - 12
+   * - 5
+     - 16
+     - 17
+     - 30
+     - 18
+     - 13
+   * - 6
+     - 16
+     - 17
+     - 6
+     - 18
+     - 14
+   * - 7
+     - 27
+     - 28
+     - 26
+     - 29
+     - 15
+
+Nodes k and k + 1 that share entries never run in the same round. T2 of an
+even node is V_k, which is free while node k is worked on, because V_k is
+rewritten by the node's own update before anything reads it again. T4 is
+Y_k, which is free from the time node k + 1 has read it.
+
+Rank test
+~~~~~~~~~
+
+After the last G write, ``um_gmd`` holds the N diagonal elements from
+their G writes. Let b_max and b_min be the largest and the smallest of them,
+compared as unsigned 26-bit integers of exponent and fraction. B is rank
+deficient when b_min is zero, or when (e_min + p, f_min) is less than
+(e_max, f_max) as a pair of integers, which is exactly b_min < 2^-p b_max.
+The exponent p is ``TOL.RANK_SHIFT``. A rank-deficient job restarts as
+sorted QRD (see Fallback below). Otherwise the context goes on with the
+geometric mean.
+
+Geometric mean and first sums
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Operations
+   * - ``HLOG(i)``
+     - ``HLOG`` on G_i, z_o to G_i
+   * - ``GMT(l)``
+     - Level l of the mean tree, one PE per node of the level
+   * - ``GMW``
+     - ``PRE`` on (m, G_i) for i = 0 to N - 2, y_o to V_(i+1). ``PRE`` on
+       (m, m), x_o to Y_0. N PEs.
+   * - ``GMP(d)``
+     - ``PRE`` on (V_i, V_(i-d)) for i = d to N - 1, x_o to V_i, with V_0
+       read from entry 0
+
+The mean tree has L = ceil(log2 N) levels over 2^L leaves. Leaf i is G_i for
+i below N and absent otherwise. Node j of level l joins nodes 2j and 2j + 1
+of level l - 1. A node with both children absent is absent. Any other node
+is a ``PRE`` with halving of its two children, an absent child read as the
+constant zero, except at level L when N is not a power of two, where the
+node is a ``SCALE``. Level 1 writes node j to entry 1 + j, level 2 to entry
+5 + j, and level L writes m to entry 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - L
+     - Last level
+   * - 2, 4, 8
+     - 1, 2, 3
+     - ``PRE`` with halving, so the sum is halved L times
+   * - 3
+     - 2
+     - ``SCALE`` with 2/3
+   * - 5
+     - 3
+     - ``SCALE`` with 4/5
+   * - 6
+     - 3
+     - ``SCALE`` with 2/3
+   * - 7
+     - 3
+     - ``SCALE`` with 4/7
+
+A halved leaf paired with an absent one is exact, so the padding costs
+nothing. ``GMW`` forms m - u_i and ``GMP`` runs a prefix sum over the list
+(m, m - u_0, ..., m - u_(N-2)) in place, with d = 1, 2, 4 while d < N, which
+leaves V_k = m - S_k in entry k.
+
+Equalization
+~~~~~~~~~~~~
+
+Node k stands for the pair of rows and columns (k - 1, k) and its block
+[[a, b], [0, c]] with a = a_(k-1)(k-1), b = a_(k-1)k and c = a_kk, all real.
+An operation on node k keeps a c, so it changes S_k alone, and it can move
+the block's first diagonal element to any t between the block's singular
+values s2 and s1. The value t0 = exp(V_(k-1)) = r exp(-S_(k-1)) is the
+diagonal element that makes S_k zero. The target t is the point of
+[s2, s1] nearest to t0, which moves S_k to the point of its interval
+nearest to zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Operations of node k
+   * - ``EQA(k)``
+     - ``PRE`` on (Re a, Re c), x_o to T0 (a + c), y_o to T1 (a - c)
+   * - ``EQB(k)``
+     - ``CVEC`` on (T0, Re b), x_o to T0 (2 Q) and z_o to T2 (g).
+       ``CVEC`` on (T1, Re b), x_o to T1 (2 R) and z_o to T3 (h).
+   * - ``EQC(k)``
+     - ``PRE`` with halving on (T0, T1), x_o to T0 (s1) and y_o to T1 (s2).
+       ``PRE`` with halving on (T2, T3), x_o to T2 (w).
+   * - ``EQT(k)``
+     - ``HEXP`` on V_(k-1), or on m for k = 1, x_o to T4 (t0)
+   * - ``EQD(k)``
+     - ``PRE`` on (t, T1), x_o to T0 and y_o to T1. ``PRE`` on (T0, t),
+       x_o to T3 and y_o to T4. t is the entry that ``um_gmd`` chose
+       (T0, T1 or T4), and both PEs read their operands before any write.
+   * - ``EQE(k)``
+     - ``HGM`` on (T0, T1), x_o to T0 (alpha). ``HGM`` on (T3, T4), x_o to
+       T3 (beta).
+   * - ``EQF(k)``
+     - ``CROTA`` on (T0, T3) by the angle T2, x_o to T0 and y_o to T3
+   * - ``EQR(k)``
+     - ``CVEC`` on (T0, T3), results not written. ``CROT`` in lockstep on
+       (Re a_i(k-1), Re a_ik) for i = 0 to k, x_o to column k - 1 and y_o
+       to column k. Basis PEs rotate columns k - 1 and k of P as in
+       ``RR2Z``, not mirrored.
+   * - ``EQL(k)``
+     - ``CVEC`` on (Re a_(k-1)(k-1), Re a_k(k-1)), x_o to Re a_(k-1)(k-1)
+       and to V_k, all of a_k(k-1) cleared. ``CROT`` in lockstep on
+       (Re a_(k-1)c, Re a_kc) for c = k to N - 1. Basis PEs rotate columns
+       k - 1 and k of L as in ``R2Z``, not mirrored.
+   * - ``EQU0(k)``
+     - ``HLOG`` on V_k, z_o to V_k
+   * - ``EQU1(k)``
+     - ``PRE`` on (Y_(k-1), V_k), y_o to V_k
+   * - ``EQY(K)``
+     - ``PRE`` on (m, V_j), x_o to Y_j, for every node j of the set K up
+       to N - 2
+
+``EQA`` to ``EQC`` form the SVD of the block. With g = atan2(b, a + c) and
+h the angle of (a - c, b), s1 = Q + R and s2 = Q - R are its singular values
+and w = (g + h) / 2 is the angle of its first right singular vector.
+``EQD`` and ``EQE`` give alpha = sqrt(t^2 - s2^2) and
+beta = sqrt(s1^2 - t^2), and ``EQF`` turns (alpha, beta) by w into a vector
+v whose image under the block has t times its length. The vectoring of ``EQR`` rotates v onto the
+x axis, so its lockstep rotations make column k - 1 equal to
+the image of v divided by the length of v, and ``EQL`` then leaves (t, 0) in column k - 1 and
+a c / t at (k, k). ``EQU0`` and ``EQU1`` update the node afterwards:
+V_k = Y_(k-1) - ln t, where t is the value that ``EQL`` actually wrote.
+``EQY`` then gives Y_k = V_k + m.
+
+B is real, and every equalization rotation is real, so the imaginary parts
+of the value memory stay zero. The value PEs therefore work on real parts
+only, and R is returned real.
+
+Round plan
+~~~~~~~~~~
+
+Node k is within tolerance when the magnitude of S_k is below 2^-13. ``um_gmd`` tests this on its
+own copies of m and V_k: both are converted like the ``HEXP`` argument to
+32-bit fixed point with 22 fraction bits, and the node is within tolerance
+when the magnitude of their difference is below 2^9. It takes m from the
+write of the last ``GMT`` level, and V_k only from the writes of ``GMP`` and
+``EQU1``. V_k entries also receive other values (T2 of even nodes, the copy
+from ``EQL`` and the log from ``EQU0``), which ``um_gmd`` ignores.
+
+Round 1 takes every odd node. Later rounds alternate in parity, and each
+takes the nodes of its parity that are not within tolerance, its active set
+K. K' is the active set of the round before. A round counts when its active
+set is not empty. A round with an empty active set still updates K' and
+makes its decision, and the next round has the other parity.
+
+A round after the first runs, in this order:
+
+1. Start decision: K is formed from the V_k of the round's parity, which
+   were last written two rounds earlier.
+2. ``EQA(k)`` for k in K ascending, ``EQU0(j)`` for j in K' ascending,
+   ``EQU1(j)`` for j in K' descending, ``EQB(k)`` for k in K descending,
+   ``EQC(k)`` and then ``EQT(k)`` for k in K ascending.
+3. Round decision (below).
+4. ``EQY(K')``, then ``EQD(k)`` descending, ``EQE(k)`` ascending,
+   ``EQF(k)`` descending, ``EQR(k)`` ascending and ``EQL(k)`` descending,
+   each for k in K.
+
+Round 1 follows the mean tree directly. Its groups are ``GMW``, ``EQA``,
+``GMP(1)``, ``EQB``, ``GMP(2)``, ``EQC``, ``GMP(4)``, ``EQT``, in that
+order, where each ``EQ`` entry stands for the groups of every odd node in
+the directions of step 2, and a ``GMP`` level that N does not need is left
+out. Then come the round decision and step 4 with ``EQY`` of every even node
+in place of ``EQY(K')``.
+
+The directions alternate so that the last group of one level and the first
+group of the next always touch the same entries. The pack stage can then
+never put a group into a step of the level before it, where the step would
+wait for the later group and delay the whole level by T.
+
+Decision points
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decision
+     - Waits for
+     - Outcome
+   * - Rank
+     - The writes of G_0 to G_(N-1) by the bidiagonalization
+     - Fallback to sorted QRD, or the geometric mean
+   * - Start (every round after the first)
+     - Nothing, its V_k are older than the round before
+     - The active set K
+   * - Round
+     - The writes of s1, s2 and t0 of every node in K by ``EQC`` and
+       ``EQT``, and of V_j of every j in K' by ``EQU1`` (round 1: every
+       V_k by ``GMP``)
+     - End of the job, or the target of every node in K
+
+At the round decision ``um_gmd`` decides in this order:
+
+1. If every node 1 to N - 1 is within tolerance, the job ends.
+2. If 2N rounds have counted, the job ends with ``FLAG_ROUND_CAP``.
+3. Otherwise the target of each node k in K is s1 if t0 > s1, s2 if
+   t0 < s2, and t0 otherwise. The comparisons are on signed values (s2 can
+   be zero or, by rounding, slightly negative), and positive words compare
+   as unsigned integers of exponent and fraction. ``EQD(k)`` then reads the
+   chosen entry as t.
+
+When the job ends at a round decision, the results of that round's ``EQA``
+to ``EQT`` are not used. The ``iterations`` field of the record holds the
+number of rounds that counted.
+
+For odd N, an odd round leaves the last diagonal element alone and an even
+round leaves the first one alone. Neither needs a special case, because
+rounds work on nodes and not on diagonal elements.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Contents
+   * - R (value memory)
+     - Real upper triangular with a positive diagonal. The lower triangle
+       and the imaginary parts are exactly zero. A job that ends without
+       the cap has every S_k below 2^-13 in magnitude, so each diagonal element
+       is within about 2^-12 of r, apart from the rounding of the sums and
+       the drift of the diagonal's product described below.
+   * - Q (L)
+     - Unitary
+   * - P (P)
+     - Unitary, with H = Q R P^H
+   * - Record
+     - ``iterations`` = rounds, ``perm`` = 0, ``FLAG_ROUND_CAP`` if the cap
+       ended the job
+
+Fallback
+~~~~~~~~
 
 A zero row or column found by the load unit sends a GMD job straight to
-sorted QRD. A bidiagonal whose smallest diagonal element is below 2^-p times
-its largest (p from the tolerance register) restarts the job once as sorted
-QRD on its re-read input, keeping its context. Either way the job returns Q,
-R and the permutation matrix P with ``FLAG_RANK_FALLBACK`` (or
-``FLAG_ZERO_LINE``), still satisfying H = Q R P^H.
+sorted QRD with ``FLAG_ZERO_LINE``. A job that fails the rank test restarts
+once as sorted QRD on its re-read input, keeping its context, with
+``FLAG_RANK_FALLBACK``. Either way the job returns Q, R with its columns in
+pivot order and the permutation matrix P (element (m[j], j) is one), so
+that H = Q R P^H still holds, with the ``perm`` field of sorted QRD and zero
+``iterations``.
+
+Accuracy and schedule
+~~~~~~~~~~~~~~~~~~~~~
+
+The GMD accuracy study (``make gmd-study``, described in
+``dv/model/studies/README.rst``) runs this specification on the bit-exact
+model. On the 300 Gaussian 8 x 8 matrices of the requirements every matrix
+meets the diagonal, reconstruction and unitarity bounds, with a diagonal
+error of 2^-13.44 at most. An order-8 job of R rounds has a dependency depth
+of 54 + 8R T, and the study measures about 175 compute steps for three
+rounds and 192 for four.
+
+Every pair operation changes the product a c by the rounding of its
+rotations, about 2^-19 t / s2 relative, and this drift ends up in the last
+diagonal element, which no node controls. Matrices of condition 1,000 with
+seven equal singular values move one small element down the whole diagonal,
+and 11 of 20 of them miss 2^-11 (by up to 2^-10.15) for this reason.
 
 Rate measurement
 ----------------
 
-A sustained rate is the interval from the first to the last completion
-record of a batch divided by the batch size minus one, with the memory model
-at 100 cycles of read and write latency. This is how the 4x4 QRD target is
-measured, and the rate test also prints the interval from the first doorbell
-write to the last record divided by the batch size, which includes the time
-to fill the contexts.
+Rates are measured with the memory model at 100 cycles of read and write
+latency. It answers each burst 100 cycles after the AR handshake or the last
+W handshake, and later only while its channel is busy with other answers.
+The time of a completion record is the B handshake of the record burst that
+carries it.
+
+The 4x4 QRD rate is sustained over the middle of a 256-job batch on one
+ring. It is the time between the records of jobs 64 and 192 divided by 128,
+so the window covers four full turns of the 32 contexts and leaves out the
+turns in which the contexts fill and drain. The target is at most 12 cycles
+per matrix with binary32 Q and R. The rate test also prints the time from
+the B handshake of the doorbell write to the last record divided by 256,
+which includes the fill and the drain, and has no target.
+
+The record path is measured alone with a batch of 512 jobs on one ring that
+validation rejects for their order, so that only descriptors and records
+move. The time between the records of jobs 64 and 448, divided by 384, must
+be at most 12 cycles per record, so that the records of one ring can keep up
+with the 4x4 QRD rate at 100 cycles of write latency.
 
 For order-8 GMD the fill time matters, because a slot of 546 jobs is only
 about nine waves of 64. Measuring from the first record would leave out the

@@ -32,8 +32,11 @@ specification. The last column names a test or run only once it exists.
        43 jobs in flight) and ``tests/test_abort.test_abort_mid_traffic``,
        with the bench's ID-reuse check in every test. ``make formal`` proves
        that the allocator never holds an ID or quarter twice. The re-read
-       cases (abort and SLVERR during a GMD re-read, no context freed with a
-       re-read pending) are not yet covered, because GMD is not built.
+       cases are covered by ``tests/test_gmd.test_reread_abort`` and
+       ``tests/test_gmd.test_reread_error`` and by ``unit/um_ld``
+       (``test_reread_errors``, ``test_reread_with_staging_full``), with
+       the assertions ``ld_reread_not_freed`` and ``ld_reread_not_claimed``.
+       The re-read rule is not proved.
    * - R2
      - Reset in mid-traffic with a write burst half sent and reads
        outstanding. The subordinate takes the next job's W beats as the rest
@@ -60,10 +63,15 @@ specification. The last column names a test or run only once it exists.
        completion rings are full take every entry, and the other two rings
        stall.
      - major
-     - Quotas are reservations. A quota write that would make the four sum
-       to more than the 128 entries of the job table is refused and flagged.
+     - A nonzero quota reserves that many entries for its ring and caps the
+       ring there, and quota 0 shares the free entries. A quota write that
+       would make the four sum to more than the 128 entries of the job
+       table is refused and flagged, and a lowered quota stops the ring's
+       fetching until it holds fewer entries.
      - ``tests/test_flow.test_full_completion_rings``,
-       ``tests/test_regs.test_quota`` and ``unit/um_regs``
+       ``tests/test_regs.test_quota``, ``tests/test_host.test_quota_under_traffic``,
+       ``unit/um_regs`` and ``unit/um_jobq`` (assertion
+       ``held_within_quota``)
    * - R5
      - A job fails its input read and waits behind a long EVD job. A ring
        abort then reports it as aborted, so the record and the counters
@@ -102,8 +110,11 @@ specification. The last column names a test or run only once it exists.
        the next step. Sorted QRD pivots through a column map without moving
        data, and the store unit applies the map.
      - ``unit/um_seq`` (every operand of every step checked against its element and
-       bank) and the bank assertions of ``um_ctx``. Sorted QRD of order 5 to
-       8 is not yet covered, because it is not built.
+       bank) and the bank assertions of ``um_ctx``, ``unit/um_seq_pack``
+       (random column maps of every order, no bank used twice in a step),
+       and ``tests/test_sqrd`` (sorted QRD of every order 2 to 8 bit-exact).
+       The leaf logs of GMD are checked through ``tests/test_gmd`` for
+       orders 2, 4 and 8.
    * - R9
      - 4x4 QRD at 12 cycles per matrix. With two or three write transactions
        per job and 16 outstanding, a write round trip above 64 to 96 cycles
@@ -113,8 +124,9 @@ specification. The last column names a test or run only once it exists.
      - One burst per job output, up to eight records per burst, a 128-entry
        job table, and a stated memory latency of 100 cycles at which the
        targets are measured.
-     - ``tests/test_rate.test_qrd4_rate``: 11.21 cycles per matrix from the first to
-       the last record at 100 cycles of memory latency
+     - ``tests/test_rate.test_qrd4_rate``: 11.31 cycles per matrix between
+       the records of jobs 64 and 192 at 100 cycles of memory latency, and
+       ``tests/test_rate.test_record_rate``: 10.02 cycles per record
    * - R10
      - The GMD diagonal moves by (1/N) Re tr(H^-1 dH), about 12.8 times the
        bidiagonalization's backward error at condition 1,000, so an error of
@@ -125,8 +137,10 @@ specification. The last column names a test or run only once it exists.
        is frozen. A shortfall is reported, and the word widths change only
        by decision.
      - ``dv/model/studies/gmd_diag.py``: 300 of 300 matrices within 2^-11 (99th
-       percentile 2^-16.58), and 50 of 50 at condition 1,000. The top-level
-       GMD accuracy test is not yet covered, because GMD is not built.
+       percentile 2^-16.58), and 50 of 50 at condition 1,000, and the same
+       study through equalization (``make gmd-study``). At the top level,
+       ``tests/test_gmd.test_accuracy_set`` with ``UM_LONG=1``: 300 of 300
+       matrices with every diagonal element within 2^-11, worst 2^-12.44.
    * - R11
      - Select, pack and hazard update in one cycle take about 2.25 ns
        against 1,739 ps. At two cycles per issue, 4x4 QRD needs 20 cycles per
@@ -144,8 +158,11 @@ specification. The last column names a test or run only once it exists.
      - major
      - A pair operation with a composed right angle and one left R2Z, about
        6.5 T per round, and 32 scalar entries per context.
-     - not yet covered, because GMD is not built. The 32 scalar entries per context
-       are built in ``um_ctx``.
+     - ``tests/test_gmd`` runs every equalization round within the 32
+       scalar entries of the specification. A round is about 8 T deep in
+       the sequence of ``doc/decompositions.rst``, and
+       ``tests/test_gmd.test_gmd8_rate`` measures 258.1 cycles per matrix,
+       which misses 250 (listed as a known issue).
    * - R13
      - Alignment, pre-add, 20 micro-rotations, gain, normalization and
        rounding at one add per stage need 28 to 30 stages, not 26.
@@ -160,8 +177,9 @@ specification. The last column names a test or run only once it exists.
      - critical
      - The memories hold 1,024 words, 16 order-8 contexts, with 32 contexts
        in flight as before.
-     - not yet covered, because GMD is not built. The 1,024-word memories are built
-       in ``um_ctx``.
+     - ``tests/test_gmd.test_gmd8_rate`` with 16 order-8 contexts: 258.1
+       cycles per matrix against 250, limited by the shared issue slot
+       rather than by the context count.
    * - R15
      - The EVD deflation test compares \|e\| with 2^-d times the signed sum
        of the two diagonal neighbours. For diag(-1, -2), e = 0 never
@@ -173,7 +191,10 @@ specification. The last column names a test or run only once it exists.
        built yet, so the rule stands in ``doc/decompositions.rst``, and the
        EVD tests are to take indefinite, negative-definite and
        rank-deficient matrices.
-     - not yet covered, because EVD is not built
+     - ``dv/model/tests/test_evd.py`` runs diag(-1, -2) and indefinite,
+       negative-definite and rank-deficient inputs through the bit-exact
+       EVD model without reaching the cap. EVD is not built in the RTL, so
+       no top-level test covers it.
    * - R16
      - A record write fails with 20 jobs of the ring in flight. Software
        handles the error interrupt and re-enables the ring at once. The
@@ -205,7 +226,10 @@ specification. The last column names a test or run only once it exists.
      - The GMD rate is measured from the producer-index write to the last
        record, divided by the batch size, and a 546-job batch must finish
        within 136,500 cycles. GMD is not built yet.
-     - not yet covered, because GMD is not built
+     - ``tests/test_gmd.test_gmd8_rate`` (in CI) and
+       ``tests/test_gmd.test_gmd8_slot`` (``UM_LONG=1``): 258.1 cycles per
+       matrix and 141,267 cycles for 546 jobs, both above their targets and
+       listed as known issues
    * - R19
      - Records carried a phase bit that toggles on each wrap. After a failed
        record write and a re-enable, the new pass uses the same phase, so

@@ -127,10 +127,11 @@ induction step closes in seconds with bitwuzla. With yices it had not closed
 after ten minutes, so the engine is set in the ``.sby`` file.
 
 The allocator has no notion of a context whose input is being read again,
-because this build runs QRD only and the GMD fallback is not built. The rule
-of review row R1, that no context is freed while its re-read is pending, is
-therefore not proved. It needs a property on the load unit once the re-read
-exists.
+because the re-read state is kept in the load unit. The rule of review row
+R1, that no context is freed or claimed while its re-read is pending, is
+therefore not proved. It is checked in simulation by the assertions
+``ld_reread_not_freed`` and ``ld_reread_not_claimed`` of ``um_ld``, in
+``unit/um_ld`` and every top-level test.
 
 Job queue
 ---------
@@ -154,21 +155,28 @@ environment keeps the state space small in other ways:
   between rings. Any beat may carry a read error. A descriptor is a valid
   QRD job, an EVD job (``ST_UNSUPPORTED``) or a reserved mode
   (``ST_BAD_MODE``). Its addresses and tag are zero.
-- The job handshake, record request handshake and record responses are free.
-  A response may report an error, which puts the ring in its error state.
+- The job handshake and the record request handshake are free. Record
+  responses arrive in the order in which the bursts were accepted, over all
+  rings, with up to four bursts in flight, as the store unit guarantees. A
+  response may report an error, which puts the ring in its error state. The
+  job queue registers each report once, so the properties count a report
+  one cycle after it arrives.
 - Fins arrive on the load-unit, sequencer and store-unit ports, each for a
   job that was handed out and has not finished, with a status that the
   sending unit can produce, and never two for one job in a cycle.
 
 The cover file shows how deep the interesting cases lie. Counted in cycles
-from reset, a descriptor burst is granted in cycle 9, a job is handed out in
-cycle 14, a first record burst is issued in cycle 16, a ring in its error
-state is idle in cycle 19, an abort ends after a published record in cycle 20
-and both rings have published in cycle 23. The proof checks cycles 0 to 19
-(depth 20), so the end of an abort after a published record lies one cycle
-beyond it. A longer run by hand, with depth 26, checked cycles 0 to 21 without
-a failure before it was stopped after 25 minutes; it ran before
-``record_has_source`` was added.
+from reset, a descriptor burst is taken by the load unit in cycle 10, a
+record is assembled in cycle 14, a job is handed out in cycle 15, a first
+record burst is issued in cycle 17, a ring in its error state is idle in
+cycle 22, an abort ends after a published record in cycle 23, and in cycle 24
+both rings have published, a record burst is issued while another is in
+flight and a ring is idle after its fins. The proof checks cycles 0 to 19
+(depth 20), so the error, abort, second-ring and bursts-in-flight cases lie
+beyond it. They moved out by one to three cycles when the ring configuration,
+the free-entry search, the retire pick and the burst reports were registered.
+A longer run by hand, with depth 25, checked cycles 0 to 23 without a failure
+and was stopped by its 50-minute time limit while checking cycle 24.
 
 .. list-table::
    :header-rows: 1
@@ -182,6 +190,9 @@ a failure before it was stopped after 25 minutes; it ran before
      - no failure to depth 20
    * - ``rec_of_consumed``
      - A burst never carries a record past the last consumed descriptor.
+     - no failure to depth 20
+   * - ``rec_flight_bound``
+     - No record burst is issued while four are in flight.
      - no failure to depth 20
    * - ``index_match``
      - ``SQ_CONS`` equals the descriptors consumed, and ``CQ_PROD`` equals
@@ -217,6 +228,11 @@ a failure before it was stopped after 25 minutes; it ran before
        that fin. A job still waiting in a dispatch queue cannot be published.
      - no failure to depth 20
 
+The immediate assertions inside ``um_jobq`` are part of the proof as well.
+Among them, the quota check states that a ring with a nonzero quota never
+holds more entries than its quota unless it held at least as many in the
+previous cycle, and that the rings together never hold more than 128.
+
 Together, ``rec_order``, ``rec_of_consumed`` and ``idle_nothing_lost`` state
 that each consumed descriptor completes exactly once and in ring order: at
 most once and in order because indices never repeat or skip, and at least
@@ -227,8 +243,9 @@ Results
 -------
 
 Run times are wall-clock times on a shared machine. The first two rows were
-measured by ``make formal``, which took 3 min 34 s in all. The cover rows were
-run by hand with the commands above.
+measured by ``make formal``, which took 2 min 26 s in all. The
+``um_jobq_cover`` row was run by hand with the command above, and the
+``um_alloc_cover`` row was not run again after the job queue changes.
 
 .. list-table::
    :header-rows: 1
@@ -241,12 +258,12 @@ run by hand with the commands above.
    * - ``um_alloc``
      - k-induction
      - proved unbounded
-     - 11 s
+     - 12 s
      - pass
    * - ``um_jobq_order``
      - bounded model check
      - 20 cycles (cycles 0 to 19)
-     - 3 min 21 s
+     - 2 min 12 s
      - pass
    * - ``cover/um_alloc_cover``
      - cover
@@ -255,22 +272,23 @@ run by hand with the commands above.
      - both cases reached by cycle 4
    * - ``cover/um_jobq_cover``
      - cover
-     - 24 cycles
-     - 3 min 20 s
-     - all eight cases reached by cycle 23
+     - 28 cycles
+     - 3 min 59 s
+     - all nine cases reached by cycle 24
 
 What the proofs leave out
 -------------------------
 
 - The job queue proof is bounded at 20 cycles. Orderings that need more
-  cycles (a burst of eight records, a full job table, two bursts per ring in
-  flight together with an abort, the end of an abort after a published
-  record, or a ring error after several bursts) are not reached. The
+  cycles (a burst of eight records, a full job table, a second record burst
+  in flight, the end of an abort after a published record, an idle ring in
+  its error state, or a ring error after several bursts) are not reached. The
   full-size table and the 16-bit indices rule out induction without
   invariants on the internal queues, which have not been written.
 - Only rings 0 and 1 are used, with fixed sizes, bases, weights and quotas.
-  Weighted round robin, quota reservation and the refusal of quota writes
-  are not checked.
+  Weighted round robin, quota writes and their refusal are not checked. The
+  quota check runs only against the fixed quota of 2 on ring 0. The unit
+  testbench covers quota writes under traffic and the weight shares.
 - Progress of the job queue is not proved. A job can stay held forever
   without failing any property. ``idle_nothing_lost`` only shows that a job
   is never silently dropped.

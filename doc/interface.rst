@@ -16,8 +16,9 @@ record into the ring's completion ring and advances the completion producer
 index. Every descriptor that the block consumes completes exactly once, and
 the records of one ring are published in ring order.
 
-This build runs QRD only. A descriptor for sorted QRD, EVD or GMD that passes
-validation completes with ``ST_UNSUPPORTED``, without any memory access for
+This build runs QRD, sorted QRD and GMD of orders 2, 4 and 8. A descriptor
+for EVD, or for GMD of order 3, 5, 6 or 7, that passes validation completes
+with ``ST_UNSUPPORTED``, without any memory access for
 the job. The formats and rules of those modes are given below so that the
 interface will not change when they are added.
 
@@ -444,7 +445,7 @@ region, except for ``ST_WRITE_ERROR``, whose region is partly written.
      - Ring aborted before the job had a status
    * - 12
      - ``ST_UNSUPPORTED``
-     - Valid job of a mode this build does not run (sorted QRD, EVD, GMD)
+     - Valid job that this build does not run (EVD, GMD of order 3, 5, 6 or 7)
 
 Flags
 -----
@@ -522,22 +523,60 @@ ring.
 Fetch arbitration and quotas
 ----------------------------
 
-The job table has 128 entries, and every consumed descriptor holds one from
-fetch until its record is published (or, in the error state, until the job
-ends). A ring is eligible when it is enabled, not in its error state, not
-aborting, has pending descriptors, and may take a job-table entry.
+The job table has 128 entries. A ring takes one entry for every descriptor
+when its descriptor burst is granted, before the read is sent, and holds it
+until the job's record is published (or, in the error state, until the job
+ends). In this section, h_r is the number of entries that ring r holds,
+counted from the cycle after the grant, and q_r is its ``QUOTA``.
 
-Each ring reserves ``QUOTA`` entries, and the rest are shared. Ring r may
-take an entry if it holds fewer than its quota, or if a shared entry is
-free, where
+A ring with a nonzero quota owns q_r entries. No other ring takes them, and
+the ring takes no entry beyond them, so h_r never exceeds q_r (a lowered
+quota is described in Quota and weight changes). A ring with
+quota 0 has no entries of its own and uses the shared entries, the ones that
+no quota covers. Ring r may take an entry when
 
-  free shared = 128 - sum over all rings of max(held_r, quota_r).
+- q_r > 0 and h_r < q_r, and fewer than 128 entries are held in all, or
+- q_r = 0 and the sum over all rings of max(h_s, q_s) is below 128.
 
-Arbitration is weighted round robin over the eligible rings. In one round, a
-ring with ``WEIGHT`` w receives up to w descriptor bursts (w = 0 counts as
-1). A round ends when no eligible ring has bursts left in it. The order of
-grants within a round is free, so the testbench checks shares over many
-rounds with every ring backlogged, not the grant sequence.
+Because the four quotas sum to at most 128, the sum over all rings of
+max(h_s, q_s) never exceeds 128 while the quotas are unchanged, and the
+table is never over-committed. Note that a ring with a quota never uses the
+shared entries, even when they are free. Leave ``QUOTA`` at 0 on every ring
+for a fully shared table.
+
+A ring is eligible when it is enabled, not in its error state, not
+aborting, has descriptors to fetch, and may take an entry.
+
+Arbitration is deficit round robin over the rings, counted in descriptors.
+Each ring has a credit. A ring may be granted a burst only while its credit
+is positive, and a burst of j descriptors takes j from it, so the credit can
+fall to -7. When a round starts, the credit of every enabled ring with
+descriptors to fetch grows by 8w, where w is its ``WEIGHT`` (0 counts as 1), and is then
+limited to 8w + 7. A ring without descriptors to fetch loses any positive
+credit. Among the eligible rings with positive credit, grants go round robin.
+
+A new round starts when some ring is eligible and no ring with positive
+credit is either eligible or waiting for its own descriptor reads or internal
+queues. A round is therefore not ended because the rings with credit wait
+for their descriptor reads to return, and no round starts while no ring is
+eligible. A ring that waits only for a job-table entry (its quota, or the
+shared entries) keeps its credit but does not hold back a round for the
+others, so a ring whose completion ring is full never stalls another ring.
+
+While every ring has descriptors to fetch, and either every ring has
+``QUOTA`` 0 or no ring waits for a job-table entry, ring r receives the share
+w_r / W of the descriptors fetched, where W is the sum of the four weights, 0
+counting as 1. Over any interval within such a period, let D_r be the
+descriptors of ring r, counted as the beats of its read bursts (ID 16 + r)
+issued in the interval, and D the sum over the rings. Then
+
+  \|D_r - D w_r / W\| <= 16 w_r + 112.
+
+A ring with weight 0 is served like a ring with weight 1. The bound follows
+from the credit range (-7 to 8w + 7) and allows for the bursts that are
+granted but not yet sent on the read address channel at either end of the
+interval. Shares are not kept while rings wait for job-table entries under
+different quotas, because such a ring does not hold back the others.
 
 A descriptor burst of ring r fetches at most the minimum of:
 
@@ -549,6 +588,36 @@ A descriptor burst of ring r fetches at most the minimum of:
 
 The block can fetch fewer while its internal queues are full. ``SQ_CONS``
 moves past a descriptor when its beat has arrived, and never before.
+
+Quota and weight changes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+You can write ``QUOTA`` and ``WEIGHT`` while the ring is enabled and under
+traffic. The job queue uses a new quota from the third cycle after the
+commit cycle, and no burst of any ring is granted in the cycle before it. A
+new weight applies from the next round that starts two or more cycles after
+the commit cycle.
+
+A quota lowered below h_r takes no entry back. The ring then takes no entry
+until it has drained to fewer than its new quota, and h_r never rises while
+it is above the quota. Precisely, with q_r(t) the quota that the job queue
+uses in cycle t (the register value of cycle t - 2), every cycle t with
+q_r(t) > 0 meets
+
+  h_r(t) <= max(q_r(t), h_r(t - 1)).
+
+A quota raised, or set on a ring that had quota 0, can make the sum over all
+rings of max(h_s, q_s) exceed 128 for a while, because the shared entries
+that other rings hold are not taken back either. The rings with quota 0 then
+take no entry until the sum is below 128 again, and the raised ring takes its
+new entries only as the table frees them. At most 128 entries are held in
+every cycle.
+
+When you observe the block at its ports, outside the ring's error state, the
+descriptors of ring r whose read bursts were issued, less its records whose
+burst has had its B response, never exceed h_r. A test at the ports may
+therefore check that count against the quota, using the value the register
+held two cycles before.
 
 Validation
 ----------
@@ -565,7 +634,10 @@ The first failing check in this order sets the status:
    window ``[WIN_BASE, WIN_LIMIT)``. A range [a, a + s) is inside when
    a >= ``WIN_BASE`` and a + s <= ``WIN_LIMIT``. The sums are formed in 41
    bits, so a range that passes 2^40 is outside every window.
-6. ``ST_UNSUPPORTED``: ``mode`` 1, 2 or 3 in this build.
+6. ``ST_UNSUPPORTED``: ``mode`` 2 (EVD) in this build, or ``mode`` 3 (GMD)
+   with an order other than 2, 4 and 8. GMD of orders 3, 5, 6 and 7 needs
+   the ``SCALE`` operation of the processing elements, which this build does
+   not have.
 
 A rejected job completes in ring order like any other, with a record and no
 memory access of its own. The window registers reset to zero, so every job
@@ -587,7 +659,16 @@ before a context is claimed. The first matching rule sets the status:
    The comparisons are exact.
 
 A row or column whose parts are all zero after conversion and normalization
-sets ``FLAG_ZERO_LINE``. A rejected job writes nothing but its record.
+sets ``FLAG_ZERO_LINE``. For an EVD job the rule applies to the Hermitian part
+that is loaded. A rejected job writes nothing but its record.
+
+A GMD job whose bidiagonal is rank deficient restarts as sorted QRD and
+reads its input again, so you must leave the input unchanged until the job's
+record is written. The second read is screened by rules 1 and 2. If it fails
+them, the job completes with that status, and if its ring's abort started
+before the last beat of the second read, the job completes with
+``ST_ABORTED``. The job keeps its context until the last response of the
+second read, and the context is then freed as for any other failed job.
 
 AXI manager usage
 -----------------
@@ -628,14 +709,40 @@ An output region of 2A or 3A bytes is one burst when it fits before the next
 4 KB boundary and two bursts otherwise. The job reports ``ST_WRITE_ERROR``
 if any of its bursts returns SLVERR or DECERR.
 
+Output and record bursts share the write channels. The W beats of all
+bursts follow the order of their AW handshakes, without gaps between bursts
+while data is ready. ``WVALID`` does not wait for ``AWREADY``, so the beats of
+a burst can reach the subordinate before its address, by at most two bursts
+(the address on the port and the one queued behind it). ``BREADY`` is high
+in every cycle after reset, and B responses of different IDs may return in
+any order. The two bursts of a split output region share one ID.
+
 Completion ordering and record bursts
 -------------------------------------
 
 Records of one ring are written in ring order. A burst holds 1 to 8
 consecutive records of one ring, never crosses the completion ring's wrap or
 a 4 KB boundary, and is sent only while the completion ring has space for
-all of them. How many records a burst carries is free. ``CQ_PROD`` advances
-by the burst's count after its B response with OKAY, in ring order.
+all of them, counting the records of the ring's bursts still in flight. How
+many records a burst carries is free.
+
+Up to 4 record bursts, of one ring or of several, can be in flight at once,
+so the next burst is sent before the B response of the previous one has
+returned. The bursts of one ring are sent in ring order and cover disjoint,
+consecutive slots of its completion ring. ``CQ_PROD`` advances by a burst's
+count when its B response returns with OKAY. The B responses of record
+bursts are handled in the order in which the bursts were sent, over all
+rings, so ``CQ_PROD`` of a ring always moves in ring order.
+
+A record burst that returns SLVERR or DECERR puts its ring in the error
+state (see Ring error state). The error state begins when the failure is
+reported, after the B responses of all record bursts sent before the failed
+one, of any ring, have returned. It can therefore begin up to one write
+round trip after the failed burst's own B response. A later burst of the
+same ring that was already in flight does not advance ``CQ_PROD`` even if it
+returns OKAY, and its records are not valid. Up to four such bursts of the
+ring can appear on the write channel after the failed one, including after
+its B response. Bursts of the other rings are not affected.
 
 When two rings have records ready in the same cycle, the order between the
 rings is free. Only the order within each ring is specified.
@@ -1027,14 +1134,14 @@ The registers of ring r are at 0x100 + 0x80 * r plus the offset below.
      - ``WEIGHT``
      - RW
      - 1
-     - Bursts per arbitration round, 0 counts as 1
+     - Arbitration weight, 8 descriptors of credit per round, 0 counts as 1
    * - 0x3C
      - ``QUOTA``
      - 7:0
      - ``QUOTA``
      - RW, sum checked
      - 0
-     - Reserved job-table entries
+     - Job-table entries owned by the ring, 0 for shared entries
    * - 0x40
      - ``CTRL``
      - 0
@@ -1135,9 +1242,14 @@ The registers of ring r are at 0x100 + 0x80 * r plus the offset below.
      - CPL timer in cycles, 0 disables the timer path
 
 A ``QUOTA`` write is refused when the new value plus the other three quotas
-exceeds 128. A refused quota write keeps the old value. A quota lowered below
-the entries that the ring holds takes none of them back. The ring takes no
-new entry until it holds fewer than its quota or a shared entry is free.
+exceeds 128. A refused quota write keeps the old value. An accepted write
+applies as described in Quota and weight changes.
+
+A write of ``SQ_PROD`` or ``CQ_CONS`` reaches the fetch and record logic in
+the second cycle after its commit cycle, and a write of ``CTRL`` stops or
+starts fetching from that cycle as well. The base, size and window registers
+change only while the ring is disabled and idle, so their timing cannot be
+seen.
 
 Requests that meet
 ------------------
@@ -1163,7 +1275,11 @@ block, or two events meet.
    * - Register access in the first cycle after reset
      - Accepted and performed normally (see Reset).
    * - ``QUOTA`` write while the ring holds entries
-     - Checked against the sum of quotas only. Held entries stay held.
+     - Checked against the sum of quotas only. Held entries stay held, and
+       the ring takes no entry while it holds its new quota or more.
+   * - ``QUOTA`` write in the cycle a descriptor burst would be granted
+     - No burst of any ring is granted in the second cycle after the commit
+       cycle. Grants resume with the new value from the third.
    * - ``CTRL.ENABLE`` 0 to 1 while ``BUSY`` or ``ABORTING``
      - Refused, ``ENABLE`` stays 0, ``REFUSED`` set, ``CNT_REFUSED`` + 1.
    * - W1C write in the same cycle as a new cause of that bit
@@ -1202,13 +1318,19 @@ The rate targets assume a memory that answers 100 cycles after AR with the
 first R beat and 100 cycles after the last W beat with B, and accepts one
 beat per cycle otherwise. The testbench measures:
 
-- 4x4 QRD with binary32 output, a batch of 256 jobs: the cycles between the
-  B handshakes of the first and the last record burst, divided by 255, at
-  most 12.
+- 4x4 QRD with binary32 output, a batch of 256 jobs on one ring: the cycles
+  between the B handshakes of the record bursts that carry the records of
+  jobs 64 and 192, divided by 128, at most 12. The 32 contexts turn over
+  four times in that window, so jobs that finish in waves are all counted.
+- Completion records of one ring, a batch of 512 jobs rejected at
+  validation: the cycles between the records of jobs 64 and 448, divided by
+  384, at most 12, so that records keep up with the 4x4 QRD rate.
 - 8x8 GMD with Q, R and P, a batch of 64 jobs: the cycles from the B
   handshake of the ``SQ_PROD`` write to the B handshake of the record burst
   that completes the batch, divided by 64, at most 250. A batch of 546 jobs
   must complete in at most 136,500 cycles by the same measure.
 
-The GMD targets cannot be met by this build, which completes GMD jobs with
-``ST_UNSUPPORTED``.
+This build misses both GMD targets. ``make test`` measures 258.1 cycles per
+matrix over 64 jobs (``tests/test_gmd.test_gmd8_rate``), and the 546-job
+batch took 141,267 cycles (``tests/test_gmd.test_gmd8_slot``, run with
+``UM_LONG=1``).

@@ -179,6 +179,223 @@ QRD (``test_qrd``)
        within both bounds, misses printed
      - Accuracy requirement
 
+Sorted QRD (``test_sqrd``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every sorted-QRD job is compared bit for bit with the model, output region
+and record, ``perm`` included. The factor check of the bench reconstructs
+A P from the record's ``perm`` before it applies the bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_orders_and_formats``
+     - Every order 2 to 8 in binary16, binary32 and fixed I/Q input and both
+       output formats, two jobs each (four with ``UM_LONG=1``) at random
+       scales over four rings, some areas across a 4 KB boundary; ``perm``
+       a permutation of N columns with zero above, and at least one job
+       whose columns move
+     - Sorted QRD, pivot order
+   * - ``test_ties_zeros_and_rank``
+     - Column pairs that are exact copies, negations or i-multiples, three
+       equal columns, columns of equal norm, one and two zero columns, a
+       zero row, the zero matrix in every input format, and rank N - 1 and
+       N - 2 for every order. Equal columns keep their original order, a
+       negated column never precedes its original at position 0 (unless a
+       real part is zero), zero columns come first, the zero matrix returns
+       the identity, a zero R and ``FLAG_ZERO_LINE``, and with binary32 in
+       and out the last N - rank diagonal elements of R are at most 2^-12
+       of the input norm
+     - Ties, zero lines, rank deficiency
+   * - ``test_mixed_with_qrd``
+     - QRD and sorted-QRD jobs of random order and format mixed on four
+       rings, alternating on ring 0; at least one QRD and one sorted-QRD job
+       between input read and output write at the same time
+     - Modes sharing the contexts
+   * - ``test_accuracy_set``
+     - The matrices of the QRD accuracy set (the same generator and seed),
+       16 of them or 300 with ``UM_LONG=1``; at least 99% with
+       ||A P - Q R|| / ||A|| and the largest unitarity error of Q at most
+       2^-12, misses printed
+     - Accuracy requirement
+   * - ``test_cycles``
+     - A batch of 256 4x4 and then one of 64 8x8 sorted-QRD jobs with
+       binary32 output at a memory latency of 100 cycles, one doorbell each.
+       Prints cycles per matrix from the doorbell's B handshake to the last
+       record's, divided by the batch size. There is no target.
+     - Sorted-QRD rate
+
+The accuracy set can also be run through the model alone. From
+``dv/tests``, with ``dv`` and ``dv/tests`` on ``PYTHONPATH``, run
+``python3 test_sqrd.py`` (or ``python3 test_sqrd.py 16`` for the first
+16). It prints every miss and the worst errors and exits with 1 when more
+than 1% miss.
+
+Sorted QRD under faults (``test_sqrd_robust``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take sorted QRD through the abort, reset, error and
+backpressure paths. Every record and every output region of an ``ST_OK``
+job is compared with the model as in ``test_sqrd``, and every ring must
+publish each record it owes exactly once, in ring order. A job counts as
+computing when the ports show that its input read has ended and that none
+of its output bursts has started. The ports cannot show a context that
+waits for a pivot choice, so the abort and reset tests wait for many
+computing sorted-QRD jobs of large order instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_abort_sorted_in_flight``
+     - Ring 0 runs 40 sorted-QRD jobs of orders 5 to 8 in each round, while
+       ring 1 runs plain QRD and ring 2 sorted QRD of every order. Ring 0
+       is aborted up to 63 cycles after six of its jobs are computing, in
+       the first wave and then after 10 records (two rounds, or four with
+       ``UM_LONG=1``, the other two after 4 and 16 records). It is enabled
+       again after ``ABORT_DONE`` while rings 1 and 2 still run. Its jobs
+       may end only ``ST_OK`` or ``ST_ABORTED``. A job whose descriptor or
+       input read ended more than two cycles after the B handshake of the
+       abort write must end ``ST_ABORTED``, an aborted job writes no
+       output, and at least one job that was computing at the abort must
+       end ``ST_ABORTED``. Rings 1 and 2 end every job ``ST_OK``. Then 24
+       new sorted-QRD jobs run on ring 0.
+     - Abort, decide phase, R1
+   * - ``test_reset_sorted_in_flight``
+     - Reset asserted in the middle of a cycle while six or more sorted-QRD
+       jobs are computing, a write burst is half sent and reads are
+       outstanding, on four rings of sorted and plain QRD. Then the checks
+       of ``test_reset_mid_traffic`` (quiet outputs, a read and a write in
+       the first cycle after reset, reset values) and 48 new mixed jobs
+       (192 with ``UM_LONG=1``) on four rings.
+     - Reset, R2
+   * - ``test_read_error_sorted``
+     - 192 sorted and plain QRD jobs of orders 3 and 4 on four rings at a
+       memory latency of 100, with SLVERR on the last input beat of one
+       sorted-QRD job in the middle of the batch. That job ends
+       ``ST_READ_ERROR`` and every other job ``ST_OK``. At least 31 other
+       jobs must be between their input read and their output write when
+       the error returns.
+     - Read error with many contexts in flight, R1
+   * - ``test_write_error_sorted``
+     - SLVERR on the first beat of an 8x8 region, on the Q half of a 5x5
+       binary16 region and on the second burst of a 7x7 region split at a
+       4 KB boundary, all sorted QRD, among 123 mixed jobs on four rings.
+       Those jobs end ``ST_WRITE_ERROR`` with zero flags and ``perm``, and
+       every other job is bit-exact.
+     - Write errors
+   * - ``test_backpressure_sorted``
+     - 112 jobs (224 with ``UM_LONG=1``) on four rings, about three
+       quarters of them sorted QRD, with every order from 2 to 8 and every format, and
+       every channel of both ports paused with probability 0.3
+     - Handshakes under backpressure
+
+The plans of these tests can also be run through the model alone. From
+``dv/tests``, with ``dv`` and ``dv/tests`` on ``PYTHONPATH``, run
+``python3 test_sqrd_robust.py``. It builds the jobs of every test, runs
+each of them through the model as if no abort or reset took effect, checks
+the statuses that the test expects and prints a line for each test.
+
+GMD (``test_gmd``)
+~~~~~~~~~~~~~~~~~~
+
+Every GMD job is compared bit for bit with the model, output region (R, Q
+and P) and record, ``flags``, ``perm`` and ``iterations`` included. For each
+GMD job that ends ``ST_OK``, the bench also checks with NumPy that R is upper
+triangular with a real non-negative diagonal (and real throughout unless the
+job took the fallback), and that ||H - Q R P^H|| / ||H|| and the unitarity
+errors of Q and P are at most 2^-12 with binary32 output (2^-7 with
+binary16). H is the input after conversion and normalization, scaled back.
+A job with ``FLAG_RANK_FALLBACK`` must return a permutation in ``perm``, the
+matching permutation matrix as P and zero ``iterations``, and
+``FLAG_ROUND_CAP`` must be set exactly when ``iterations`` is 2N. This build
+runs GMD of orders 2, 4 and 8 (``SUPPORTED_GMD_ORDERS`` in
+``dv/model/um_model/job.py``), and the tests expect ``ST_UNSUPPORTED`` for
+the other orders.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_orders_and_formats``
+     - Every order 2 to 8 in binary16, binary32 and fixed I/Q input and both
+       output formats, at random scales over four rings, one job each (two
+       with ``UM_LONG=1`` for the orders this build runs). Orders 2, 4 and 8
+       end ``ST_OK`` without flags, the others ``ST_UNSUPPORTED``.
+     - GMD, validation rule 6
+   * - ``test_special_inputs``
+     - For orders 2, 4 and 8: a scaled unitary matrix (all singular values
+       equal) in binary32 and fixed I/Q, which must end without flags and
+       with zero ``iterations``; the zero matrix in every input format,
+       with both fallback flags, a zero R and P = I; a zero row and a zero
+       column, with ``FLAG_ZERO_LINE`` and ``FLAG_RANK_FALLBACK``; rank
+       N - 1 and N - 2 in binary32, with ``FLAG_RANK_FALLBACK`` alone and,
+       with binary32 output, the last N - rank diagonal elements of R at
+       most 2^-12 of the input norm. Two near-singular matrices (order 2 at
+       condition 2^14 and order 4 at 2^15, drawn from a fixed seed until the
+       model reaches the cap) end with ``FLAG_ROUND_CAP`` and 2N
+       ``iterations`` at the reset value of ``TOL.RANK_SHIFT``.
+     - Fallback, round cap
+   * - ``test_mixed_modes``
+     - QRD, sorted-QRD and GMD jobs of random order and format on four rings
+       (20 per ring, 48 with ``UM_LONG=1``); at least one GMD job between
+       input read and output write together with another job, and at least
+       one output region written before that of an older job of its ring
+     - Modes sharing the contexts, completion reordering
+   * - ``test_accuracy_set``
+     - The matrices of the QRD accuracy set (the same generator and seed),
+       16 of them or 300 with ``UM_LONG=1``; at least 99% with
+       ||H - Q R P^H|| / ||H|| and the largest unitarity errors of Q and P
+       at most 2^-12, and every diagonal element of R within 2^-11
+       (relative) of the geometric mean of SciPy's singular values of H,
+       misses printed
+     - Accuracy requirement
+   * - ``test_gmd8_rate``
+     - 64 8x8 GMD jobs with binary32 input and output behind one doorbell,
+       at a memory latency of 100 cycles for reads and writes. The cycles
+       from the B handshake of the ``SQ_PROD`` write to that of the record
+       burst that carries the last record, divided by 64, must be at most
+       250. The test prints the figure and the rounds per job.
+     - GMD rate
+   * - ``test_gmd8_slot``
+     - 546 8x8 GMD jobs measured in the same way, which must complete
+       within 136,500 cycles. It runs only with ``UM_LONG=1`` because of its
+       length, and is reported as skipped otherwise.
+     - GMD slot
+   * - ``test_reread_abort``
+     - A rank-deficient 8x8 GMD job at the head of ring 0, with 24 jobs of
+       orders 2 to 8 on ring 1. Once its first read has returned, the read
+       latency is raised to 3,000 cycles until its re-read is issued, and
+       ring 0 is then aborted. ``STATUS.ABORTING`` must stay set until the
+       re-read's last beat, the job must end ``ST_ABORTED`` and write
+       nothing, and every job of ring 1 ends ``ST_OK``. Ring 0 is then
+       enabled again and runs 20 8x8 jobs.
+     - R1
+   * - ``test_reread_error``
+     - 20 rank-deficient 8x8 GMD jobs (40 with ``UM_LONG=1``) on ring 0
+       between 4x4 QRD jobs, and 24 mixed jobs on ring 1. A one-shot SLVERR
+       on the first beat of each re-read is armed once the job's first read
+       has returned. Each of these jobs ends ``ST_READ_ERROR`` with exactly
+       one faulted burst, and every other job ends ``ST_OK``. There are
+       more of them than the 16 order-8 contexts, so a context lost with
+       each failed re-read would stall the ring, and 24 8x8 jobs follow on
+       ring 0.
+     - R1
+
+The plans of these tests can also be run through the model alone. Run
+``python3 dv/tests/test_gmd.py`` with the Python of ``build/venv`` and any of
+``orders``, ``special``, ``mixed``, ``accuracy`` and ``rate`` (all of them
+by default, and the accuracy set of 300 with ``UM_LONG=1``). It runs every
+job of the plan through the model, applies the checks above and prints a
+line for each plan.
+
 Rings (``test_rings``)
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -222,7 +439,7 @@ Rejections (``test_reject``)
      - Covers
    * - ``test_validation``
      - Every validation class and their order of precedence, window edges at
-       the base and the limit, a range past 2^40, modes 1 to 3 with
+       the base and the limit, a range past 2^40, EVD and GMD with
        ``ST_UNSUPPORTED``, no memory access for any of them
      - Validation
    * - ``test_nonfinite``
@@ -348,11 +565,71 @@ Rate (``test_rate``)
      - What it checks
      - Covers
    * - ``test_qrd4_rate``
-     - 256 4x4 QRD jobs with binary32 Q and R at a memory latency of 100
-       cycles, one doorbell. Prints cycles per matrix from the doorbell's B
-       handshake to the last record's, divided by 256, and from the first to
-       the last record, divided by 255. The second must be at most 12.
+     - 256 4x4 QRD jobs with binary32 Q and R on one ring, one doorbell, the
+       memory at 100 cycles of latency with no further delay. The time
+       between the records of jobs 64 and 192 (the B handshakes of the
+       record bursts that carry them), divided by 128, must be at most 12.
+       Also prints the time from the doorbell's B handshake to the last
+       record, divided by 256.
      - R9, rate target
+   * - ``test_record_rate``
+     - 512 jobs with order 9 on one ring, so that only descriptors and
+       records move, at 100 cycles of read and write latency. The time
+       between the records of jobs 64 and 448, divided by 384, must be at
+       most 12 cycles per record. Also prints the descriptor arrival rate
+       over the same jobs and the most record bursts in flight at once.
+     - Record throughput
+
+Host side (``test_host``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_wrr_shares``
+     - Four rings with weights 1, 2, 3 and 4 and quota 0, backlogged with
+       200, 320, 440 and 560 2x2 QRD jobs from one doorbell each. From the
+       doorbells until the first ring has fetched its last descriptor, the
+       descriptor beats of each ring must stay within 16 w + 80 of its
+       share w / 10 of all descriptor beats, over every interval. Prints
+       each ring's share of the records published in the same period,
+       after the first 64
+     - Weighted arbitration
+   * - ``test_quota_under_traffic``
+     - Four rings with quota 32 each and 140 4x4 and 8x8 QRD jobs each.
+       Every 500 cycles a ``QUOTA`` write lowers or raises one ring,
+       moves a ring to the shared entries or back, or would take the sum
+       past 128. ``QUOTA``, ``QUOTA_SUM``, ``STATUS.REFUSED`` and
+       ``CNT_REFUSED`` are read after every write, and the three refused
+       writes must keep the old value. Every job completes once and in
+       ring order. At each descriptor AR, the descriptors issued less the
+       records published must not exceed the ring's quota (the larger of
+       the old and new value for 34 cycles after a change), must not
+       exceed 128 in total, and a ring with quota 0 must leave the sum of
+       max(held, quota) over the rings at or below 128
+     - Quotas, R4
+
+Memory order (every module)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - What it exercises
+     - Covers
+   * - Answers out of order (default)
+     - Every top-level test runs with the memory model answering bursts of
+       different IDs in a random order drawn from the test's seed, R beats
+       of different IDs interleaved and each burst delayed by up to 32
+       further cycles. ``test_rate`` keeps the order random but adds no
+       delay. The model prints how many bursts passed older ones and how
+       many R beats were interleaved in the tests that log it
+       (``test_rate``, ``test_host``)
+     - AXI4 ordering across IDs
 
 Cover points
 ------------
@@ -383,15 +660,43 @@ The bench prints its cover points at the end of each test.
      - Output bursts issued while the write data channel was stalled
    * - ``worst_recon_log2``, ``worst_unitarity_log2``
      - Largest factor errors, as powers of two
+   * - ``sqrd_first_pivot_C``
+     - Sorted-QRD jobs whose first pivot is original column C
+   * - ``sqrd_perm_moved_nN``
+     - Sorted-QRD jobs of order N whose permutation is not the identity
+   * - ``sqrd_copy``, ``sqrd_negated``, ``sqrd_times_i``,
+       ``sqrd_three_copies``, ``sqrd_unit_columns``, ``sqrd_equal_norms``
+     - Sorted-QRD jobs with equal column norms, by kind
+   * - ``sqrd_zero_column``, ``sqrd_zero_columns``, ``sqrd_zero_row``,
+       ``sqrd_zero_matrix``, ``sqrd_rank``
+     - Sorted-QRD jobs with zero lines or rank deficiency
+   * - ``sqrd_qrd_pairs_in_flight``
+     - Pairs of a QRD and a sorted-QRD job between input read and output
+       write at the same time
+   * - ``sqrd_abort_computing_aborted``, ``sqrd_abort_computing_stored``
+     - Jobs of an aborted ring that were computing at the abort and ended
+       ``ST_ABORTED``, or were stored and ended ``ST_OK``
+   * - ``sqrd_abort_stored_ok``, ``sqrd_abort_late_load_aborted``,
+       ``sqrd_abort_unloaded_aborted``
+     - Jobs of an aborted ring whose output had started before the abort,
+       whose input read ended after it, or whose input was never read
+   * - ``sqrd_computing_at_reset``
+     - Sorted-QRD jobs computing when reset was asserted
+   * - ``sqrd_in_flight_at_read_error``
+     - Jobs between input read and output write when the input read of a
+       sorted-QRD job failed (aim 31 or more)
 
 Results
 -------
 
-All 28 tests passed when run by ``dv/run_tests.py``, the runner of
-``make test``, with seeds 1 and 2 and a random start, on the design as first
-integrated. They took about five minutes with two simulator runs at a time.
-No test is listed in ``dv/known_issues.txt``. The unit testbenches, which
-``make test`` also runs, are not part of this table.
+``dv/run_tests.py``, the runner of ``make test``, ran every top-level and
+unit test with seed 1 and a random start on the design of this release, four
+simulator runs at a time, in 13 minutes. 71 tests passed, one failed and one
+was skipped by its own test. The failure was the job-queue testbench, whose
+validation model still treated GMD as unsupported. It passed after that
+fix, alone. ``tests/test_gmd.test_gmd8_rate`` failed as listed in
+``dv/known_issues.txt``, and ``tests/test_gmd.test_gmd8_slot`` runs only
+with ``UM_LONG=1``.
 
 .. list-table::
    :header-rows: 1
@@ -405,6 +710,16 @@ No test is listed in ``dv/known_issues.txt``. The unit testbenches, which
    * - ``test_qrd``
      - 3
      - pass
+   * - ``test_sqrd``
+     - 5
+     - pass
+   * - ``test_sqrd_robust``
+     - 5
+     - pass
+   * - ``test_gmd``
+     - 8
+     - 6 pass, ``test_gmd8_rate`` fails (known issue), ``test_gmd8_slot``
+       skipped without ``UM_LONG=1``
    * - ``test_rings``
      - 4
      - pass
@@ -412,7 +727,7 @@ No test is listed in ``dv/known_issues.txt``. The unit testbenches, which
      - 2
      - pass
    * - ``test_errors``
-     - 4
+     - 5
      - pass
    * - ``test_abort``
      - 3
@@ -424,7 +739,14 @@ No test is listed in ``dv/known_issues.txt``. The unit testbenches, which
      - 2
      - pass
    * - ``test_rate``
-     - 1
+     - 2
+     - pass
+   * - ``test_host``
+     - 2
+     - pass
+   * - Unit testbenches (``um_regs``, ``um_jobq``, ``um_alloc``, ``um_ld``,
+       ``um_seq``, ``um_seq_pack``, ``um_gmd``, ``um_st``, ``um_pe``)
+     - 24
      - pass
 
 Figures measured by the ``test`` target (through ``dv/run_tests.py``):
@@ -436,14 +758,30 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
      - Test
      - Measured
      - Target
-   * - 4x4 QRD, binary32 Q and R, first to last record over 255
+   * - 4x4 QRD, binary32 Q and R, records 64 to 192 over 128
      - ``test_qrd4_rate``
-     - 11.21 cycles per matrix
+     - 11.31 cycles per matrix
      - at most 12
    * - The same, doorbell to last record over 256
      - ``test_qrd4_rate``
-     - 14.37 cycles per matrix
+     - 14.33 cycles per matrix
      - none
+   * - Records from one ring, records 64 to 448 over 384
+     - ``test_record_rate``
+     - 10.02 cycles per record
+     - at most 12
+   * - 8x8 GMD, Q, R and P in binary32, 64 jobs, doorbell to last record
+     - ``test_gmd8_rate``
+     - 258.1 cycles per matrix
+     - at most 250
+   * - 4x4 and 8x8 sorted QRD, doorbell to last record
+     - ``test_sqrd.test_cycles``
+     - 26.57 and 138.23 cycles per matrix
+     - none
+   * - Descriptor drift from the weighted share, ring 3 (weight 4)
+     - ``test_wrr_shares``
+     - 19.6 descriptors
+     - at most 176
    * - Jobs between input read and output write at a read error
      - ``test_read_error_in_flight``
      - 36 to 43
@@ -453,25 +791,28 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
      - 3
      - 3 or more
 
-The same 28 tests also passed with ``UM_LONG=1``, in eleven minutes, with
-all 300 matrices of the accuracy set within 2^-12.
-
-A run started from X (``RANDOM_START=0``) first ended with a failed
-assertion of the store unit on every cycle after reset, because its
-reservation ready signal was unknown. After the store unit's fix, all 28
-tests passed from X as well. CI starts from random values, so the run from
-X is not part of ``make test``.
+The 546-job GMD batch (``test_gmd8_slot``) took 141,267 cycles against
+136,500 on the build before the last sequencer change and was not run
+again. The accuracy set of 300 matrices passed through GMD with
+``UM_LONG=1`` on the design as integrated before the last sequencer change.
+The whole suite was not run with ``UM_LONG=1`` or from X in this release.
 
 Checks not yet run
 ------------------
 
-- GMD, EVD and sorted QRD are not built, so their tests (every N, rank
-  fallback, iteration cap, the GMD rate of 250 cycles per matrix over 64
-  jobs and the 546-job slot within 136,500 cycles) are not written. The
-  validation test only checks that these modes end ``ST_UNSUPPORTED``
-  without memory access.
-- The GMD re-read cases of R1 (abort and SLVERR during the re-read) need
-  GMD. The ID-reuse check of the bench runs in every test.
+- The GMD rate target is not met. ``test_gmd8_rate`` measures 258.1
+  cycles per matrix over 64 jobs against 250 at seed 1 (``make test``).
+  ``test_gmd8_slot`` (``make test`` with ``UM_LONG=1``) took 141,267 cycles
+  for 546 jobs against 136,500 on an earlier build, which ran the 64-job
+  batch at 278.5, and has to be run again. Every record and output region
+  of these batches matched the model, and the accuracy set of 300
+  matrices met every bound through GMD. The slot test is not part of CI
+  because of its length (about half an hour of simulation).
+- Orders 3, 5, 6 and 7 of GMD wait for the ``SCALE`` operation of the value
+  PE, and ``test_gmd`` expects them to end ``ST_UNSUPPORTED``.
+- EVD is not built, so its tests (iteration cap, shifts) are not written.
+  The validation test only checks that EVD ends ``ST_UNSUPPORTED`` without
+  memory access.
 - ``ST_NOT_HERMITIAN`` and the ``TOL`` thresholds need EVD. The EVD tests
   are to include indefinite, negative-definite and rank-deficient matrices,
   which check that deflation compares magnitudes (for example diag(-1, -2)
@@ -479,6 +820,9 @@ Checks not yet run
 - The accuracy requirement on the full set of 300 matrices runs only with
   ``UM_LONG=1``, which CI does not set. The default run takes 16 of them.
 - The synthesized netlist has not been run against these tests.
+- Line and branch coverage (below) was measured on the previous release,
+  before the sequencer, sorted-QRD and GMD work, and ``make coverage`` was
+  not run again.
 - Reset of one clock domain alone does not apply, because the block has one
   clock and one reset.
 
