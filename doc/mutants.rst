@@ -130,6 +130,23 @@ With these changes the table has 31 rows: 27 killed, 1 proved equivalent by
 eqy (M19), 1 proved equivalent by a SymbiYosys miter (M26) and 2 waived (M13
 and M32), the figures of the last run of each row.
 
+The sequencer was then rebuilt around a per-context generator and a
+run-time packer, and the store unit's AXI outputs and record buffer were
+registered. The lines of M05, M13, M21, M28 and M32 (``um_seq``) and of M06
+and M07 (``um_st``) are gone, so those rows left the table, and with M13 and
+M32 their two waivers. The table now has 24 rows, fewer than the 30 that the
+requirements ask for, and the new lines of ``um_seq``, ``um_gmd`` and
+``um_seq_pivot`` have no rows. They are left to a later draw with
+``--append``. A run of all 24 rows on this release
+(``run.py --all --jobs 3``, results in ``dv/mutants/results.tsv``) killed 21,
+found 2 equivalent as before (M19, M26) and left M09 alive. M09 now sits on
+a reset line of the rebuilt sequencer, where it holds ``commit_valid_q`` at
+1 through reset. Its waiver gives the reason: the unreset commit registers
+load constant values during reset, so the extra commit changes nothing. It
+is equivalent by reading and not proved, and the assertion
+``seq_idle_until_start`` was added to ``um_seq`` while looking for a test
+that kills it.
+
 Results
 -------
 

@@ -916,6 +916,7 @@ module um_seq
                |-> inflight_q[x] != INFLIGHT_MAX)
     `UM_ASSERT(seq_inflight_no_underflow,
                clear_valid && clear_ctx == CTX_W'(x) |-> inflight_q[x] != '0)
+    `UM_ASSERT(seq_idle_until_start, !live_q[x] |-> phase_q[x] == PH_IDLE)
   end
 
 endmodule
