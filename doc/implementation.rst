@@ -60,22 +60,34 @@ The whole design is elaborated, synthesized and timed by::
 
    make elab
    make synth
-   make synth-paths
 
-``make synth`` prints cells, registers, area and the worst setup slack by
-synthesis's own estimate of the layout (wires, clock tree and port buffers).
-``make synth-paths`` times the written netlist with ideal clocks, wire loads
-by fan-out and wide nets left unbuffered, and writes the ten worst
-endpoints, the ten worst between registers and the three worst in each
-instance below the top to ``paths.txt`` beside the netlist. Its slack is
-lower than the estimate. On ``um_regs`` it gave -124.7 ps where the estimate
-gave +13 ps and the routed layout +69.3 ps, so treat it as a ranking of
-paths, not as a sign-off figure.
+``make synth`` writes the netlist and then times it as written. It ends by
+printing the worst setup slack at the slow corner twice, once by synthesis's
+own estimate of the layout (wires, clock tree and port buffers) and once for
+the written netlist::
+
+   synth: estimate_slack_ps -10
+   synth: netlist_slack_ps -523.8
+
+The same figures, with cells, registers, area, the clock and whether
+synthesis relaxed it, are written one ``name value`` pair a line to
+``slack.txt`` beside the netlist. If either figure is missing or can't be
+read, the target fails and no ``slack.txt`` is left. The netlist is timed
+with ideal clocks, wire loads by fan-out and wide nets left unbuffered, and
+the ten worst endpoints, the ten worst between registers and the three worst
+in each instance below the top go to ``paths.txt``. ``make synth-paths``
+repeats only this timing on the netlist of an earlier ``make synth``. Its
+slack is lower than the estimate. On ``um_regs`` it gave -124.7 ps where the
+estimate gave +13 ps and the routed layout +69.3 ps, so treat it as a
+ranking of paths, not as a sign-off figure. ``removed.txt``, also beside the
+netlist, gives the fate of every register bit of the RTL (see Removed
+registers below).
 
 A unit is built alone from its own file list, ``rtl/<unit>.f``, which names
-the packages first. ``SDC_FILE`` must be given for synthesis because the
-``Makefile`` otherwise looks for ``syn/<unit>.sdc``, and must not be given
-for layout, where a relative path would reach the flow's own make::
+the packages first. ``TOP_FILELIST`` follows ``TOP_MODULE`` and
+``SDC_FILE`` is ``syn/um_mdp.sdc`` unless given, so both may be left out for
+synthesis. ``SDC_FILE`` must not be given for layout, where a relative path
+would reach the flow's own make::
 
    make synth       TOP_MODULE=um_jobq TOP_FILELIST=rtl/um_jobq.f SDC_FILE=syn/um_mdp.sdc BUILD=build/impl/um_jobq
    make synth-paths TOP_MODULE=um_jobq TOP_FILELIST=rtl/um_jobq.f SDC_FILE=syn/um_mdp.sdc BUILD=build/impl/um_jobq
@@ -88,9 +100,10 @@ ends with the equivalence check of the routed netlist against the RTL. Where
 the layout check stops it first, ``make pnr-equivalence`` with the same
 variables runs that step alone.
 
-``make synth`` of ``um_mdp`` took 9.5 to 14 minutes with
-``SYNTH_THREADS=4`` and some 5 GB of memory, and ``make synth-paths`` another
-2 to 3 minutes.
+``make synth`` of ``um_mdp`` with ``SYNTH_THREADS=3`` took 20 minutes to
+write the netlist, at a peak of 9.2 GB of memory, and 6 minutes more to time
+it. Earlier runs with ``SYNTH_THREADS=4`` wrote the netlist in 9.5 to 14
+minutes.
 
 Elaboration
 -----------
@@ -105,82 +118,132 @@ unit file lists also pass the lint commands of ``make lint``.
 Whole design
 ------------
 
-.. list-table:: ``make synth`` and ``make synth-paths`` on ``um_mdp``
+This release was synthesized whole with ``make synth BUILD=build/impl
+SYNTH_THREADS=4`` on a copy of commit ``4a62587`` (``git archive``), the
+RTL of this release with sorted QRD and GMD of orders 2, 4 and 8. The run
+took 35 minutes to write the netlist and 7 more to time it.
+
+.. list-table:: ``make synth`` on ``um_mdp``, commit ``4a62587``
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 1,652,523
+     - 2,522,744
    * - Registers
-     - 372,532
+     - 541,139
    * - Area
-     - 240,514.2 um²
+     - 366,247.5 um²
    * - Worst setup slack, slow corner, synthesis estimate
-     - -10 ps, from ``u_seq.expand_q[54]`` to ``u_seq.step_q[2327]``, after
-       the fix of path P1 (-126 ps before it)
+     - -9,151 ps, from ``u_seq.expand_q[33]`` to ``u_seq.step_q[1736]``
    * - Worst setup slack, slow corner, written netlist
-     - -523.8 ps after the fix of P1 (-555.0 ps before it)
+     - -10,228.3 ps, from ``u_seq.expand_q[34]`` to ``u_seq.step_q[1305]``
+   * - Total negative slack, written netlist
+     - -38,300,953.8 ps
    * - Clock relaxed by synthesis
-     - No. The miss was 7.3% before the fix of P1 and is 0.6% after it,
-       and the netlist was built at 1,739 ps.
+     - Yes, because the issue expansion is out of reach, so the other
+       paths of this netlist are not meaningful
    * - Register bits found constant
-     - 8,560 (for example ``angle_q4[0]`` of the value PEs)
+     - 3,104
 
-The ten worst endpoints of the written netlist all belong to one path
-family, the lockstep direction of the PEs (see path P2 below).
+The issue expansion of ``um_seq`` (``um_seq_issue`` and ``um_seq_write``)
+now builds every operand and result select of a step from the group
+descriptions of all modes in the cycle between ``expand_q`` and ``step_q``.
+With the GMD groups that is about ten clock periods of logic, and
+``um_seq_write`` alone holds about a fifth of the gates by synthesis's own
+count. The descriptions depend only on the group kind, k, the order and the
+column map, so they can be formed in the background pack pipeline, or the
+expansion split over stages within T. Until then the whole design misses
+575 MHz by this path. The figures of the previous release follow for
+comparison.
 
-.. list-table:: Ten worst endpoints, ``make synth-paths`` on ``um_mdp``
+The figures below come from ``make synth BUILD=build/impl/mdp
+SYNTH_THREADS=3`` on commit ``3a8c298``, before this release's sequencer,
+PE, job-queue and store-unit changes. The run used a copy of that commit's
+``rtl/`` and ``syn/`` (``git archive HEAD rtl syn``).
+
+.. list-table:: ``make synth`` on ``um_mdp``, commit ``3a8c298``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,637,714
+   * - Registers
+     - 373,368
+   * - Area
+     - 239,002.0 um²
+   * - Worst setup slack, slow corner, synthesis estimate
+     - -10 ps, from ``u_seq.expand_q[54]`` to ``u_seq.step_q[2327]``
+   * - Worst setup slack, slow corner, written netlist
+     - -523.8 ps and 45 cells, from ``u_pev.g_pe[9].u_pe.valid[13]`` to
+       ``u_peb.g_pe[0].u_pe.g_rot[8].u_stage.y_o[25]``
+   * - Total negative slack, written netlist
+     - -1,249,531.8 ps
+   * - Clock relaxed by synthesis
+     - No. The miss is 0.6%, and the netlist was built at 1,739 ps.
+   * - Register bits found constant
+     - 8,579 (for example ``angle_q4[0]`` of the value PEs)
+
+The estimate was -126 ps before the fix of path P1 and the written netlist
+-555.0 ps. The ten worst endpoints of the written netlist all start in
+``u_pev`` and end in ``u_peb``, in the lockstep direction of the PEs (path
+P2 below). Each starts at the valid pipeline of a value PE, which gates the
+direction bit it hands on, and runs through two nets of high fan-out into
+the add of a basis PE's rotation stage. Those two nets, left unbuffered in
+the written netlist, take about 540 ps of the worst path.
+
+.. list-table:: Ten worst endpoints, ``make synth`` on ``um_mdp``, all from ``u_pev`` to ``u_peb``
    :header-rows: 1
 
    * - Slack (ps)
      - Cells
      - Start
      - End
-   * - -555.0
-     - 42
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.x_o[25]``
-   * - -537.1
-     - 41
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.x_o[24]``
-   * - -535.1
-     - 42
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.y_o[25]``
-   * - -514.5
-     - 42
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.y_o[24]``
-   * - -507.0
+   * - -523.8
+     - 45
+     - ``u_pev.g_pe[9].u_pe.valid[13]``
+     - ``u_peb.g_pe[0].u_pe.g_rot[8].u_stage.y_o[25]``
+   * - -523.8
+     - 45
+     - ``u_pev.g_pe[9].u_pe.valid[13]``
+     - ``u_peb.g_pe[0].u_pe.g_rot[8].u_stage.y_o[24]``
+   * - -489.8
+     - 44
+     - ``u_pev.g_pe[9].u_pe.valid[13]``
+     - ``u_peb.g_pe[0].u_pe.g_rot[8].u_stage.y_o[23]``
+   * - -484.1
+     - 44
+     - ``u_pev.g_pe[14].u_pe.valid[12]``
+     - ``u_peb.g_pe[7].u_pe.g_rot[7].u_stage.y_o[21]``
+   * - -481.2
+     - 44
+     - ``u_pev.g_pe[9].u_pe.valid[13]``
+     - ``u_peb.g_pe[5].u_pe.g_rot[8].u_stage.y_o[25]``
+   * - -478.8
+     - 45
+     - ``u_pev.g_pe[9].u_pe.valid[13]``
+     - ``u_peb.g_pe[0].u_pe.g_rot[8].u_stage.x_o[25]``
+   * - -477.8
+     - 45
+     - ``u_pev.g_pe[14].u_pe.valid[12]``
+     - ``u_peb.g_pe[7].u_pe.g_rot[7].u_stage.y_o[25]``
+   * - -472.3
+     - 45
+     - ``u_pev.g_pe[14].u_pe.valid[12]``
+     - ``u_peb.g_pe[7].u_pe.g_rot[7].u_stage.x_o[22]``
+   * - -471.9
      - 43
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.y_o[15]``
-   * - -486.6
-     - 43
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.y_o[14]``
-   * - -478.6
-     - 39
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.x_o[15]``
-   * - -473.3
-     - 40
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.x_o[23]``
-   * - -460.8
-     - 38
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.x_o[14]``
-   * - -460.6
-     - 39
-     - ``u_pev.g_pe[10].u_pe.rot_ctrl[4][16]``
-     - ``u_peb.g_pe[12].u_pe.g_rot[4].u_stage.y_o[25]``
+     - ``u_pev.g_pe[9].u_pe.valid[13]``
+     - ``u_peb.g_pe[5].u_pe.g_rot[8].u_stage.x_o[25]``
+   * - -469.9
+     - 45
+     - ``u_pev.g_pe[14].u_pe.valid[12]``
+     - ``u_peb.g_pe[0].u_pe.g_rot[7].u_stage.x_o[24]``
 
-The worst endpoint of each instance gives a wider view:
+The worst endpoint in each instance gives a wider view:
 
-.. list-table:: Worst endpoint in each unit, ``make synth-paths`` on ``um_mdp``
+.. list-table:: Worst endpoint in each unit, ``make synth`` on ``um_mdp``, commit ``3a8c298``
    :header-rows: 1
 
    * - Instance
@@ -191,52 +254,52 @@ The worst endpoint of each instance gives a wider view:
      - End
    * - ``u_peb``
      - 33,328
-     - -555.0
-     - 42
-     - ``u_pev.g_pe[9].u_pe.rot_ctrl[5][16]``
-     - ``u_peb.g_pe[15].u_pe.g_rot[5].u_stage.x_o[25]``
+     - -523.8
+     - 45
+     - ``u_pev.g_pe[9].u_pe.valid[13]``
+     - ``u_peb.g_pe[0].u_pe.g_rot[8].u_stage.y_o[25]``
    * - ``u_pev``
      - 48,720
-     - -451.6
+     - -390.6
      - 41
-     - ``u_pev.g_pe[10].u_pe.rot_ctrl[4][16]``
-     - ``u_pev.g_pe[2].u_pe.g_rot[4].u_stage.x_o[25]``
+     - ``u_pev.g_pe[10].u_pe.rot_ctrl[3][16]``
+     - ``u_pev.g_pe[6].u_pe.g_rot[3].u_stage.x_o[25]``
    * - ``u_seq``
-     - 16,496
-     - -448.2
-     - 46
-     - ``u_seq.pack_order_q[2]``
-     - ``u_seq.commit_next_index_q[5]``
+     - 14,906
+     - -272.5
+     - 31
+     - ``u_seq.rr_q[4]``
+     - ``u_seq.pending_q[237]``
    * - ``u_jobq``
-     - 20,496
-     - -192.7
-     - 48
-     - ``u_jobq.u_table.used_q[124]``
-     - ``u_jobq.u_table.status_q[40][3]``
-   * - ``u_ld``
-     - 76,124
-     - -110.2
-     - 24
-     - ``u_ld.u_beat.final_slot_q[2]``
-     - ``u_ld.u_beat.done_zero_line_o``
+     - 20,534
+     - -173.4
+     - 20
+     - ``u_jobq.u_table.used_q[113]``
+     - ``u_jobq.u_table.flags_q[45][1]``
    * - ``u_regs``
      - 1,773
-     - -98.2
-     - 29
-     - ``u_jobq.u_table.cpl_event_o[2]``
-     - ``u_regs.count_q[143]``
-   * - ``u_st``
-     - 42,571
-     - -48.1
+     - -66.9
      - 26
-     - ``u_st.u_axi.u_ready_fifo.rd_ptr_q[2]``
-     - ``u_st.u_axi.awaddr_q[39]``
+     - ``u_regs.u_axil.aw_addr_q[6]``
+     - ``u_regs.count_q[154]``
+   * - ``u_st``
+     - 43,111
+     - -15.2
+     - 21
+     - ``u_st.u_gen.u_txn_fifo.rd_ptr_q[2]``
+     - ``u_st.u_gen.multiple_q[41]``
+   * - ``u_ld``
+     - 76,190
+     - +0.4
+     - 24
+     - ``u_ld.u_beat.beat_slot_q[0]``
+     - ``u_ld.u_beat.side_q[0][53]``
    * - ``u_ctx``
-     - 133,024
-     - +275.5
-     - 15
-     - ``u_seq.step_q[612]``
-     - ``u_ctx.wr_data_q[1097]``
+     - 134,806
+     - +479.0
+     - 12
+     - ``u_seq.step_q[754]``
+     - ``u_ctx.wr_data_q[1424]``
 
 Units
 -----
@@ -294,33 +357,398 @@ clock source.
      - ``step_valid_i`` to ``g_mem[1].u_mem.g_bank[10].u_re.rd_data_o[1]``
      - -257.3, 13
    * - ``um_pev``
-     - 399,323
-     - 83,712
-     - 57,029.6
-     - +3
-     - ``g_pe[7].u_pe.rot_ctrl[1][15]`` to ``g_pe[2].u_pe.g_rot[1].u_stage.y_o[25]``
-     - -312.8, 10
+     - 422,290
+     - 96,480
+     - 63,456.4
+     - +13
+     - ``g_pe[3].u_pe.u_align.neg_x_o[0]`` to ``g_pe[3].u_pe.rot_x[0][23]``
+     - -204.6, 33
    * - ``um_peb``
-     - 179,283
-     - 38,864
-     - 27,165.0
-     - +18
-     - ``vdir_i[325]`` to ``g_pe[2].u_pe.g_rot[10].u_stage.y_o[25]``
-     - -99.2, 29
+     - 209,442
+     - 43,136
+     - 30,445.0
+     - +3
+     - ``vdir_i[295]`` to ``g_pe[11].u_pe.g_rot[1].u_stage.x_o[25]``
+     - -134.8, 32
    * - ``um_st``
-     - 201,764
-     - 55,638
-     - 30,962.4
-     - +4
-     - ``u_axi.u_order_fifo.rd_ptr_q[3]`` to ``m_axi_wdata_o[87]``
-     - -225.3, 18
+     - 221,924
+     - 60,102
+     - 33,454.8
+     - +2
+     - ``u_gen.g1_large_q`` to ``u_buf.g_bank[10].u_l_ram.rd_data_o[19]``
+     - +54.3, 31
 
-The units add up to 2.3 million cells and 515,942 registers, against 1.6
-million cells and 372,532 registers for the whole design. Once the units are
-connected, synthesis drops registers that are constant or that nothing
-reads. ``um_ctx`` keeps 217,260 registers alone and 133,024 in ``um_mdp``,
-``um_pev`` 83,712 and 48,720. Which registers were dropped, and why, was not
-examined. The owners should confirm that they are meant to be unused.
+The units add up to 2.3 million cells and some 516,000 registers, against
+1.6 million cells and 373,368 registers for the whole design. The next
+section accounts for the difference.
+
+Removed registers
+-----------------
+
+Once the units are connected, synthesis knows what each unit's inputs can
+carry, and it drops the registers that this makes constant, unread or equal
+to another register. To find them, every unit was synthesized alone from the
+same copy of commit ``3a8c298`` as the whole design::
+
+   make synth TOP_MODULE=<unit> BUILD=build/impl/<unit> SYNTH_THREADS=2
+
+``TOP_FILELIST`` follows ``TOP_MODULE``, and the constraints are those of
+``um_mdp``. Synthesis writes the fate of every register bit of the RTL to
+``removed.txt``, and ``tools/README.rst`` shows how the lists of a unit and
+of ``um_mdp`` are compared. A bit counts as removed when it has a flip-flop
+in the unit alone and none in ``um_mdp``. Its fate is one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fate
+     - Meaning
+   * - Constant
+     - The wiring and constants, or the states that are reached, hold it at
+       one value.
+   * - No load
+     - Nothing reads it, or what reads it reaches no output.
+   * - Duplicate
+     - It always equals another register bit, which is kept.
+
+.. list-table:: Registers alone and in ``um_mdp``, ``make synth``, commit ``3a8c298``
+   :header-rows: 1
+
+   * - Unit
+     - Alone
+     - In ``um_mdp``
+     - Difference
+   * - ``um_regs``
+     - 1,774
+     - 1,773
+     - 1
+   * - ``um_jobq``
+     - 25,547
+     - 20,534
+     - 5,013
+   * - ``um_ld``
+     - 76,394
+     - 76,190
+     - 204
+   * - ``um_seq``
+     - 16,991
+     - 14,906
+     - 2,085
+   * - ``um_ctx``
+     - 217,260
+     - 134,806
+     - 82,454
+   * - ``um_pev``
+     - 83,712
+     - 48,720
+     - 34,992
+   * - ``um_peb``
+     - 38,864
+     - 33,328
+     - 5,536
+   * - ``um_st``
+     - 55,638
+     - 43,111
+     - 12,527
+   * - Total
+     - 516,180
+     - 373,368
+     - 142,812
+
+The difference is net. In ``um_jobq`` (45 bits), ``um_ld`` (71) and
+``um_seq`` (10) some bits that were duplicates alone hold the flip-flop in
+``um_mdp``, because the bit they followed was removed there. The tables
+below list the removed bits by group, with an example of each.
+
+Most of the difference is logic that only a mode not yet built reaches. The
+committed RTL runs QRD alone. ``um_jobq`` refuses the other modes, and
+``um_seq`` issues only ``PE_CVEC`` and ``PE_CROT`` with the direction taken
+in lockstep (``DSRC_LOCK``, no mirror, no half step). EVD, GMD and sorted QRD
+are not built.
+
+No register was found removed by mistake. Every group below traces to a
+mode not yet built, to a descriptor field that the interface ignores, to an
+aligned address, to a duplicate, or in ``um_seq`` to bits that are constant
+or unread by the unit's own RTL. The groups were formed by register name and
+by field position within the packed structures, and not every bit was traced
+on its own.
+
+.. list-table:: ``um_regs``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - ``u_axil.ready_q``
+     - 1
+     - Duplicate
+     - Rises one cycle after reset, as ``u_st.u_axi.alive_q`` does.
+       ``u_seq.active_q`` is merged into the same bit.
+
+.. list-table:: ``um_jobq``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - ``u_table.perm_q``, ``u_table.iter_q``, ``u_rec.records_q``,
+       ``u_rec.p2_perm_q``, ``u_rec.p2_iter_q`` (``u_table.perm_q[0][0]``)
+     - 4,384
+     - Constant
+     - Mode not yet built. The permutation (sorted QRD, GMD) and the
+       iteration count (EVD) of a completion are always zero.
+   * - Job words in ``g_dispq[*].u_dispq.u_ram``, ``job_q`` and
+       ``u_check.job_data_q`` (``g_dispq[0].u_dispq.u_ram.g_flops.mem_q[0][88]``)
+     - 560
+     - No load
+     - Mode not yet built (EVD). ``iter_cap`` and ``shift_sel`` travel with
+       the job, but nothing reads them downstream.
+   * - ``u_fetch.addr1_q`` to ``u_fetch.addr4_q``, ``u_fetch.req_q``
+       (``u_fetch.addr1_q[0][0]``)
+     - 85
+     - Constant
+     - Bits 4:0 of descriptor addresses. ``um_regs`` keeps the ring bases
+       32-byte aligned.
+   * - ``u_rec.addr_q``, ``u_rec.burst_addr_q`` (``u_rec.addr_q[0]``)
+     - 20
+     - No load
+     - Bits 3:0 of record addresses, which are zero and which ``um_st``
+       does not read.
+   * - ``u_table.cpl_event_o[9:8]``
+     - 2
+     - No load
+     - The ring of a completion event. ``um_regs`` counts completions by
+       status only.
+   * - ``u_check.job_data_q[115:109]``
+     - 7
+     - Duplicate
+     - The job number, equal to ``u_check.job_q``.
+
+.. list-table:: ``um_ld``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - ``u_ctl.job_q``, ``u_ctl.start_o`` (``u_ctl.job_q[0][40]``)
+     - 136
+     - No load
+     - Mode not yet built (EVD). ``iter_cap`` and ``shift_sel`` are not
+       read by ``um_seq``.
+   * - ``u_rd.desc_beat_o`` (``u_rd.desc_beat_o[106]``)
+     - 118
+     - No load
+     - Descriptor bits that ``um_jobq`` does not read: the reserved bits,
+       including bits 63:40 and 127:104 above the two 40-bit addresses,
+       which ``doc/interface.rst`` says are ignored, and ``shift_sel``
+       (EVD).
+   * - ``u_stage.read_upper_q``, ``u_herm.pending``
+       (``u_stage.read_upper_q[10]``)
+     - 21
+     - Duplicate
+     - ``read_upper_q`` bits equal ``read_upper_q[0]``, and ``pending``
+       equals the valid bits of the comparison pipeline.
+
+.. list-table:: ``um_seq``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - ``next_q``, ``flight_q``, ``commit_result_q``, ``step_q``,
+       ``expand_q``, ``flight_clear_q`` (``next_q[64]``)
+     - 1,408
+     - Constant (448), duplicate (608), no load (352)
+     - Fields of the packed and in-flight steps (PE bases, group fields,
+       touched elements) that are constant, unread or equal by the RTL of
+       ``um_seq`` itself. For example the first group of a pack always
+       starts at PE 0, so ``bbase`` of the first group (``next_q[68:64]``)
+       is 0 in every entry of the pack table, and the issue and write halves
+       read only bits 3:0 of each 5-bit PE base. Synthesis of the unit alone
+       kept these bits, also behind a wrapper that limits the start to QRD
+       of order 2 to 8, so they are not removed because of the other units.
+       Synthesis of the whole design searched further and found them. The
+       rest of the group was not traced bit by bit.
+   * - ``job_q``, ``iter_cap`` and ``shift_sel`` (``job_q[58]``)
+     - 256
+     - No load
+     - Mode not yet built (EVD).
+   * - ``job_q``, flags 7:1 (``job_q[41]``), ``resv_q[79:73]``,
+       ``fin_q[39:33]``
+     - 238
+     - Constant
+     - ``um_ld`` sets only flag 0 (zero row or column). The others are set
+       by modes not yet built or by ``um_st``.
+   * - ``job_q``, ``ctx`` (``job_q[94]``)
+     - 160
+     - No load
+     - The context number of each entry, which is never read.
+       Synthesis kept it in the unit alone.
+   * - ``resv_q[71:40]``
+     - 32
+     - Constant
+     - Mode not yet built. Permutation and iteration count are zero.
+   * - ``active_q``
+     - 1
+     - Duplicate
+     - Equal to ``u_st.u_axi.alive_q``.
+
+.. list-table:: ``um_ctx``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - Right-basis memory ``g_mem[2]``, its write registers (``wr_data_q``,
+       ``wr_word_q``, ``wr_re_q``, ``wr_im_q``) and ``store_p_q``
+       (``g_mem[2].u_mem.g_bank[10].u_im.g_flops.mem_q[0][0]``)
+     - 41,754
+     - Duplicate
+     - Mode not yet built (GMD, and the norm partials of sorted QRD). In
+       QRD the memory is written only with the identity at load and no step
+       reads it, so most bits equal a few others.
+   * - Scalar memory ``g_scalar`` and ``scalar_addr_q``, ``scalar_wr_q``,
+       ``scalar_data_q`` (``g_scalar[0].u_bank.g_flops.mem_q[0][0]``)
+     - 28,104
+     - No load
+     - Mode not yet built (EVD, GMD). No QRD step writes a scalar or reads
+       one as an operand.
+   * - Direction store ``g_dir`` and ``dir_addr_q``, ``dir_wr_q``,
+       ``dir_data_q`` (``g_dir[0].u_bank.g_flops.mem_q[0][0]``)
+     - 10,937
+     - No load
+     - Mode not yet built (EVD). QRD rotations take their direction in
+       lockstep and never replay a stored one.
+   * - ``vpe_in_q``, ``bpe_in_q`` (``vpe_in_q[21]``)
+     - 1,200
+     - Constant, no load
+     - Mode not yet built. The stored direction, the third operand ``z``,
+       ``dsrc``, ``mirror``, ``half`` and the upper op-code bits are never
+       set by a QRD step.
+   * - ``vpe_step_q``, ``bpe_step_q`` (``vpe_step_q[0]``)
+     - 449
+     - Constant, duplicate
+     - Mode not yet built. The same control fields one stage earlier.
+   * - ``wb_q``
+     - 8
+     - No load
+     - The writeback bus to ``um_seq``, which only its assertions read.
+       The list of ``um_mdp`` has no line for these bits.
+   * - ``store_tag_q[0]``, ``store_read_tag_q[0]``
+     - 2
+     - No load
+     - The ``last`` bit of the store tag, which ``um_st`` does not read.
+
+.. list-table:: ``um_pev``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - Hyperbolic, logarithm, exponential and pre-add datapath
+       (``hyp_x_q``, ``log_offset_q``, ``mean_ref_q``, ``pre_sum_q4``,
+       ``u_hexp``) (``g_pe[0].u_pe.hyp_x_q[1][10]``)
+     - 11,520
+     - No load (most), constant
+     - Mode not yet built: ``PE_HLOG``, ``PE_HGM`` and ``PE_HEXP`` (GMD and
+       the norm downdate of sorted QRD), ``PE_PRE`` (EVD shift).
+   * - Direction words ``word_q``, ``rot_word``, ``out_word_q``
+       (``g_pe[0].u_pe.rot_word[0][13]``)
+     - 10,048
+     - No load, constant
+     - Mode not yet built (EVD). Replay of a stored direction and the word
+       written to the direction store.
+   * - Second copies of x and y (``rot_ref_x``, ``u_align.ref_x_q1``,
+       ``start_x_q5``, ``term_y_q5``, ``u_post_x.ref_q``)
+       (``g_pe[0].u_pe.rot_ref_x[10][0]``)
+     - 6,176
+     - Duplicate (most), no load
+     - Mode not yet built. They differ only under the operations above.
+       Under ``PE_CVEC`` and ``PE_CROT``, ``rot_ref_x`` equals ``rot_ref_y``
+       and ``start_x_q5`` equals ``term_x_q5``.
+   * - Control pipeline ``ctrl``, ``rot_ctrl``, ``rot_flags``
+       (``g_pe[0].u_pe.rot_ctrl[10][10]``)
+     - 4,176
+     - Constant, duplicate, no load
+     - Mode not yet built. Op-code, ``dsrc``, ``mirror`` and ``half`` bits
+       that QRD never sets.
+   * - Angle output ``u_angle``, ``angle_q4``, ``start_z_q5``,
+       ``g_rot[*].u_stage.z_o`` (``g_pe[0].u_pe.angle_q4[0]``)
+     - 2,976
+     - Constant (most), duplicate
+     - Mode not yet built. The angle of ``PE_CROTA`` and of the hyperbolic
+       steps, which no QRD step issues.
+   * - ``valid[30:25]`` (``g_pe[0].u_pe.valid[25]``)
+     - 96
+     - No load
+     - The output valid of each PE. ``um_ctx`` does not read it, because
+       the write half of a step comes from the schedule of ``um_seq``.
+
+.. list-table:: ``um_peb``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - Direction words ``word_q``, ``rot_word``
+       (``g_pe[0].u_pe.rot_word[0][10]``)
+     - 4,672
+     - No load (most), constant
+     - Mode not yet built (EVD). Replay of a stored direction. QRD basis
+       rotations take the lockstep direction.
+   * - Control pipeline ``ctrl`` (``g_pe[0].u_pe.ctrl[10][5]``)
+     - 384
+     - Constant
+     - Mode not yet built. ``dsrc`` and ``mirror``, which QRD never sets.
+   * - ``u_post_x.ref_q``, ``u_post_x.u_norm.ref_q1``
+       (``g_pe[0].u_pe.u_post_x.ref_q[0][0]``)
+     - 384
+     - Duplicate
+     - ``u_post_x`` and ``u_post_y`` take the same reference exponent
+       (``rot_ref``) and hold the same pipeline of it. Synthesis kept both
+       in the unit alone.
+   * - ``valid[30:25]`` (``g_pe[0].u_pe.valid[25]``)
+     - 96
+     - No load
+     - The output valid of each PE, as in ``um_pev``.
+
+.. list-table:: ``um_st``
+   :header-rows: 1
+
+   * - Registers
+     - Bits
+     - Fate
+     - Reason
+   * - Right-basis pool ``u_buf.g_bank[*].u_p_ram`` and ``u_buf.p_q``
+       (``u_buf.g_bank[0].u_p_ram.g_flops.mem_q[0][27]``)
+     - 10,719
+     - Duplicate
+     - Mode not yet built (GMD). The pool is written only for jobs with
+       ``right_basis``, so in QRD it holds its start values.
+   * - ``u_resv.jobs_q``, ``u_axi.rec_q``, ``u_axi.slots_q``,
+       ``u_axi.fin_o``, ``u_gen.perm_q``, ``u_gen.g1_perm_q``,
+       ``u_gen.rd_perm_q``, ``u_gen.rd_col_q`` (``u_axi.fin_o[0]``)
+     - 1,808
+     - Constant, no load (24)
+     - Mode not yet built. Permutation and column map (sorted QRD, GMD),
+       iteration count (EVD) and the flags that only those modes set are
+       zero, and so are the reserved and upper status bits of held records,
+       which ``um_jobq`` writes as zero.
+
+Synthesis can't prove across the units that every job is QRD, so some
+registers that only a mode not yet built reaches are still in the netlist
+of ``um_mdp``. They are 15,552 bits of the right-basis memory of
+``um_ctx``, 4,590 bits of the right-basis pool of ``um_st`` and the
+``right_basis``, ``perm_basis`` and ``pivoted`` bits of the store job
+table. The registers of ``um_mdp`` will grow again as EVD, GMD and sorted
+QRD are built.
 
 Layout
 ------
@@ -465,49 +893,84 @@ layout of those units was not run. The fixes are proposals for the owners.
        must not be selected again until its index is written back.
    * - P2, lockstep direction to the rotation stage of another PE
      - ``um_pev`` and ``um_peb``
-     - At risk: the ten worst endpoints of ``um_mdp`` (-555.0 ps, 38 to 43
-       cells) and -451.6 ps inside ``um_pev``. Alone, the latest path of
-       both units by the estimate, with +3 and +18 ps.
-     - A PE in lockstep takes direction bit i of stage i from another value
-       PE in the same cycle: that PE's ``valid`` and ``rot_ctrl`` choose its
-       own direction, ``um_pev`` selects a source for value PEs, ``um_peb``
-       selects again through ``lock_sel``, and the 26-bit add or subtract of
-       stage i follows. Take the direction from the word that the source
-       has already registered (``rot_word[S+1][i]``) and run the locked PE
-       one cycle behind its source, or register ``lock_dir`` at the
-       consuming PE with one more stage there. Either leaves one select and
-       one add per stage, and changes the lockstep latency, which the
-       sequencer and the latency assertions of ``um_peb`` must follow.
+     - Known miss: the written netlist still shows negative slack.
+       ``um_mdp`` was not synthesized again. Both units built together
+       (``make synth TOP_MODULE=um_pe TOP_FILELIST=dv/unit/um_pe/dut.f``,
+       which also times the written netlist) went from 0 to +8 ps by the
+       estimate and from -395.6 to -256.2 ps in the written netlist. Their
+       worst endpoint is now an input port to the first alignment stage
+       (``vpe_in_i[778]`` to ``u_pev.g_pe[6].u_pe.u_align.ref_y_q1[0]``, 12
+       cells), the worst between registers is the gain add of a value PE
+       (-164.7 ps, ``u_gain.g_gain.prod_sum_q[24]`` to ``magnitude_o[24]``),
+       and that of ``u_peb`` is its normalization rounding (-146.4 ps). No
+       lockstep path is among the ten worst. Alone (``make synth`` with
+       ``TOP_MODULE`` set to the unit), ``um_pev`` went from +23 to +13 ps
+       and from -298.1 to -204.6 ps, its worst endpoint now the angle add of
+       a chain stage (``g_rot[7].u_stage.z_o[31]`` to
+       ``g_rot[8].u_stage.z_o[25]``), and ``um_peb`` from +6 to +3 ps and
+       from -98.2 to -134.8 ps, on the same normalization path as before.
+       Before the first fix: the ten worst endpoints of ``um_mdp`` (-555.0
+       ps, 38 to 43 cells) and -451.6 ps inside ``um_pev``.
+     - A lockstep rotation, value or basis, runs ``PE_LOCK_LAG`` = 1 cycle
+       behind its direction source and takes each direction bit from the
+       register in which the source stored it (``rot_word[k+1][k]``), and
+       the quadrant bit from ``word_q`` one stage after ``PE_QUAD_STAGE``.
+       The value PE's rotation chain has 21 stages, so ``L_PE`` stays 30
+       and T stays 34 (see the pipeline section of the arithmetic chapter).
+       Every lockstep source must be a direction source of the same step.
+       Each chain stage takes its add/subtract terms, one-hot shift selects
+       and holds from registers loaded a stage ahead (``lane_q`` and
+       ``terms_q``), with a copy for each half lane. Synthesis joins equal
+       registers, so these copies are written in blocks with the ``keep``
+       attribute. The start values of stage 3 take a one-hot select decoded
+       in stage 2 (``start_sel_q``). Each 26-bit lane add is split at bit
+       13 with the upper half formed for both carries, and the angle adds
+       form both signed sums and pick one by the direction. The
+       exponential's first stage shifts by the low three exponent bits and
+       forms its small magnitude a stage later.
    * - P3, ring configuration to ``u_fetch.addr1_q`` and ``u_rec.limit_q``
      - ``um_jobq``
-     - Failed the first layout (-36.4 ps setup, -2.4 ps hold), passes with
-       the repair margins (+15.0 ps). -267.1 ps and 30 cells from
-       ``ring_cfg_i`` in the written netlist.
-     - ``addr1_q`` adds the ring base to a slot masked by ``(1 <<
-       sq_log2_size) - 1``, and ``limit_q`` takes the size mask, four
-       subtractions and a chain of three minimums, all from ``ring_cfg_i``
-       in one cycle. Register
-       the ring configuration at the ``um_jobq`` boundary, with the ring
-       size masks decoded into registers, since they change only on a
-       register write. No input port then reaches the adders, and the hold
-       buffers of the short paths no longer sit on the long ones.
+     - Fixed. ``um_jobq`` alone (``make synth`` and ``make synth-paths``):
+       before the fix, -267.1 ps and a total of -133,472 ps in the written
+       netlist, from ``ring_cfg_i`` to ``addr1_q`` and ``limit_q``, and +34
+       ps by the estimate. After it, no path starts at ``ring_cfg_i``, the
+       written netlist shows -167.0 ps and a total of -1,584 ps, and the
+       estimate +35 ps. The worst paths left run from ``desc_beat_i`` to
+       ``u_check.in_end_q`` and ``out_end_q``, which the fix did not touch
+       (-193 ps before it). The layout was not run again. Before the fix the
+       first layout failed (-36.4 ps setup, -2.4 ps hold) and passed with the
+       repair margins (+15.0 ps).
+     - ``um_jobq`` registers the ring configuration (``cfg_q``), the ring
+       enable, abort and start as ``gate_q``, and the submission and
+       completion ring sizes and masks. ``QUOTA`` passes a second register
+       (``quota_q``), and a difference between the two holds the grant for
+       a cycle. The record bounds are kept as three registers (``space_q``,
+       ``wrap_q``, ``room_q``) whose minimum is taken at the ring choice,
+       and ``limit_q`` is gone. The fetch pointer, reservation and credit
+       sums are formed from registers and selected by the grant. The base,
+       size and window registers change only while a ring is disabled and
+       idle, and the later use of ``SQ_PROD``, ``CQ_CONS``, ``CTRL``,
+       ``QUOTA`` and ``WEIGHT`` is stated in doc/interface.rst.
    * - P4, ``u_table.used_q`` to ``status_q``, and ``u_table.retire_ptr_q``
        to ``held_q`` and ``in_record_q``
      - ``um_jobq``
-     - At risk: -192.7 ps and 48 cells (the first) in ``um_mdp``'s written
-       netlist, -336.6 ps and 53 cells (the second) in the earlier build of
-       ``um_mdp``, -8.6 ps and 44 cells in the unit alone. The unit's layout
-       passes.
-     - Both are searches of the 128-entry table that are encoded to an
-       index and decoded again in the same cycle. The lowest free entry is
-       found by a priority encoder over ``used_q`` and compared with every
-       entry to write ``status_q``. Keep the next free entry as a registered
-       one-hot, updated from the next ``used_q``, and write by it directly.
-       The retire pick compares all entries with ``retire_ptr_q``, runs two
-       priority encoders and reads ``ring_q`` and ``status_q`` by the result
-       before ``held_q`` is updated. Keep the pointer as a 128-bit mask
-       register, pick one-hot, read by AND-OR, and register the pick so that
-       ``held_q`` and the completion event follow a cycle later.
+     - Fixed. In the same runs of ``um_jobq`` alone, the worst path between
+       registers went from -8.6 ps (``retire_ptr_q`` to ``in_record_q``) to
+       -0.5 ps (``u_rec.space_q`` to ``hint_valid_q``), and the retire
+       search of the table shows +21.6 ps. ``um_mdp`` was not synthesized
+       again.
+       Before the fix: -192.7 ps and 48 cells (the first) in ``um_mdp``'s
+       written netlist, and -336.6 ps and 53 cells (the second) in the
+       earlier build of ``um_mdp``.
+     - The next free entry is kept as a registered one-hot
+       (``free_next_q``). It is searched in groups of eight from ``used_q``
+       for both outcomes of the current allocation, and the arriving
+       descriptor only selects one. The entry is written by the one-hot
+       without a decode, and an entry freed in a cycle is found from the
+       next. The retire pointer is a mask (``retire_mask_q``), the pick is
+       one-hot and registered (``retire_pick_q``), and ring and status are
+       read by AND-OR in the next cycle, so the entry is freed, ``held_q``
+       falls and the completion event leaves one cycle later than before.
    * - P5, completion event and register writes to ``count_q``
      - ``um_regs``
      - Passes layout (+69.3 ps setup at the slow corner). -98.2 ps and 29
@@ -519,11 +982,26 @@ layout of those units was not run. The fixes are proposals for the owners.
    * - P6, ``u_axi.u_order_fifo.rd_ptr_q`` to ``m_axi_wdata_o``, and
        ``u_axi.u_ready_fifo.rd_ptr_q`` to ``u_axi.awaddr_q``
      - ``um_st``
-     - At risk: +4 ps by the estimate (the first path), -94.0 ps and 30
-       cells in the written netlist of the unit (the second).
-     - ``m_axi_wdata_o`` is chosen between record and matrix data by the
-       head of ``u_order_fifo`` with no register before the port. Drive the
-       W channel from registers (a skid buffer on ``wdata``, ``wstrb`` and
-       ``wlast``). ``awaddr_q`` takes the head of ``u_ready_fifo`` by its
-       read pointer and adds one to the 4 KB page in the same cycle. Give
-       that FIFO a registered head.
+     - Fixed. In ``um_st`` alone the written netlist now has no negative
+       endpoint, and its worst is +54.3 ps with 31 cells (``make
+       synth-paths``, ``u_axi.part_q`` to ``u_axi.aw_q[47]``, the next-page
+       address). Synthesis's estimate is +2 ps (``make synth``), on the
+       buffer read from ``u_gen`` to ``u_buf``, which this change left as
+       it was. Builds of intermediate versions of this change gave +21 to
+       +41 ps on paths into ``u_buf``, so the estimate moves by a few tens
+       of picoseconds from build to build. Before the fix: +4 ps by the
+       estimate (the first path), -94.0 ps and 30 cells in the written
+       netlist (the second), and -225.3 ps and 18 cells from ``resv_i`` to
+       ``u_resv.jobs_q``, the worst endpoint of the unit. The registers grew
+       from 55,638 to 60,102, most of them for the four record bursts that
+       are now held (1,330 bits each).
+     - AW and W are driven from an output register with a skid register
+       behind it, so ``AWREADY`` and ``WREADY`` reach only those registers
+       and the ports see only registers. The ready queue and the W order
+       queue have a registered head, and the head job's address and burst
+       sizes are copied from the job table when it enters the head, so the
+       AW stage reads no FIFO or table by pointer. The job table entry is
+       written a cycle after the reservation, which takes the region
+       arithmetic and the table's write enables off ``resv_i``. The beat
+       generator keeps its output room in a register (``credit_q``) instead
+       of adding up the valid bits of its pipeline before each issue.
