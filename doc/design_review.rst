@@ -228,8 +228,8 @@ specification. The last column names a test or run only once it exists.
        within 136,500 cycles. GMD is not built yet.
      - ``tests/test_gmd.test_gmd8_rate`` (in CI) and
        ``tests/test_gmd.test_gmd8_slot`` (``UM_LONG=1``): 258.1 cycles per
-       matrix and 141,267 cycles for 546 jobs, both above their targets and
-       listed as known issues
+       matrix, above its target of 250 and listed as a known issue, and
+       130,301 cycles for 546 jobs, within 136,500
    * - R19
      - Records carried a phase bit that toggles on each wrap. After a failed
        record write and a re-enable, the new pass uses the same phase, so

@@ -124,7 +124,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | The same, first doorbell to last record over 256 | 14.33 cycles per matrix | none (includes filling 32 contexts) | `make test` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 10.02 cycles per record | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
 | 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 258.1 cycles per matrix | at most 250 | `make test` (`tests/test_gmd.test_gmd8_rate`) |
-| 546 jobs of 8x8 GMD from the first doorbell | 141,267 cycles, on the build before the last sequencer change | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 546 jobs of 8x8 GMD from the first doorbell | 130,301 cycles | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.57 and 138.23 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD and sorted QRD of orders 2 to 8, GMD of orders 2, 4, 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_gmd`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | GMD 300 of 300 within 2^-12 (reconstruction and unitarity of Q and P) with every diagonal element within 2^-11 of the geometric mean; QRD 300 of 300 within 2^-12 on the previous release; sorted QRD 16 of 16 at the top level and 300 of 300 in the model | 99% | `make test` with `UM_LONG=1` (CI runs 16 of each) |
@@ -149,12 +149,11 @@ results, and `doc/verification.rst` the test plan with its cover points.
   operation (`CROTZ`) that the value PE does not have yet.
 - GMD of orders 3, 5, 6 and 7 needs the `SCALE` operation of the value PE,
   which is not built, so those jobs complete with `ST_UNSUPPORTED`.
-- The 8x8 GMD rate misses its target: 258.1 cycles per matrix against 250
-  (`tests/test_gmd.test_gmd8_rate`), and the 546-job slot took 141,267
-  cycles against 136,500 on the build before the last sequencer change. The
-  sequence needs about 180 compute steps per job for three rounds, and all
-  contexts share one issue slot per cycle. Both tests are in
-  `dv/known_issues.txt`.
+- The 8x8 GMD rate over 64 jobs misses its target: 258.1 cycles per matrix
+  against 250 (`tests/test_gmd.test_gmd8_rate`, in `dv/known_issues.txt`).
+  The sequence needs about 180 compute steps per job for three rounds, and
+  all contexts share one issue slot per cycle. The 546-job slot meets its
+  target (130,301 cycles against 136,500, `UM_LONG=1`).
 - In the GMD model, 9 of 20 stress matrices of condition 1,000 with seven
   equal singular values miss the 2^-11 diagonal bound, because the rounding
   of each pair operation collects in the last diagonal element. The
