@@ -141,8 +141,12 @@ package um_pkg;
     PE_HLOG  = 4'd4,
     PE_HGM   = 4'd5,
     PE_HEXP  = 4'd6,
-    PE_PRE   = 4'd7,
-    PE_COPY  = 4'd8
+    PE_PRE    = 4'd7,
+    PE_COPY   = 4'd8,
+    PE_SCALE3 = 4'd9,
+    PE_SCALE5 = 4'd10,
+    PE_SCALE7 = 4'd11,
+    PE_CROTZ  = 4'd12
   } um_pe_op_e;
 
   // Direction source of a replayed rotation
@@ -165,6 +169,7 @@ package um_pkg;
     um_dsrc_e   dsrc;
     um_pe_idx_t dir_pe;
     logic       mirror;
+    logic       zpass;
   } um_bop_t;
 
   // Value PE operands and results

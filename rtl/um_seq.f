@@ -1,5 +1,8 @@
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
+rtl/um_seq_gmd_pkg.sv
+rtl/um_seq_evd_pkg.sv
+rtl/um_seq_gen_pkg.sv
 rtl/um_seq_pack.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv

@@ -3,6 +3,8 @@
 module um_seq
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_seq_gmd_pkg::*;
+  import um_seq_gen_pkg::*;
 (
     input logic                         clk_i,
     input logic                         rst_ni,

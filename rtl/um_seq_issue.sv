@@ -3,6 +3,8 @@
 module um_seq_issue
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_seq_gmd_pkg::*;
+  import um_seq_gen_pkg::*;
 (
     input  um_flight_t     step_i,
     output um_step_issue_t issue_o,
@@ -111,7 +113,13 @@ module um_seq_issue
       row  = offset[3:1];
       part = offset[0];
     end
-    field.ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: vbase, mirror: kind == GROUP_C2R};
+    field.ctrl = '{
+        valid: 1'b1,
+        dsrc: DSRC_LOCK,
+        dir_pe: vbase,
+        mirror: kind == GROUP_C2R,
+        zpass: 1'b0
+    };
     if (kind == GROUP_C2R) begin
       field.x = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: 1'b0};
       field.y = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: 1'b1};
@@ -137,7 +145,7 @@ module um_seq_issue
 
   um_layout_t layout;
   logic compute;
-  um_gmd_desc_t [MAX_GROUPS-1:0] desc;
+  um_group_desc_t [MAX_GROUPS-1:0] desc;
   logic [MAX_GROUPS-1:0] gmd_active;
   logic [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_rd;
   um_word_t [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_word;
@@ -227,8 +235,8 @@ module um_seq_issue
     gmd_srd  = '0;
     gmd_shi  = '0;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      gmd_active[g] = active[g] && gmd_group(step_i.group[g].kind);
-      desc[g] = gmd_desc(step_i.group[g], layout.order);
+      gmd_active[g] = active[g] && desc_group(step_i.group[g].kind);
+      desc[g] = group_desc(step_i.group[g], layout.order);
       for (int unsigned p = 0; p < NUM_VPE + NUM_BPE; p++) begin
         opd = '0;
         if (p < NUM_VPE && desc[g].v[p%NUM_VPE].valid) begin
@@ -347,7 +355,8 @@ module um_seq_issue
                   valid: 1'b1,
                   dsrc: DSRC_LOCK,
                   dir_pe: step_i.vbase[g][PE_IDX_W-1:0],
-                  mirror: 1'b0
+                  mirror: 1'b0,
+                  zpass: 1'b0
               },
               x: opd_src(desc[g].b[p].x, layout.wide),
               y: opd_src(desc[g].b[p].y, layout.wide),

@@ -3,6 +3,8 @@
 module um_seq_write
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_seq_gmd_pkg::*;
+  import um_seq_gen_pkg::*;
 (
     input  um_flight_t     step_i,
     output um_step_write_t write_o
@@ -144,7 +146,7 @@ module um_seq_write
   um_scalar_wr_t [SCALAR_BANKS-1:0] gmd_scalar;
 
   always_comb begin
-    um_gmd_desc_t       desc;
+    um_group_desc_t       desc;
     um_blane_t          blane;
     term_t        [3:0] term;
     um_pe_idx_t         pe;
@@ -161,9 +163,9 @@ module um_seq_write
     wide = step_i.layout.wide;
     quarter = step_i.layout.quarter;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      desc = gmd_desc(step_i.group[g], step_i.layout.order);
+      desc = group_desc(step_i.group[g], step_i.layout.order);
       if (step_i.kind == STEP_COMPUTE && 3'(g) < step_i.count) begin
-        if (gmd_group(step_i.group[g].kind)) begin
+        if (desc_group(step_i.group[g].kind)) begin
           for (int unsigned p = 0; p < NUM_VPE + NUM_BPE + 1; p++) begin
             term  = '0;
             tag   = GMD_SRC_NONE;

@@ -11,7 +11,9 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 // The step package holds the sequence limits that only the testbenches read,
 // and a file list that builds one unit reads only some of its constants.
 lint_off -rule UNUSEDPARAM -file "*/um_step_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*/um_seq_*_pkg.sv"
 
-// The GMD group description and generator state are structs, and each helper
-// of the step package reads only the fields its group kind uses.
+// The group descriptions and generator state are structs, and each helper
+// of the step and sequence packages reads only the fields its group kind uses.
 lint_off -rule UNUSEDSIGNAL -file "*/um_step_pkg.sv" -match "*Bits of function variable are not used*"
+lint_off -rule UNUSEDSIGNAL -file "*/um_seq_*_pkg.sv" -match "*Bits of function variable are not used*"

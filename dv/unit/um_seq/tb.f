@@ -1,5 +1,8 @@
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
+rtl/um_seq_gmd_pkg.sv
+rtl/um_seq_evd_pkg.sv
+rtl/um_seq_gen_pkg.sv
 rtl/um_gmd_pkg.sv
 rtl/um_ram_1r1w.sv
 rtl/um_ctx_mem.sv

@@ -233,7 +233,7 @@ module um_ctx_direct
       end
     end
     for (int q = 0; q < NUM_BPE; q++) begin
-      issue.bpe[q].ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: '0, mirror: 1'b0};
+      issue.bpe[q].ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: '0, mirror: 1'b0, zpass: 1'b0};
       issue.bpe[q].x = '{kind: SRC_P, bank: BANK_W'(q), im: 1'b0};
       issue.bpe[q].y = '{kind: SRC_L, bank: BANK_W'(q), im: 1'b0};
       write.bank[MEM_L][q].im = result(WS_X, 1'b1, q);

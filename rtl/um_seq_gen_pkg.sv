@@ -1,0 +1,227 @@
+// Sequence generator
+
+package um_seq_gen_pkg;
+
+  import um_pkg::*;
+  import um_step_pkg::*;
+  import um_seq_gmd_pkg::*;
+  import um_seq_evd_pkg::*;
+
+  // Everything a group uses, with its columns taken through the map
+  // Value and right-basis elements share one pending bit per (row, column),
+  // because no sequence needs them apart.
+  function automatic um_group_use_t group_use(logic valid, um_group_t group, um_map_t map,
+                                              logic [3:0] order, logic wide, logic gmd);
+    um_group_use_t usage;
+    um_col_mask_t  cols;
+    if (gmd_group(group.kind)) begin
+      return gmd_use(valid, group, order, wide);
+    end
+    if (evd_group(group.kind)) begin
+      return evd_use(valid, group, order, wide);
+    end
+    usage = '0;
+    usage.valid = valid;
+    cols = map_cols(map, group_first(group.kind, group.k), order);
+    usage.vpes = group_vpes(group.kind, group.k, order);
+    usage.bpes = group_bpes(group.kind, order);
+    usage.touch = row_elems(group.s, cols);
+    case (group.kind)
+      GROUP_C2R: begin
+        usage.vbanks = row_banks(group.s, cols, wide);
+        usage.lbanks = col_banks(group.s, order, wide);
+      end
+      GROUP_R2Z: begin
+        usage.vbanks = row_banks(group.s, cols, wide) | row_banks(group.t, cols, wide);
+        usage.lbanks = col_banks(group.s, order, wide) | col_banks(group.t, order, wide);
+        usage.touch |= row_elems(group.t, cols);
+      end
+      GROUP_MAG, GROUP_DMAG: begin
+        usage.vbanks = row_banks(group.s, cols, wide);
+        usage.pbanks = row_banks(group.s, cols, wide);
+      end
+      GROUP_NRM: begin
+        usage.pbanks = row_banks(group.s, cols, wide) | row_banks(group.t, cols, wide);
+        usage.touch |= row_elems(group.t, cols);
+      end
+      GROUP_NRMF: begin
+        usage.pbanks = row_banks(group.s, cols, wide) | row_banks(group.t, cols, wide);
+        usage.sbanks = cols;
+        usage.stouch = SCALARS_PER_CTX'(cols);
+        usage.touch |= row_elems(group.t, cols);
+      end
+      GROUP_DPRE, GROUP_DHGM: begin
+        usage.pbanks = row_banks(group.s, cols, wide);
+        usage.sbanks = cols;
+        usage.stouch = SCALARS_PER_CTX'(cols);
+      end
+      default: begin
+        usage.valid = 1'b0;
+      end
+    endcase
+    if (gmd && g_write(group, order)) begin
+      usage.sbanks[group.k+3'd1] = 1'b1;
+      usage.stouch[log_entry(group.k)] = 1'b1;
+    end
+    return usage;
+  endfunction
+
+  // Descriptor of a GMD or EVD group
+  function automatic um_group_desc_t group_desc(um_group_t group, logic [3:0] order);
+    if (evd_group(group.kind)) begin
+      return evd_desc(group, order);
+    end
+    return gmd_desc(group, order);
+  endfunction
+
+  // Segments that the GMD generator runs
+  function automatic logic gmd_seg(um_seg_e seg);
+    return seg inside {SEG_BIDIAG, SEG_RTREE, SEG_LOG, SEG_MEAN, SEG_EQUALIZE};
+  endfunction
+
+  // Next group of a sequence and the state after it
+  // Nothing is emitted in SEG_DECIDE and SEG_DONE, so a pack stops there.
+  function automatic um_gen_step_t gen_step(um_gen_t state, logic [3:0] order);
+    um_gen_step_t       result;
+    logic         [2:0] last_row;
+    logic         [3:0] length;
+    logic         [6:0] entry;
+    logic               sorted;
+    logic               gmd;
+    last_row = 3'(order - 4'd1);
+    length = order - {1'b0, state.k};
+    entry = TREE_TABLE[length][state.pair];
+    sorted = (state.mode == MODE_SQRD);
+    gmd = (state.mode == MODE_GMD);
+    result = '0;
+    result.next = state;
+    if (gmd_seg(state.seg)) begin
+      return gmd_gen_step(state, order);
+    end
+    if (state.mode == MODE_EVD) begin
+      return evd_gen_step(state, order);
+    end
+    case (state.seg)
+      // Magnitudes of row r
+      SEG_MAG: begin
+        result.valid = 1'b1;
+        result.group = '{kind: GROUP_MAG, k: 3'd0, s: state.row, t: state.row};
+        if (state.row == last_row) begin
+          result.next.seg  = SEG_NORM;
+          result.next.pair = '0;
+        end else begin
+          result.next.row = state.row + 3'd1;
+        end
+      end
+
+      // Norm tree over all rows, the last pair writing the scalar file
+      SEG_NORM: begin
+        entry = TREE_TABLE[order][state.pair];
+        result.valid = 1'b1;
+        result.group = '{
+            kind: entry[6] ? GROUP_NRMF : GROUP_NRM,
+            k: 3'd0,
+            s: entry[5:3],
+            t: entry[2:0]
+        };
+        if (entry[6]) begin
+          result.next.seg = SEG_DECIDE;
+          result.next.k   = '0;
+        end else begin
+          result.next.pair = state.pair + 3'd1;
+        end
+      end
+
+      // C2R rows of column step k
+      SEG_C2R: begin
+        result.valid = 1'b1;
+        result.group = '{kind: GROUP_C2R, k: state.k, s: state.row, t: state.row};
+        if (state.row != last_row) begin
+          result.next.row = state.row + 3'd1;
+        end else if (state.k == last_row) begin
+          result.next.seg = gmd ? SEG_RANK : SEG_DONE;
+        end else begin
+          result.next.seg  = SEG_TREE;
+          result.next.pair = '0;
+        end
+      end
+
+      // R2Z tree of column step k
+      SEG_TREE: begin
+        result.valid = 1'b1;
+        result.group = '{
+            kind: GROUP_R2Z,
+            k: state.k,
+            s: state.k + entry[5:3],
+            t: state.k + entry[2:0]
+        };
+        if (!entry[6]) begin
+          result.next.pair = state.pair + 3'd1;
+        end else if (sorted && {1'b0, state.k} + 4'd3 <= order) begin
+          result.next.seg = SEG_DMAG;
+        end else if (gmd) begin
+          result.next.seg = SEG_BIDIAG;
+          result.next.row = state.k + 3'd1;
+        end else begin
+          result.next.seg = SEG_C2R;
+          result.next.k   = state.k + 3'd1;
+          result.next.row = state.k + 3'd1;
+        end
+      end
+
+      // Norm downdate of the columns after position k
+      SEG_DMAG: begin
+        result.valid = 1'b1;
+        result.group = '{kind: GROUP_DMAG, k: state.k, s: state.k, t: state.k};
+        result.next.seg = SEG_DPRE;
+      end
+      SEG_DPRE: begin
+        result.valid = 1'b1;
+        result.group = '{kind: GROUP_DPRE, k: state.k, s: state.k, t: state.k};
+        result.next.seg = SEG_DHGM;
+      end
+      SEG_DHGM: begin
+        result.valid = 1'b1;
+        result.group = '{kind: GROUP_DHGM, k: state.k, s: state.k, t: state.k};
+        result.next.seg = SEG_DECIDE;
+        result.next.k = state.k + 3'd1;
+      end
+
+      default: begin
+        result.valid = 1'b0;
+      end
+    endcase
+    return result;
+  endfunction
+
+  // Decision segments, where a pack stops and the context asks
+  function automatic logic seg_decides(um_seg_e seg);
+    return seg inside {SEG_DECIDE, SEG_RANK, SEG_ROUND, SEG_START, SEG_WINDOW};
+  endfunction
+
+  // Generator state of a started context
+  // A GMD job with a zero line runs as sorted QRD from the start.
+  function automatic um_gen_t gen_start(um_mode_e mode, logic zero_line = 1'b0,
+                                        logic wilkinson = 1'b0);
+    um_gen_t state;
+    if (mode == MODE_EVD) begin
+      return evd_gen_start(wilkinson);
+    end
+    state = '0;
+    state.mode = (mode == MODE_GMD && zero_line) ? MODE_SQRD : mode;
+    state.seg = (state.mode == MODE_SQRD) ? SEG_MAG : SEG_C2R;
+    return state;
+  endfunction
+
+  // Generator state after a pivot choice
+  function automatic um_gen_t gen_resume(um_gen_t state);
+    um_gen_t next;
+    next = state;
+    next.seg = SEG_C2R;
+    next.row = state.k;
+    next.pair = '0;
+    return next;
+  endfunction
+
+
+endpackage
