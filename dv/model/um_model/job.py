@@ -6,7 +6,7 @@ from fractions import Fraction
 
 import numpy as np
 
-from . import fp, gmd, qrd, sqrd
+from . import evd, fp, gmd, qrd, sqrd
 
 BEAT_BYTES = 32
 DESC_BYTES = 32
@@ -48,10 +48,11 @@ FLAG_ROUND_CAP = 3
 FLAG_SATURATED = 4
 FLAG_UNDERFLOW = 5
 
-SUPPORTED_MODES = frozenset({MODE_QRD, MODE_SQRD, MODE_GMD})
+SUPPORTED_MODES = frozenset({MODE_QRD, MODE_SQRD, MODE_EVD, MODE_GMD})
 # GMD orders this build runs, the others end ST_UNSUPPORTED
-SUPPORTED_GMD_ORDERS = frozenset({2, 4, 8})
+SUPPORTED_GMD_ORDERS = frozenset(range(2, 9))
 HERM_SHIFT_RESET = 12
+DEFL_SHIFT_RESET = 18
 RANK_SHIFT_RESET = 16
 
 
@@ -427,7 +428,7 @@ def _gmd(desc, loaded, read, rank_shift):
 
 
 def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESET,
-            rank_shift=RANK_SHIFT_RESET):
+            rank_shift=RANK_SHIFT_RESET, defl_shift=DEFL_SHIFT_RESET):
     """Whole job: validation, input read, screening, decomposition, store and record.
 
     read(addr, length) returns bytes and raises AxiError for an error response.
@@ -467,6 +468,14 @@ def run_job(desc, read, win_base, win_limit, index=0, herm_shift=HERM_SHIFT_RESE
                              record=failed_record(desc.tag, index, outcome.status))
         matrices, scale, flags = outcome.matrices, outcome.scale, outcome.flags
         perm, iterations, factors = outcome.perm, outcome.rounds, outcome.factors
+    elif desc.mode == MODE_EVD:
+        result = evd.run(loaded.words, desc.order, desc.shift_sel, desc.iter_cap, defl_shift)
+        matrices = [result.value, result.left]
+        flags |= result.flags
+        iterations = result.iterations
+        decisions = [entry for entry in result.trace if isinstance(entry, evd.Decision)]
+        factors = {'V': result.value, 'U': result.left, 'iterations': result.iterations,
+                   'decisions': decisions}
     elif desc.mode == MODE_SQRD:
         sorted_result = sqrd.run(loaded.words, desc.order)
         matrices = [sorted_result.r, sorted_result.left]

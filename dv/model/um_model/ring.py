@@ -59,11 +59,14 @@ class RingModel:
     error response. Jobs are evaluated when their descriptor burst is fetched.
     """
 
-    def __init__(self, ring, config, read, herm_shift=job.HERM_SHIFT_RESET):
+    def __init__(self, ring, config, read, herm_shift=job.HERM_SHIFT_RESET,
+                 rank_shift=job.RANK_SHIFT_RESET, defl_shift=job.DEFL_SHIFT_RESET):
         self.ring = ring
         self.config = config
         self.read = read
         self.herm_shift = herm_shift
+        self.rank_shift = rank_shift
+        self.defl_shift = defl_shift
         self.enable()
 
     def enable(self):
@@ -126,7 +129,8 @@ class RingModel:
             else:
                 desc = data[offset * job.DESC_BYTES:(offset + 1) * job.DESC_BYTES]
                 result = job.run_job(desc, self.read, self.config.win_base, self.config.win_limit,
-                                     index, self.herm_shift)
+                                     index, self.herm_shift, self.rank_shift,
+                                     self.defl_shift)
             results.append(result)
         self.jobs.extend(results)
         self.sq_cons = (self.sq_cons + count) & INDEX_MASK

@@ -6,8 +6,9 @@ import random
 import sys
 
 import numpy as np
+import scipy.linalg
 
-from . import fp, pe, qrd, sqrd
+from . import evd, fp, job, pe, qrd, sqrd
 
 SEED = 20261220
 SAMPLES = 4000
@@ -18,6 +19,10 @@ SQRD_MATRICES = 50
 PIVOT_SLACK = 2.0 ** -10
 # Diagonal elements that rank deficiency makes zero, relative to the matrix norm
 RANK_BOUND = 2.0 ** -14
+EVD_MATRICES = 16
+EVD_BOUND = 2.0 ** -12
+# Eigenvalues against eigh, relative to the largest magnitude
+EIGEN_BOUND = 2.0 ** -14
 
 FLT_MIN = 2.0 ** (1 - fp.BIAS)
 FLT_MAX = math.ldexp(2 ** 19 - 1, 255 - fp.BIAS - 18)
@@ -554,6 +559,87 @@ def check_sqrd(seed):
     return not tally.failures
 
 
+def evd_covariance(generator, n, kind):
+    """Hermitian test input of one kind: covariance, rank N - 1, indefinite or negative definite."""
+    if kind == 'indefinite' or kind == 'negative':
+        basis, _ = np.linalg.qr(generator.standard_normal((n, n))
+                                + 1j * generator.standard_normal((n, n)))
+        spectrum = generator.uniform(0.1, 1.0, n)
+        if kind == 'negative':
+            spectrum = -spectrum
+        else:
+            spectrum[::2] = -spectrum[::2]
+        c = basis @ np.diag(spectrum) @ basis.conj().T
+    else:
+        columns = n - 1 if kind == 'rank' else n
+        h = generator.standard_normal((n, columns)) + 1j * generator.standard_normal((n, columns))
+        c = h @ h.conj().T
+    return (c + c.conj().T) / 2
+
+
+def evd_errors(c, shift):
+    """Errors of one model EVD against scipy.linalg.eigh of the loaded Hermitian part."""
+    n = c.shape[0]
+    desc, data = job.make_job(c, mode=job.MODE_EVD, iter_cap=evd.ITER_CAP_MAX, shift_sel=shift)
+    loaded = job.load(desc, data)
+    assert loaded.status == job.ST_OK
+    result = evd.run(loaded.words, n, shift)
+    hermitian = job.words_to_numpy(loaded.words, loaded.scale)
+    value = job.words_to_numpy(result.value, loaded.scale)
+    u = job.words_to_numpy(result.left)
+    norm = np.linalg.norm(hermitian)
+    reconstruction = np.linalg.norm(hermitian - u @ value @ u.conj().T) / norm
+    unitarity = np.max(np.abs(u.conj().T @ u - np.eye(n)))
+    reference, vectors = scipy.linalg.eigh(hermitian)
+    eigen = np.real(np.diag(value))
+    order = np.argsort(eigen)
+    largest = np.max(np.abs(reference))
+    eigen_error = np.max(np.abs(eigen[order] - reference)) / largest
+
+    # Compare each eigenvector that has a clear gap to the others, by the sine of its angle
+    angle_excess = 0.0
+    for j in range(n):
+        gap = np.min(np.abs(np.delete(reference, j) - reference[j]))
+        if gap < largest * 2.0 ** -6:
+            continue
+        column = u[:, order[j]]
+        across = column - vectors[:, j] * np.vdot(vectors[:, j], column)
+        sine = np.linalg.norm(across) / np.linalg.norm(column)
+        angle_excess = max(angle_excess, sine / (EVD_BOUND * norm / gap))
+    return result, reconstruction, unitarity, eigen_error, angle_excess
+
+
+def check_evd(seed):
+    print(f"EVD: {EVD_MATRICES} covariances per order, rank N - 1, indefinite and negative "
+          f"definite inputs, both shifts, against scipy.linalg.eigh")
+    generator = np.random.default_rng(seed)
+    kinds = ['covariance'] * EVD_MATRICES + ['rank', 'indefinite', 'negative']
+    print(f"  {'N':>2s} {'shift':>9s} {'max recon':>10s} {'max unit':>10s} {'max eig':>10s} "
+          f"{'vector':>7s} {'iterations':>10s}  (vector: eigenvector angle over its bound)")
+    failures = []
+    for n in range(2, 9):
+        matrices = [(kind, evd_covariance(generator, n, kind)) for kind in kinds]
+        for shift, name in ((evd.RAYLEIGH, 'Rayleigh'), (evd.WILKINSON, 'Wilkinson')):
+            worst = np.zeros(4)
+            iterations = []
+            for index, (kind, c) in enumerate(matrices):
+                result, *errors = evd_errors(c, shift)
+                worst = np.maximum(worst, errors)
+                iterations.append(result.iterations)
+                where = f"N={n} {name} {kind} #{index}"
+                if result.flags:
+                    failures.append(f"{where}: flags 0x{result.flags:02x}")
+                if max(errors[:2]) > EVD_BOUND or errors[2] > EIGEN_BOUND or errors[3] > 1.0:
+                    failures.append(f"{where}: reconstruction {errors[0]:.3g}, unitarity "
+                                    f"{errors[1]:.3g}, eigenvalues {errors[2]:.3g}, "
+                                    f"eigenvector angle {errors[3]:.3g} of its bound")
+            print(f"  {n:2d} {name:>9s} {worst[0]:10.3e} {worst[1]:10.3e} {worst[2]:10.3e} "
+                  f"{worst[3]:7.3f} {min(iterations):4d} to {max(iterations):2d}")
+    for message in failures[:20]:
+        print(f"FAIL EVD {message}")
+    return not failures
+
+
 def main():
     rng = random.Random(SEED)
     pe.STRICT = True
@@ -565,6 +651,7 @@ def main():
     check_pre(rng, tally)
     qrd_passed, _ = check_qrd(SEED)
     sqrd_passed = check_sqrd(SEED)
+    evd_passed = check_evd(SEED)
 
     print(f"{'check':28s} {'samples':>8s} {'max error':>10s} {'bound':>7s}")
     for name in BOUNDS:
@@ -575,7 +662,10 @@ def main():
         print(f"FAIL QRD error above {QRD_BOUND}")
     if not sqrd_passed:
         print("FAIL sorted QRD")
-    if tally.failures or not qrd_passed or not sqrd_passed:
+    if not evd_passed:
+        print(f"FAIL EVD error above its bound ({EVD_BOUND} for the factors, {EIGEN_BOUND} for "
+              f"the eigenvalues)")
+    if tally.failures or not qrd_passed or not sqrd_passed or not evd_passed:
         print("selftest FAILED")
         return 1
     print("selftest passed")
