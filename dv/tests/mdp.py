@@ -1254,6 +1254,9 @@ class Bench:
         if desc.mode == job.MODE_GMD:
             self.check_gmd_factors(r, k, outcome)
             return
+        if desc.mode == job.MODE_EVD:
+            self.check_evd_factors(r, k, outcome)
+            return
         value, left = job.decode_region(outcome.region, desc.mode, desc.order, desc.out_fmt)
         reference = job.words_to_numpy(outcome.words, outcome.scale)
         n = desc.order
@@ -1287,6 +1290,23 @@ class Bench:
             raise BenchError(f"ring {r} job {k} GMD N={desc.order}: reconstruction "
                              f"{errors.recon:.3g}, unitarity of Q {errors.left:.3g} and of P "
                              f"{errors.right:.3g}, bound {bound:.3g}")
+
+    def check_evd_factors(self, r, k, outcome):
+        desc = outcome.desc
+        errors = evd_errors(outcome)
+        bound = ACCURACY_BOUND if desc.out_fmt == job.OUT_B32 else HALF_BOUND
+        if not errors.tridiagonal:
+            raise BenchError(f"ring {r} job {k} EVD N={desc.order}: V is not real, symmetric "
+                             f"and tridiagonal")
+        capped = bool(outcome.flags & (1 << job.FLAG_ITER_CAP))
+        if not errors.diagonal and not capped:
+            raise BenchError(f"ring {r} job {k} EVD N={desc.order}: off-diagonal elements left "
+                             f"in V without FLAG_ITER_CAP")
+        self.cover.hit("evd_capped" if capped else "evd_deflated")
+        if max(errors.recon, errors.unitarity) > bound:
+            raise BenchError(f"ring {r} job {k} EVD N={desc.order}: reconstruction "
+                             f"{errors.recon:.3g}, unitarity of U {errors.unitarity:.3g}, bound "
+                             f"{bound:.3g}")
 
     def pass_counts(self, state):
         """Lowest and highest status counts of a ring's current pass."""
@@ -1365,6 +1385,35 @@ def gmd_errors(outcome, reference=None):
     return GmdErrors(recon, np.max(np.abs(left.conj().T @ left - eye)),
                      np.max(np.abs(right.conj().T @ right - eye)), diagonal.real, triangular,
                      fallback)
+
+
+@dataclass
+class EvdErrors:
+    recon: float
+    unitarity: float
+    eigenvalues: np.ndarray
+    tridiagonal: bool
+    diagonal: bool
+
+
+def evd_errors(outcome):
+    """Errors of C = U V U^H and of U for an EVD outcome, from its output region.
+
+    C is the Hermitian part that the load unit wrote, scaled back. V is taken whole, so
+    the undeflated elements of a capped job count.
+    """
+    n = outcome.desc.order
+    value, left = job.decode_region(outcome.region, job.MODE_EVD, n, outcome.desc.out_fmt)
+    reference = job.words_to_numpy(outcome.words, outcome.scale)
+    product = left @ value @ left.conj().T
+    norm = np.linalg.norm(reference)
+    recon = np.linalg.norm(product - reference) / norm if norm else np.linalg.norm(product)
+    band = np.abs(np.subtract.outer(np.arange(n), np.arange(n)))
+    tridiagonal = not np.any(value.imag) and np.array_equal(value, value.T) and \
+        not np.any(value[band > 1])
+    diagonal = not np.any(value[band == 1])
+    return EvdErrors(recon, np.max(np.abs(left.conj().T @ left - np.eye(n))),
+                     np.diag(value).real, tridiagonal, diagonal)
 
 
 def sweep_matrices(rng, n, count):

@@ -7,10 +7,11 @@ from mdp import Bench, BenchError, RingSetup, gaussian, job
 
 NAN_B32 = (0x7FC00000, 0x7F800000, 0xFF800000, 0x7F800001, 0xFFFFFFFF)
 NAN_B16 = (0x7E00, 0x7C00, 0xFC00, 0x7C01, 0xFFFF)
+FORMATS = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 
 
 def descriptor(bench, r, order=4, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, mode=job.MODE_QRD,
-               in_offset=0, out_offset=0, **fields):
+               in_offset=0, out_offset=0, matrix=None, **fields):
     """Descriptor with fresh areas, shifted by the given offsets."""
     size_order = order if 2 <= order <= 8 else 8
     in_addr = bench.alloc(r, job.input_size(size_order, in_fmt)) + in_offset
@@ -18,7 +19,11 @@ def descriptor(bench, r, order=4, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, mode=j
     tag = 0x5000_0000 | (r << 24) | len(bench.rings[r].specs)
     desc = job.Descriptor(in_addr=in_addr, out_addr=out_addr, tag=tag, mode=mode, order=order,
                           in_fmt=in_fmt, out_fmt=out_fmt, **fields)
-    data = job.encode_input(gaussian(bench.rng, size_order), in_fmt if in_fmt != 3 else job.IN_B32)
+    if matrix is None:
+        matrix = gaussian(bench.rng, size_order)
+    block_exp = job.block_exp_for(matrix) if in_fmt == job.IN_FIXED else 0
+    desc.block_exp = block_exp & 0xFF
+    data = job.encode_input(matrix, in_fmt if in_fmt != 3 else job.IN_B32, block_exp)
     return desc, data
 
 
@@ -52,10 +57,6 @@ def plan_validation(bench):
         (job.ST_MISALIGNED, dict(in_offset=16)),
         (job.ST_MISALIGNED, dict(out_offset=8)),
         (job.ST_MISALIGNED, dict(in_offset=1, out_offset=31)),
-        (job.ST_UNSUPPORTED, dict(mode=job.MODE_GMD, order=3, in_fmt=job.IN_B16)),
-        (job.ST_UNSUPPORTED, dict(mode=job.MODE_EVD, iter_cap=1)),
-        (job.ST_UNSUPPORTED, dict(mode=job.MODE_EVD, iter_cap=64, shift_sel=1)),
-        (job.ST_UNSUPPORTED, dict(mode=job.MODE_GMD, order=7)),
         (job.ST_OK, dict(iter_cap=0)),
         (job.ST_OK, dict(iter_cap=127, shift_sel=1)),
     ]
@@ -104,6 +105,44 @@ def plan_validation(bench):
     index = bench.add_descriptor(1, desc, data)
     bench.expected[(1, index)] = job.ST_WINDOW
     add(bench, 1, job.ST_OK, order=8)
+
+
+def plan_build_modes(bench):
+    """EVD and GMD of every order, expected as the model gives them with this build's modes."""
+    rng = np.random.default_rng(43)
+    bench.expected = {}
+    bench.define_ring(3)
+    setup = bench.rings[3].setup
+
+    def add_model(**fields):
+        desc, data = descriptor(bench, 3, **fields)
+        result = job.run_job(desc, lambda addr, length: data[addr - desc.in_addr:
+                                                             addr - desc.in_addr + length],
+                             setup.win_base, setup.win_limit)
+        index = bench.add_descriptor(3, desc, data)
+        bench.expected[(3, index)] = result.status
+
+    # Reserved mode codes are rejected whatever the build runs
+    for mode in range(4, 16):
+        add(bench, 3, job.ST_BAD_MODE, mode=mode, order=int(rng.integers(2, 9)))
+
+    # Hermitian inputs pass the screen, so EVD ends as validation rule 6 decides
+    for order, in_fmt, fields in ((4, job.IN_B32, dict(iter_cap=1)),
+                                  (4, job.IN_B16, dict(iter_cap=64, shift_sel=1)),
+                                  (8, job.IN_FIXED, dict(iter_cap=20)),
+                                  (3, job.IN_B32, dict(iter_cap=64, shift_sel=1))):
+        h = gaussian(rng, order)
+        add_model(mode=job.MODE_EVD, order=order, in_fmt=in_fmt, matrix=h @ h.conj().T,
+                  **fields)
+
+    # A Gaussian input fails the screen once EVD runs
+    add_model(mode=job.MODE_EVD, order=5, iter_cap=64)
+
+    # GMD of every order
+    for order in range(2, 9):
+        add_model(mode=job.MODE_GMD, order=order, in_fmt=FORMATS[order % 3],
+                  out_fmt=order % 2)
+        bench.add_job(3, gaussian(rng, int(rng.integers(2, 9))))
 
 
 def plan_nonfinite(bench):
@@ -156,6 +195,18 @@ async def test_validation(dut):
     bench = Bench(dut, read_latency=30, write_latency=30, watchdog=1_500_000)
     plan_validation(bench)
     await bench.start_rings()
+    await bench.drain(cycles=1_000_000)
+    await bench.finish()
+    check_expected(bench)
+
+
+@cocotb.test()
+async def test_build_modes(dut):
+    bench = Bench(dut, read_latency=30, write_latency=30, watchdog=1_500_000)
+    plan_build_modes(bench)
+    await bench.start_rings()
+    bench.log.info("EVD and GMD of every order with modes %s and GMD orders %s supported",
+                   sorted(job.SUPPORTED_MODES), sorted(job.SUPPORTED_GMD_ORDERS))
     await bench.drain(cycles=1_000_000)
     await bench.finish()
     check_expected(bench)
