@@ -15,11 +15,20 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABORTING,  # noqa: E402
                  STATUS_BUSY, Bench, BenchError, conditioned, gaussian, gmd_errors, job, sqrd)
+from um_model import gmd  # noqa: E402
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
 ORDERS = tuple(range(2, 9))
+POWER_ORDERS = (2, 4, 8)
+# Orders that run every pair of input and output format in CI
+FULL_ORDERS = (5, 8)
+# Orders whose mean tree ends in SCALE
+SCALE_ORDERS = (3, 5, 6, 7)
 ACCURACY_SEED = 4242
+# Seed of the GMD study, whose order sets the odd-order accuracy test draws again
+STUDY_SEED = 20261220
+COND_LIMIT = 1000.0
 DIAGONAL_BOUND = 2.0 ** -11
 # Diagonal elements that rank deficiency makes zero, relative to the input norm
 RANK_BOUND = 2.0 ** -12
@@ -36,6 +45,15 @@ FALLBACK = 1 << job.FLAG_RANK_FALLBACK
 ZERO_LINE = 1 << job.FLAG_ZERO_LINE
 ROUND_CAP = 1 << job.FLAG_ROUND_CAP
 STORE_FLAGS = 1 << job.FLAG_SATURATED | 1 << job.FLAG_UNDERFLOW
+# Diagonal outliers at the element that a round of one parity leaves alone
+LONE_SEED = 6101
+LONE_OUTLIERS = (64.0, 1.0 / 64.0)
+# Rounds that the spread inputs must need, drawn at condition 1,000
+SPREAD_ROUNDS = {3: 3, 5: 4, 6: 5, 7: 5}
+SPREAD_FORMATS = ((job.IN_B32, job.OUT_B32), (job.IN_B32, job.OUT_B32),
+                  (job.IN_FIXED, job.OUT_B16), (job.IN_B16, job.OUT_B32))
+# Condition at which orders 3, 5 and 7 reach the round cap in a few draws
+CAP_CONDITION = {3: 2.0 ** 15, 5: 2.0 ** 16, 7: 2.0 ** 16}
 
 
 @dataclass
@@ -74,6 +92,39 @@ def accuracy_matrices(count):
         yield conditioned(rng, 8, cond)
 
 
+def odd_accuracy_matrices(n, count):
+    """Gaussian matrices of condition at most 1,000, drawn as the GMD study draws its order sets."""
+    rng = np.random.default_rng(STUDY_SEED + 10 + n)
+    matrices = []
+    while len(matrices) < count:
+        matrix = gaussian(rng, n)
+        if np.linalg.cond(matrix) <= COND_LIMIT:
+            matrices.append(matrix)
+    return matrices
+
+
+def spread_matrix(rng, n):
+    """U diag(s) V^H with s from 1 to 1/1,000 and the inner values log-uniform."""
+    left, _ = np.linalg.qr(gaussian(rng, n))
+    right, _ = np.linalg.qr(gaussian(rng, n))
+    inner = np.sort(10.0 ** rng.uniform(-math.log10(COND_LIMIT), 0, n - 2))[::-1]
+    singular = np.concatenate([[1.0], inner, [1.0 / COND_LIMIT]])
+    return (left * singular) @ right.conj().T
+
+
+def lone_matrices(n):
+    """Diagonal inputs with one outlier at the first or the last element, random phases."""
+    rng = np.random.default_rng(LONE_SEED + n)
+    cases = []
+    for position in (0, n - 1):
+        for outlier in LONE_OUTLIERS:
+            diagonal = np.ones(n)
+            diagonal[position] = outlier
+            phases = np.exp(2j * math.pi * rng.uniform(size=n))
+            cases.append((position, outlier, np.diag(diagonal * phases)))
+    return cases
+
+
 def model_job(case, rank_shift=job.RANK_SHIFT_RESET):
     desc, data = job.make_job(case.matrix, case.in_fmt, case.out_fmt, 0x1000, 0x10000, 1,
                               case.mode)
@@ -81,14 +132,25 @@ def model_job(case, rank_shift=job.RANK_SHIFT_RESET):
                        0, 1 << 20, rank_shift=rank_shift)
 
 
-def draw_until(rng, make, wanted, tries, what):
-    """Draw matrices until the model gives the wanted flags, so that a plan keeps its case."""
+def model_gmd(matrix, in_fmt=job.IN_B32):
+    """Flags and rounds of GMD in the model, for every order whatever the build supports."""
+    desc, data = job.make_job(matrix, in_fmt, job.OUT_B32, mode=job.MODE_GMD)
+    loaded = job.load(desc, data)
+    result = gmd.run(loaded.words, matrix.shape[0])
+    return loaded.flags | result.flags, result.rounds
+
+
+def draw_until(rng, make, accept, tries, what, in_fmt=job.IN_B32):
+    """Draw matrices until the model accepts the flags and rounds, so that a plan keeps its case."""
     for _ in range(tries):
         matrix = make(rng)
-        outcome = model_job(Case(0, matrix))
-        if outcome.status == job.ST_OK and outcome.flags & wanted == wanted:
+        if accept(*model_gmd(matrix, in_fmt)):
             return matrix
     raise BenchError(f"plan: no {what} in {tries} draws")
+
+
+def has_flags(wanted):
+    return lambda flags, rounds: flags & wanted == wanted
 
 
 def expected_status(case):
@@ -101,15 +163,17 @@ def expected_status(case):
 
 def plan_orders():
     rng = np.random.default_rng(81)
-    per_case = 2 if LONG else 1
     cases = []
     for n in ORDERS:
-        for in_fmt in FORMATS_IN:
-            for out_fmt in FORMATS_OUT:
-                count = per_case if n in job.SUPPORTED_GMD_ORDERS else 1
-                for _ in range(count):
-                    cases.append(Case(len(cases) % NUM_RINGS, scaled(rng, n, in_fmt), in_fmt,
-                                      out_fmt))
+        for position, in_fmt in enumerate(FORMATS_IN):
+            # Alternate the output format in CI, except on the orders that run every pair
+            if LONG or n in FULL_ORDERS:
+                outputs = FORMATS_OUT * (2 if LONG else 1)
+            else:
+                outputs = (FORMATS_OUT[(n + position) % 2],)
+            for out_fmt in outputs:
+                cases.append(Case(len(cases) % NUM_RINGS, scaled(rng, n, in_fmt), in_fmt,
+                                  out_fmt))
     return cases
 
 
@@ -120,7 +184,7 @@ def plan_special():
     def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
         cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
 
-    for n in sorted(job.SUPPORTED_GMD_ORDERS):
+    for n in POWER_ORDERS:
         # Equal singular values need no round
         for in_fmt in (job.IN_B32, job.IN_FIXED):
             unitary, _ = np.linalg.qr(gaussian(rng, n))
@@ -147,24 +211,100 @@ def plan_special():
 
     # Round cap at the reset rank shift, from near-singular matrices
     for n, exponent in ((2, 14), (4, 15)):
-        matrix = draw_until(rng, lambda g: conditioned(g, n, 2.0 ** exponent), ROUND_CAP, 40,
-                            f"round cap of order {n}")
+        matrix = draw_until(rng, lambda g: conditioned(g, n, 2.0 ** exponent),
+                            has_flags(ROUND_CAP), 40, f"round cap of order {n}")
         add(0, "round cap", matrix)
+    return cases
+
+
+def plan_odd():
+    rng = np.random.default_rng(84)
+    cases = []
+
+    def add(matrix, kind, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
+        cases.append(Case(len(cases) % NUM_RINGS, matrix, in_fmt, out_fmt, kind=kind,
+                          detail=detail))
+
+    for n in SCALE_ORDERS:
+        # Put the outlier where odd or even rounds leave it alone
+        for position, outlier, matrix in lone_matrices(n):
+            add(matrix, "lone", rounds=2, diagonal=True, position=position, outlier=outlier)
+
+        # Spread the singular values until the model needs several rounds
+        for in_fmt, out_fmt in SPREAD_FORMATS:
+            least = SPREAD_ROUNDS[n]
+            matrix = draw_until(rng, lambda g: spread_matrix(g, n),
+                                lambda flags, rounds: not flags and rounds >= least, 80,
+                                f"order-{n} input that needs {least} rounds", in_fmt)
+            add(matrix, "spread", in_fmt, out_fmt, rounds=least, diagonal=True)
+    return cases
+
+
+def plan_odd_special():
+    rng = np.random.default_rng(85)
+    cases = []
+
+    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
+        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+
+    for n in SCALE_ORDERS:
+        # Equal singular values need no round
+        for in_fmt in (job.IN_B32, job.IN_FIXED):
+            unitary, _ = np.linalg.qr(gaussian(rng, n))
+            add(0, "equal", 0.75 * unitary, in_fmt)
+
+        # The zero matrix in every format, a zero row and a zero column
+        for in_fmt in FORMATS_IN:
+            add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, FORMATS_OUT[n % 2])
+        matrix = gaussian(rng, n)
+        matrix[int(rng.integers(n)), :] = 0
+        add(2, "zero row", matrix, job.IN_FIXED, job.OUT_B16)
+        matrix = gaussian(rng, n)
+        matrix[:, int(rng.integers(n))] = 0
+        add(3, "zero column", matrix)
+
+        # Rank N - 1 and, at orders 5 and 7, N - 2
+        for rank in (n - 1, n - 2) if n in (5, 7) else (n - 1,):
+            add(2, "rank", rank_deficient(rng, n, rank), rank=rank)
+            add(3, "rank", rank_deficient(rng, n, rank), job.IN_B32, job.OUT_B16, rank=rank)
+
+    # Reach the round cap at every odd order
+    for n in (3, 5, 7):
+        matrix = draw_until(rng, lambda g: conditioned(g, n, CAP_CONDITION[n]),
+                            has_flags(ROUND_CAP), 80, f"round cap of order {n}")
+        add(n % NUM_RINGS, "round cap", matrix)
+
+    # Converge in the last round before the cap, which must not set the flag
+    matrix = draw_until(rng, lambda g: conditioned(g, 3, CAP_CONDITION[3]),
+                        lambda flags, rounds: not flags and rounds == 6, 400,
+                        "order-3 input that converges in round 6")
+    add(1, "last round", matrix)
+    return cases
+
+
+def plan_odd_accuracy(count):
+    cases = []
+    for n in SCALE_ORDERS:
+        for matrix in odd_accuracy_matrices(n, count):
+            cases.append(Case(len(cases) % NUM_RINGS, matrix))
     return cases
 
 
 def plan_mixed():
     rng = np.random.default_rng(83)
-    count = 48 if LONG else 20
+    count = 48 if LONG else 14
     cases = []
     modes = (job.MODE_QRD, job.MODE_SQRD, job.MODE_GMD)
     for r in range(NUM_RINGS):
+        # Put long GMD jobs of each odd order ahead of short jobs so that they are overtaken
+        for n in np.roll(SCALE_ORDERS, r):
+            cases.append(Case(r, scaled(rng, int(n), job.IN_B32)))
+            cases.append(Case(r, scaled(rng, 2, job.IN_B16), job.IN_B16, job.OUT_B16,
+                              modes[r % 2]))
+
         for index in range(count):
             mode = modes[(index + r) % 3] if r < 2 else modes[int(rng.integers(3))]
-            if mode == job.MODE_GMD:
-                n = int(rng.choice(sorted(job.SUPPORTED_GMD_ORDERS)))
-            else:
-                n = int(rng.integers(2, 9))
+            n = int(rng.integers(2, 9))
             in_fmt = FORMATS_IN[int(rng.integers(3))]
             cases.append(Case(r, scaled(rng, n, in_fmt), in_fmt,
                               FORMATS_OUT[int(rng.integers(2))], mode))
@@ -215,7 +355,9 @@ def check_gmd(where, case, outcome):
     else:
         if record.perm or not 0 <= record.iterations <= 2 * n:
             raise BenchError(f"{where}: perm 0x{record.perm:06x}, {record.iterations} rounds")
-        if bool(flags & ROUND_CAP) != (record.iterations == 2 * n):
+
+        # A job may converge in round 2N, so only the flag implies the count
+        if flags & ROUND_CAP and record.iterations != 2 * n:
             raise BenchError(f"{where}: {record.iterations} rounds with flags 0x{flags:02x}")
 
     # Check what each kind of input must give
@@ -241,8 +383,21 @@ def check_gmd(where, case, outcome):
     if kind == "round cap" and (flags != ROUND_CAP or record.iterations != 2 * n):
         raise BenchError(f"{where}: flags 0x{flags:02x} and {record.iterations} rounds, "
                          f"expected the cap of {2 * n}")
-    if kind == "gaussian" and flags:
-        raise BenchError(f"{where}: Gaussian input gave flags 0x{flags:02x}")
+    if kind in ("gaussian", "lone", "spread", "last round") and flags:
+        raise BenchError(f"{where}: {kind} input gave flags 0x{flags:02x}")
+    if kind == "last round" and record.iterations != 2 * n:
+        raise BenchError(f"{where}: {record.iterations} rounds, expected {2 * n} without the cap")
+    least = case.detail.get("rounds", 0)
+    if record.iterations < least:
+        raise BenchError(f"{where}: {record.iterations} rounds, the plan needs at least {least}")
+
+    # Check the diagonal against SciPy where the output format can hold the bound
+    if case.detail.get("diagonal") and case.out_fmt == job.OUT_B32 and \
+            not outcome.flags & STORE_FLAGS:
+        diagonal = diagonal_error(outcome, errors)
+        if diagonal > DIAGONAL_BOUND:
+            raise BenchError(f"{where}: diagonal of R 2^{math.log2(diagonal):.2f} from the "
+                             f"geometric mean after {record.iterations} rounds")
     return errors
 
 
@@ -256,6 +411,17 @@ def check_all(items, log):
             check_gmd(where, case, outcome)
     log("checked: " + ", ".join(f"{count} {name}" for name, count in sorted(kinds.items())))
     return kinds
+
+
+def require_gmd_ran(items):
+    """Every GMD job of the plan must run, whatever order the build supports."""
+    refused = collections.Counter(case.matrix.shape[0] for _, case, outcome in items
+                                  if case.mode == job.MODE_GMD and
+                                  outcome.status == job.ST_UNSUPPORTED)
+    if refused:
+        raise BenchError("GMD must run every order from 2 to 8, but ended ST_UNSUPPORTED at "
+                         + ", ".join(f"order {n} ({count} jobs)"
+                                     for n, count in sorted(refused.items())))
 
 
 def diagonal_error(outcome, errors):
@@ -291,6 +457,19 @@ def accuracy_misses(items, log):
         f"2^{math.log2(worst[1] or 2.0 ** -99):.2f}, diagonal "
         f"2^{math.log2(worst[2] or 2.0 ** -99):.2f}")
     return misses
+
+
+def odd_accuracy_check(items, log):
+    """The bounds of the requirements applied to each order alone."""
+    failures = []
+    for n in SCALE_ORDERS:
+        own = [item for item in items if item[1].matrix.shape[0] == n]
+        log(f"order {n}:")
+        misses = accuracy_misses(own, log)
+        if misses > len(own) // 100:
+            failures.append(f"{misses} of {len(own)} matrices of order {n}")
+    if failures:
+        raise BenchError("bounds missed by " + ", ".join(failures))
 
 
 # Bench helpers
@@ -355,7 +534,12 @@ async def test_orders_and_formats(dut):
                    "formats", len(cases), sorted(job.SUPPORTED_GMD_ORDERS))
     await bench.drain(cycles=2_500_000)
     await bench.finish()
-    check_all(bench_items(bench, len(cases)), log_of(bench))
+    items = bench_items(bench, len(cases))
+    ran = collections.Counter(case.matrix.shape[0] for _, case, outcome in items
+                              if outcome.status == job.ST_OK)
+    bench.log.info("jobs that ran, by order: %s", dict(sorted(ran.items())))
+    check_all(items, log_of(bench))
+    require_gmd_ran(items)
 
 
 # Equal singular values, zero inputs, rank deficiency and the round cap
@@ -373,6 +557,56 @@ async def test_special_inputs(dut):
     kinds = check_all(bench_items(bench, len(cases)), log_of(bench))
     if not kinds["round cap ST_OK"] or not kinds["rank ST_OK"]:
         raise BenchError("the round cap or the rank fallback was not reached")
+
+
+# Orders 3, 5, 6 and 7
+
+def log_rounds(bench, items):
+    """Rounds of each job by order and kind, from the records."""
+    rounds = collections.defaultdict(list)
+    for _, case, outcome in items:
+        if outcome.status == job.ST_OK:
+            rounds[(case.matrix.shape[0], case.kind)].append(outcome.record.iterations)
+    for (n, kind), values in sorted(rounds.items()):
+        bench.log.info("order %d %s: rounds %s", n, kind, values)
+
+
+@cocotb.test()
+async def test_odd_orders(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
+    cases = plan_odd()
+    submit(bench, cases)
+    await start_rings(bench)
+    bench.log.info("%d GMD jobs of orders %s: a diagonal outlier at the element that odd or "
+                   "even rounds leave alone, and spread singular values that need several "
+                   "rounds", len(cases), SCALE_ORDERS)
+    await bench.drain(cycles=2_500_000)
+    await bench.finish()
+    items = bench_items(bench, len(cases))
+    log_rounds(bench, items)
+    check_all(items, log_of(bench))
+    require_gmd_ran(items)
+
+
+@cocotb.test()
+async def test_odd_special(dut):
+    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=3_000_000)
+    cases = plan_odd_special()
+    submit(bench, cases)
+    await start_rings(bench)
+    bench.log.info("%d GMD jobs of orders %s with equal singular values, zero inputs, rank "
+                   "deficiency, the round cap and convergence in the last round", len(cases),
+                   SCALE_ORDERS)
+    await bench.drain(cycles=2_500_000)
+    await bench.finish()
+    items = bench_items(bench, len(cases))
+    log_rounds(bench, items)
+    kinds = check_all(items, log_of(bench))
+    require_gmd_ran(items)
+    for kind in ("equal", "zero matrix", "zero row", "zero column", "rank", "round cap",
+                 "last round"):
+        if not kinds[f"{kind} ST_OK"]:
+            raise BenchError(f"no {kind} job ended ST_OK")
 
 
 # GMD, QRD and sorted QRD together
@@ -396,22 +630,50 @@ def gmd_overlaps(bench):
                if other_start < end and start < other_end)
 
 
+def overtaken_gmd(bench):
+    """GMD jobs of each order whose output a younger job of their ring wrote first."""
+    first_write = {}
+    for burst in bench.monitor.writes:
+        if burst.id < 16:
+            first_write.setdefault(burst.addr, burst.cycle)
+    overtaken = collections.Counter()
+    for r, state in bench.rings.items():
+        written = {k: first_write.get(outcome.desc.out_addr)
+                   for k, outcome in state.outcomes.items() if outcome.status == job.ST_OK}
+        for k, cycle in written.items():
+            case = bench.cases[(r, k)]
+            if case.mode != job.MODE_GMD or cycle is None:
+                continue
+            if any(j > k and other is not None and other < cycle for j, other in written.items()):
+                overtaken[case.matrix.shape[0]] += 1
+    return overtaken
+
+
 @cocotb.test()
 async def test_mixed_modes(dut):
     bench = Bench(dut, read_latency=40, write_latency=40, watchdog=4_000_000)
     cases = plan_mixed()
     submit(bench, cases)
     await start_rings(bench)
-    bench.log.info("%d QRD, sorted QRD and GMD jobs mixed over %d rings", len(cases), NUM_RINGS)
+    bench.log.info("%d QRD, sorted QRD and GMD jobs of orders 2 to 8 mixed over %d rings",
+                   len(cases), NUM_RINGS)
     await bench.drain(cycles=3_500_000)
     await bench.finish()
-    check_all(bench_items(bench, len(cases)), log_of(bench))
+    items = bench_items(bench, len(cases))
+    check_all(items, log_of(bench))
+    require_gmd_ran(items)
     pairs = gmd_overlaps(bench)
     passed = bench.cover.points["output_out_of_ring_order"]
+    overtaken = overtaken_gmd(bench)
     bench.log.info("%d pairs of a GMD job and another job in flight together, %d output "
                    "regions written ahead of an older job of their ring", pairs, passed)
+    bench.log.info("GMD jobs overtaken by a younger job of their ring, by order: %s",
+                   dict(sorted(overtaken.items())))
     if not pairs or not passed:
         raise BenchError("no GMD job overlapped another job, or every ring retired in order")
+    missing = [n for n in SCALE_ORDERS if not overtaken[n]]
+    if missing:
+        raise BenchError(f"no GMD job of order {missing} was overtaken by a younger job")
 
 
 # Accuracy
@@ -428,6 +690,22 @@ async def test_accuracy_set(dut):
     misses = accuracy_misses(bench_items(bench, count), log_of(bench))
     if misses > count // 100:
         raise BenchError(f"{misses} of {count} matrices miss the bounds")
+
+
+@cocotb.test()
+async def test_odd_accuracy(dut):
+    count = 100 if LONG else 8
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=12_000_000)
+    cases = plan_odd_accuracy(count)
+    submit(bench, cases, sq_log2=8, cq_log2=8)
+    await start_rings(bench)
+    bench.log.info("%d Gaussian matrices of condition at most 1,000 for each of the orders %s",
+                   count, SCALE_ORDERS)
+    await bench.drain(cycles=10_000_000)
+    await bench.finish(numeric=False)
+    items = bench_items(bench, len(cases))
+    require_gmd_ran(items)
+    odd_accuracy_check(items, log_of(bench))
 
 
 # Rates at the specified memory latency
@@ -492,7 +770,8 @@ def reread_cases(seed, victims, others):
     rng = np.random.default_rng(seed)
     cases = []
     for _ in range(victims):
-        matrix = draw_until(rng, lambda g: rank_deficient(g, 8, 7), FALLBACK, 4, "rank fallback")
+        matrix = draw_until(rng, lambda g: rank_deficient(g, 8, 7), has_flags(FALLBACK), 4,
+                            "rank fallback")
         cases.append(Case(0, matrix, kind="reread"))
         cases += [Case(0, gaussian(rng, 4), mode=job.MODE_QRD) for _ in range(2)]
     modes = (job.MODE_GMD, job.MODE_SQRD, job.MODE_QRD)
@@ -644,8 +923,10 @@ async def test_reread_error(dut):
 # Plans through the model alone
 
 def model_run(names):
-    plans = {"orders": plan_orders, "special": plan_special, "mixed": plan_mixed,
+    plans = {"orders": plan_orders, "special": plan_special, "odd": plan_odd,
+             "odd_special": plan_odd_special, "mixed": plan_mixed,
              "accuracy": lambda: plan_accuracy(300 if LONG else 16),
+             "odd_accuracy": lambda: plan_odd_accuracy(100 if LONG else 8),
              "rate": lambda: plan_batch(RATE_BATCH, 91)}
     failed = 0
     for name in names or list(plans):
@@ -654,10 +935,14 @@ def model_run(names):
         print(f"{name}: {len(cases)} jobs through the model", flush=True)
         items = model_items(cases)
         try:
+            if name in ("orders", "odd", "odd_special", "mixed", "odd_accuracy"):
+                require_gmd_ran(items)
             if name == "accuracy":
                 misses = accuracy_misses(items, print)
                 if misses > len(items) // 100:
                     raise BenchError(f"{misses} of {len(items)} matrices miss the bounds")
+            elif name == "odd_accuracy":
+                odd_accuracy_check(items, print)
             else:
                 check_all(items, print)
             print(f"{name}: pass", flush=True)

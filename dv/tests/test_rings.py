@@ -1,14 +1,20 @@
 """Ring arbitration, ordering, backpressure and wrap tests"""
 
-import collections
-
 import cocotb
 import numpy as np
 
-from mdp import NUM_RINGS, SCALE, Bench, BenchError, RingSetup, gaussian, job
+from mdp import NUM_RINGS, SCALE, WEIGHT, Bench, BenchError, RingSetup, gaussian, job
 
 FORMATS = [(i, o) for i in (job.IN_B16, job.IN_B32, job.IN_FIXED)
            for o in (job.OUT_B16, job.OUT_B32)]
+
+# Weights before and after a change under traffic, and the descriptors of each ring
+WEIGHT_PHASES = ((0, 1, 5, 15), (15, 0, 3, 7))
+WEIGHT_BACKLOG = (800, 600, 600, 1000)
+FIRST_PHASE = 800
+# Descriptors left out after the change, because the round in progress keeps its credit
+SETTLE = 360
+DESC_BURST = 8
 
 
 def mixed_jobs(bench, r, rng, count, orders=range(2, 9)):
@@ -22,16 +28,16 @@ def mixed_jobs(bench, r, rng, count, orders=range(2, 9)):
 def plan_weights(bench):
     # Keep QUOTA 0 on every ring, because shares are only kept under different quotas
     # while no ring waits for a job-table entry
-    weights = (0, 1, 2, 3)
-    for r, weight in enumerate(weights):
+    for r, (weight, backlog) in enumerate(zip(WEIGHT_PHASES[0], WEIGHT_BACKLOG)):
         bench.define_ring(r, sq_log2=10, cq_log2=10, weight=weight, quota=0)
-        for _ in range(160 * max(weight, 1)):
-            desc = job.Descriptor(in_addr=bench.alloc(r, 64), out_addr=bench.alloc(r, 128),
-                                  tag=0x7000_0000 | r << 24 | bench.rings[r].submitted,
-                                  mode=job.MODE_GMD, order=2, in_fmt=job.IN_B16,
+        in_addr, out_addr = bench.alloc(r, 64), bench.alloc(r, 128)
+
+        # Reject every job for its order, so that only descriptors and records move
+        for k in range(backlog):
+            desc = job.Descriptor(in_addr=in_addr, out_addr=out_addr,
+                                  tag=0x7000_0000 | r << 24 | k, order=9, in_fmt=job.IN_B16,
                                   out_fmt=job.OUT_B16)
             bench.add_descriptor(r, desc)
-    return weights
 
 
 def backlog_end(bench):
@@ -49,26 +55,57 @@ def backlog_end(bench):
     return min(ends)
 
 
-def descriptor_drift(bench, weights, start, end):
-    """Descriptors per ring and the widest |D_r - D w_r / W| over intervals in [start, end]."""
+def descriptor_bursts(bench):
+    """(AR cycle, ring, beats) of every descriptor burst, in issue order."""
+    return sorted((b.cycle, b.id - 16, b.beats) for b in bench.monitor.reads if b.id >= 16)
+
+
+def drift(bursts, weights):
+    """Descriptors per ring and the widest |D_r - D w_r / W| over the intervals of a run."""
     total_weight = sum(max(w, 1) for w in weights)
-    share = {r: max(w, 1) / total_weight for r, w in enumerate(weights)}
-    fetched = collections.Counter()
+    share = [max(w, 1) / total_weight for w in weights]
+    fetched = [0] * NUM_RINGS
     total = 0
-    low = {r: 0.0 for r in share}
-    high = {r: 0.0 for r in share}
+    low = [0.0] * NUM_RINGS
+    high = [0.0] * NUM_RINGS
 
     # Follow the lead of each ring over its share, burst by burst
-    for burst in sorted(bench.monitor.reads, key=lambda b: b.cycle):
-        if burst.id < 16 or not start <= burst.cycle <= end:
-            continue
-        fetched[burst.id - 16] += burst.beats
-        total += burst.beats
-        for r in share:
-            lead = fetched[r] - total * share[r]
-            low[r] = min(low[r], lead)
-            high[r] = max(high[r], lead)
-    return fetched, total, share, {r: high[r] - low[r] for r in share}
+    for r, beats in bursts:
+        fetched[r] += beats
+        total += beats
+        for s in range(NUM_RINGS):
+            lead = fetched[s] - total * share[s]
+            low[s] = min(low[s], lead)
+            high[s] = max(high[s], lead)
+    return fetched, total, share, [high[s] - low[s] for s in range(NUM_RINGS)]
+
+
+def round_robin(backlog):
+    """Bursts of a plain round robin over the same backlogs, until the first ring runs dry."""
+    left = list(backlog)
+    bursts = []
+    r = 0
+    while all(left):
+        beats = min(DESC_BURST, left[r])
+        left[r] -= beats
+        bursts.append((r, beats))
+        r = (r + 1) % NUM_RINGS
+    return bursts
+
+
+def window(bursts, first, count):
+    """The bursts that carry descriptors first to first + count - 1 of a run."""
+    chosen = []
+    position = 0
+    for r, beats in bursts:
+        if first <= position < first + count:
+            chosen.append((r, beats))
+        position += beats
+    return chosen
+
+
+def share_bound(weight):
+    return 16 * max(weight, 1) + 112
 
 
 def plan_mixed(bench):
@@ -106,10 +143,32 @@ def plan_wrap(bench):
     mixed_jobs(bench, 1, rng, 70, orders=(2, 4, 5))
 
 
+def phase_report(bench, name, weights, measured, plain):
+    """Log a phase and return its failures and whether plain round robin breaks the bound."""
+    fetched, total, share, spread = drift(measured, weights)
+    plain_fetched, plain_total, _, plain_spread = drift(plain, weights)
+    failures = []
+    plain_breaks = False
+    bench.log.info("%s, weights %s: %d descriptors, plain round robin over the same backlogs "
+                   "%d", name, weights, total, plain_total)
+    for r, weight in enumerate(weights):
+        bound = share_bound(weight)
+        plain_breaks |= plain_spread[r] > bound
+        bench.log.info("  ring %d weight %2d: %4d descriptors (%.3f, share %.3f), drift %5.1f "
+                       "of %d allowed; plain round robin %4d, drift %5.1f%s", r, weight,
+                       fetched[r], fetched[r] / total if total else 0, share[r], spread[r],
+                       bound, plain_fetched[r], plain_spread[r],
+                       " (breaks the bound)" if plain_spread[r] > bound else "")
+        if spread[r] > bound:
+            failures.append(f"{name}: ring {r} weight {weight} drifts {spread[r]:.1f} from the "
+                            f"share {share[r]:.3f}, at most {bound} ({fetched[r]} of {total})")
+    return failures, plain_breaks
+
+
 @cocotb.test()
 async def test_weights(dut):
     bench = Bench(dut, read_latency=2, write_latency=2, watchdog=3_000_000)
-    weights = plan_weights(bench)
+    plan_weights(bench)
     bench.check_quotas = True
     await bench.start_rings()
 
@@ -117,29 +176,58 @@ async def test_weights(dut):
     for r in bench.rings:
         await bench.push(r)
     start = bench.last_axil_b() + 3
-    bench.log.info("weights %s, %s jobs, every ring backlogged from cycle %d", weights,
-                   [s.submitted for s in bench.rings.values()], start)
+    bench.log.info("weights %s, then %s, backlogs %s, every ring backlogged from cycle %d",
+                   WEIGHT_PHASES[0], WEIGHT_PHASES[1], WEIGHT_BACKLOG, start)
+
+    # Change every weight under traffic once the first phase has fetched enough
+    def fetched():
+        return sum(beats for cycle, _, beats in descriptor_bursts(bench) if cycle >= start)
+
+    await bench.wait_until(lambda: fetched() >= FIRST_PHASE, 200_000, "first phase")
+    commits = []
+    for r, weight in enumerate(WEIGHT_PHASES[1]):
+        await bench.rwrite(r, WEIGHT, weight)
+        bench.rings[r].setup.weight = weight
+        commits.append(max(bench.monitor.axil["aw"][-1], bench.monitor.axil["w"][-1]))
+    bench.log.info("WEIGHT written in cycles %s, after %d descriptors", commits, fetched())
+
     await bench.drain(cycles=2_500_000)
     await bench.finish()
     end, dry = backlog_end(bench)
     bench.log.info("ring %d ran out of descriptors to fetch in cycle %d", dry, end)
 
-    # Compare descriptors with the weights while every ring was backlogged
-    fetched, total, share, drift = descriptor_drift(bench, weights, start, end)
-    failures = []
-    for r, weight in enumerate(weights):
-        bound = 16 * max(weight, 1) + 112
-        bench.log.info("ring %d weight %d: %d of %d descriptors (%.3f, share %.3f), drift %.1f "
-                       "of %d allowed", r, weight, fetched[r], total,
-                       fetched[r] / total if total else 0, share[r], drift[r], bound)
-        if drift[r] > bound:
-            failures.append(f"ring {r} weight {weight}: descriptors drift {drift[r]:.1f} from "
-                            f"the share {share[r]:.3f} over the backlogged period, at most "
-                            f"{bound} ({fetched[r]} of {total} fetched)")
-    submitted = sum(s.submitted for s in bench.rings.values())
-    if total < submitted // 2:
-        failures.append(f"only {total} of {submitted} descriptors fetched while every ring "
-                        f"was backlogged")
+    # Split the backlogged period at the weight change, leaving out the rounds it spans
+    bursts = [(cycle, r, beats) for cycle, r, beats in descriptor_bursts(bench)
+              if start <= cycle <= end]
+    first = [(r, beats) for cycle, r, beats in bursts if cycle < commits[0]]
+    second_start = sum(beats for cycle, _, beats in bursts if cycle <= commits[-1] + 2)
+    settle_end = second_start + SETTLE
+    second = []
+    for cycle, r, beats in bursts:
+        if cycle <= commits[-1] + 2:
+            continue
+        if second_start < settle_end and not second:
+            second_start += beats
+        else:
+            second.append((r, beats))
+    bench.log.info("%d descriptors from the first WEIGHT write to the settled rounds left out",
+                   second_start - sum(beats for _, beats in first))
+    if not second:
+        raise BenchError(f"a ring ran out of descriptors in cycle {end}, before the rounds "
+                         f"after the WEIGHT writes settled")
+
+    # Run plain round robin over the same backlogs and the same windows
+    plain = round_robin(WEIGHT_BACKLOG)
+    failures, breaks_first = phase_report(
+        bench, "before the change", WEIGHT_PHASES[0], first,
+        window(plain, 0, sum(beats for _, beats in first)))
+    more, breaks_second = phase_report(
+        bench, "after the change", WEIGHT_PHASES[1], second,
+        window(plain, second_start, sum(beats for _, beats in second)))
+    failures += more
+    if not breaks_first or not breaks_second:
+        failures.append("plain round robin stays within the bound in a phase, so the windows "
+                        "cannot tell it from weighted round robin")
     if failures:
         raise BenchError("; ".join(failures))
 
