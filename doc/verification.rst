@@ -325,11 +325,13 @@ the other orders.
      - What it checks
      - Covers
    * - ``test_orders_and_formats``
-     - Every order 2 to 8 in binary16, binary32 and fixed I/Q input and both
-       output formats, at random scales over four rings, one job each (two
-       with ``UM_LONG=1`` for the orders this build runs). Orders 2, 4 and 8
-       end ``ST_OK`` without flags, the others ``ST_UNSUPPORTED``.
-     - GMD, validation rule 6
+     - Every order 2 to 8 in binary16, binary32 and fixed I/Q input at
+       random scales over four rings, 27 jobs. The output format alternates
+       so that every order and every input format meets both, and orders 5
+       and 8 run all six pairs of formats. With ``UM_LONG=1`` every order
+       runs every pair twice. Every job must end ``ST_OK`` without flags, and
+       a GMD job of any order that ends ``ST_UNSUPPORTED`` fails the test.
+     - GMD of every order
    * - ``test_special_inputs``
      - For orders 2, 4 and 8: a scaled unitary matrix (all singular values
        equal) in binary32 and fixed I/Q, which must end without flags and
@@ -344,11 +346,52 @@ the other orders.
        ``iterations`` at the reset value of ``TOL.RANK_SHIFT``.
      - Fallback, round cap
    * - ``test_mixed_modes``
-     - QRD, sorted-QRD and GMD jobs of random order and format on four rings
-       (20 per ring, 48 with ``UM_LONG=1``); at least one GMD job between
-       input read and output write together with another job, and at least
-       one output region written before that of an older job of its ring
+     - Each ring starts with one GMD job of each of the orders 3, 5, 6 and 7,
+       each followed by a 2x2 QRD or sorted-QRD job, and goes on with 14
+       QRD, sorted-QRD and GMD jobs (48 with ``UM_LONG=1``) of random order
+       2 to 8 and format. At least one GMD job must be between input read
+       and output write together with another job, at least one output
+       region must be written before that of an older job of its ring, and
+       for each of the orders 3, 5, 6 and 7 at least one GMD job must have
+       its output written after that of a younger job of its ring
      - Modes sharing the contexts, completion reordering
+   * - ``test_odd_orders``
+     - Orders 3, 5, 6 and 7 (6 shares the ``SCALE`` of the mean tree). Four
+       diagonal inputs per order with random phases, all ones except 64 or
+       1/64 at the first element (left alone by even rounds) or the last
+       (left alone by odd rounds at odd N), which need at least 2 rounds.
+       Four inputs per order with singular values from 1 to 1/1,000 and the
+       inner ones log-uniform, redrawn from a fixed seed until the model
+       needs at least 3, 4, 5 and 5 rounds at orders 3, 5, 6 and 7, in
+       binary32, binary32, fixed I/Q and binary16 input. Every job must end
+       ``ST_OK`` without flags and with at least the planned rounds, and with
+       binary32 output every diagonal element of R must be within 2^-11
+       (relative) of the geometric mean of SciPy's singular values.
+     - Odd N and the lone diagonal element, ``SCALE``
+   * - ``test_odd_special``
+     - For orders 3, 5, 6 and 7: a scaled unitary matrix in binary32 and
+       fixed I/Q (no flag, zero ``iterations``), the zero matrix in every
+       input format (a zero R, P = I), a zero row and a zero column (both
+       with ``FLAG_ZERO_LINE`` and ``FLAG_RANK_FALLBACK``), and rank N - 1 (and
+       N - 2 at orders 5 and 7) with binary32 input and both output formats
+       (``FLAG_RANK_FALLBACK`` alone, reconstruction and unitarity within
+       2^-12 with binary32 output, the last N - rank diagonal elements of R
+       at most 2^-12 of the input norm). At orders 3, 5 and 7 a matrix of
+       condition 2^15 or 2^16, drawn from a fixed seed until the model
+       reaches the cap, must end with ``FLAG_ROUND_CAP`` and 2N
+       ``iterations``. An order-3 matrix that the model finishes within
+       tolerance at the decision after round 6 must end without the flag
+       and with 6 ``iterations``.
+     - Fallback, re-read and round cap at odd orders
+   * - ``test_odd_accuracy``
+     - Complex Gaussian matrices of orders 3, 5, 6 and 7, redrawn until the
+       condition number is at most 1,000 (the order sets of ``make
+       gmd-study``, same generator and seeds), 8 per order, or 100 with
+       ``UM_LONG=1``. For each order, at most 1% of the matrices may miss
+       the bounds of ``test_accuracy_set``, and misses are printed. The
+       model alone meets every bound on all 100 of each order
+       (``dv/model/studies/gmd_odd.py``).
+     - Accuracy requirement at orders 3, 5, 6 and 7
    * - ``test_accuracy_set``
      - The matrices of the QRD accuracy set (the same generator and seed),
        16 of them or 300 with ``UM_LONG=1``; at least 99% with
@@ -396,6 +439,108 @@ by default, and the accuracy set of 300 with ``UM_LONG=1``). It runs every
 job of the plan through the model, applies the checks above and prints a
 line for each plan.
 
+EVD (``test_evd``)
+~~~~~~~~~~~~~~~~~~
+
+Every EVD job is compared bit for bit with the model, output region (V
+scaled by S, then U) and record, ``flags`` and ``iterations`` included. For
+each EVD job that ends ``ST_OK``, the bench also checks that V is real,
+symmetric and zero outside its three central diagonals, that its
+off-diagonal elements are zero unless ``FLAG_ITER_CAP`` is set, and that
+||C - U V U^H|| / ||C|| and the unitarity error of U are at most 2^-12 with
+binary32 output (2^-7 with binary16). C is the Hermitian part that the load
+unit wrote, scaled back. The tests also require ``iterations`` at most
+``iter_cap``, ``FLAG_ITER_CAP`` only when ``iterations`` equals the cap,
+zero ``perm``, and no flag other than ``FLAG_ITER_CAP`` and
+``FLAG_ZERO_LINE`` apart from the store flags. Inputs are Hermitian
+(C = H H^H, or a random unitary basis around a chosen spectrum), so they
+pass the screen unless a test skews them on purpose.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_orders_and_formats``
+     - Covariances of every order 2 to 8, each order in binary16, binary32
+       and fixed I/Q input, with both output formats and both shifts, at
+       random scales over four rings, and 8 random combinations of order,
+       formats, shift and a cap from 2 to 64 (32 with ``UM_LONG=1``)
+     - EVD, both shifts, R7 (replay of quadrant-flipped words)
+   * - ``test_special_inputs``
+     - With both shifts: diag(-1, -2) in every input format with a cap of 1
+       and in binary32 with a cap of 64, diag(-1, ..., -8) with a cap of 1,
+       diag(3, -2, 0.5), a five-element indefinite diagonal and the 8x8
+       identity, each with zero ``iterations``, no flag, U the identity and V
+       equal to the input; indefinite and negative-definite matrices of
+       orders 3, 5 and 8 and two inputs with repeated eigenvalues, with
+       eigenvalues within 2^-14 of SciPy's ``eigh`` (relative to the
+       largest) and, for repeated eigenvalues, a deflation at the first
+       decision of the model. Rank N - 1 and N - 2 covariances of every
+       order, whose null eigenvalues must be at most 2^-12 of ||C|| with
+       binary32 output. The zero matrix in every input format
+       (``FLAG_ZERO_LINE``, zero ``iterations``, V zero, U the identity) and
+       covariances with a dead antenna (``FLAG_ZERO_LINE``).
+     - Deflation by magnitudes (R15), zero and rank-deficient inputs
+   * - ``test_iteration_cap``
+     - Two equal 4x4 tridiagonal Toeplitz blocks: with the Rayleigh shift
+       and a cap of 64 in binary32 and in fixed I/Q input, ``FLAG_ITER_CAP``,
+       64 ``iterations`` and a V with undeflated elements (the last
+       iterate); with the Wilkinson shift in binary32 and binary16 input, no
+       flag and 12 ``iterations``; with the Rayleigh shift and a cap of 5,
+       the flag and 5 ``iterations``. Covariances of orders 3, 5 and 8 with a
+       cap of 1 and both shifts, with the flag and one iteration.
+     - Iteration cap
+   * - ``test_asymmetry``
+     - An 8x8 covariance on a grid of 2^-12 with its largest part in
+       [1, 2), skewed in the real part or the imaginary part of one pair, or
+       in the imaginary part of one diagonal element. With ``TOL.HERM_SHIFT``
+       at its reset value 12, asymmetries of 2^-12 - 2^-16 and exactly
+       2^-12 are accepted and 2^-12 + 2^-16 and 2^-11 end
+       ``ST_NOT_HERMITIAN``. ``TOL`` is then written with ``HERM_SHIFT`` 10,
+       after which 2^-11 and 2^-10 are accepted and 2^-10 + 2^-16 is
+       rejected. A rejected job reads its input once and writes nothing.
+     - Screening, ``TOL``
+   * - ``test_mixed_modes``
+     - EVD, QRD, sorted-QRD and GMD (orders 2, 4 and 8) jobs of random
+       order, format and shift on four rings (16 per ring, 48 with
+       ``UM_LONG=1``); at least one EVD job between input read and output
+       write together with another job, and at least one output region
+       written before that of an older job of its ring
+     - Modes sharing the contexts, completion reordering
+   * - ``test_abort_at_decision``
+     - The capped Toeplitz job (64 iterations) at the head of ring 0 with
+       short jobs behind it, and a mix with another capped job on ring 1.
+       3,000 cycles after the job's input read, with no record of ring 0
+       out and nothing stored, ring 0 is aborted. The job must end
+       ``ST_ABORTED`` without writing its region, ``STATUS.ABORTING`` must
+       fall, and every job of ring 1 ends as the model says. Ring 0 is then
+       enabled again and runs 20 8x8 EVD jobs, more than the 16 order-8
+       contexts.
+     - Abort of a computing job
+   * - ``test_accuracy_set``
+     - Covariances C = H H^H of the matrices H of the QRD accuracy set (the
+       same generator and seed), 16 of them or 300 with ``UM_LONG=1``, the
+       shift alternating in pairs; at least 99% without a flag and with
+       ||C - U V U^H|| / ||C|| and the unitarity error of U at most 2^-12,
+       misses printed, with the worst eigenvalue error against ``eigh``
+     - Accuracy requirement
+   * - ``test_evd8_cycles``
+     - A batch of 32 8x8 EVD jobs with the Rayleigh shift, binary32 output,
+       a memory latency of 100 cycles and one doorbell, followed with
+       ``UM_LONG=1`` by a batch with the Wilkinson shift. Prints cycles per
+       matrix from the doorbell's B handshake to the last record's, divided
+       by 32, and the iterations. There is no target.
+     - EVD rate
+
+The plans of these tests can also be run through the model alone. Run
+``python3 dv/tests/test_evd.py`` with the Python of ``build/venv`` and any of
+``orders``, ``special``, ``cap``, ``asymmetry``, ``mixed``, ``abort``,
+``accuracy`` and ``cycles`` (all of them by default, and the accuracy set of
+300 with ``UM_LONG=1``). It applies the checks above to the model's
+outcomes and prints a line for each plan.
+
 Rings (``test_rings``)
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -406,13 +551,18 @@ Rings (``test_rings``)
      - What it checks
      - Covers
    * - ``test_weights``
-     - Descriptor bursts of four backlogged rings with weights 0, 1, 2 and 3
-       follow the weights within 25%. The jobs end ``ST_UNSUPPORTED``
-       without memory access and the memory answers after 2 cycles, so that
-       the job table keeps room and no ring waits long on its own
-       descriptor burst. Otherwise the rings are not eligible most of the
-       time and every ring takes an equal share.
-     - Weighted arbitration
+     - Four rings with quota 0 and 800, 600, 600 and 1,000 jobs that
+       validation rejects for their order, so that only descriptors and
+       records move, with 2 cycles of memory latency. The weights start at
+       0, 1, 5 and 15 and are written to 15, 0, 3 and 7 once 800 descriptors
+       have been fetched. Before the first ``WEIGHT`` write, and from 360
+       descriptors after the last one until the first ring has fetched its
+       last descriptor, the descriptor beats of each ring must stay within
+       16 w + 112 of its share w / W over every interval, with weight 0
+       counting as 1. The test also runs plain round robin over the same
+       backlogs and windows, prints its drift, and fails if it would stay
+       within the bound in either window.
+     - Weighted arbitration, weight 0, ``WEIGHT`` writes under traffic
    * - ``test_mixed_rings``
      - Four rings with different weights and quotas, mixed orders and
        formats, long jobs ahead of short ones so that outputs are written out
@@ -439,9 +589,18 @@ Rejections (``test_reject``)
      - Covers
    * - ``test_validation``
      - Every validation class and their order of precedence, window edges at
-       the base and the limit, a range past 2^40, EVD and GMD with
-       ``ST_UNSUPPORTED``, no memory access for any of them
+       the base and the limit, a range past 2^40, no memory access for any
+       of them
      - Validation
+   * - ``test_build_modes``
+     - Every reserved mode code (4 to 15) with ``ST_BAD_MODE``. EVD with
+       Hermitian inputs and with a Gaussian one, and GMD of every order, each
+       expected as the model gives it with the modes and GMD orders of
+       ``SUPPORTED_MODES`` and ``SUPPORTED_GMD_ORDERS`` in
+       ``dv/model/um_model/job.py`` (``ST_UNSUPPORTED`` without memory access
+       for a mode that the build does not run, ``ST_NOT_HERMITIAN`` for the
+       Gaussian EVD input otherwise)
+     - Validation rule 6, screening
    * - ``test_nonfinite``
      - NaN and infinity patterns of both float formats at the first, an
        imaginary and the last part, ``ST_NONFINITE`` with each input read
@@ -682,6 +841,18 @@ The bench prints its cover points at the end of each test.
        whose input read ended after it, or whose input was never read
    * - ``sqrd_computing_at_reset``
      - Sorted-QRD jobs computing when reset was asserted
+   * - ``evd_order_N``, ``evd_rayleigh``, ``evd_wilkinson``
+     - EVD jobs that ended ``ST_OK``, by order and by shift
+   * - ``evd_iter_cap``, ``evd_zero_iterations``
+     - EVD jobs that reached their cap, and those that needed no iteration
+   * - ``evd_capped``, ``evd_deflated``
+     - EVD jobs whose factors the bench checked, with and without
+       undeflated elements
+   * - ``evd_other_pairs_in_flight``
+     - Pairs of an EVD job and a job of another mode between input read and
+       output write at the same time
+   * - ``evd_aborted_computing``
+     - An EVD job aborted while it computed, which ended ``ST_ABORTED``
    * - ``sqrd_in_flight_at_read_error``
      - Jobs between input read and output write when the input read of a
        sorted-QRD job failed (aim 31 or more)
