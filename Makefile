@@ -52,18 +52,21 @@ FORMAT_FLAGS := --column_limit=100 --indentation_spaces=2
 format:
 	verible-verilog-format --inplace $(FORMAT_FLAGS) $(wildcard rtl/*.sv rtl/*.svh)
 
-# Lint every shipped file list, named after its top module
+# Lint every shipped file list, named after its top module, several at once
+LINT_TARGETS := $(addprefix lint-,$(notdir $(basename $(FILELISTS))))
+
 lint:
 	@test -n "$(FILELISTS)" || { echo "lint: no file list in rtl/"; exit 1; }
-	@for list in $(FILELISTS); do \
-	  top=$$(basename $$list .f); \
-	  echo "lint: verilator $$list (top $$top)"; \
-	  verilator --lint-only -Wall --top-module $$top $(addprefix +incdir+,$(RTL_INCDIRS)) \
-	    $(LINT_WAIVERS) -f $$list || exit 1; \
-	  echo "lint: slang $$list (top $$top)"; \
-	  slang --quiet -Werror --top $$top $(addprefix +incdir+,$(RTL_INCDIRS)) -f $$list || exit 1; \
-	done
+	@$(MAKE) --no-print-directory -j$(JOBS) -Otarget $(LINT_TARGETS)
 	@echo "lint: clean"
+
+.PHONY: $(LINT_TARGETS)
+$(LINT_TARGETS): lint-%:
+	@echo "lint: verilator rtl/$*.f (top $*)"
+	@verilator --lint-only -Wall --top-module $* $(addprefix +incdir+,$(RTL_INCDIRS)) \
+	  $(LINT_WAIVERS) -f rtl/$*.f
+	@echo "lint: slang rtl/$*.f (top $*)"
+	@slang --quiet -Werror --top $* $(addprefix +incdir+,$(RTL_INCDIRS)) -f rtl/$*.f
 
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED)

@@ -16,6 +16,7 @@ from pathlib import Path
 
 TOP_MODULE = "um_mdp"
 TOP_FILELIST = "rtl/um_mdp.f"
+TEST_PATTERN = re.compile(r"^@cocotb\.test\([^)]*\)\s*\nasync def (test_\w+)", re.MULTILINE)
 
 
 @dataclass
@@ -28,6 +29,8 @@ class Run:
     module: str = ""
     module_dir: str = ""
     test_filter: str = ""
+    group: str = ""
+    test: str = ""
 
 
 @dataclass
@@ -67,13 +70,22 @@ def discover(root):
         if not tb_list.exists() and not modules:
             runs.append(Run(name=f"unit/{name}", kind="empty", filelist="", top=""))
 
-    # Find top-level cocotb modules
+    # Find top-level cocotb tests, one simulator run each so that they spread
+    # over the workers, and start them ahead of the shorter unit runs
     test_root = root / "dv" / "tests"
+    top_runs = []
     for module in sorted(test_root.glob("test_*.py")):
-        runs.append(Run(name=f"tests/{module.stem}", kind="cocotb",
-                        filelist=TOP_FILELIST, top=TOP_MODULE, module=module.stem,
-                        module_dir=str(test_root.relative_to(root))))
-    return runs
+        group = f"tests/{module.stem}"
+        base = Run(name=group, kind="cocotb", filelist=TOP_FILELIST, top=TOP_MODULE,
+                   module=module.stem, module_dir=str(test_root.relative_to(root)), group=group)
+        tests = TEST_PATTERN.findall(module.read_text())
+        if not tests:
+            top_runs.append(base)
+        for test in tests:
+            pattern = rf"^{re.escape(module.stem)}\.{re.escape(test)}\b"
+            top_runs.append(Run(**{**base.__dict__, "name": f"{group}.{test}",
+                                    "test_filter": pattern, "test": test}))
+    return top_runs + runs
 
 
 def select(runs, names):
@@ -83,10 +95,13 @@ def select(runs, names):
     for wanted in names:
         matched = False
         for run in runs:
-            if wanted == run.name:
+            if run.group and wanted in (run.group, run.name):
                 chosen.append(run)
                 matched = True
-            elif run.kind == "cocotb" and wanted.startswith(run.name + "."):
+            elif wanted == run.name:
+                chosen.append(run)
+                matched = True
+            elif run.kind == "cocotb" and not run.group and wanted.startswith(run.name + "."):
                 test = wanted[len(run.name) + 1:]
                 pattern = rf"^{re.escape(run.module)}\.{re.escape(test)}\b"
                 chosen.append(Run(**{**run.__dict__, "test_filter": pattern}))
@@ -204,7 +219,7 @@ def run_one(run, root, out_dir, seed, timeout):
     cases = []
     if results_path.exists():
         try:
-            cases = parse_results(results_path, run.name)
+            cases = parse_results(results_path, run.group or run.name)
         except ElementTree.ParseError as error:
             outcome.results.append(Result(run.name, "error", seconds, relative_log,
                                           f"unreadable results: {error}"))
