@@ -1,0 +1,7 @@
+rtl/um_pkg.sv
+rtl/um_step_pkg.sv
+rtl/um_evd_pkg.sv
+rtl/um_ram_1r1w.sv
+rtl/um_evd_copy.sv
+rtl/um_evd_defl.sv
+rtl/um_evd.sv
