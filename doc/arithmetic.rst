@@ -280,8 +280,8 @@ sqrt(x^2 - y^2) is issued as ``PRE`` followed by ``HGM`` of its two results.
 That costs one more dependent step than a fused operation, and it keeps the
 hyperbolic core inside its convergence range for every ratio of x to y.
 
-A basis PE runs ``CROT`` only, from a lockstep value PE or a stored direction
-word, optionally mirrored.
+A basis PE runs ``CROT``, or ``CROTZ`` when its ``zpass`` bit is set, from a
+lockstep value PE or a stored direction word, optionally mirrored.
 
 Pipeline
 --------
@@ -291,10 +291,12 @@ results, whatever the operation and whether it leads or follows in lockstep.
 A lockstep rotation, value or basis, runs ``PE_LOCK_LAG`` = 1 cycle behind its
 direction source and takes each direction bit from the register in which the
 source stored it, so every stage holds at most one select and one 26-bit add.
-To keep ``L_PE`` fixed, the value PE has a rotation chain of 21 stages. The
-operations that do not lag run micro-rotation i in chain stage i and hold in
-the last stage. The lagging ones (lockstep ``CROT``, ``HLOG``, ``HGM`` and
-``HEXP``) hold in chain stage 0 and run micro-rotation i in chain stage i + 1.
+A value PE's micro-rotation forms the sum and the difference of each lane side
+by side, and its direction only picks one of them. To keep ``L_PE`` fixed, the
+value PE has a rotation chain of 21 stages. The operations that do not lag run
+micro-rotation i in chain stage i and hold in the last stage. The lagging ones
+(lockstep ``CROT`` and ``CROTZ``, ``HLOG``, ``HGM`` and ``HEXP``) hold in chain
+stage 0 and run micro-rotation i in chain stage i + 1.
 The hyperbolic operations lag because the exponential's range reduction
 ends in stage 4. A basis PE always runs at the lag.
 
@@ -307,18 +309,19 @@ For an operation issued in cycle c, stage s below runs in cycle c + s.
      - Value PE
      - Basis PE
    * - 0
-     - Exponent compare, log rows, hyperbolic start values, angle and
-       exponential reduction
+     - Exponent compare, hyperbolic start values, angle and exponential
+       reduction
      - Exponent compare
    * - 1
-     - Alignment shift, log offset, ``HGM`` pre-add
+     - Alignment shift, log rows, ``HGM`` pre-add
      - Alignment shift
    * - 2 (``PE_QUAD_STAGE``)
-     - Rounding and sign with the PE's own quadrant bit
+     - Rounding and sign with the PE's own quadrant bit, log offset
      - Rounding and sign with a stored quadrant bit
    * - 3
-     - Lockstep quadrant bit, ``PRE`` add, start values
-     - Lockstep quadrant bit
+     - Lockstep quadrant and zero bits, ``PRE`` and ``SCALE`` add, start
+       values
+     - Lockstep quadrant and zero bits
    * - 4 (``PE_ROT_STAGE``)
      - Chain stage 0: micro-rotation 0 of a source, lagging operations hold
      - Delay
@@ -339,9 +342,21 @@ A lockstep rotation negates both aligned operands in stage 3 when its
 source's quadrant bit is set. Both values come from the alignment, so no add
 follows the select. ``PRE`` forms S + h and D + h in one add each, with the
 halving option h as the carry-in and D taken as x plus the negated y, and
-shifts right by h. The constants ``L_PE``, ``PE_QUAD_STAGE``,
-``PE_ROT_STAGE`` and ``PE_LOCK_LAG`` are in ``um_pkg``. The time from issue
-to dependent issue (T) stays at 34 cycles, within the limit of 35.
+shifts right by h. ``SCALE`` forms S in the same add with h = 0, holds it
+through the chain and multiplies it by its constant C in the gain stages.
+
+A ``CROTZ`` that passes holds its operands through the chain and multiplies
+them by one in the gain stages. With a stored word the PE compares the word
+in stage 0. A lockstep ``CROTZ`` takes its source's zero bit in stage 3,
+with the quadrant bit. It holds in chain stage 0 anyway, so the bit only has
+to reach the control of the later stages. A basis PE that passes clears the
+add/subtract terms and the shift selects of its micro-rotations, so each of
+them adds zero. The zero word has no quadrant bit, so a passing operand is
+never negated.
+
+The constants ``L_PE``, ``PE_QUAD_STAGE``, ``PE_ROT_STAGE`` and
+``PE_LOCK_LAG`` are in ``um_pkg``. The time from issue to dependent issue
+(T) stays at 34 cycles, within the limit of 35.
 
 Lockstep sources
 ~~~~~~~~~~~~~~~~
@@ -349,13 +364,18 @@ Lockstep sources
 The direction bus of ``um_pev`` (``dir_o``) holds registered bits. For a
 value PE that runs a direction source issued in cycle c, bit i (d_i) is valid
 in cycle c + ``PE_ROT_STAGE`` + ``PE_LOCK_LAG`` + i, and bit 20 (q) in cycle
-c + ``PE_QUAD_STAGE`` + ``PE_LOCK_LAG``. The bits of any other operation are
-not defined.
+c + ``PE_QUAD_STAGE`` + ``PE_LOCK_LAG``. The zero bus (``zero_o``, one bit
+for each value PE) is valid in the same cycle as q. Its bit is set when the
+word that the source publishes is 0x0FFFFF (``DIR_ZERO_WORD``). A ``CVEC``
+publishes that word only for two zero operands, a ``CROTA`` never does, and
+a stored word publishes it when it equals 0x0FFFFF after the source's own
+mirror. A lockstep ``CROTZ`` therefore compares the word that it replays,
+before its own mirror. The bits of any other operation are not defined.
 
-A direction source is a ``CVEC``, a ``CROTA`` or a ``CROT`` with a stored
-word, on a value PE in the same step. The lockstep source of a value or basis
-PE must be one of these, because a lockstep rotation publishes its bits one
-stage late. The sequencer names the group's vectoring PE. An assertion in
+A direction source is a ``CVEC``, a ``CROTA`` or a ``CROT`` or ``CROTZ``
+with a stored word, on a value PE in the same step. The lockstep source of a
+value or basis PE must be one of these, because a lockstep rotation publishes
+its bits one stage late. The sequencer names the group's vectoring PE. An assertion in
 ``um_pev`` flags a value rotation that follows anything else, and
 ``um_pe_lock_check``, which sees the operations of both arrays, flags such a
 basis rotation.

@@ -81,7 +81,20 @@ module um_pe_angle
     offset = sign_q2 ? T_W'(1 - 2 * fold) : T_W'(1 + 2 * fold);
   end
 
-  assign sum = (sign_q2 ? ~shifted_q2 : shifted_q2) + offset;
+  // Split the add at the half word in kept parts, the upper half formed for
+  // both carries
+  localparam int unsigned T_HALF_W = T_W / 2;
+
+  logic [         T_W-1:0] operand;
+  (* keep *)logic [      T_HALF_W:0] sum_low;
+  (* keep *)logic [T_W-T_HALF_W-1:0] sum_high_0;
+  (* keep *)logic [T_W-T_HALF_W-1:0] sum_high_1;
+
+  assign operand    = sign_q2 ? ~shifted_q2 : shifted_q2;
+  assign sum_low    = {1'b0, operand[T_HALF_W-1:0]} + {1'b0, offset[T_HALF_W-1:0]};
+  assign sum_high_0 = operand[T_W-1:T_HALF_W] + offset[T_W-1:T_HALF_W];
+  assign sum_high_1 = operand[T_W-1:T_HALF_W] + offset[T_W-1:T_HALF_W] + 1'b1;
+  assign sum        = {sum_low[T_HALF_W] ? sum_high_1 : sum_high_0, sum_low[T_HALF_W-1:0]};
 
   // Drop halved-away bit
   logic unused_sum;

@@ -7,6 +7,7 @@ module um_pe_basis
     input  logic                    rst_ni,
     input  um_bpe_in_t              in_i,
     input  um_dir_t                 lock_dir_i,
+    input  logic                    lock_zero_i,
     output um_pe_idx_t  [DIR_W-1:0] lock_sel_o,
     output um_bpe_out_t             out_o
 );
@@ -17,6 +18,8 @@ module um_pe_basis
     logic       lock;
     logic       mirror;
     um_pe_idx_t dir_pe;
+    logic       pass;
+    logic       follow_zero;
   } ctrl_t;
 
   localparam int unsigned LOCK_QUAD_STAGE = PE_QUAD_STAGE + PE_LOCK_LAG;
@@ -40,7 +43,9 @@ module um_pe_basis
   assign ctrl[0] = '{
           lock: in_i.ctrl.dsrc == DSRC_LOCK,
           mirror: in_i.ctrl.mirror,
-          dir_pe: in_i.ctrl.dir_pe
+          dir_pe: in_i.ctrl.dir_pe,
+          pass: in_i.ctrl.zpass && in_i.ctrl.dsrc == DSRC_STORE && in_i.dir == DIR_ZERO_WORD,
+          follow_zero: in_i.ctrl.zpass && in_i.ctrl.dsrc == DSRC_LOCK
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -51,8 +56,14 @@ module um_pe_basis
     end
   end
 
+  // Pass on the zero bit of a lockstep source
+  // The bit arrives with the quadrant bit, a stage before the first
+  // micro-rotation loads its terms.
+  logic zero_follow;
+
   always_ff @(posedge clk_i) begin
     for (int s = 1; s <= L_PE; s++) ctrl[s] <= ctrl[s-1];
+    ctrl[LOCK_QUAD_STAGE+1].pass <= ctrl[LOCK_QUAD_STAGE].pass || zero_follow;
   end
 
   // Mirror stored word on entry
@@ -105,6 +116,7 @@ module um_pe_basis
 
   assign lock_quad = valid[LOCK_QUAD_STAGE] && ctrl[LOCK_QUAD_STAGE].lock
                      && lock_dir_i[DIR_QUAD_BIT];
+  assign zero_follow = valid[LOCK_QUAD_STAGE] && ctrl[LOCK_QUAD_STAGE].follow_zero && lock_zero_i;
   assign lock_sel_o[DIR_QUAD_BIT] = ctrl[LOCK_QUAD_STAGE].dir_pe;
 
   // Delay to the rotation stage
@@ -130,20 +142,28 @@ module um_pe_basis
 
   // Decode direction terms a stage ahead
   // Each half lane adds or subtracts by lp & lock bit | ln & !lock bit | c,
-  // from registers of its own. The x lane subtracts where y adds.
+  // from registers of its own. The x lane subtracts where y adds. A zero
+  // pass clears the terms and the shift select, so every stage adds zero.
   typedef struct packed {
+    logic shift;
     logic c;
     logic ln;
     logic lp;
   } sub_terms_t;
 
-  function automatic sub_terms_t sub_terms(logic v, logic lock, logic mirror, logic w, logic q);
+  // Only the lock, mirror and pass fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic sub_terms_t sub_terms(logic v, ctrl_t control, logic w, logic q);
     sub_terms_t t;
-    t.lp = v && lock && !(mirror ^ q);
-    t.ln = v && lock && (mirror ^ q);
-    t.c  = v ? (!lock && (w ^ q)) : q;
+    logic       rotate;
+    rotate  = v && !control.pass;
+    t.shift = !(v && control.pass);
+    t.lp    = rotate && control.lock && !(control.mirror ^ q);
+    t.ln    = rotate && control.lock && (control.mirror ^ q);
+    t.c     = v ? (rotate && !control.lock && (w ^ q)) : q;
     return t;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Run micro-rotations
   sub_terms_t [3:0] terms_q[CORDIC_ITERS];
@@ -157,16 +177,16 @@ module um_pe_basis
       (* keep *)
       always_ff @(posedge clk_i) begin
         terms_q[i] <= {
-          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, word_q[4][0], 1'b0)}},
-          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, word_q[4][0], 1'b1)}}
+          {2{sub_terms(valid[S-1], ctrl[S-1], word_q[4][0], 1'b0)}},
+          {2{sub_terms(valid[S-1], ctrl[S-1], word_q[4][0], 1'b1)}}
         };
       end
     end else begin : g_terms
       (* keep *)
       always_ff @(posedge clk_i) begin
         terms_q[i] <= {
-          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, rot_word[i-1][i], 1'b0)}},
-          {2{sub_terms(valid[S-1], ctrl[S-1].lock, ctrl[S-1].mirror, rot_word[i-1][i], 1'b1)}}
+          {2{sub_terms(valid[S-1], ctrl[S-1], rot_word[i-1][i], 1'b0)}},
+          {2{sub_terms(valid[S-1], ctrl[S-1], rot_word[i-1][i], 1'b1)}}
         };
       end
     end
@@ -191,10 +211,9 @@ module um_pe_basis
         .z_i          (1'b0),
         .sub_i        (sub),
         .angle_dir_i  (1'b0),
-        .shift_x_sel_i({2{3'b001}}),
-        .shift_y_sel_i({2{3'b001}}),
-        .hyp_i        (1'b0),
-        .double_i     (1'b0),
+        .shift_x_sel_i({{2'b00, terms_q[i][3].shift}, {2'b00, terms_q[i][2].shift}}),
+        .shift_y_sel_i({{2'b00, terms_q[i][1].shift}, {2'b00, terms_q[i][0].shift}}),
+        .step_sel_i   ({2{3'b001}}),
         .hold_i       (5'b00000),
         .x_o          (rot_x[i+1]),
         .y_o          (rot_y[i+1]),
@@ -208,6 +227,19 @@ module um_pe_basis
   end
 
   // Compensate gain and normalize
+  // A zero pass multiplies by one. The coefficient registers of the two
+  // lanes are kept apart, since each bit gates a partial-product row.
+  localparam int unsigned POST = LOCK_ROT_STAGE + CORDIC_ITERS;
+
+  logic [24:0] coef_x_q;
+  logic [24:0] coef_y_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    coef_x_q <= ctrl[POST-1].pass ? 25'(1) << 24 : CORDIC_KINV;
+    coef_y_q <= ctrl[POST-1].pass ? 25'(1) << 24 : CORDIC_KINV;
+  end
+
   um_flt_t result_x;
   um_flt_t result_y;
 
@@ -218,7 +250,7 @@ module um_pe_basis
       .clk_i      (clk_i),
       .value_i    (rot_x[CORDIC_ITERS]),
       .extra_i    ('0),
-      .coef_i     (CORDIC_KINV),
+      .coef_i     (coef_x_q),
       .sum_i      (1'b0),
       .ref_i      (12'(rot_ref[CORDIC_ITERS])),
       .zero_i     (1'b0),
@@ -234,7 +266,7 @@ module um_pe_basis
       .clk_i      (clk_i),
       .value_i    (rot_y[CORDIC_ITERS]),
       .extra_i    ('0),
-      .coef_i     (CORDIC_KINV),
+      .coef_i     (coef_y_q),
       .sum_i      (1'b0),
       .ref_i      (12'(rot_ref[CORDIC_ITERS])),
       .zero_i     (1'b0),

@@ -64,16 +64,29 @@ module um_pe_gain
       negative_q   <= negative;
     end
 
-    // Add both halves, selecting the high sum by the low carry
-    logic [HIGH_W-1:0] high_plain;
-    logic [HIGH_W-1:0] high_carried;
+    // Add the result half in two parts
+    // Each part is formed for both carries in. The carry out of the dropped
+    // low half picks the lower part, and the lower part's carry the upper.
+    // The parts are kept nets, or synthesis joins them into one ripple chain.
+    localparam int unsigned PART_W = HIGH_W / 2;
+
+    (* keep *) logic [PART_W:0] lower_plain;
+    (* keep *) logic [PART_W:0] lower_carried;
+    (* keep *) logic [HIGH_W-PART_W-1:0] upper_plain;
+    (* keep *) logic [HIGH_W-PART_W-1:0] upper_carried;
+    logic [PART_W:0] lower;
 
     assign low_sum = {1'b0, prod_sum_q[SCALE-1:0]} + {1'b0, prod_carry_q[SCALE-1:0]};
-    assign high_plain = prod_sum_q[PROD_W-1:SCALE] + prod_carry_q[PROD_W-1:SCALE];
-    assign high_carried = prod_sum_q[PROD_W-1:SCALE] + prod_carry_q[PROD_W-1:SCALE] + HIGH_W'(1);
+    assign lower_plain = {1'b0, prod_sum_q[SCALE+:PART_W]} + {1'b0, prod_carry_q[SCALE+:PART_W]};
+    assign lower_carried = {1'b0, prod_sum_q[SCALE+:PART_W]} + {1'b0, prod_carry_q[SCALE+:PART_W]}
+                           + (PART_W + 1)'(1);
+    assign upper_plain = prod_sum_q[PROD_W-1:SCALE+PART_W] + prod_carry_q[PROD_W-1:SCALE+PART_W];
+    assign upper_carried = prod_sum_q[PROD_W-1:SCALE+PART_W] + prod_carry_q[PROD_W-1:SCALE+PART_W]
+                           + (HIGH_W - PART_W)'(1);
+    assign lower = low_sum[SCALE] ? lower_carried : lower_plain;
 
     always_ff @(posedge clk_i) begin
-      magnitude_o <= low_sum[SCALE] ? high_carried : high_plain;
+      magnitude_o <= {lower[PART_W] ? upper_carried : upper_plain, lower[PART_W-1:0]};
       negative_o  <= negative_q;
     end
 

@@ -5,6 +5,7 @@ module um_pe_hexp
 (
     input  logic                     clk_i,
     input  um_flt_t                  x_i,
+    input  logic                     active_i,
     output logic signed [WIDE_W-1:0] rest_o,
     output logic signed [      11:0] ref_o
 );
@@ -124,18 +125,37 @@ module um_pe_hexp
 
   assign unused_high = high[QUOT_LSB-LOW_W-1:0];
 
-  logic [ QUOT_W-1:0] quot_q3;
-  logic [ REST_W-1:0] magnitude_q3;
-  logic [SMALL_W-1:0] small_mag_q3;
-  logic               sign_q3;
-  logic               exact_q3;
+  // Choose the operand rows a stage ahead
+  // The quotient rows take their sign and range from a register of their
+  // own each, since one register would drive every bit of every row.
+  logic [QUOT_W-1:0] quot_q3;
+  logic [REST_W-1:0] operand_q3;
+  logic [REST_W-1:0] offset_q3;
+  logic [QUOT_W-1:0] row_on_q3;
+  logic [QUOT_W-1:0] row_flip_q3;
+  logic              sign_q3;
+  logic              exact_q3;
 
   always_ff @(posedge clk_i) begin
-    quot_q3      <= high[HIGH_W-1:QUOT_LSB-LOW_W];
-    magnitude_q3 <= magnitude_q2;
-    small_mag_q3 <= small_mag_q2;
-    sign_q3      <= sign_q2;
-    exact_q3     <= exact_q2;
+    quot_q3 <= high[HIGH_W-1:QUOT_LSB-LOW_W];
+    if (!exact_q2) begin
+      operand_q3 <= sign_q2 ? ~REST_W'(small_mag_q2) : REST_W'(small_mag_q2);
+      offset_q3  <= REST_W'(1);
+    end else if (sign_q2) begin
+      operand_q3 <= ~magnitude_q2;
+      offset_q3  <= REST_W'(1);
+    end else begin
+      operand_q3 <= magnitude_q2;
+      offset_q3  <= REST_W'(QUOT_W);
+    end
+    sign_q3  <= sign_q2;
+    exact_q3 <= exact_q2;
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    row_on_q3   <= {QUOT_W{exact_q2}};
+    row_flip_q3 <= {QUOT_W{exact_q2 && !sign_q2}};
   end
 
   // Form rows of r = Z - k x LN2
@@ -146,20 +166,11 @@ module um_pe_hexp
 
   always_comb begin
     for (int j = 0; j < QUOT_W; j++) begin
-      rest_rows[j] = quot_q3[j] ? (REST_W'(FIX_LN2) << j) : '0;
-      if (!sign_q3) rest_rows[j] = ~rest_rows[j];
+      rest_rows[j] = (quot_q3[j] && row_on_q3[j]) ? (REST_W'(FIX_LN2) << j) : '0;
+      if (row_flip_q3[j]) rest_rows[j] = ~rest_rows[j];
     end
-    if (!exact_q3) begin
-      for (int j = 0; j < QUOT_W; j++) rest_rows[j] = '0;
-      rest_rows[QUOT_W]   = sign_q3 ? ~REST_W'(small_mag_q3) : REST_W'(small_mag_q3);
-      rest_rows[QUOT_W+1] = REST_W'(1);
-    end else if (sign_q3) begin
-      rest_rows[QUOT_W]   = ~magnitude_q3;
-      rest_rows[QUOT_W+1] = REST_W'(1);
-    end else begin
-      rest_rows[QUOT_W]   = magnitude_q3;
-      rest_rows[QUOT_W+1] = REST_W'(QUOT_W);
-    end
+    rest_rows[QUOT_W]   = operand_q3;
+    rest_rows[QUOT_W+1] = offset_q3;
   end
 
   um_pe_csa_tree #(
@@ -188,13 +199,30 @@ module um_pe_hexp
   // Add remainder rows
   // The small path still carries its rounding bit, the exact path wraps to
   // 26 bits like the fixed-point word.
-  logic [REST_W-1:0] rest;
+  // It is split at the half word in kept parts, the upper half formed for
+  // both carries, and the result is zero for other operations, so the chain
+  // can take it by an OR.
+  localparam int unsigned REST_HALF = REST_W / 2;
 
-  assign rest = rest_sum_q4 + rest_carry_q4;
+  logic [          REST_W-1:0] rest;
+  (* keep *)logic [         REST_HALF:0] rest_low;
+  (* keep *)logic [REST_W-REST_HALF-1:0] rest_high_0;
+  (* keep *)logic [REST_W-REST_HALF-1:0] rest_high_1;
+
+  assign rest_low = {1'b0, rest_sum_q4[REST_HALF-1:0]} + {1'b0, rest_carry_q4[REST_HALF-1:0]};
+  assign rest_high_0 = rest_sum_q4[REST_W-1:REST_HALF] + rest_carry_q4[REST_W-1:REST_HALF];
+  assign rest_high_1 = rest_sum_q4[REST_W-1:REST_HALF] + rest_carry_q4[REST_W-1:REST_HALF] + 1'b1;
+  assign rest = {rest_low[REST_HALF] ? rest_high_1 : rest_high_0, rest_low[REST_HALF-1:0]};
 
   always_ff @(posedge clk_i) begin
-    rest_o <= exact_q4 ? WIDE_W'($signed(rest[FIX_W-1:0])) : WIDE_W'($signed(rest[REST_W-1:1]));
-    ref_o  <= ref_q4;
+    if (!active_i) begin
+      rest_o <= '0;
+    end else if (exact_q4) begin
+      rest_o <= WIDE_W'($signed(rest[FIX_W-1:0]));
+    end else begin
+      rest_o <= WIDE_W'($signed(rest[REST_W-1:1]));
+    end
+    ref_o <= ref_q4;
   end
 
 endmodule

@@ -20,7 +20,7 @@ module um_pe_lock_check
   for (genvar v = 0; v < NUM_VPE; v++) begin : g_source
     assign source[v] = vpe_in_i[v].ctrl.valid
                        && (vpe_in_i[v].ctrl.op inside {PE_CVEC, PE_CROTA}
-                           || (vpe_in_i[v].ctrl.op == PE_CROT
+                           || (vpe_in_i[v].ctrl.op inside {PE_CROT, PE_CROTZ}
                                && vpe_in_i[v].ctrl.dsrc == DSRC_STORE));
   end
 

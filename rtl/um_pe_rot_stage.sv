@@ -8,7 +8,8 @@ module um_pe_rot_stage
     parameter int          HYP_SHIFT  = -1,
     parameter int          CIRC_ANGLE = 0,
     parameter int          HYP_ANGLE  = 0,
-    parameter int unsigned ANGLE_W    = WIDE_W
+    parameter int unsigned ANGLE_W    = WIDE_W,
+    parameter bit          BOTH_SUMS  = 1'b0
 ) (
     input  logic                           clk_i,
     input  um_fix_t                        x_i,
@@ -18,8 +19,7 @@ module um_pe_rot_stage
     input  logic                           angle_dir_i,
     input  logic        [        1:0][2:0] shift_x_sel_i,
     input  logic        [        1:0][2:0] shift_y_sel_i,
-    input  logic                           hyp_i,
-    input  logic                           double_i,
+    input  logic        [        1:0][2:0] step_sel_i,
     input  logic        [        4:0]      hold_i,
     output um_fix_t                        x_o,
     output um_fix_t                        y_o,
@@ -94,63 +94,103 @@ module um_pe_rot_stage
     assign sub_y[b] = sub_i[2+b/HALF];
   end
 
-  // Split each add at the half lane and select the upper sum by the lower
-  // carry. Synthesis otherwise builds one ripple chain over all 26 bits,
-  // which misses the clock once the wires are counted.
-  function automatic um_fix_t add_select(um_fix_t a, um_fix_t b, logic carry_in);
-    logic [HALF:0] low;
-    logic [FIX_W-HALF-1:0] high_0;
-    logic [FIX_W-HALF-1:0] high_1;
-    low    = {1'b0, a[HALF-1:0]} + {1'b0, b[HALF-1:0]} + (HALF + 1)'(carry_in);
-    high_0 = a[FIX_W-1:HALF] + b[FIX_W-1:HALF];
-    high_1 = a[FIX_W-1:HALF] + b[FIX_W-1:HALF] + 1'b1;
-    return {low[HALF] ? high_1 : high_0, low[HALF-1:0]};
-  endfunction
+  // Add in half-lane parts
+  // Each add is split at the half lane, and the upper part is formed for
+  // both carries and picked by the lower carry. The parts are kept nets,
+  // because synthesis otherwise joins them into one ripple chain over all 26
+  // bits, which misses the clock once the wires are counted. Where the
+  // direction arrives late, the sum and the difference are both formed and
+  // the direction only picks one.
+  localparam int unsigned SUMS = BOTH_SUMS ? 4 : 2;
 
-  assign next_x = add_select(x_i, sub_x ^ shift_y, sub_i[0] ^ round_y);
-  assign next_y = add_select(y_i, sub_y ^ shift_x, sub_i[2] ^ round_x);
+  um_fix_t add_a    [SUMS];
+  um_fix_t add_b    [SUMS];
+  logic    add_carry[SUMS];
+  um_fix_t add_sum  [SUMS];
+
+  for (genvar n = 0; n < SUMS; n++) begin : g_add
+    (* keep *) logic [HALF:0] low;
+    (* keep *) logic [FIX_W-HALF-1:0] high_0;
+    (* keep *) logic [FIX_W-HALF-1:0] high_1;
+
+    assign low = {1'b0, add_a[n][HALF-1:0]} + {1'b0, add_b[n][HALF-1:0]}
+                 + (HALF + 1)'(add_carry[n]);
+    assign high_0 = add_a[n][FIX_W-1:HALF] + add_b[n][FIX_W-1:HALF];
+    assign high_1 = add_a[n][FIX_W-1:HALF] + add_b[n][FIX_W-1:HALF] + 1'b1;
+    assign add_sum[n] = {low[HALF] ? high_1 : high_0, low[HALF-1:0]};
+  end
+
+  if (BOTH_SUMS) begin : g_both
+    assign add_a[0]     = x_i;
+    assign add_b[0]     = shift_y;
+    assign add_carry[0] = round_y;
+    assign add_a[1]     = x_i;
+    assign add_b[1]     = ~shift_y;
+    assign add_carry[1] = !round_y;
+    assign add_a[2]     = y_i;
+    assign add_b[2]     = shift_x;
+    assign add_carry[2] = round_x;
+    assign add_a[3]     = y_i;
+    assign add_b[3]     = ~shift_x;
+    assign add_carry[3] = !round_x;
+    assign next_x       = (sub_x & add_sum[1]) | (~sub_x & add_sum[0]);
+    assign next_y       = (sub_y & add_sum[3]) | (~sub_y & add_sum[2]);
+  end else begin : g_one
+    assign add_a[0]     = x_i;
+    assign add_b[0]     = sub_x ^ shift_y;
+    assign add_carry[0] = sub_i[0] ^ round_y;
+    assign add_a[1]     = y_i;
+    assign add_b[1]     = sub_y ^ shift_x;
+    assign add_carry[1] = sub_i[2] ^ round_x;
+    assign next_x       = add_sum[0];
+    assign next_y       = add_sum[1];
+  end
 
   // Add the angle step
-  // Both signed sums are formed and the angle direction picks one, so the
-  // direction, which follows the sign of z, arrives after the adders. A wide
-  // angle is split at its half like the lanes.
+  // The step constant is picked per half word by a one-hot select from a
+  // register. Both signed sums are formed in kept parts, as in the lanes, and
+  // the angle direction, which follows the sign of z, only picks one.
+  localparam int HYP_STEP = HYPERBOLIC ? HYP_ANGLE : CIRC_ANGLE;
+  localparam int DOUBLE_STEP = HYPERBOLIC ? 2 * HYP_ANGLE : CIRC_ANGLE;
+
   logic [ANGLE_W-1:0] step;
-  logic [ANGLE_W-1:0] up_z;
-  logic [ANGLE_W-1:0] down_z;
   logic [ANGLE_W-1:0] next_z;
 
-  always_comb begin
-    if (HYPERBOLIC && hyp_i && double_i) begin
-      step = ANGLE_W'(2 * HYP_ANGLE);
-    end else if (HYPERBOLIC && hyp_i) begin
-      step = ANGLE_W'(HYP_ANGLE);
-    end else begin
-      step = ANGLE_W'(CIRC_ANGLE);
-    end
+  for (genvar b = 0; b < ANGLE_W; b++) begin : g_step
+    localparam int unsigned PART = (b < ANGLE_W / 2) ? 0 : 1;
+
+    assign step[b] = (step_sel_i[PART][0] && CIRC_ANGLE[b]) || (step_sel_i[PART][1] && HYP_STEP[b])
+                     || (step_sel_i[PART][2] && DOUBLE_STEP[b]);
   end
 
   if (ANGLE_W > 2) begin : g_angle_split
     localparam int unsigned ANGLE_HALF = ANGLE_W / 2;
 
-    function automatic logic [ANGLE_W-1:0] split_add(logic [ANGLE_W-1:0] a, logic [ANGLE_W-1:0] b,
-                                                     logic carry_in);
-      logic [ANGLE_HALF:0] low;
-      logic [ANGLE_W-ANGLE_HALF-1:0] high_0;
-      logic [ANGLE_W-ANGLE_HALF-1:0] high_1;
-      low    = {1'b0, a[ANGLE_HALF-1:0]} + {1'b0, b[ANGLE_HALF-1:0]} + (ANGLE_HALF + 1)'(carry_in);
-      high_0 = a[ANGLE_W-1:ANGLE_HALF] + b[ANGLE_W-1:ANGLE_HALF];
-      high_1 = a[ANGLE_W-1:ANGLE_HALF] + b[ANGLE_W-1:ANGLE_HALF] + 1'b1;
-      return {low[ANGLE_HALF] ? high_1 : high_0, low[ANGLE_HALF-1:0]};
-    endfunction
+    logic [ANGLE_W-1:0] angle_b    [2];
+    logic               angle_carry[2];
+    logic [ANGLE_W-1:0] angle_sum  [2];
 
-    assign up_z   = split_add(z_i, step, 1'b0);
-    assign down_z = split_add(z_i, ~step, 1'b1);
+    assign angle_b[0]     = step;
+    assign angle_carry[0] = 1'b0;
+    assign angle_b[1]     = ~step;
+    assign angle_carry[1] = 1'b1;
+
+    for (genvar n = 0; n < 2; n++) begin : g_add
+      (* keep *) logic [ANGLE_HALF:0] low;
+      (* keep *) logic [ANGLE_W-ANGLE_HALF-1:0] high_0;
+      (* keep *) logic [ANGLE_W-ANGLE_HALF-1:0] high_1;
+
+      assign low = {1'b0, z_i[ANGLE_HALF-1:0]} + {1'b0, angle_b[n][ANGLE_HALF-1:0]}
+                   + (ANGLE_HALF + 1)'(angle_carry[n]);
+      assign high_0 = z_i[ANGLE_W-1:ANGLE_HALF] + angle_b[n][ANGLE_W-1:ANGLE_HALF];
+      assign high_1 = z_i[ANGLE_W-1:ANGLE_HALF] + angle_b[n][ANGLE_W-1:ANGLE_HALF] + 1'b1;
+      assign angle_sum[n] = {low[ANGLE_HALF] ? high_1 : high_0, low[ANGLE_HALF-1:0]};
+    end
+
+    assign next_z = angle_dir_i ? angle_sum[0] : angle_sum[1];
   end else begin : g_angle
-    assign up_z   = z_i + step;
-    assign down_z = z_i - step;
+    assign next_z = angle_dir_i ? z_i + step : z_i - step;
   end
-
-  assign next_z = angle_dir_i ? up_z : down_z;
 
   // Hold lanes, each half by its own select
   um_fix_t hold_x;

@@ -7,18 +7,23 @@ module um_pe_value
     input  logic                    rst_ni,
     input  um_vpe_in_t              in_i,
     input  um_dir_t                 lock_dir_i,
+    input  logic                    lock_zero_i,
     output um_pe_idx_t  [DIR_W-1:0] lock_sel_o,
     output um_dir_t                 src_dir_o,
+    output logic                    src_zero_o,
     output um_vpe_out_t             out_o
 );
 
   localparam int unsigned SIG_W = FLT_FRAC_W + 1;
   localparam int unsigned EXP_ROWS = FLT_EXP_W + 1;
   localparam logic [DIR_W-1:0] MIRROR_MASK = DIR_W'((1 << CORDIC_ITERS) - 1);
-  localparam logic [1:0] KIND_PASS = 2'd0;
-  localparam logic [1:0] KIND_CIRC = 2'd1;
-  localparam logic [1:0] KIND_HYP = 2'd2;
-  localparam logic [1:0] KIND_SUM = 2'd3;
+  localparam logic [2:0] KIND_PASS = 3'd0;
+  localparam logic [2:0] KIND_CIRC = 3'd1;
+  localparam logic [2:0] KIND_HYP = 3'd2;
+  localparam logic [2:0] KIND_SUM = 3'd3;
+  localparam logic [2:0] KIND_THIRDS = 3'd4;
+  localparam logic [2:0] KIND_FIFTHS = 3'd5;
+  localparam logic [2:0] KIND_SEVENTHS = 3'd6;
   localparam int unsigned CHAIN = CORDIC_ITERS + PE_LOCK_LAG;
   localparam int unsigned LOCK_QUAD_STAGE = PE_QUAD_STAGE + PE_LOCK_LAG;
 
@@ -96,6 +101,8 @@ module um_pe_value
     logic       mirror;
     um_pe_idx_t dir_pe;
     logic       half;
+    logic       pass;
+    logic       follow_zero;
   } ctrl_t;
 
   // Check the fixed stage layout
@@ -109,16 +116,27 @@ module um_pe_value
   end
 
   // Pipeline valid and control
+  // CROTZ runs as CROT from here on. A stored word decides the zero pass at
+  // once, and a lockstep one when the source's zero bit arrives.
   logic  [L_PE:0] valid;
-  ctrl_t          ctrl  [L_PE+1];
+  ctrl_t          ctrl      [L_PE+1];
+  logic           rotate;
+  logic           stored;
+  logic           zero_pass;
+
+  assign rotate = in_i.ctrl.op inside {PE_CROT, PE_CROTZ};
+  assign stored = rotate && in_i.ctrl.dsrc == DSRC_STORE;
+  assign zero_pass = in_i.ctrl.op == PE_CROTZ && in_i.dir == DIR_ZERO_WORD;
 
   assign valid[0] = in_i.ctrl.valid;
   assign ctrl[0] = '{
-          op: in_i.ctrl.op,
-          lock: in_i.ctrl.op == PE_CROT && in_i.ctrl.dsrc == DSRC_LOCK,
+          op: rotate ? PE_CROT : in_i.ctrl.op,
+          lock: rotate && in_i.ctrl.dsrc == DSRC_LOCK,
           mirror: in_i.ctrl.mirror,
           dir_pe: in_i.ctrl.dir_pe,
-          half: in_i.ctrl.half
+          half: in_i.ctrl.half,
+          pass: stored && zero_pass,
+          follow_zero: in_i.ctrl.op == PE_CROTZ && in_i.ctrl.dsrc == DSRC_LOCK
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,41 +190,84 @@ module um_pe_value
   // Reduce exponential argument
   logic signed [WIDE_W-1:0] hexp_rest;
   logic signed [      11:0] hexp_ref;
+  logic                     hexp_active;
 
   um_pe_hexp u_hexp (
-      .clk_i (clk_i),
-      .x_i   (in_i.x),
-      .rest_o(hexp_rest),
-      .ref_o (hexp_ref)
+      .clk_i   (clk_i),
+      .x_i     (in_i.x),
+      .active_i(hexp_active),
+      .rest_o  (hexp_rest),
+      .ref_o   (hexp_ref)
   );
 
   // Set up quadrant, stored word, log and mean
-  logic                               cvec_quad;
-  logic    [   DIR_W-1:0]             stored_word;
-  logic    [   SIG_W-1:0]             sig_x;
-  logic    [   SIG_W-1:0]             sig_y;
-  logic                               positive_x;
-  logic                               positive_y;
-  logic    [         8:0]             exp_sum;
-  logic    [EXP_ROWS-1:0][WIDE_W-1:0] log_rows;
-  logic    [  WIDE_W-1:0]             log_sum;
-  logic    [  WIDE_W-1:0]             log_carry;
-  um_fix_t                            hyp_x;
-  um_fix_t                            hyp_y;
+  logic                cvec_quad;
+  logic    [DIR_W-1:0] stored_word;
+  logic                source_zero;
+  logic    [SIG_W-1:0] sig_x;
+  logic    [SIG_W-1:0] sig_y;
+  logic                positive_x;
+  logic                positive_y;
+  logic    [      8:0] exp_sum;
+  um_fix_t             hyp_x;
+  um_fix_t             hyp_y;
 
   assign cvec_quad = in_i.x.sign && in_i.x.exponent != '0;
-  assign stored_word = (in_i.ctrl.op == PE_CROT && in_i.ctrl.dsrc == DSRC_STORE)
-                       ? (in_i.dir ^ (in_i.ctrl.mirror ? MIRROR_MASK : '0)) : '0;
+  assign stored_word = stored ? (in_i.dir ^ (in_i.ctrl.mirror ? MIRROR_MASK : '0)) : '0;
+  assign source_zero = (in_i.ctrl.op == PE_CVEC && in_i.x.exponent == '0 && in_i.y.exponent == '0)
+                       || stored_word == DIR_ZERO_WORD;
   assign sig_x = {1'b1, in_i.x.fraction};
   assign sig_y = {1'b1, in_i.y.fraction};
   assign positive_x = !in_i.x.sign && in_i.x.exponent != '0;
   assign positive_y = !in_i.y.sign && in_i.y.exponent != '0;
   assign exp_sum = {1'b0, in_i.x.exponent} + {1'b0, in_i.y.exponent};
 
+  // Build hyperbolic start values
+  always_comb begin
+    if (in_i.ctrl.op == PE_HLOG) begin
+      hyp_x = FIX_W'({sig_x, 4'b0}) + (FIX_W'(1) << FIX_FRAC);
+      hyp_y = FIX_W'({in_i.x.fraction, 4'b0});
+    end else begin
+      hyp_x = exp_sum[0] ? FIX_W'({sig_x, 5'b0}) : FIX_W'({sig_x, 4'b0});
+      hyp_y = FIX_W'({sig_y, 4'b0});
+    end
+  end
+
+  logic    [      2:1] own_quad_q;
+  logic                crota_q2;
+  logic    [DIR_W-1:0] word_q        [1:3];
+  logic    [      3:1] zero_q;
+  logic    [      7:0] log_exp_q1;
+  um_fix_t             hyp_x_q       [1:3];
+  um_fix_t             hyp_y_q       [1:3];
+  logic    [      3:1] positive_q;
+  logic    [      7:0] mean_ref_q    [1:3];
+  logic    [      3:1] copy_sign_x_q;
+  logic    [      3:1] copy_sign_y_q;
+
+  always_ff @(posedge clk_i) begin
+    own_quad_q[1]    <= (in_i.ctrl.op == PE_CVEC && cvec_quad) || stored_word[DIR_QUAD_BIT];
+    word_q[1]        <= stored_word;
+    zero_q[1]        <= source_zero;
+    log_exp_q1       <= in_i.x.exponent;
+    hyp_x_q[1]       <= hyp_x;
+    hyp_y_q[1]       <= hyp_y;
+    positive_q[1]    <= (in_i.ctrl.op == PE_HLOG) ? positive_x : positive_x && positive_y;
+    mean_ref_q[1]    <= exp_sum[8:1];
+    copy_sign_x_q[1] <= in_i.x.sign;
+    copy_sign_y_q[1] <= in_i.y.sign;
+  end
+
   // Form rows of (e - 127) x LN2
+  // The rows are built from a registered exponent, which keeps them off the
+  // input port.
+  logic [EXP_ROWS-1:0][WIDE_W-1:0] log_rows;
+  logic [  WIDE_W-1:0]             log_sum;
+  logic [  WIDE_W-1:0]             log_carry;
+
   always_comb begin
     for (int j = 0; j < FLT_EXP_W; j++) begin
-      log_rows[j] = in_i.x.exponent[j] ? (WIDE_W'(FIX_LN2) << j) : '0;
+      log_rows[j] = log_exp_q1[j] ? (WIDE_W'(FIX_LN2) << j) : '0;
     end
     log_rows[FLT_EXP_W] = WIDE_W'(-127 * int'(FIX_LN2));
   end
@@ -220,48 +281,17 @@ module um_pe_value
       .carry_o(log_carry)
   );
 
-  // Build hyperbolic start values
-  always_comb begin
-    if (in_i.ctrl.op == PE_HLOG) begin
-      hyp_x = FIX_W'({sig_x, 4'b0}) + (FIX_W'(1) << FIX_FRAC);
-      hyp_y = FIX_W'({in_i.x.fraction, 4'b0});
-    end else begin
-      hyp_x = exp_sum[0] ? FIX_W'({sig_x, 5'b0}) : FIX_W'({sig_x, 4'b0});
-      hyp_y = FIX_W'({sig_y, 4'b0});
-    end
-  end
-
-  logic    [       2:1] cvec_quad_q;
-  logic    [ DIR_W-1:0] word_q        [1:3];
-  logic    [WIDE_W-1:0] log_sum_q1;
-  logic    [WIDE_W-1:0] log_carry_q1;
-  um_fix_t              hyp_x_q       [1:3];
-  um_fix_t              hyp_y_q       [1:3];
-  logic    [       3:1] positive_q;
-  logic    [       7:0] mean_ref_q    [1:3];
-  logic    [       3:1] copy_sign_x_q;
-  logic    [       3:1] copy_sign_y_q;
+  // Add mean operands
+  logic [WIDE_W-1:0] log_sum_q2;
+  logic [WIDE_W-1:0] log_carry_q2;
 
   always_ff @(posedge clk_i) begin
-    cvec_quad_q[1]   <= cvec_quad;
-    word_q[1]        <= stored_word;
-    log_sum_q1       <= log_sum;
-    log_carry_q1     <= log_carry;
-    hyp_x_q[1]       <= hyp_x;
-    hyp_y_q[1]       <= hyp_y;
-    positive_q[1]    <= (in_i.ctrl.op == PE_HLOG) ? positive_x : positive_x && positive_y;
-    mean_ref_q[1]    <= exp_sum[8:1];
-    copy_sign_x_q[1] <= in_i.x.sign;
-    copy_sign_y_q[1] <= in_i.y.sign;
-  end
-
-  // Add log offset and mean operands
-  logic [WIDE_W-1:0] log_offset_q2;
-
-  always_ff @(posedge clk_i) begin
-    cvec_quad_q[2] <= cvec_quad_q[1];
-    word_q[2]      <= word_q[1];
-    log_offset_q2  <= log_sum_q1 + log_carry_q1;
+    own_quad_q[2] <= own_quad_q[1];
+    crota_q2      <= ctrl[1].op == PE_CROTA;
+    word_q[2]     <= word_q[1];
+    zero_q[2]     <= zero_q[1];
+    log_sum_q2    <= log_sum;
+    log_carry_q2  <= log_carry;
     if (ctrl[1].op == PE_HGM) begin
       hyp_x_q[2] <= hyp_x_q[1] + hyp_y_q[1];
       hyp_y_q[2] <= hyp_x_q[1] - hyp_y_q[1];
@@ -273,24 +303,28 @@ module um_pe_value
 
   // Resolve own quadrant bit
   // A lockstep rotation aligns without a quadrant and takes its source's
-  // bit a stage later, from the source's register.
-  always_comb begin
-    quad = 1'b0;
-    if (valid[PE_QUAD_STAGE]) begin
-      unique case (ctrl[PE_QUAD_STAGE].op)
-        PE_CVEC:  quad = cvec_quad_q[2];
-        PE_CROTA: quad = angle_quad;
-        PE_CROT:  quad = !ctrl[PE_QUAD_STAGE].lock && word_q[2][DIR_QUAD_BIT];
-        default:  quad = 1'b0;
-      endcase
-    end
-  end
+  // bit a stage later, from the source's register. The vectoring and stored
+  // bits are known at issue, so only the angle's bit is picked here.
+  assign quad = valid[PE_QUAD_STAGE] && (own_quad_q[2] || (crota_q2 && angle_quad));
 
+  // Add log rows in kept half-word parts
+  localparam int unsigned LOG_HALF = WIDE_W / 2;
+
+  (* keep *) logic [LOG_HALF:0] log_low;
+  (* keep *) logic [WIDE_W-LOG_HALF-1:0] log_high_0;
+  (* keep *) logic [WIDE_W-LOG_HALF-1:0] log_high_1;
+  logic [WIDE_W-1:0] log_offset;
   logic [WIDE_W-1:0] log_offset_q3;
+
+  assign log_low = {1'b0, log_sum_q2[LOG_HALF-1:0]} + {1'b0, log_carry_q2[LOG_HALF-1:0]};
+  assign log_high_0 = log_sum_q2[WIDE_W-1:LOG_HALF] + log_carry_q2[WIDE_W-1:LOG_HALF];
+  assign log_high_1 = log_sum_q2[WIDE_W-1:LOG_HALF] + log_carry_q2[WIDE_W-1:LOG_HALF] + 1'b1;
+  assign log_offset = {log_low[LOG_HALF] ? log_high_1 : log_high_0, log_low[LOG_HALF-1:0]};
 
   always_ff @(posedge clk_i) begin
     word_q[3]        <= {quad, word_q[2][CORDIC_ITERS-1:0]};
-    log_offset_q3    <= log_offset_q2;
+    zero_q[3]        <= valid[PE_QUAD_STAGE] && zero_q[2];
+    log_offset_q3    <= log_offset;
     hyp_x_q[3]       <= hyp_x_q[2];
     hyp_y_q[3]       <= hyp_y_q[2];
     positive_q[3]    <= positive_q[2];
@@ -306,7 +340,11 @@ module um_pe_value
     copy_sign_y_q[2] <= copy_sign_y_q[1];
   end
 
+  // Publish quadrant and zero bits
+  // The zero bit is set when the published word is DIR_ZERO_WORD, which a
+  // CVEC gives only for two zero operands.
   assign src_dir_o[DIR_QUAD_BIT]  = word_q[LOCK_QUAD_STAGE][DIR_QUAD_BIT];
+  assign src_zero_o               = zero_q[LOCK_QUAD_STAGE];
   assign lock_sel_o[DIR_QUAD_BIT] = ctrl[LOCK_QUAD_STAGE].dir_pe;
 
   // Decode start selects a stage ahead
@@ -328,9 +366,9 @@ module um_pe_value
     t.lock     = v && c.op == PE_CROT && c.lock;
     t.hyp      = c.op inside {PE_HLOG, PE_HGM};
     t.hexp     = c.op == PE_HEXP;
-    t.pre_full = c.op == PE_PRE && !c.half;
+    t.pre_full = (c.op == PE_PRE && !c.half) || c.op inside {PE_SCALE3, PE_SCALE5, PE_SCALE7};
     t.pre_half = c.op == PE_PRE && c.half;
-    t.align    = !(t.lock || t.hyp || t.hexp || c.op == PE_PRE);
+    t.align    = !(t.lock || t.hyp || t.hexp || t.pre_full || t.pre_half);
     return t;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -341,7 +379,7 @@ module um_pe_value
   (* keep *)
   always_ff @(posedge clk_i) begin
     start_sel_q <= {4{start_sel(valid[2], ctrl[2])}};
-    pre_half_q  <= {2{ctrl[2].half}};
+    pre_half_q  <= {2{ctrl[2].op == PE_PRE && ctrl[2].half}};
   end
 
   // Take lockstep quadrant and pre-add
@@ -353,8 +391,32 @@ module um_pe_value
   um_fix_t pre_diff;
 
   assign lock_quad = lock_dir_i[DIR_QUAD_BIT];
-  assign pre_sum   = align_x + align_y + FIX_W'(pre_half_q[0]);
-  assign pre_diff  = align_x + align_neg_y + FIX_W'(pre_half_q[1]);
+
+  // Add in kept half-word parts, the upper part formed for both carries
+  um_fix_t pre_b    [2];
+  logic    pre_carry[2];
+  um_fix_t pre_out  [2];
+
+  assign pre_b[0]     = align_y;
+  assign pre_carry[0] = pre_half_q[0];
+  assign pre_b[1]     = align_neg_y;
+  assign pre_carry[1] = pre_half_q[1];
+
+  for (genvar n = 0; n < 2; n++) begin : g_pre
+    localparam int unsigned HALF = FIX_W / 2;
+
+    (* keep *) logic [HALF:0] low;
+    (* keep *) logic [FIX_W-HALF-1:0] high_0;
+    (* keep *) logic [FIX_W-HALF-1:0] high_1;
+
+    assign low = {1'b0, align_x[HALF-1:0]} + {1'b0, pre_b[n][HALF-1:0]} + (HALF + 1)'(pre_carry[n]);
+    assign high_0 = align_x[FIX_W-1:HALF] + pre_b[n][FIX_W-1:HALF];
+    assign high_1 = align_x[FIX_W-1:HALF] + pre_b[n][FIX_W-1:HALF] + 1'b1;
+    assign pre_out[n] = {low[HALF] ? high_1 : high_0, low[HALF-1:0]};
+  end
+
+  assign pre_sum  = pre_out[0];
+  assign pre_diff = pre_out[1];
 
   // Pick start values
   function automatic um_fix_t start_pick(start_sel_t lo, start_sel_t hi, logic negate,
@@ -418,35 +480,48 @@ module um_pe_value
     logic       hexp;
     logic       mirror;
     um_pe_idx_t dir_pe;
-    logic [1:0] kind_x;
-    logic [1:0] kind_y;
+    logic [2:0] kind_x;
+    logic [2:0] kind_y;
   } rot_ctrl_t;
 
-  logic [1:0] start_kind_x;
-  logic [1:0] start_kind_y;
+  logic [2:0] start_kind_x;
+  logic [2:0] start_kind_y;
+  logic       start_circ;
   logic       start_locked;
   logic       start_hyp;
+  logic       start_hold;
 
   always_comb begin
+    start_circ = ctrl[3].op inside {PE_CVEC, PE_CROT, PE_CROTA} && !ctrl[3].pass;
     unique case (ctrl[3].op)
-      PE_CVEC, PE_CROT, PE_CROTA: start_kind_x = KIND_CIRC;
-      PE_HGM:                     start_kind_x = KIND_HYP;
-      PE_HEXP:                    start_kind_x = KIND_SUM;
-      default:                    start_kind_x = KIND_PASS;
+      PE_HGM:    start_kind_x = KIND_HYP;
+      PE_HEXP:   start_kind_x = KIND_SUM;
+      PE_SCALE3: start_kind_x = KIND_THIRDS;
+      PE_SCALE5: start_kind_x = KIND_FIFTHS;
+      PE_SCALE7: start_kind_x = KIND_SEVENTHS;
+      default:   start_kind_x = start_circ ? KIND_CIRC : KIND_PASS;
     endcase
-    start_kind_y = (ctrl[3].op inside {PE_CVEC, PE_CROT, PE_CROTA}) ? KIND_CIRC : KIND_PASS;
+    start_kind_y = start_circ ? KIND_CIRC : KIND_PASS;
     start_locked = ctrl[3].op == PE_CROT && ctrl[3].lock;
-    start_hyp    = ctrl[3].op inside {PE_HLOG, PE_HGM, PE_HEXP};
+    start_hyp = ctrl[3].op inside {PE_HLOG, PE_HGM, PE_HEXP};
+    start_hold   = !(ctrl[3].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_HLOG, PE_HGM, PE_HEXP})
+                   || ctrl[3].pass;
   end
 
   rot_ctrl_t rot_start;
+  logic      zero_follow;
+
+  // Pass a lockstep CROTZ on its source's zero bit
+  // It holds in the first chain stage anyway, so the bit reaches only the
+  // registered control of the later stages.
+  assign zero_follow = valid[LOCK_QUAD_STAGE] && ctrl[LOCK_QUAD_STAGE].follow_zero && lock_zero_i;
 
   assign rot_start = '{
           by_y: ctrl[3].op inside {PE_CVEC, PE_HLOG, PE_HGM},
           by_z: ctrl[3].op inside {PE_CROTA, PE_HEXP},
           stored: ctrl[3].op == PE_CROT && !ctrl[3].lock,
           locked: start_locked,
-          hold: !(ctrl[3].op inside {PE_CVEC, PE_CROT, PE_CROTA, PE_HLOG, PE_HGM, PE_HEXP}),
+          hold: start_hold,
           lag: start_locked || start_hyp,
           hyp: {2{start_hyp}},
           alt: {2{start_locked}},
@@ -459,8 +534,9 @@ module um_pe_value
       };
 
   // Decode lane controls of each chain stage
-  // A stage takes its add/subtract terms, one-hot shift selects and holds
-  // from registers loaded a cycle ahead, per lane and half lane. The sum of
+  // A stage takes its add/subtract terms, one-hot shift and angle step
+  // selects and holds from registers loaded a cycle ahead, per lane and half
+  // lane. The sum of
   // the terms is the direction of the stage, exclusive-or a lane polarity
   // that is set where the x update of a circular rotation subtracts.
   typedef struct packed {
@@ -479,6 +555,7 @@ module um_pe_value
     logic [4:0]       hold;
     sub_terms_t [3:0] sub;
     logic [2:0]       angle;
+    logic [1:0][2:0]  step;
   } lane_ctrl_t;
 
   function automatic sub_terms_t sub_terms(int k, logic v, logic [4:0] c, logic w, logic q);
@@ -534,6 +611,7 @@ module um_pe_value
       v && !c.by_y && c.by_z,
       v && c.by_y
     };
+    l.step = {2{hyp_for_y && c.doubled, hyp_for_y && !c.doubled, !hyp_for_y}};
     return l;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -554,6 +632,8 @@ module um_pe_value
   rot_ctrl_t                rot_ctrl [CHAIN+1];
   lane_ctrl_t               lane_q   [  CHAIN];
 
+  assign hexp_active = rot_ctrl[0].hexp;
+
   always_ff @(posedge clk_i) begin
     rot_x[0]     <= start_x;
     rot_y[0]     <= start_y;
@@ -563,6 +643,11 @@ module um_pe_value
     rot_ref_y[0] <= align_ref_y;
     rot_flags[0] <= {copy_sign_y_q[3], copy_sign_x_q[3], zero_z, zero_y, zero_x};
     rot_ctrl[0]  <= rot_start;
+    if (zero_follow) begin
+      rot_ctrl[0].hold   <= 1'b1;
+      rot_ctrl[0].kind_x <= KIND_PASS;
+      rot_ctrl[0].kind_y <= KIND_PASS;
+    end
   end
 
   // Run the rotation chain
@@ -575,26 +660,23 @@ module um_pe_value
 
     // Take the exponential argument from its unit
     // Range reduction ends a stage after the chain starts, which the
-    // exponential's lag in the first chain stage absorbs.
+    // exponential's lag in the first chain stage absorbs. The unit gives zero
+    // for other operations, and the exponential holds z at zero until here,
+    // so an OR joins the two.
     logic signed [WIDE_W-1:0] z_in;
     logic signed [      11:0] ref_in;
     logic                     z_sign;
 
     if (k == PE_LOCK_LAG) begin : g_exp_start
-      // Copy the select per half word and for the sign, kept apart like the
-      // lane controls
-      logic [3:0] hexp_q;
+      logic hexp_q;
 
-      (* keep *)
       always_ff @(posedge clk_i) begin
-        hexp_q <= {4{rot_ctrl[k-1].hexp}};
+        hexp_q <= rot_ctrl[k-1].hexp;
       end
 
-      assign z_in[WIDE_W/2-1:0] = hexp_q[0] ? hexp_rest[WIDE_W/2-1:0] : rot_z[k][WIDE_W/2-1:0];
-      assign z_in[WIDE_W-1:WIDE_W/2] = hexp_q[1] ? hexp_rest[WIDE_W-1:WIDE_W/2]
-                                                 : rot_z[k][WIDE_W-1:WIDE_W/2];
-      assign ref_in = hexp_q[2] ? hexp_ref : rot_ref_x[k];
-      assign z_sign = hexp_q[3] ? hexp_rest[WIDE_W-1] : rot_z[k][WIDE_W-1];
+      assign z_in   = rot_z[k] | hexp_rest;
+      assign ref_in = hexp_q ? hexp_ref : rot_ref_x[k];
+      assign z_sign = rot_z[k][WIDE_W-1] || hexp_rest[WIDE_W-1];
     end else begin : g_chain_start
       assign z_in   = rot_z[k];
       assign ref_in = rot_ref_x[k];
@@ -651,7 +733,8 @@ module um_pe_value
         .HYP_SHIFT (HAS_LAG ? HYP_SHIFTS[LAGGED] : -1),
         .CIRC_ANGLE(HAS_OWN ? ATAN[OWN] : 0),
         .HYP_ANGLE (HAS_LAG ? ATANH[LAGGED] : 0),
-        .ANGLE_W   (WIDE_W)
+        .ANGLE_W   (WIDE_W),
+        .BOTH_SUMS (1'b1)
     ) u_stage (
         .clk_i        (clk_i),
         .x_i          (rot_x[k]),
@@ -661,8 +744,7 @@ module um_pe_value
         .angle_dir_i  (angle_dir),
         .shift_x_sel_i(lane_q[k].shift_x),
         .shift_y_sel_i(lane_q[k].shift_y),
-        .hyp_i        (rot_ctrl[k].hyp[1]),
-        .double_i     (rot_ctrl[k].doubled),
+        .step_sel_i   (lane_q[k].step),
         .hold_i       (lane_q[k].hold),
         .x_o          (rot_x[k+1]),
         .y_o          (rot_y[k+1]),
@@ -698,11 +780,14 @@ module um_pe_value
   // Register the gain coefficients beside the last chain stage
   // The coefficient bits gate every partial-product row, so they leave a
   // register of their own rather than a decoder.
-  function automatic logic [24:0] gain_coef(logic [1:0] kind);
+  function automatic logic [24:0] gain_coef(logic [2:0] kind);
     unique case (kind)
-      KIND_CIRC: return CORDIC_KINV;
-      KIND_HYP:  return HYP_GAIN;
-      default:   return 25'(1) << 24;
+      KIND_CIRC:     return CORDIC_KINV;
+      KIND_HYP:      return HYP_GAIN;
+      KIND_THIRDS:   return SCALE_TWO_THIRDS;
+      KIND_FIFTHS:   return SCALE_FOUR_FIFTHS;
+      KIND_SEVENTHS: return SCALE_FOUR_SEVENTHS;
+      default:       return 25'(1) << 24;
     endcase
   endfunction
 

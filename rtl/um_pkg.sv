@@ -91,6 +91,10 @@ package um_pkg;
   localparam logic signed [FIX_W-1:0] FIX_HALF_PI = 26'sd6588397;
   localparam logic signed [FIX_W-1:0] FIX_LN2 = 26'sd2907270;
   localparam logic [24:0] INV_LN2 = 25'd24204406;
+  localparam logic [24:0] SCALE_TWO_THIRDS = 25'd11184811;
+  localparam logic [24:0] SCALE_FOUR_FIFTHS = 25'd13421773;
+  localparam logic [24:0] SCALE_FOUR_SEVENTHS = 25'd9586981;
+  localparam um_dir_t DIR_ZERO_WORD = DIR_W'((1 << CORDIC_ITERS) - 1);
 
   // PE pipeline
   // A lockstep rotation runs PE_LOCK_LAG cycles behind its direction source.

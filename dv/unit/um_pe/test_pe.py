@@ -26,13 +26,16 @@ ROT_MASK = (1 << ITERS) - 1
 WORD_MASK = (1 << 27) - 1
 
 OP_CODE = {'NOP': 0, 'CVEC': 1, 'CROT': 2, 'CROTA': 3, 'HLOG': 4, 'HGM': 5,
-           'HEXP': 6, 'PRE': 7, 'COPY': 8}
+           'HEXP': 6, 'PRE': 7, 'COPY': 8, 'SCALE3': 9, 'SCALE5': 10, 'SCALE7': 11,
+           'CROTZ': 12}
+SCALE_ORDER = {'SCALE3': 3, 'SCALE5': 5, 'SCALE7': 7}
+ROTATIONS = ('CROT', 'CROTZ')
 DSRC_LOCK = 0
 DSRC_STORE = 1
 
 VIN_W = 114
 VOUT_W = 103
-BIN_W = 82
+BIN_W = 83
 BOUT_W = 55
 
 # Ops whose directions the model gives and lockstep rotations may follow
@@ -41,7 +44,12 @@ SOURCE_OPS = ('CVEC', 'CROTA')
 
 def is_source(op):
     """A direction source: vectoring, rotation by angle or stored replay."""
-    return op is not None and (op.op in SOURCE_OPS or (op.op == 'CROT' and not op.lock))
+    return op is not None and (op.op in SOURCE_OPS or (op.op in ROTATIONS and not op.lock))
+
+
+def is_follower(op):
+    """A lockstep rotation of a value PE."""
+    return op is not None and op.op in ROTATIONS and op.lock
 
 
 @dataclass
@@ -65,10 +73,11 @@ class BOp:
     lock: bool = False
     src: int = 0
     mirror: bool = False
+    zpass: bool = False
 
 
 def pack_vop(op):
-    dsrc = DSRC_LOCK if (op.op == 'CROT' and op.lock) else DSRC_STORE
+    dsrc = DSRC_LOCK if is_follower(op) else DSRC_STORE
     value = 1 << 113
     value |= OP_CODE[op.op] << 109
     value |= dsrc << 108
@@ -84,10 +93,11 @@ def pack_vop(op):
 
 def pack_bop(op):
     dsrc = DSRC_LOCK if op.lock else DSRC_STORE
-    value = 1 << 81
-    value |= dsrc << 80
-    value |= (op.src & 0xF) << 76
-    value |= int(op.mirror) << 75
+    value = 1 << 82
+    value |= dsrc << 81
+    value |= (op.src & 0xF) << 77
+    value |= int(op.mirror) << 76
+    value |= int(op.zpass) << 75
     value |= (op.x & WORD_MASK) << 48
     value |= (op.y & WORD_MASK) << 21
     value |= op.dir & ((1 << DIR_W) - 1)
@@ -218,6 +228,50 @@ def copy_operand(rng):
     return word(rng, 1, 255)
 
 
+def zero_pair(rng):
+    """Two zero operands, some with a sign or fraction bits set."""
+    def zero():
+        return rng.choice([0, 1 << 26, rng.getrandbits(27) & ~(0xFF << 18)])
+    return zero(), zero()
+
+
+def stored_word(rng):
+    """A stored direction word, often the zero word or one bit from it."""
+    pick = rng.random()
+    if pick < 0.3:
+        return pe.DIR_MASK
+    if pick < 0.4:
+        return 0
+    if pick < 0.5:
+        return pe.DIR_MASK ^ (1 << rng.randrange(DIR_W))
+    return rng.getrandbits(DIR_W)
+
+
+def scale_pair(rng):
+    """SCALE operands: general pairs, zeros, opposite values and exponent ends."""
+    pick = rng.random()
+    if pick < 0.4:
+        return pair(rng)
+    if pick < 0.5:
+        return zero_pair(rng)
+    if pick < 0.65:
+        # Equal magnitudes of opposite sign, or nearly so
+        x = word(rng, 1, 255)
+        sign, exponent, fraction = fp.unpack(x)
+        if rng.random() < 0.5:
+            fraction = (fraction + rng.choice([-1, 1])) & fp.FRAC_MASK
+        return x, fp.pack(sign ^ 1, exponent, fraction)
+    if pick < 0.85:
+        ends = (1, 2, 3, 253, 254, 255)
+        return (fp.pack(rng.getrandbits(1), rng.choice(ends), rng.choice([0, fp.FRAC_MASK])),
+                fp.pack(rng.getrandbits(1), rng.choice(ends), rng.getrandbits(18)))
+    # One operand next to zero or shifted out
+    x = word(rng, 20, 255)
+    exponent = fp.unpack(x)[1] - rng.choice([0, 1, 22, 23, 24, 25, 40])
+    y = fp.pack(rng.getrandbits(1), max(exponent, 0), rng.getrandbits(18)) if exponent > 0 else 0
+    return (x, y) if rng.random() < 0.5 else (y, x)
+
+
 # Model of one issue cycle
 
 class Step:
@@ -234,7 +288,7 @@ class Step:
     def _evaluate(self):
         # Direction sources first, then lockstep rotations
         for p, op in enumerate(self.vops):
-            if op is None or (op.op == 'CROT' and op.lock):
+            if op is None or is_follower(op):
                 continue
             if op.op == 'NOP':
                 result = pe.ZERO_RESULT
@@ -242,6 +296,12 @@ class Step:
             elif op.op == 'CROT':
                 result = pe.vpe('CROT', op.x, op.y, dir_word=op.dir, mirror=op.mirror)
                 self.applied[p] = mirrored(op.dir, op.mirror)
+            elif op.op == 'CROTZ':
+                result = pe.crotz(op.x, op.y, op.dir, op.mirror)
+                self.applied[p] = mirrored(op.dir, op.mirror)
+            elif op.op in SCALE_ORDER:
+                result = pe.scale(op.x, op.y, SCALE_ORDER[op.op])
+                self.applied[p] = 0
             else:
                 result = pe.vpe(op.op, op.x, op.y, z=op.z, half=op.half)
                 if op.op in SOURCE_OPS:
@@ -250,10 +310,13 @@ class Step:
                     self.applied[p] = 0
             self.v_expect[p] = result
         for p, op in enumerate(self.vops):
-            if op is None or not (op.op == 'CROT' and op.lock):
+            if not is_follower(op):
                 continue
             source = self.applied[op.src]
-            self.v_expect[p] = pe.vpe('CROT', op.x, op.y, dir_word=source, mirror=op.mirror)
+            if op.op == 'CROTZ':
+                self.v_expect[p] = pe.crotz(op.x, op.y, source, op.mirror)
+            else:
+                self.v_expect[p] = pe.vpe('CROT', op.x, op.y, dir_word=source, mirror=op.mirror)
             self.applied[p] = mirrored(source, op.mirror)
         for p, op in enumerate(self.bops):
             if op is None:
@@ -261,7 +324,17 @@ class Step:
             if op.lock:
                 assert is_source(self.vops[op.src]), "basis follower without a source"
             source = self.applied[op.src] if op.lock else op.dir
-            self.b_expect[p] = pe.bpe(op.x, op.y, source, op.mirror)
+            if op.zpass:
+                result = pe.crotz(op.x, op.y, source, op.mirror)
+                self.b_expect[p] = (result.x, result.y)
+            else:
+                self.b_expect[p] = pe.bpe(op.x, op.y, source, op.mirror)
+
+    def source_word(self, op):
+        """Direction word that a rotation compares with the zero word, or None."""
+        if isinstance(op, BOp) or op.op in ROTATIONS:
+            return self.applied[op.src] if op.lock else op.dir
+        return None
 
 
 class Bench:
@@ -271,6 +344,7 @@ class Bench:
         self.cycle = 0
         self.pending = collections.defaultdict(list)
         self.dir_expect = collections.defaultdict(dict)
+        self.zero_expect = collections.defaultdict(dict)
         self.passed = collections.Counter()
         self.failed = collections.Counter()
         self.events = collections.Counter()
@@ -312,7 +386,7 @@ class Bench:
                 seen = (vout.get(base + 75, 27), vout.get(base + 48, 27),
                         vout.get(base + 21, 27), vout.get(base, 21))
                 want = (result.x, result.y, result.z, result.dir)
-                key = op.op + ('-lock' if op.op == 'CROT' and op.lock else '')
+                key = op.op + ('-lock' if is_follower(op) else '')
                 self._record(key, seen == want,
                              f"cycle {self.cycle} VPE {p} {op}: expected "
                              f"{hexes(want)} seen {hexes(seen)}")
@@ -320,7 +394,7 @@ class Bench:
                 b_expected.add(p)
                 base = p * BOUT_W
                 seen = (bout.get(base + 27, 27), bout.get(base, 27))
-                key = 'BPE-lock' if op.lock else 'BPE-store'
+                key = ('BPE-lock' if op.lock else 'BPE-store') + ('-z' if op.zpass else '')
                 self._record(key, seen == tuple(result),
                              f"cycle {self.cycle} BPE {p} {op}: expected "
                              f"{hexes(result)} seen {hexes(seen)}")
@@ -359,8 +433,27 @@ class Bench:
             self.events['PRE halved'] += 1
         if name == 'COPY' and fp.unpack(op.x)[1] == 0 and op.x:
             self.events['COPY raw zero exponent'] += 1
+        if name in SCALE_ORDER:
+            exp_x, exp_y = fp.unpack(op.x)[1], fp.unpack(op.y)[1]
+            if exp_x == 0 and exp_y == 0:
+                self.events[f'{name} zero pair'] += 1
+            elif result.x == 0:
+                self.events[f'{name} cancelled'] += 1
+            elif abs(exp_x - exp_y) >= 24:
+                self.events[f'{name} operand shifted out'] += 1
+            if fp.unpack(result.x)[1] in (1, 255) or max(exp_x, exp_y) in (1, 255):
+                self.events[f'{name} exponent end'] += 1
 
     def _check_directions(self):
+        zero_bus = Bits(self.dut.vpe_zero_o)
+        zero_expected = self.zero_expect.pop(self.cycle, {})
+        for p in range(NUM_VPE):
+            want = zero_expected.get(p, 0)
+            if want is None:
+                continue
+            seen = zero_bus.get(p, 1)
+            self._record('zero-bus', seen == want,
+                         f"cycle {self.cycle} zero_o[{p}]: expected {want} seen {seen}")
         bus = Bits(self.dut.vpe_dir_o)
         expected = self.dir_expect.pop(self.cycle, {})
         for p in range(NUM_VPE):
@@ -379,9 +472,10 @@ class Bench:
             if op is None:
                 continue
             word = step.applied[p]
-            if op.op == 'CROT' and op.lock:
+            if is_follower(op):
                 # Followers publish bits the bus does not define
                 word = None
+            self.zero_expect[quad_cycle][p] = None if word is None else int(word == pe.DIR_MASK)
             full = (1 << DIR_W) - 1
             quad = self.dir_expect[quad_cycle].setdefault(p, (0, full))
             if word is None:
@@ -397,14 +491,29 @@ class Bench:
                     self.dir_expect[at][p] = (entry[0] | (word & (1 << i)), entry[1])
 
     def _count_lockstep(self, step):
-        """Tally followers by kind, mirror and the source's quadrant bit."""
-        followers = [('value', op) for op in step.vops
-                     if op is not None and op.op == 'CROT' and op.lock]
+        """Tally followers by kind, mirror and the source's quadrant bit, and zero passes."""
+        followers = [('value', op) for op in step.vops if is_follower(op)]
         followers += [('basis', op) for op in step.bops if op is not None and op.lock]
         for kind, op in followers:
             quad = 'quadrant' if step.applied[op.src] >> ITERS else 'no quadrant'
             mirror = 'mirrored' if op.mirror else 'plain'
             self.events[f'{kind} follower, {quad}, {mirror}'] += 1
+        rotations = [('value', op) for op in step.vops if op is not None and op.op == 'CROTZ']
+        rotations += [('basis', op) for op in step.bops if op is not None and op.zpass]
+        for kind, op in rotations:
+            word = step.source_word(op)
+            passed = 'pass' if word == pe.DIR_MASK else 'rotate'
+            mirror = 'mirrored' if op.mirror else 'plain'
+            if not op.lock:
+                self.events[f'{kind} CROTZ stored, {passed}, {mirror}'] += 1
+                continue
+            source = step.vops[op.src]
+            if source.op == 'CVEC':
+                both_zero = fp.unpack(source.x)[1] == 0 and fp.unpack(source.y)[1] == 0
+                origin = 'zero CVEC' if both_zero else 'CVEC'
+            else:
+                origin = 'stored word' if source.op in ROTATIONS else source.op
+            self.events[f'{kind} CROTZ follower of {origin}, {passed}'] += 1
 
     async def run(self, steps, idle_after=L_PE + 2):
         """Issue one step a cycle (None for an idle cycle) and check every cycle."""
@@ -473,15 +582,15 @@ def random_step(rng):
     for p in order:
         if rng.random() < 0.1:
             continue
-        name = rng.choice(['CVEC', 'CVEC', 'CROTA', 'CROT', 'CROT', 'HLOG', 'HGM',
-                           'HEXP', 'PRE', 'COPY', 'NOP'])
+        name = rng.choice(['CVEC', 'CVEC', 'CROTA', 'CROT', 'CROT', 'CROTZ', 'HLOG', 'HGM',
+                           'HEXP', 'PRE', 'COPY', 'NOP', 'SCALE3', 'SCALE5', 'SCALE7'])
         vops[p] = make_vop(rng, name)
     # Choose the lockstep rotations first, then their sources among the rest
     locked = [p for p, op in enumerate(vops)
-              if op is not None and op.op == 'CROT' and rng.random() < 0.5]
+              if op is not None and op.op in ROTATIONS and rng.random() < 0.5]
     sources = [p for p, op in enumerate(vops)
                if op is not None and p not in locked
-               and (op.op in SOURCE_OPS or op.op == 'CROT')]
+               and (op.op in SOURCE_OPS or op.op in ROTATIONS)]
     if sources:
         for p in locked:
             vops[p].lock = True
@@ -492,19 +601,29 @@ def random_step(rng):
             continue
         x, y = pair(rng)
         if followable and rng.random() < 0.7:
-            bops[p] = BOp(x, y, lock=True, src=rng.choice(followable), mirror=rng.random() < 0.5)
+            bops[p] = BOp(x, y, lock=True, src=rng.choice(followable), mirror=rng.random() < 0.5,
+                          zpass=rng.random() < 0.3)
         else:
-            bops[p] = BOp(x, y, dir=rng.getrandbits(DIR_W), mirror=rng.random() < 0.5)
+            bops[p] = BOp(x, y, dir=stored_word(rng), mirror=rng.random() < 0.5,
+                          zpass=rng.random() < 0.3)
     return Step(vops, bops)
 
 
 def make_vop(rng, name):
     if name == 'CVEC':
+        if rng.random() < 0.05:
+            return VOp('CVEC', *zero_pair(rng))
         x, y = pair(rng) if rng.random() < 0.5 else quadrant_pair(rng, rng.randrange(4))
         return VOp('CVEC', x, y)
     if name == 'CROT':
         x, y = pair(rng)
         return VOp('CROT', x, y, dir=rng.getrandbits(DIR_W), mirror=rng.random() < 0.5)
+    if name == 'CROTZ':
+        x, y = pair(rng)
+        return VOp('CROTZ', x, y, dir=stored_word(rng), mirror=rng.random() < 0.5)
+    if name in SCALE_ORDER:
+        x, y = scale_pair(rng)
+        return VOp(name, x, y, half=rng.random() < 0.5)
     if name == 'CROTA':
         x, y = pair(rng)
         return VOp('CROTA', x, y, z=angle_word(rng))
@@ -713,6 +832,94 @@ async def test_pre_copy_nop(dut):
 
 
 @cocotb.test()
+async def test_scale(dut):
+    """SCALE with each constant on general, zero, opposite and extreme operands."""
+    rng = random.Random(112)
+    names = list(SCALE_ORDER)
+    steps = []
+    for _ in range(240):
+        vops = [None] * NUM_VPE
+        for p in range(NUM_VPE):
+            # Set the halving bit at random, which SCALE ignores
+            vops[p] = VOp(rng.choice(names), *scale_pair(rng), half=rng.random() < 0.5)
+        steps.append(Step(vops, [None] * NUM_BPE))
+    bench = Bench(dut, "scale")
+    await bench.start()
+    dut._log.info(f"scale: {len(steps)} steps")
+    await bench.run(steps)
+    bench.finish()
+    for name in names:
+        for case in ('zero pair', 'cancelled', 'operand shifted out', 'exponent end'):
+            key = f'{name} {case}'
+            assert bench.events[key] > 0, f"scale never reached {key}"
+
+
+@cocotb.test()
+async def test_crotz(dut):
+    """CROTZ on value and basis PEs, leading and following, after zero and other sources."""
+    rng = random.Random(113)
+    steps = []
+    for _ in range(240):
+        vops = [None] * NUM_VPE
+        bops = [None] * NUM_BPE
+
+        # Place four sources: a CVEC of two zeros, another CVEC, a stored word
+        # and a rotation by angle
+        order = rng.sample(range(NUM_VPE), NUM_VPE)
+        sources = order[:4]
+        vops[sources[0]] = VOp('CVEC', *zero_pair(rng))
+        vops[sources[1]] = make_vop(rng, 'CVEC')
+        pick = rng.random()
+        if pick < 0.5:
+            # Zero word before or after the source's own mirror
+            mirror = rng.random() < 0.5
+            word = 0 if mirror else pe.DIR_MASK
+        else:
+            mirror, word = rng.random() < 0.5, stored_word(rng)
+        vops[sources[2]] = VOp(rng.choice(ROTATIONS), *pair(rng), dir=word, mirror=mirror)
+        vops[sources[3]] = make_vop(rng, 'CROTA')
+
+        # Follow them with CROTZ and CROT, and replay stored words
+        for p in order[4:]:
+            pick = rng.random()
+            if pick < 0.6:
+                name = 'CROTZ' if pick < 0.45 else 'CROT'
+                x, y = pair(rng) if rng.random() < 0.8 else zero_pair(rng)
+                vops[p] = VOp(name, x, y, lock=True, src=rng.choice(sources + sources[:1]),
+                              mirror=rng.random() < 0.5)
+            else:
+                vops[p] = VOp('CROTZ', *pair(rng), dir=stored_word(rng),
+                              mirror=rng.random() < 0.5)
+        followable = [p for p, op in enumerate(vops) if is_source(op)]
+        for p in range(NUM_BPE):
+            x, y = pair(rng) if rng.random() < 0.8 else zero_pair(rng)
+            if rng.random() < 0.6:
+                src = sources[0] if rng.random() < 0.4 else rng.choice(followable)
+                bops[p] = BOp(x, y, lock=True, src=src, mirror=rng.random() < 0.5,
+                              zpass=rng.random() < 0.8)
+            else:
+                bops[p] = BOp(x, y, dir=stored_word(rng), mirror=rng.random() < 0.5,
+                              zpass=rng.random() < 0.8)
+        steps.append(Step(vops, bops))
+    bench = Bench(dut, "crotz")
+    await bench.start()
+    dut._log.info(f"crotz: {len(steps)} steps")
+    await bench.run(steps)
+    bench.finish()
+    for kind in ('value', 'basis'):
+        for key in (f'{kind} CROTZ follower of zero CVEC, pass',
+                    f'{kind} CROTZ follower of CVEC, rotate',
+                    f'{kind} CROTZ follower of stored word, pass',
+                    f'{kind} CROTZ follower of stored word, rotate',
+                    f'{kind} CROTZ follower of CROTA, rotate',
+                    f'{kind} CROTZ stored, pass, mirrored',
+                    f'{kind} CROTZ stored, pass, plain',
+                    f'{kind} CROTZ stored, rotate, mirrored',
+                    f'{kind} CROTZ stored, rotate, plain'):
+            assert bench.events[key] > 0, f"crotz never reached {key}"
+
+
+@cocotb.test()
 async def test_exponent_extremes(dut):
     """Operands at the ends of the exponent range, for flush and saturation."""
     rng = random.Random(109)
@@ -725,7 +932,8 @@ async def test_exponent_extremes(dut):
     for _ in range(150):
         vops = [None] * NUM_VPE
         bops = [None] * NUM_BPE
-        names = ['CVEC', 'CROT', 'CROTA', 'PRE', 'PRE', 'HGM', 'HLOG', 'HEXP', 'COPY']
+        names = ['CVEC', 'CROT', 'CROTA', 'PRE', 'PRE', 'HGM', 'HLOG', 'HEXP', 'COPY',
+                 'SCALE3', 'SCALE5', 'SCALE7', 'CROTZ']
         for p in range(NUM_VPE):
             name = names[p % len(names)]
             vops[p] = make_vop(rng, name)
@@ -735,7 +943,8 @@ async def test_exponent_extremes(dut):
                 vops[p].y &= ~(1 << 26)
         for p in range(NUM_BPE):
             bops[p] = BOp(extreme(rng), extreme(rng), lock=rng.random() < 0.5, src=0,
-                          dir=rng.getrandbits(DIR_W), mirror=rng.random() < 0.5)
+                          dir=stored_word(rng), mirror=rng.random() < 0.5,
+                          zpass=rng.random() < 0.3)
         steps.append(Step(vops, bops))
     await run_steps(dut, "exponent_extremes", steps)
 
@@ -753,6 +962,7 @@ async def test_reset_in_flight(dut):
         dut._log.info(f"reset_in_flight: reset {round_} with {len(bench.pending)} cycles pending")
         bench.pending.clear()
         bench.dir_expect.clear()
+        bench.zero_expect.clear()
         await FallingEdge(dut.clk_i)
         bench.cycle += 1
         dut.rst_ni.value = 0

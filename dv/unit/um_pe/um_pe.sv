@@ -8,6 +8,7 @@ module um_pe
   input  logic [NUM_VPE*$bits(um_vpe_in_t)-1:0]  vpe_in_i,
   output logic [NUM_VPE*$bits(um_vpe_out_t)-1:0] vpe_out_o,
   output logic [NUM_VPE*DIR_W-1:0]              vpe_dir_o,
+  output logic [NUM_VPE-1:0]                    vpe_zero_o,
   input  logic [NUM_BPE*$bits(um_bpe_in_t)-1:0]  bpe_in_i,
   output logic [NUM_BPE*$bits(um_bpe_out_t)-1:0] bpe_out_o
 );
@@ -29,7 +30,8 @@ module um_pe
     .rst_ni (rst_ni),
     .in_i   (vpe_in),
     .out_o  (vpe_out),
-    .dir_o  (vpe_dir)
+    .dir_o  (vpe_dir),
+    .zero_o (vpe_zero_o)
   );
 
   um_peb u_peb (
@@ -37,6 +39,7 @@ module um_pe
     .rst_ni (rst_ni),
     .in_i   (bpe_in),
     .vdir_i (vpe_dir),
+    .vzero_i(vpe_zero_o),
     .out_o  (bpe_out)
   );
 
