@@ -4,6 +4,7 @@ module um_seq
   import um_pkg::*;
   import um_step_pkg::*;
   import um_seq_gmd_pkg::*;
+  import um_seq_evd_pkg::*;
   import um_seq_gen_pkg::*;
 (
     input logic                         clk_i,
@@ -37,6 +38,8 @@ module um_seq
     input  um_dec_rsp_t dec_rsp_i,
     input  logic        gmd_rsp_valid_i,
     input  um_dec_rsp_t gmd_rsp_i,
+    input  logic        evd_rsp_valid_i,
+    input  um_dec_rsp_t evd_rsp_i,
 
     // Re-read of a GMD job that restarts as sorted QRD
     output logic                 reread_valid_o,
@@ -62,14 +65,17 @@ module um_seq
 
   `include "um_assert.svh"
 
-  // A step is selected two cycles before it issues, and one flight entry
-  // serves its write half and its pending clear. Expanded in the cycle
-  // before issue + STEP_WB_OFFSET - 1, the write half meets the PE results.
-  // The pending bits clear in the same cycle, two cycles before the write,
-  // because a dependent step selected in the next cycle issues two cycles
-  // later and reads its banks after the write.
-  localparam int unsigned FLIGHT_DEPTH = STEP_WB_OFFSET;
-  localparam int unsigned FLIGHT_TAP = STEP_WB_OFFSET - 1;
+  // A step is selected ISSUE_LEAD cycles before it issues, and one flight
+  // entry serves its write half and its pending clear. The pending bits
+  // clear ISSUE_LEAD cycles before the write, because a dependent step
+  // selected in the next cycle issues ISSUE_LEAD cycles later and reads its
+  // banks after the write. The write half is expanded in WRITE_STAGES cycles
+  // and meets the PE results in cycle issue + STEP_WB_OFFSET - 1.
+  localparam int unsigned ISSUE_LEAD = 3;
+  localparam int unsigned WRITE_STAGES = 3;
+  localparam int unsigned CLEAR_TAP = STEP_WB_OFFSET - 1;
+  localparam int unsigned WRITE_TAP = ISSUE_LEAD + STEP_WB_OFFSET - 2 - WRITE_STAGES;
+  localparam int unsigned FLIGHT_DEPTH = ((CLEAR_TAP > WRITE_TAP) ? CLEAR_TAP : WRITE_TAP) + 1;
   localparam int unsigned LAST_STEP = LOAD_STEPS_MAX - 1;
   localparam int unsigned INFLIGHT_W = 6;
   localparam logic [INFLIGHT_W-1:0] INFLIGHT_MAX = '1;
@@ -121,9 +127,14 @@ module um_seq
   um_dir_mask_t                       sel_dset;
   logic                               expand_valid_q;
   um_flight_t                         expand_q;
+  um_flight_t                         expand_step;
   um_stage_slot_t                     expand_slot_q;
-  um_step_issue_t                     issue_d;
-  logic                               issue_conflict;
+  logic                               load_valid_q;
+  um_stage_slot_t                     load_slot_q;
+  um_step_idx_t                       load_index_q;
+  logic                               load_last_q;
+  logic                               issue_valid;
+  um_step_issue_t                     issue;
 
   // Hold and commit stages after a select
   logic                               hold_valid_q;
@@ -159,6 +170,10 @@ module um_seq
   um_map_t                            rsp_map;
   logic                               gmd_valid_q;
   um_dec_rsp_t                        gmd_rsp_q;
+  logic                               evd_valid_q;
+  um_dec_rsp_t                        evd_rsp_q;
+  um_gen_t                            gmd_next;
+  um_gen_t                            evd_next;
   um_dec_point_e                      commit_point;
 
   // Steps in flight
@@ -167,18 +182,16 @@ module um_seq
   um_scalar_mask_t [FLIGHT_DEPTH-1:0] flight_sclear_q;
   um_dir_mask_t    [FLIGHT_DEPTH-1:0] flight_dclear_q;
   um_elem_mask_t                      sel_clear;
-  um_flight_t                         flight_tap;
+  um_flight_t                         write_tap;
   logic                               clear_valid;
   um_ctx_id_t                         clear_ctx;
   um_step_kind_e                      clear_kind;
   um_elem_mask_t                      clear_mask;
   um_scalar_mask_t                    clear_smask;
   um_dir_mask_t                       clear_dmask;
-  um_step_write_t                     write_d;
+  um_step_write_t                     write;
 
   // Outputs
-  logic                               step_valid_q;
-  um_step_t                           step_q;
   logic                               load_req_valid_q;
   um_load_req_t                       load_req_q;
   logic                               start_accept;
@@ -267,7 +280,7 @@ module um_seq
     sel_flight.kind = sel_next.kind;
     sel_flight.index = sel_next.index;
     sel_flight.last = sel_next.last;
-    sel_flight.decide = sel_next.decide && (gen_q[sel_ctx].seg == SEG_DECIDE);
+    sel_flight.decide = sel_next.decide && (gen_q[sel_ctx].seg inside {SEG_DECIDE, SEG_WINDOW});
     sel_flight.gmd = (gen_q[sel_ctx].mode == MODE_GMD);
     sel_flight.count = sel_next.count;
     sel_flight.group = sel_next.group;
@@ -311,10 +324,17 @@ module um_seq
     expand_slot_q <= job_q[sel_ctx].slot;
   end
 
+  always_comb begin
+    expand_step = expand_q;
+    expand_step.valid = expand_valid_q;
+  end
+
   um_seq_issue u_issue (
-      .step_i    (expand_q),
-      .issue_o   (issue_d),
-      .conflict_o(issue_conflict)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (expand_step),
+      .valid_o(issue_valid),
+      .issue_o(issue)
   );
 
   // Pick a context whose next step is to be packed
@@ -349,17 +369,19 @@ module um_seq
   );
 
   // Steps in flight
-  assign flight_tap  = flight_q[FLIGHT_TAP];
-  assign clear_valid = flight_tap.valid;
-  assign clear_ctx   = flight_tap.ctx;
-  assign clear_kind  = flight_tap.kind;
-  assign clear_mask  = flight_clear_q[FLIGHT_TAP];
-  assign clear_smask = flight_sclear_q[FLIGHT_TAP];
-  assign clear_dmask = flight_dclear_q[FLIGHT_TAP];
+  assign clear_valid = flight_q[CLEAR_TAP].valid;
+  assign clear_ctx   = flight_q[CLEAR_TAP].ctx;
+  assign clear_kind  = flight_q[CLEAR_TAP].kind;
+  assign clear_mask  = flight_clear_q[CLEAR_TAP];
+  assign clear_smask = flight_sclear_q[CLEAR_TAP];
+  assign clear_dmask = flight_dclear_q[CLEAR_TAP];
+  assign write_tap   = flight_q[WRITE_TAP];
 
   um_seq_write u_write (
-      .step_i (flight_tap),
-      .write_o(write_d)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .step_i (write_tap),
+      .write_o(write)
   );
 
   // Reservation and release picks
@@ -437,7 +459,30 @@ module um_seq
     gmd_rsp_q <= gmd_rsp_i;
   end
 
+  // Take an EVD answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evd_valid_q <= 1'b0;
+    end else begin
+      evd_valid_q <= evd_rsp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    evd_rsp_q <= evd_rsp_i;
+  end
+
+  logic unused_evd_rsp;
+  assign unused_evd_rsp = evd_rsp_q.fallback;
+
+  // Generator states after the answers, for the answered contexts alone
   assign rsp_map = map_swap(map_q[rsp_ctx_q], gen_q[rsp_ctx_q].k, rsp_pivot_q);
+  assign gmd_next = gen_gmd_answer(
+      gen_q[gmd_rsp_q.ctx], gmd_rsp_q.payload, layout[gmd_rsp_q.ctx].order
+  );
+  assign evd_next = evd_gen_answer(
+      gen_q[evd_rsp_q.ctx], evd_rsp_q.payload, layout[evd_rsp_q.ctx].order
+  );
 
   // Context table update
   always_comb begin
@@ -461,6 +506,7 @@ module um_seq
       logic packed_now;
       logic answer_now;
       logic gmd_now;
+      logic evd_now;
       logic done_now;
       logic taken;
       logic shift;
@@ -470,6 +516,7 @@ module um_seq
       packed_now = packed_valid && (packed_ctx == CTX_W'(x));
       answer_now = rsp_valid_q && (rsp_ctx_q == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
       gmd_now = gmd_valid_q && (gmd_rsp_q.ctx == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
+      evd_now = evd_valid_q && (evd_rsp_q.ctx == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
       done_now = done_valid_q && (done_ctx_q == CTX_W'(x)) && (phase_q[x] == PH_HELD);
 
       // Pending bits and steps in flight
@@ -533,7 +580,8 @@ module um_seq
         if (start_i.mode == MODE_GMD && start_i.flags[FLAG_ZERO_LINE]) begin
           job_d[x].flags[FLAG_RANK_FALLBACK] = 1'b1;
         end
-        gen_d[x] = gen_start(start_i.mode, start_i.flags[FLAG_ZERO_LINE]);
+        gen_d[x] = gen_start(start_i.mode, start_i.flags[FLAG_ZERO_LINE],
+                             start_i.shift_sel == SHIFT_WILKINSON);
         iter_d[x] = '0;
         status_d[x] = ST_ABORTED;
         map_d[x] = map_identity();
@@ -588,8 +636,22 @@ module um_seq
         phase_d[x] = PH_REREAD;
       end else if (gmd_now) begin
         phase_d[x] = PH_COMPUTE;
-        gen_d[x] = gen_gmd_answer(gen_q[x], gmd_rsp_q.payload, layout[x].order);
+        gen_d[x] = gmd_next;
         need_pack_d[x] = 1'b1;
+      end else if (evd_now) begin
+        // A final answer can still leave groups to run, such as the zeroing
+        // of deflated elements. The job then ends with the last of them.
+        gen_d[x] = evd_next;
+        if (evd_rsp_q.done) begin
+          job_d[x].flags = job_q[x].flags | evd_rsp_q.flags;
+          iter_d[x] = evd_rsp_q.iterations;
+        end
+        if (evd_rsp_q.done && (evd_next.seg == SEG_DONE || seg_decides(evd_next.seg))) begin
+          phase_d[x] = PH_RESV;
+        end else begin
+          phase_d[x] = PH_COMPUTE;
+          need_pack_d[x] = 1'b1;
+        end
       end else if (phase_q[x] == PH_DRAIN && inflight_q[x] == '0 && !packing_q[x]) begin
         phase_d[x] = PH_FREE;
       end else if (reread_valid_q && reread_ready_i && reread_ctx_q == CTX_W'(x)) begin
@@ -735,6 +797,7 @@ module um_seq
     case (gen_q[commit_ctx_q].seg)
       SEG_RANK: commit_point = DEC_RANK;
       SEG_ROUND, SEG_START: commit_point = DEC_ROUND;
+      SEG_WINDOW: commit_point = DEC_WINDOW;
       default: commit_point = DEC_PIVOT;
     endcase
   end
@@ -755,25 +818,26 @@ module um_seq
   // Step and load request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_valid_q <= 1'b0;
-      step_q <= '0;
+      load_valid_q <= 1'b0;
       load_req_valid_q <= 1'b0;
     end else begin
-      step_valid_q <= expand_valid_q;
-      step_q.issue <= issue_d;
-      step_q.write <= write_d;
-      load_req_valid_q <= expand_valid_q && (expand_q.kind == STEP_LOAD);
+      load_valid_q <= expand_valid_q && (expand_q.kind == STEP_LOAD);
+      load_req_valid_q <= load_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    load_req_q.slot <= expand_slot_q;
-    load_req_q.step <= expand_q.index;
-    load_req_q.last <= expand_q.last;
+    load_slot_q <= expand_slot_q;
+    load_index_q <= expand_q.index;
+    load_last_q <= expand_q.last;
+    load_req_q.slot <= load_slot_q;
+    load_req_q.step <= load_index_q;
+    load_req_q.last <= load_last_q;
   end
 
-  assign step_valid_o = step_valid_q;
-  assign step_o = step_q;
+  assign step_valid_o = issue_valid;
+  assign step_o.issue = issue;
+  assign step_o.write = write;
   assign load_req_valid_o = load_req_valid_q;
   assign load_req_o = load_req_q;
 
@@ -814,6 +878,9 @@ module um_seq
   assign resv_o = resv_q;
 
   // Context release
+  // The in-flight count of a draining context drops ISSUE_LEAD cycles before
+  // its last write, so the release leaves in the cycle of that write at the
+  // earliest, and a new start of the context comes after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
@@ -885,11 +952,11 @@ module um_seq
       sel_valid && sel_next.kind == STEP_COMPUTE |-> (sel_next.touch & pending_q[sel_ctx]) == '0)
   `UM_ASSERT(seq_select_packed, sel_valid |-> sel_next.valid)
   `UM_ASSERT(seq_store_idle, sel_valid && sel_next.kind == STEP_STORE |-> inflight_q[sel_ctx] == '0)
-  `UM_ASSERT(seq_no_bank_twice, expand_valid_q |-> !issue_conflict)
   `UM_ASSERT(seq_not_consecutive, sel_valid && hold_valid_q |-> sel_ctx != hold_ctx_q)
   `UM_ASSERT(seq_not_committing, sel_valid && commit_valid_q |-> sel_ctx != commit_ctx_q)
   `UM_ASSERT(seq_start_idle, start_accept |-> !live_q[start_i.ctx])
-  `UM_ASSERT(seq_start_mode, start_accept |-> start_i.mode inside {MODE_QRD, MODE_SQRD, MODE_GMD})
+  `UM_ASSERT(seq_start_mode,
+             start_accept |-> start_i.mode inside {MODE_QRD, MODE_SQRD, MODE_GMD, MODE_EVD})
   `UM_ASSERT(seq_start_order,
              start_accept |-> start_i.order >= 4'(ORDER_MIN) && start_i.order <= 4'(ORDER_MAX))
   `UM_ASSERT(seq_free_live, free_pick_valid |-> live_q[free_pick])
@@ -905,9 +972,13 @@ module um_seq
   `UM_ASSERT(
       seq_spare_behind,
       pick_valid |-> !spare_q[pick_ctx].valid || sel_valid && sel_ctx == pick_ctx || hold_valid_q && hold_ctx_q == pick_ctx || commit_valid_q && commit_ctx_q == pick_ctx)
-  `UM_ASSERT(seq_writeback_slot, clear_valid |=> ##1 wb_i.valid && wb_i.ctx == $past(clear_ctx, 2))
-  `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, 2) && wb_i.kind == $past
-                                     (clear_kind, 2))
+  `UM_ASSERT(seq_write_slot, clear_valid |-> ##(ISSUE_LEAD-1) write.valid && write.ctx == $past
+                             (clear_ctx, ISSUE_LEAD - 1))
+  `UM_ASSERT(seq_write_expected, write.valid |-> $past(clear_valid, ISSUE_LEAD - 1))
+  `UM_ASSERT(seq_writeback_slot, clear_valid |-> ##ISSUE_LEAD wb_i.valid && wb_i.ctx == $past
+                                 (clear_ctx, ISSUE_LEAD))
+  `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, ISSUE_LEAD)
+                                     && wb_i.kind == $past(clear_kind, ISSUE_LEAD))
   `UM_ASSERT(seq_resv_stable, resv_valid_q && !resv_ready_i |=> resv_valid_q && $stable(resv_q))
   `UM_ASSERT(seq_reread_held, reread_valid_q |-> phase_q[reread_ctx_q] == PH_REREAD)
   `UM_ASSERT(seq_reread_answer, done_valid_q |-> phase_q[done_ctx_q] == PH_HELD)

@@ -74,6 +74,139 @@ package um_seq_gen_pkg;
     return gmd_desc(group, order);
   endfunction
 
+  // Description of a QRD or sorted-QRD group, its columns taken through the map
+  // The vectoring lane comes first, then the rotations of the active columns
+  // in position order, two per column for R2Z with the real part first.
+  // Groups of one lane per column place the lanes in position order from
+  // their first position. In a GMD job, the left group that writes b_kk for
+  // the last time also writes G_k.
+  function automatic um_group_desc_t qrd_desc(um_group_t group, um_map_t map, logic [3:0] order,
+                                              logic gmd);
+    um_group_desc_t       desc;
+    um_lane_t             lane;
+    logic           [4:0] position;
+    logic           [2:0] col;
+    logic           [2:0] row;
+    logic                 part;
+    desc = '0;
+    for (int unsigned l = 0; l < NUM_VPE; l++) begin
+      // Position and part of lane l
+      if (group.kind == GROUP_R2Z && l != 0) begin
+        position = {2'b0, group.k} + 5'((l + 1) / 2);
+        part = (l % 2 == 0);
+      end else begin
+        position = {2'b0, group_first(group.kind, group.k)} + 5'(l);
+        part = 1'b0;
+      end
+      col  = map[position[2:0]];
+      lane = '0;
+      case (group.kind)
+        GROUP_C2R: begin
+          lane = lane_op(
+              (l == 0) ? PE_CVEC : PE_CROT,
+              opd_elem(
+                  OPD_V, group.s, col, 1'b0
+              ),
+              opd_elem(
+                  OPD_V, group.s, col, 1'b1
+              ),
+              '0
+          );
+          lane.xd = lane.x;
+          lane.yd = (l == 0) ? '0 : lane.y;
+        end
+        GROUP_R2Z: begin
+          lane = lane_op(
+              (l == 0) ? PE_CVEC : PE_CROT,
+              opd_elem(
+                  OPD_V, group.s, col, part
+              ),
+              opd_elem(
+                  OPD_V, group.t, col, part
+              ),
+              '0
+          );
+          lane.xd = lane.x;
+          lane.yd = (l == 0) ? '0 : lane.y;
+        end
+        GROUP_MAG, GROUP_DMAG: begin
+          lane = lane_op(PE_CVEC, opd_elem(OPD_V, group.s, col, 1'b0),
+                         opd_elem(OPD_V, group.s, col, 1'b1), '0);
+          lane.xd = opd_elem(OPD_P, group.s, col, 1'b0);
+        end
+        GROUP_NRM, GROUP_NRMF: begin
+          lane = lane_op(PE_CVEC, opd_elem(OPD_P, group.s, col, 1'b0),
+                         opd_elem(OPD_P, group.t, col, 1'b0), '0);
+          lane.xd = (group.kind == GROUP_NRM) ? lane.x : opd_entry({2'b00, col});
+        end
+        GROUP_DPRE: begin
+          lane = lane_op(PE_PRE, opd_entry({2'b00, col}), opd_elem(OPD_P, group.s, col, 1'b0), '0);
+          lane.xd = lane.y;
+          lane.yd = opd_elem(OPD_P, group.s, col, 1'b1);
+        end
+        GROUP_DHGM: begin
+          lane = lane_op(PE_HGM, opd_elem(OPD_P, group.s, col, 1'b0),
+                         opd_elem(OPD_P, group.s, col, 1'b1), '0);
+          lane.xd = opd_entry({2'b00, col});
+        end
+        default: ;
+      endcase
+      if (position < {1'b0, order}) begin
+        desc.v[l] = lane;
+      end
+    end
+
+    // Pivot element of C2R and R2Z
+    if (group.kind inside {GROUP_C2R, GROUP_R2Z}) begin
+      desc.clear =
+          opd_elem(OPD_V, (group.kind == GROUP_R2Z) ? group.t : group.s, map[group.k], 1'b0);
+      desc.clear_re = (group.kind == GROUP_R2Z);
+      desc.clear_im = 1'b1;
+    end
+    if (gmd && g_write(group, order)) begin
+      desc.v[0].xs  = opd_entry(log_entry(group.k));
+      desc.v[0].tag = GMD_SRC_G;
+    end
+
+    // Left basis, mirrored for C2R, one lane per row or per row and part
+    for (int unsigned l = 0; l < NUM_BPE; l++) begin
+      row  = (group.kind == GROUP_C2R) ? 3'(l) : 3'(l / 2);
+      part = (group.kind == GROUP_R2Z) && (l % 2 == 1);
+      if (group.kind == GROUP_C2R && l < ORDER_MAX && 32'(l) < 32'(order)) begin
+        desc.b[l] = '{
+            valid: 1'b1,
+            x: opd_elem(OPD_L, row, group.s, 1'b0),
+            y: opd_elem(OPD_L, row, group.s, 1'b1),
+            zpass: 1'b0,
+            dsrc: DSRC_LOCK,
+            dir_entry: '0,
+            mirror: 1'b1
+        };
+      end
+      if (group.kind == GROUP_R2Z && l / 2 < 32'(order)) begin
+        desc.b[l] = '{
+            valid: 1'b1,
+            x: opd_elem(OPD_L, row, group.s, part),
+            y: opd_elem(OPD_L, row, group.t, part),
+            zpass: 1'b0,
+            dsrc: DSRC_LOCK,
+            dir_entry: '0,
+            mirror: 1'b0
+        };
+      end
+    end
+    return desc;
+  endfunction
+
+  // Description of any group of a step
+  function automatic um_group_desc_t step_desc(um_group_t group, um_map_t map, logic [3:0] order,
+                                               logic gmd);
+    if (desc_group(group.kind)) begin
+      return group_desc(group, order);
+    end
+    return qrd_desc(group, map, order, gmd);
+  endfunction
+
   // Segments that the GMD generator runs
   function automatic logic gmd_seg(um_seg_e seg);
     return seg inside {SEG_BIDIAG, SEG_RTREE, SEG_LOG, SEG_MEAN, SEG_EQUALIZE};

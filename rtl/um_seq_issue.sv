@@ -3,401 +3,304 @@
 module um_seq_issue
   import um_pkg::*;
   import um_step_pkg::*;
-  import um_seq_gmd_pkg::*;
   import um_seq_gen_pkg::*;
 (
-    input  um_flight_t     step_i,
-    output um_step_issue_t issue_o,
-    output logic           conflict_o
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Selected step
+    input um_flight_t step_i,
+
+    // Issue half, two cycles later
+    output logic           valid_o,
+    output um_step_issue_t issue_o
 );
 
-  typedef logic [NUM_BANKS-1:0] bank_mask_t;
+  `include "um_assert.svh"
 
-  // Value PE p of a group, or nothing outside its PE range
-  // The vectoring PE comes first, then the rotations of the active columns in
-  // position order (two per column for R2Z, real part first). Groups of one
-  // PE per column place the PEs in position order from their first position.
-  function automatic um_vpe_step_t vpe_field(um_group_t group, um_pe_idx_t vbase, um_pe_idx_t pe,
-                                             um_map_t map, logic [3:0] order, logic wide);
-    um_vpe_step_t       field;
-    um_pe_idx_t         offset;
-    um_pe_idx_t         slot;
-    logic               part;
-    logic         [2:0] position;
-    logic         [2:0] col;
-    um_bank_t           bank_s;
-    um_bank_t           bank_t;
-    field  = '0;
-    offset = pe - vbase;
-    if (pe < vbase || {1'b0, offset} >= group_vpes(group.kind, group.k, order)) begin
-      return field;
-    end
-    slot = offset - 4'd1;
-    part = 1'b0;
-    case (group.kind)
-      GROUP_C2R: position = (offset == '0) ? group.k : group.k + offset[2:0];
-      GROUP_R2Z: begin
-        position = (offset == '0) ? group.k : group.k + slot[3:1] + 3'd1;
-        part = slot[0];
-      end
-      default:   position = group_first(group.kind, group.k) + offset[2:0];
-    endcase
-    col = map[position];
-    bank_s = elem_bank(group.s, col, wide);
-    bank_t = elem_bank(group.t, col, wide);
-    field.ctrl = '{
-        valid: 1'b1,
-        op: PE_CVEC,
-        dsrc: DSRC_LOCK,
-        dir_pe: '0,
-        mirror: 1'b0,
-        half: 1'b0
-    };
-    field.x = '{kind: SRC_V, bank: bank_s, im: 1'b0};
-    field.y = '{kind: SRC_V, bank: bank_s, im: 1'b1};
-    case (group.kind)
-      GROUP_C2R: begin
-        if (offset != '0) begin
-          field.ctrl.op = PE_CROT;
-          field.ctrl.dir_pe = vbase;
-        end
-      end
-      GROUP_R2Z: begin
-        if (offset == '0) begin
-          field.y = '{kind: SRC_V, bank: bank_t, im: 1'b0};
-        end else begin
-          field.ctrl.op = PE_CROT;
-          field.ctrl.dir_pe = vbase;
-          field.x = '{kind: SRC_V, bank: bank_s, im: part};
-          field.y = '{kind: SRC_V, bank: bank_t, im: part};
-        end
-      end
-      GROUP_NRM, GROUP_NRMF: begin
-        field.x = '{kind: SRC_P, bank: bank_s, im: 1'b0};
-        field.y = '{kind: SRC_P, bank: bank_t, im: 1'b0};
-      end
-      GROUP_DPRE: begin
-        field.ctrl.op = PE_PRE;
-        field.x = '{kind: SRC_SCALAR, bank: BANK_W'(col), im: 1'b0};
-        field.y = '{kind: SRC_P, bank: bank_s, im: 1'b0};
-      end
-      GROUP_DHGM: begin
-        field.ctrl.op = PE_HGM;
-        field.x = '{kind: SRC_P, bank: bank_s, im: 1'b0};
-        field.y = '{kind: SRC_P, bank: bank_s, im: 1'b1};
-      end
-      default: ;
-    endcase
-    return field;
-  endfunction
+  localparam int unsigned OPERANDS = 3 * NUM_VPE + 2 * NUM_BPE;
 
-  // Basis PE p of a group, or nothing outside its PE range
-  // C2R replays its directions mirrored on column s, one PE per row. R2Z
-  // rotates the pair of columns (s, t), two PEs per row.
-  function automatic um_bpe_step_t bpe_field(um_group_kind_e kind, logic [2:0] s, logic [2:0] t,
-                                             um_pe_idx_t vbase, um_pe_idx_t bbase, um_pe_idx_t pe,
-                                             logic [3:0] order, logic wide);
-    um_bpe_step_t       field;
-    um_pe_idx_t         offset;
-    logic         [2:0] row;
-    logic               part;
-    field  = '0;
-    offset = pe - bbase;
-    if (pe < bbase || {1'b0, offset} >= group_bpes(kind, order)) begin
-      return field;
-    end
-    if (kind == GROUP_C2R) begin
-      row  = offset[2:0];
-      part = 1'b0;
-    end else begin
-      row  = offset[3:1];
-      part = offset[0];
-    end
-    field.ctrl = '{
-        valid: 1'b1,
-        dsrc: DSRC_LOCK,
-        dir_pe: vbase,
-        mirror: kind == GROUP_C2R,
-        zpass: 1'b0
-    };
-    if (kind == GROUP_C2R) begin
-      field.x = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: 1'b0};
-      field.y = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: 1'b1};
-    end else begin
-      field.x = '{kind: SRC_L, bank: elem_bank(row, s, wide), im: part};
-      field.y = '{kind: SRC_L, bank: elem_bank(row, t, wide), im: part};
-    end
-    return field;
-  endfunction
+  typedef struct packed {
+    um_ctx_id_t    ctx;
+    um_step_kind_e kind;
+    um_step_idx_t  index;
+    logic          last;
+    um_layout_t    layout;
+  } head_t;
 
-  // Operand source of a GMD operand
-  function automatic um_src_t opd_src(um_opd_t opd, logic wide);
-    um_bank_t bank;
-    bank = elem_bank(opd.row, opd.col, wide);
-    case (opd.kind)
-      OPD_V:   return '{kind: SRC_V, bank: bank, im: opd.im};
-      OPD_L:   return '{kind: SRC_L, bank: bank, im: opd.im};
-      OPD_P:   return '{kind: SRC_P, bank: bank, im: opd.im};
-      OPD_S:   return '{kind: SRC_SCALAR, bank: BANK_W'(opd.entry[SCALAR_BANK_W-1:0]), im: 1'b0};
-      default: return '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+  logic                                         head_valid_q;
+  head_t                                        head_q;
+  um_vpe_lane_t   [MAX_GROUPS-1:0][NUM_VPE-1:0] vlane_d;
+  um_vpe_lane_t   [MAX_GROUPS-1:0][NUM_VPE-1:0] vlane_q;
+  um_bpe_lane_t   [MAX_GROUPS-1:0][NUM_BPE-1:0] blane_d;
+  um_bpe_lane_t   [MAX_GROUPS-1:0][NUM_BPE-1:0] blane_q;
+  um_pe_count_t   [MAX_GROUPS-1:0]              vbase_q;
+  um_pe_count_t   [MAX_GROUPS-1:0]              bbase_q;
+  um_vpe_lane_t   [   NUM_VPE-1:0]              vpe;
+  um_bpe_lane_t   [   NUM_BPE-1:0]              bpe;
+  logic                                         place_conflict;
+  um_lane_src_t   [  OPERANDS-1:0]              operand;
+  um_step_issue_t                               issue_d;
+  logic                                         read_conflict;
+  logic                                         valid_q;
+  um_step_issue_t                               issue_q;
+  logic           [MAX_GROUPS-1:0]              unused_desc;
+  logic                                         unused_decide;
+
+  assign unused_decide = step_i.decide;
+
+  function automatic logic src_in_mem(um_src_kind_e kind, int unsigned mem);
+    case (mem)
+      0:       return kind == SRC_V;
+      1:       return kind == SRC_L;
+      default: return kind == SRC_P;
     endcase
   endfunction
 
-  um_layout_t layout;
-  logic compute;
-  um_group_desc_t [MAX_GROUPS-1:0] desc;
-  logic [MAX_GROUPS-1:0] gmd_active;
-  logic [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_rd;
-  um_word_t [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_word;
-  logic [SCALAR_BANKS-1:0] gmd_srd;
-  logic [SCALAR_BANKS-1:0][SCALAR_HI_W-1:0] gmd_shi;
-  logic [MAX_GROUPS-1:0] active;
-  bank_mask_t [MAX_GROUPS-1:0] v_s, v_t, l_s, l_t, p_s, p_t;
-  logic [MAX_GROUPS-1:0][SCALAR_BANKS-1:0] scalar_rd;
-  um_word_t [MAX_GROUPS-1:0] word_s, word_t;
-  um_word_t [MAX_GROUPS-1:0][NUM_BANKS-1:0] lword_s, lword_t;
-
-  logic unused_decide;
-  assign unused_decide = ^{step_i.decide, step_i.gmd};
-
-  assign layout = step_i.layout;
-  assign compute = step_i.valid && (step_i.kind == STEP_COMPUTE);
-
-  // Claim the banks of each group
-  // Every bank field below has one AND-OR writer over the groups, because
-  // the packer never lets two groups claim one bank.
+  // Describe each group lane by lane
   always_comb begin
+    um_group_desc_t desc;
+    logic           active;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      um_group_t    group;
-      um_col_mask_t cols;
-      bank_mask_t   rows_s;
-      bank_mask_t   rows_t;
-      bank_mask_t   cols_s;
-      bank_mask_t   cols_t;
-      group = step_i.group[g];
-      active[g] = compute && (3'(g) < step_i.count);
-      cols = map_cols(step_i.map, group_first(group.kind, group.k), layout.order);
-      rows_s = row_banks(group.s, cols, layout.wide);
-      rows_t = row_banks(group.t, cols, layout.wide);
-      cols_s = col_banks(group.s, layout.order, layout.wide);
-      cols_t = col_banks(group.t, layout.order, layout.wide);
-      v_s[g] = '0;
-      v_t[g] = '0;
-      l_s[g] = '0;
-      l_t[g] = '0;
-      p_s[g] = '0;
-      p_t[g] = '0;
-      scalar_rd[g] = '0;
-      if (active[g]) begin
-        case (group.kind)
-          GROUP_C2R: begin
-            v_s[g] = rows_s;
-            l_s[g] = cols_s;
-          end
-          GROUP_R2Z: begin
-            v_s[g] = rows_s;
-            v_t[g] = rows_t;
-            l_s[g] = cols_s;
-            l_t[g] = cols_t;
-          end
-          GROUP_MAG, GROUP_DMAG: v_s[g] = rows_s;
-          GROUP_NRM, GROUP_NRMF: begin
-            p_s[g] = rows_s;
-            p_t[g] = rows_t;
-          end
-          GROUP_DPRE: begin
-            p_s[g] = rows_s;
-            scalar_rd[g] = cols;
-          end
-          GROUP_DHGM: p_s[g] = rows_s;
-          default: ;
-        endcase
+      active = step_i.valid && (step_i.kind == STEP_COMPUTE) && (3'(g) < step_i.count);
+      desc   = '0;
+      if (active) begin
+        desc = step_desc(step_i.group[g], step_i.map, step_i.layout.order, step_i.gmd);
       end
-      word_s[g] = elem_word(group.s[2:1], layout.quarter, layout.wide);
-      word_t[g] = elem_word(group.t[2:1], layout.quarter, layout.wide);
-      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        logic [1:0] pair_s;
-        logic [1:0] pair_t;
-        pair_s = 2'((3'(b) - group.s) >> 1);
-        pair_t = 2'((3'(b) - group.t) >> 1);
-        lword_s[g][b] = elem_word(pair_s, layout.quarter, layout.wide);
-        lword_t[g][b] = elem_word(pair_t, layout.quarter, layout.wide);
+      unused_desc[g] = ^{desc.clear, desc.clear_re, desc.clear_im, desc.dir_wr, desc.dir_wr_entry};
+      for (int unsigned l = 0; l < NUM_VPE; l++) begin
+        vlane_d[g][l] = desc_vlane(desc.v[l], step_i.vbase[g][PE_IDX_W-1:0], step_i.layout.wide);
+        blane_d[g][l] = desc_blane(desc.b[l], step_i.vbase[g][PE_IDX_W-1:0], step_i.layout.wide);
       end
     end
   end
 
-  // Reads of the GMD groups
-  // Several lanes can read one element or entry, always at the same word.
-  always_comb begin
-    um_opd_t [2:0] opd;
-    gmd_rd   = '0;
-    gmd_word = '0;
-    gmd_srd  = '0;
-    gmd_shi  = '0;
-    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      gmd_active[g] = active[g] && desc_group(step_i.group[g].kind);
-      desc[g] = group_desc(step_i.group[g], layout.order);
-      for (int unsigned p = 0; p < NUM_VPE + NUM_BPE; p++) begin
-        opd = '0;
-        if (p < NUM_VPE && desc[g].v[p%NUM_VPE].valid) begin
-          opd = {desc[g].v[p%NUM_VPE].z, desc[g].v[p%NUM_VPE].y, desc[g].v[p%NUM_VPE].x};
-        end else if (p >= NUM_VPE && desc[g].b[p%NUM_BPE].valid) begin
-          opd = {um_opd_t'('0), desc[g].b[p%NUM_BPE].y, desc[g].b[p%NUM_BPE].x};
-        end
-        for (int unsigned o = 0; o < 3; o++) begin
-          if (gmd_active[g]) begin
-            case (opd[o].kind)
-              OPD_V, OPD_L, OPD_P: begin
-                gmd_rd[opd[o].kind-OPD_V][elem_bank(opd[o].row, opd[o].col, layout.wide)] = 1'b1;
-                gmd_word[opd[o].kind-OPD_V][elem_bank(opd[o].row, opd[o].col, layout.wide)] =
-                    elem_word(opd[o].row[2:1], layout.quarter, layout.wide);
-              end
-              OPD_S: begin
-                gmd_srd[opd[o].entry[SCALAR_BANK_W-1:0]] = 1'b1;
-                gmd_shi[opd[o].entry[SCALAR_BANK_W-1:0]] =
-                    opd[o].entry[SCALAR_IDX_W-1:SCALAR_BANK_W];
-              end
-              default: ;
-            endcase
-          end
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= step_i.valid;
     end
   end
 
-  // Bank reads
-  always_comb begin
-    um_vpe_step_t vfield;
-    um_bpe_step_t bfield;
-    vfield = '0;
-    bfield = '0;
-    issue_o = '0;
-    issue_o.ctx = step_i.ctx;
-    issue_o.kind = step_i.kind;
-    issue_o.index = step_i.index;
-    issue_o.last = step_i.last;
+  always_ff @(posedge clk_i) begin
+    head_q.ctx <= step_i.ctx;
+    head_q.kind <= step_i.kind;
+    head_q.index <= step_i.index;
+    head_q.last <= step_i.last;
+    head_q.layout <= step_i.layout;
+    vlane_q <= vlane_d;
+    blane_q <= blane_d;
+    vbase_q <= step_i.vbase;
+    bbase_q <= step_i.bbase;
+  end
 
-    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+  // Place the lanes of each group from its PE bases
+  // The packer gives every group its own PE range, so each PE takes the OR
+  // of the lanes that land on it, and no group needs a priority over another.
+  always_comb begin
+    um_vpe_lane_t [  NUM_VPE-1:0] vshift;
+    um_bpe_lane_t [  NUM_BPE-1:0] bshift;
+    logic         [2*NUM_VPE-1:0] vhit;
+    logic         [2*NUM_BPE-1:0] bhit;
+    logic         [  NUM_VPE-1:0] vtaken;
+    logic         [  NUM_BPE-1:0] btaken;
+    vpe = '0;
+    bpe = '0;
+    vtaken = '0;
+    btaken = '0;
+    place_conflict = 1'b0;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      vshift = vlane_q[g];
+      bshift = blane_q[g];
+      vhit   = '0;
+      bhit   = '0;
+      for (int unsigned l = 0; l < NUM_VPE; l++) begin
+        vhit[l] = vshift[l].ctrl.valid;
+        bhit[l] = bshift[l].ctrl.valid;
+      end
+
+      // Shift by one bit of the base per level
+      for (int unsigned i = 0; i < PE_COUNT_W; i++) begin
+        if (vbase_q[g][i]) begin
+          vshift = vshift << ($bits(um_vpe_lane_t) << i);
+          vhit   = vhit << (1 << i);
+        end
+        if (bbase_q[g][i]) begin
+          bshift = bshift << ($bits(um_bpe_lane_t) << i);
+          bhit   = bhit << (1 << i);
+        end
+      end
+      vpe |= vshift;
+      bpe |= bshift;
+
+      // Flag a PE taken twice or a lane past the last PE
+      place_conflict |= ((vhit[NUM_VPE-1:0] & vtaken) != '0) || (vhit[2*NUM_VPE-1:NUM_VPE] != '0)
+                     || ((bhit[NUM_BPE-1:0] & btaken) != '0) || (bhit[2*NUM_BPE-1:NUM_BPE] != '0);
+      vtaken |= vhit[NUM_VPE-1:0];
+      btaken |= bhit[NUM_BPE-1:0];
+    end
+  end
+
+  // List every operand of the placed PEs
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_VPE; p++) begin
+      operand[3*p]   = vpe[p].x;
+      operand[3*p+1] = vpe[p].y;
+      operand[3*p+2] = vpe[p].z;
+    end
+    for (int unsigned p = 0; p < NUM_BPE; p++) begin
+      operand[3*NUM_VPE+2*p]   = bpe[p].x;
+      operand[3*NUM_VPE+2*p+1] = bpe[p].y;
+    end
+  end
+
+  // Bank, scalar and direction reads of the operands
+  // Several operands can read one element or entry, always at the same word,
+  // so the row pairs are ORed. A second word in one bank is flagged.
+  always_comb begin
+    logic [    NUM_MEMS-1:0][   NUM_BANKS-1:0]                bank_en;
+    logic [    NUM_MEMS-1:0][   LANE_HI_W-1:0][NUM_BANKS-1:0] hi_one;
+    logic [    NUM_MEMS-1:0][   LANE_HI_W-1:0][NUM_BANKS-1:0] hi_zero;
+    logic [SCALAR_BANKS-1:0]                                  scalar_en;
+    logic [   LANE_HI_W-1:0][SCALAR_BANKS-1:0]                scalar_one;
+    logic [   LANE_HI_W-1:0][SCALAR_BANKS-1:0]                scalar_zero;
+    logic [   DIR_BANKS-1:0]                                  dir_en;
+    logic [    DIR_HI_W-1:0][   DIR_BANKS-1:0]                dir_one;
+    logic [    DIR_HI_W-1:0][   DIR_BANKS-1:0]                dir_zero;
+    logic [   NUM_BANKS-1:0]                                  bank_hot;
+    logic [SCALAR_BANKS-1:0]                                  scalar_hot;
+    logic [   DIR_BANKS-1:0]                                  dir_hot;
+    logic                                                     store;
+    bank_en = '0;
+    hi_one = '0;
+    hi_zero = '0;
+    scalar_en = '0;
+    scalar_one = '0;
+    scalar_zero = '0;
+    dir_en = '0;
+    dir_one = '0;
+    dir_zero = '0;
+    store = head_valid_q && (head_q.kind == STEP_STORE);
+
+    // Decode each operand to its bank
+    for (int unsigned o = 0; o < OPERANDS; o++) begin
+      bank_hot   = NUM_BANKS'(1) << operand[o].src.bank;
+      scalar_hot = SCALAR_BANKS'(1) << operand[o].src.bank[SCALAR_BANK_W-1:0];
       for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-        issue_o.bank[m][b].en = step_i.valid && (step_i.kind == STEP_STORE);
-        issue_o.bank[m][b].word = (step_i.valid && step_i.kind == STEP_STORE)
-            ? (layout.quarter | WORD_W'(step_i.index)) : '0;
+        if (src_in_mem(operand[o].src.kind, m)) begin
+          bank_en[m] |= bank_hot;
+          for (int unsigned h = 0; h < LANE_HI_W; h++) begin
+            hi_one[m][h] |= operand[o].hi[h] ? bank_hot : '0;
+            hi_zero[m][h] |= operand[o].hi[h] ? '0 : bank_hot;
+          end
+        end
       end
-      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        issue_o.bank[MEM_V][b].en |= v_s[g][b] | v_t[g][b];
-        issue_o.bank[MEM_V][b].word |= ({WORD_W{v_s[g][b]}} & word_s[g])
-                                     | ({WORD_W{v_t[g][b]}} & word_t[g]);
-        issue_o.bank[MEM_P][b].en |= p_s[g][b] | p_t[g][b];
-        issue_o.bank[MEM_P][b].word |= ({WORD_W{p_s[g][b]}} & word_s[g])
-                                     | ({WORD_W{p_t[g][b]}} & word_t[g]);
-        issue_o.bank[MEM_L][b].en |= l_s[g][b] | l_t[g][b];
-        issue_o.bank[MEM_L][b].word |= ({WORD_W{l_s[g][b]}} & lword_s[g][b])
-                                     | ({WORD_W{l_t[g][b]}} & lword_t[g][b]);
-      end
-    end
-    for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
-      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        issue_o.scalar[c].en |= scalar_rd[g][c];
+      if (operand[o].src.kind == SRC_SCALAR) begin
+        scalar_en |= scalar_hot;
+        for (int unsigned h = 0; h < LANE_HI_W; h++) begin
+          scalar_one[h] |= operand[o].hi[h] ? scalar_hot : '0;
+          scalar_zero[h] |= operand[o].hi[h] ? '0 : scalar_hot;
+        end
       end
     end
+
+    // Stored directions of the value and basis PEs
+    for (int unsigned p = 0; p < NUM_VPE + NUM_BPE; p++) begin
+      logic                 replay;
+      logic [DIR_IDX_W-1:0] entry;
+      if (p < NUM_VPE) begin
+        replay = vpe[p%NUM_VPE].ctrl.valid && (vpe[p%NUM_VPE].ctrl.dsrc == DSRC_STORE);
+        entry  = vpe[p%NUM_VPE].dir_entry;
+      end else begin
+        replay = bpe[p%NUM_BPE].ctrl.valid && (bpe[p%NUM_BPE].ctrl.dsrc == DSRC_STORE);
+        entry  = bpe[p%NUM_BPE].dir_entry;
+      end
+      dir_hot = replay ? DIR_BANKS'(1) << entry[DIR_BANK_W-1:0] : '0;
+      dir_en |= dir_hot;
+      for (int unsigned h = 0; h < DIR_HI_W; h++) begin
+        dir_one[h] |= entry[DIR_BANK_W+h] ? dir_hot : '0;
+        dir_zero[h] |= entry[DIR_BANK_W+h] ? '0 : dir_hot;
+      end
+    end
+
+    read_conflict = 1'b0;
+    for (int unsigned h = 0; h < LANE_HI_W; h++) begin
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        read_conflict |= (hi_one[m][h] & hi_zero[m][h]) != '0;
+      end
+      read_conflict |= (scalar_one[h] & scalar_zero[h]) != '0;
+    end
+    for (int unsigned h = 0; h < DIR_HI_W; h++) begin
+      read_conflict |= (dir_one[h] & dir_zero[h]) != '0;
+    end
+
+    issue_d = '0;
+    issue_d.ctx = head_q.ctx;
+    issue_d.kind = head_q.kind;
+    issue_d.index = head_q.index;
+    issue_d.last = head_q.last;
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        issue_o.bank[m][b].en |= gmd_rd[m][b];
-        issue_o.bank[m][b].word |= gmd_word[m][b];
+        logic [LANE_HI_W-1:0] pair;
+        for (int unsigned h = 0; h < LANE_HI_W; h++) begin
+          pair[h] = hi_one[m][h][b];
+        end
+        issue_d.bank[m][b].en = bank_en[m][b];
+        issue_d.bank[m][b].word = head_q.layout.wide
+            ? {head_q.layout.quarter[QUARTER_W-1:LANE_HI_W], pair} : head_q.layout.quarter;
+
+        // Store steps read the same word of every bank
+        if (store) begin
+          issue_d.bank[m][b].en   = 1'b1;
+          issue_d.bank[m][b].word = head_q.layout.quarter | WORD_W'(head_q.index);
+        end
       end
     end
     for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
-      issue_o.scalar[c].en |= gmd_srd[c];
-      issue_o.scalar[c].hi |= gmd_shi[c];
+      issue_d.scalar[c].en = scalar_en[c];
+      for (int unsigned h = 0; h < SCALAR_HI_W; h++) begin
+        issue_d.scalar[c].hi[h] = scalar_one[h][c];
+      end
+    end
+    for (int unsigned k = 0; k < DIR_BANKS; k++) begin
+      issue_d.dir[k].en = dir_en[k];
+      for (int unsigned h = 0; h < DIR_HI_W; h++) begin
+        issue_d.dir[k].hi[h] = dir_one[h][k];
+      end
     end
 
-    // PE controls and operands
-    // Each PE takes the fields of the one group whose PE range holds it.
+    // PE controls and operand sources
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
-      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        if (active[g] && !gmd_active[g]) begin
-          issue_o.vpe[p] |= vpe_field(
-              step_i.group[g],
-              step_i.vbase[g][PE_IDX_W-1:0],
-              PE_IDX_W'(p),
-              step_i.map,
-              layout.order,
-              layout.wide
-          );
-        end
-      end
+      issue_d.vpe[p].ctrl = vpe[p].ctrl;
+      issue_d.vpe[p].x = vpe[p].x.src;
+      issue_d.vpe[p].y = vpe[p].y.src;
+      issue_d.vpe[p].z = vpe[p].z.src;
+      issue_d.vpe[p].dir_bank = vpe[p].dir_entry[DIR_BANK_W-1:0];
     end
-    // GMD lanes from the group's PE base, rotations following its first lane
-    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      for (int unsigned p = 0; p < NUM_VPE; p++) begin
-        if (gmd_active[g] && desc[g].v[p].valid) begin
-          vfield = '{
-              ctrl: '{
-                  valid: 1'b1,
-                  op: desc[g].v[p].op,
-                  dsrc: DSRC_LOCK,
-                  dir_pe: (desc[g].v[p].op == PE_CROT) ? step_i.vbase[g][PE_IDX_W-1:0] : '0,
-                  mirror: 1'b0,
-                  half: desc[g].v[p].half
-              },
-              x: opd_src(desc[g].v[p].x, layout.wide),
-              y: opd_src(desc[g].v[p].y, layout.wide),
-              z: opd_src(desc[g].v[p].z, layout.wide),
-              dir_bank: '0
-          };
-          issue_o.vpe[PE_IDX_W'(step_i.vbase[g]+PE_COUNT_W'(p))] |= vfield;
-        end
-      end
-      for (int unsigned p = 0; p < NUM_BPE; p++) begin
-        if (gmd_active[g] && desc[g].b[p].valid) begin
-          bfield = '{
-              ctrl: '{
-                  valid: 1'b1,
-                  dsrc: DSRC_LOCK,
-                  dir_pe: step_i.vbase[g][PE_IDX_W-1:0],
-                  mirror: 1'b0,
-                  zpass: 1'b0
-              },
-              x: opd_src(desc[g].b[p].x, layout.wide),
-              y: opd_src(desc[g].b[p].y, layout.wide),
-              dir_bank: '0
-          };
-          issue_o.bpe[PE_IDX_W'(step_i.bbase[g]+PE_COUNT_W'(p))] |= bfield;
-        end
-      end
-    end
-
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
-      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        if (active[g] && !gmd_active[g]) begin
-          issue_o.bpe[p] |= bpe_field(
-              step_i.group[g].kind,
-              step_i.group[g].s,
-              step_i.group[g].t,
-              step_i.vbase[g][PE_IDX_W-1:0],
-              step_i.bbase[g][PE_IDX_W-1:0],
-              PE_IDX_W'(p),
-              layout.order,
-              layout.wide
-          );
-        end
-      end
+      issue_d.bpe[p].ctrl = bpe[p].ctrl;
+      issue_d.bpe[p].x = bpe[p].x.src;
+      issue_d.bpe[p].y = bpe[p].y.src;
+      issue_d.bpe[p].dir_bank = bpe[p].dir_entry[DIR_BANK_W-1:0];
     end
   end
 
-  // Flag a bank claimed twice
-  always_comb begin
-    conflict_o = 1'b0;
-    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      conflict_o |= ((v_s[g] & v_t[g]) != '0) || ((l_s[g] & l_t[g]) != '0)
-                 || ((p_s[g] & p_t[g]) != '0);
-      for (int unsigned h = g + 1; h < MAX_GROUPS; h++) begin
-        conflict_o |= (((v_s[g] | v_t[g]) & (v_s[h] | v_t[h])) != '0)
-                   || (((l_s[g] | l_t[g]) & (l_s[h] | l_t[h])) != '0)
-                   || (((p_s[g] | p_t[g]) & (p_s[h] | p_t[h])) != '0)
-                   || ((scalar_rd[g] & scalar_rd[h]) != '0);
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      issue_q <= '0;
+    end else begin
+      valid_q <= head_valid_q;
+      issue_q <= issue_d;
     end
   end
+
+  assign valid_o = valid_q;
+  assign issue_o = issue_q;
+
+  // Every PE and every read port serves one operand word
+  `UM_ASSERT(issue_one_pe, head_valid_q |-> !place_conflict)
+  `UM_ASSERT(issue_one_word, head_valid_q |-> !read_conflict)
 
 endmodule

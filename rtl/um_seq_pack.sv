@@ -47,7 +47,7 @@ module um_seq_pack
   um_gen_t [MAX_GROUPS:0] gen2_state_q, use_state_q;
   um_group_use_t [MAX_GROUPS-1:0] use_usage_q;
 
-  um_gen_step_t [MAX_GROUPS-1:0] step;
+  um_gen_step_t step0, step1, step2, step3;
   um_group_use_t [MAX_GROUPS-1:0] usage;
 
   um_packed_t fit_packed;
@@ -79,8 +79,8 @@ module um_seq_pack
   end
 
   // Generate the first two groups
-  assign step[0] = gen_step(in_gen_q, in_q.order);
-  assign step[1] = gen_step(step[0].next, in_q.order);
+  assign step0 = gen_step(in_gen_q, in_q.order);
+  assign step1 = gen_step(step0.next, in_q.order);
 
   always_ff @(posedge clk_i) begin
     gen1_q.ctx   <= in_q.ctx;
@@ -88,14 +88,14 @@ module um_seq_pack
     gen1_q.order <= in_q.order;
     gen1_q.wide  <= in_q.wide;
     gen1_q.gmd   <= in_q.gmd;
-    gen1_valid_q <= {step[1].valid, step[0].valid};
-    gen1_group_q <= {step[1].group, step[0].group};
-    gen1_state_q <= {step[1].next, step[0].next, in_gen_q};
+    gen1_valid_q <= {step1.valid, step0.valid};
+    gen1_group_q <= {step1.group, step0.group};
+    gen1_state_q <= {step1.next, step0.next, in_gen_q};
   end
 
   // Generate the next two
-  assign step[2] = gen_step(gen1_state_q[2], gen1_q.order);
-  assign step[3] = gen_step(step[2].next, gen1_q.order);
+  assign step2 = gen_step(gen1_state_q[2], gen1_q.order);
+  assign step3 = gen_step(step2.next, gen1_q.order);
 
   always_ff @(posedge clk_i) begin
     gen2_q.ctx   <= gen1_q.ctx;
@@ -103,9 +103,9 @@ module um_seq_pack
     gen2_q.order <= gen1_q.order;
     gen2_q.wide  <= gen1_q.wide;
     gen2_q.gmd   <= gen1_q.gmd;
-    gen2_valid_q <= {step[3].valid, step[2].valid, gen1_valid_q};
-    gen2_group_q <= {step[3].group, step[2].group, gen1_group_q};
-    gen2_state_q <= {step[3].next, step[2].next, gen1_state_q};
+    gen2_valid_q <= {step3.valid, step2.valid, gen1_valid_q};
+    gen2_group_q <= {step3.group, step2.group, gen1_group_q};
+    gen2_state_q <= {step3.next, step2.next, gen1_state_q};
   end
 
   // Map the groups to banks, PEs and elements
@@ -132,8 +132,10 @@ module um_seq_pack
     logic [NUM_BANKS-1:0] lclaimed;
     logic [NUM_BANKS-1:0] pclaimed;
     logic [SCALAR_BANKS-1:0] sclaimed;
+    logic [DIR_BANKS-1:0] dclaimed;
     um_elem_mask_t written;
     um_scalar_mask_t swritten;
+    um_dir_mask_t dwritten;
     logic open;
     logic fits;
     logic [2:0] count;
@@ -143,8 +145,10 @@ module um_seq_pack
     lclaimed = '0;
     pclaimed = '0;
     sclaimed = '0;
+    dclaimed = '0;
     written = '0;
     swritten = '0;
+    dwritten = '0;
     open = 1'b1;
     count = '0;
     fit_packed = '0;
@@ -162,8 +166,10 @@ module um_seq_pack
           && ((candidate.lbanks & lclaimed) == '0)
           && ((candidate.pbanks & pclaimed) == '0)
           && ((candidate.sbanks & sclaimed) == '0)
+          && ((candidate.dbanks & dclaimed) == '0)
           && ((candidate.touch & written) == '0)
-          && ((candidate.stouch & swritten) == '0);
+          && ((candidate.stouch & swritten) == '0)
+          && ((candidate.dtouch & dwritten) == '0);
       open = open && fits;
       if (open) begin
         fit_packed.group[g] = use_group_q[g];
@@ -171,6 +177,7 @@ module um_seq_pack
         fit_packed.bbase[g] = bsum[PE_COUNT_W-1:0];
         fit_packed.touch |= candidate.touch;
         fit_packed.stouch |= candidate.stouch;
+        fit_packed.dtouch |= candidate.dtouch;
         count = 3'(g + 1);
       end
       vsum = vnext;
@@ -179,8 +186,10 @@ module um_seq_pack
       lclaimed |= candidate.lbanks;
       pclaimed |= candidate.pbanks;
       sclaimed |= candidate.sbanks;
+      dclaimed |= candidate.dbanks;
       written |= candidate.touch;
       swritten |= candidate.stouch;
+      dwritten |= candidate.dtouch;
     end
     // A GMD plan can reach a decision with no group before it. The step is
     // then empty and only carries the decide mark.

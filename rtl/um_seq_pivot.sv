@@ -114,10 +114,9 @@ module um_seq_pivot
   assign unused_inputs = ^{req_i.mode, req_i.order, req_i.k, req_i.pair, req_i.round,
                            wb_data_i.kind, wb_data_i.value};
 
-  // A deciding step writes back only for a waiting context, and a context
-  // asks once per choice
-  `UM_ASSERT(pivot_requested, wb_data_i.valid && wb_data_i.decide |-> waiting_q[wb_data_i.ctx])
-  `UM_ASSERT(pivot_asked_once, req_valid_i |-> !waiting_q[req_i.ctx])
+  // A context asks once per choice. Marked steps of EVD windows also write
+  // back with decide set, and their contexts never wait here.
+  `UM_ASSERT(pivot_asked_once, req_valid_i && req_i.point == DEC_PIVOT |-> !waiting_q[req_i.ctx])
   logic [SCALAR_BANKS-1:0] leaf_valid;
   for (genvar c = 0; c < SCALAR_BANKS; c++) begin : g_leaf_valid
     assign leaf_valid[c] = leaf[c].valid;

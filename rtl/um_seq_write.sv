@@ -3,254 +3,275 @@
 module um_seq_write
   import um_pkg::*;
   import um_step_pkg::*;
-  import um_seq_gmd_pkg::*;
   import um_seq_gen_pkg::*;
 (
-    input  um_flight_t     step_i,
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Step in flight, three cycles before its write half is due
+    input um_flight_t step_i,
+
+    // Write half
     output um_step_write_t write_o
 );
 
-  logic unused_last;
-  assign unused_last = step_i.last;
+  `include "um_assert.svh"
 
   localparam um_wsel_t SEL_ZERO = '{en: 1'b1, src: WS_ZERO, basis: 1'b0, pe: '0};
   localparam um_wsel_t SEL_ONE = '{en: 1'b1, src: WS_ONE, basis: 1'b0, pe: '0};
   localparam um_wsel_t SEL_LOAD = '{en: 1'b1, src: WS_LOAD, basis: 1'b0, pe: '0};
 
+  typedef struct packed {
+    um_ctx_id_t    ctx;
+    um_step_kind_e kind;
+    um_step_idx_t  index;
+    logic          decide;
+    um_layout_t    layout;
+  } head_t;
+
+  // One result part and where it goes
+  typedef struct packed {
+    um_dest_t    dest;
+    um_wsel_t    sel;
+    um_gmd_src_e tag;
+  } part_t;
+
+  localparam int unsigned PARTS = 4 * NUM_VPE + 2 * NUM_BPE + 2 * MAX_GROUPS;
+
+  logic                                          head_valid_q;
+  head_t                                         head_q;
+  um_vpe_dest_t    [MAX_GROUPS-1:0][NUM_VPE-1:0] vdest_d;
+  um_vpe_dest_t    [MAX_GROUPS-1:0][NUM_VPE-1:0] vdest_q;
+  um_bpe_dest_t    [MAX_GROUPS-1:0][NUM_BPE-1:0] bdest_d;
+  um_bpe_dest_t    [MAX_GROUPS-1:0][NUM_BPE-1:0] bdest_q;
+  logic            [MAX_GROUPS-1:0][NUM_VPE-1:0] vlive_d;
+  logic            [MAX_GROUPS-1:0][NUM_VPE-1:0] vlive_q;
+  logic            [MAX_GROUPS-1:0][NUM_BPE-1:0] blive_d;
+  logic            [MAX_GROUPS-1:0][NUM_BPE-1:0] blive_q;
+  um_pe_count_t    [MAX_GROUPS-1:0]              vbase_q;
+  um_pe_count_t    [MAX_GROUPS-1:0]              bbase_q;
+  um_group_extra_t [MAX_GROUPS-1:0]              extra_d;
+  um_group_extra_t [MAX_GROUPS-1:0]              extra_q;
+  logic                                          place_valid_q;
+  head_t                                         place_q;
+  um_group_extra_t [MAX_GROUPS-1:0]              place_extra_q;
+  um_vpe_dest_t    [   NUM_VPE-1:0]              vpe_d;
+  um_vpe_dest_t    [   NUM_VPE-1:0]              vpe_q;
+  um_bpe_dest_t    [   NUM_BPE-1:0]              bpe_d;
+  um_bpe_dest_t    [   NUM_BPE-1:0]              bpe_q;
+  logic                                          place_conflict_d;
+  logic                                          place_conflict_q;
+  part_t           [     PARTS-1:0]              part;
+  um_step_write_t                                write_d;
+  logic                                          write_conflict;
+  um_step_write_t                                write_q;
+
   function automatic um_wsel_t from_pe(um_wsrc_e source, logic basis, um_pe_idx_t pe);
     return '{en: 1'b1, src: source, basis: basis, pe: pe};
   endfunction
 
-  // One write of a group: a bank of one memory, or a scalar bank
-  typedef struct packed {
-    logic        hit;
-    um_mem_e     mem;
-    logic        scalar;
-    um_bank_t    bank;
-    um_bank_wr_t value;
-  } term_t;
+  logic unused_last;
+  assign unused_last = step_i.last;
 
-  // Writes of the value or right-basis row r at slot i of a group
-  // Slot i is position first + i. The vectoring PE is the group's first PE,
-  // and the rotations follow in position order.
-  function automatic term_t row_term(um_group_t group, um_pe_idx_t vbase, logic [2:0] slot,
-                                     logic nulled, um_map_t map, um_layout_t layout);
-    term_t            term;
-    logic       [2:0] first;
-    logic       [2:0] position;
-    logic       [2:0] row;
-    logic       [2:0] col;
-    um_pe_idx_t       pe;
-    term = '0;
-    first = group_first(group.kind, group.k);
-    position = first + slot;
-    row = nulled ? group.t : group.s;
-    col = map[position];
-    term.hit = (32'(first) + 32'(slot) < 32'(layout.order));
-    term.mem = MEM_P;
-    term.bank = elem_bank(row, col, layout.wide);
-    term.value.word = elem_word(row[2:1], layout.quarter, layout.wide);
-    pe = vbase + PE_IDX_W'(slot);
-    case (group.kind)
-      // C2R leaves the pivot element real
-      GROUP_C2R: begin
-        term.hit &= !nulled;
-        term.mem = MEM_V;
-        term.value.re = from_pe(WS_X, 1'b0, pe);
-        term.value.im = (slot == '0) ? SEL_ZERO : from_pe(WS_Y, 1'b0, pe);
-      end
-
-      // R2Z leaves the pivot real and clears row t of the pivot column
-      GROUP_R2Z: begin
-        term.mem = MEM_V;
-        pe = vbase + PE_IDX_W'({slot, 1'b0}) - 4'd1;
-        if (slot == '0) begin
-          term.value.re = nulled ? SEL_ZERO : from_pe(WS_X, 1'b0, vbase);
-          term.value.im = nulled ? SEL_ZERO : '0;
-        end else begin
-          term.value.re = from_pe(nulled ? WS_Y : WS_X, 1'b0, pe);
-          term.value.im = from_pe(nulled ? WS_Y : WS_X, 1'b0, pe + 4'd1);
-        end
-      end
-
-      // Norms to P
-      GROUP_MAG, GROUP_NRM, GROUP_DMAG: begin
-        term.hit &= !nulled;
-        term.value.re = from_pe(WS_X, 1'b0, pe);
-      end
-      GROUP_DPRE: begin
-        term.hit &= !nulled;
-        term.value.re = from_pe(WS_X, 1'b0, pe);
-        term.value.im = from_pe(WS_Y, 1'b0, pe);
-      end
-
-      // Norms to the scalar file, entry c in bank c
-      GROUP_NRMF, GROUP_DHGM: begin
-        term.hit &= !nulled;
-        term.scalar = 1'b1;
-        term.bank = BANK_W'(col);
-        term.value.im = from_pe(WS_X, 1'b0, pe);
-      end
-
-      default: term.hit = 1'b0;
+  function automatic logic dest_in_mem(um_opd_e kind, int unsigned mem);
+    case (mem)
+      0:       return kind == OPD_V;
+      1:       return kind == OPD_L;
+      default: return kind == OPD_P;
     endcase
-    return term;
   endfunction
 
-  // Writes of left-basis row i, in column s or t of a group
-  function automatic term_t basis_term(um_group_kind_e kind, logic [2:0] s, logic [2:0] t,
-                                       um_pe_idx_t bbase, logic [2:0] row, logic second,
-                                       um_layout_t layout);
-    term_t      term;
-    um_pe_idx_t pe;
-    term = '0;
-    term.hit = (32'(row) < 32'(layout.order))
-            && ((kind == GROUP_C2R && !second) || kind == GROUP_R2Z);
-    term.mem = MEM_L;
-    term.bank = elem_bank(row, second ? t : s, layout.wide);
-    term.value.word = elem_word(row[2:1], layout.quarter, layout.wide);
-    if (kind == GROUP_C2R) begin
-      pe = bbase + PE_IDX_W'(row);
-      term.value.re = from_pe(WS_X, 1'b1, pe);
-      term.value.im = from_pe(WS_Y, 1'b1, pe);
-    end else begin
-      pe = bbase + PE_IDX_W'({row, 1'b0});
-      term.value.re = from_pe(second ? WS_Y : WS_X, 1'b1, pe);
-      term.value.im = from_pe(second ? WS_Y : WS_X, 1'b1, pe + 4'd1);
-    end
-    return term;
-  endfunction
-
-  // Write of one GMD destination
-  function automatic term_t gmd_term(um_opd_t opd, um_wsel_t sel, logic wide, um_quarter_t quarter);
-    term_t term;
-    term = '0;
-    term.hit = (opd.kind != OPD_ZERO);
-    term.mem = (opd.kind == OPD_L) ? MEM_L : (opd.kind == OPD_P) ? MEM_P : MEM_V;
-    term.scalar = (opd.kind == OPD_S);
-    term.bank = term.scalar ? BANK_W'(opd.entry[SCALAR_BANK_W-1:0]) :
-        elem_bank(opd.row, opd.col, wide);
-    term.value.word = term.scalar ? um_word_t'(opd.entry[SCALAR_IDX_W-1:SCALAR_BANK_W]) :
-        elem_word(opd.row[2:1], quarter, wide);
-    if (opd.im && !term.scalar) begin
-      term.value.im = sel;
-    end else begin
-      term.value.re = sel;
-    end
-    return term;
-  endfunction
-
-  // Writes of the GMD groups and the G writes of its left groups
-  // A scalar write keeps its upper entry bits in the word field of the term.
-  um_bank_wr_t [NUM_MEMS-1:0][NUM_BANKS-1:0] gmd_bank;
-  um_scalar_wr_t [SCALAR_BANKS-1:0] gmd_scalar;
-
+  // Describe each group lane by lane
   always_comb begin
-    um_group_desc_t       desc;
-    um_blane_t          blane;
-    term_t        [3:0] term;
-    um_pe_idx_t         pe;
-    um_gmd_src_e        tag;
-    logic               wide;
-    um_quarter_t        quarter;
-    gmd_bank = '0;
-    gmd_scalar = '0;
-    desc = '0;
-    blane = '0;
-    term = '0;
-    pe = '0;
-    tag = GMD_SRC_NONE;
-    wide = step_i.layout.wide;
-    quarter = step_i.layout.quarter;
+    um_group_desc_t desc;
+    logic           active;
+    extra_d = '0;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      desc = group_desc(step_i.group[g], step_i.layout.order);
-      if (step_i.kind == STEP_COMPUTE && 3'(g) < step_i.count) begin
-        if (desc_group(step_i.group[g].kind)) begin
-          for (int unsigned p = 0; p < NUM_VPE + NUM_BPE + 1; p++) begin
-            term  = '0;
-            tag   = GMD_SRC_NONE;
-            blane = desc.b[p%NUM_BPE];
-
-            // Value lanes, basis lanes, then the cleared element
-            if (p < NUM_VPE && desc.v[p%NUM_VPE].valid) begin
-              pe = PE_IDX_W'(step_i.vbase[g] + PE_COUNT_W'(p));
-              tag = desc.v[p%NUM_VPE].tag;
-              term[0] = gmd_term(desc.v[p%NUM_VPE].xd, from_pe(WS_X, 1'b0, pe), wide, quarter);
-              term[1] = gmd_term(desc.v[p%NUM_VPE].yd, from_pe(WS_Y, 1'b0, pe), wide, quarter);
-              term[2] = gmd_term(desc.v[p%NUM_VPE].zd, from_pe(WS_Z, 1'b0, pe), wide, quarter);
-              term[3] = gmd_term(desc.v[p%NUM_VPE].xs, from_pe(WS_X, 1'b0, pe), wide, quarter);
-            end else if (p >= NUM_VPE && p < NUM_VPE + NUM_BPE && blane.valid) begin
-              pe = PE_IDX_W'(step_i.bbase[g] + PE_COUNT_W'(p - NUM_VPE));
-              term[0] = gmd_term(blane.x, from_pe(WS_X, 1'b1, pe), wide, quarter);
-              term[1] = gmd_term(blane.y, from_pe(WS_Y, 1'b1, pe), wide, quarter);
-            end else if (p == NUM_VPE + NUM_BPE) begin
-              if (desc.clear_re) begin
-                term[0] = gmd_term(desc.clear, SEL_ZERO, wide, quarter);
-                term[0].value.im = '0;
-                term[0].value.re = SEL_ZERO;
-              end
-              if (desc.clear_im) begin
-                term[1] = gmd_term(desc.clear, SEL_ZERO, wide, quarter);
-                term[1].value.re = '0;
-                term[1].value.im = SEL_ZERO;
-              end
-            end
-            for (int unsigned i = 0; i < 4; i++) begin
-              for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-                for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-                  if (term[i].hit && !term[i].scalar && term[i].mem == um_mem_e'(m)
-                      && term[i].bank == um_bank_t'(b)) begin
-                    gmd_bank[m][b] |= term[i].value;
-                  end
-                end
-              end
-              for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
-                if (term[i].hit && term[i].scalar && term[i].bank == um_bank_t'(c)) begin
-                  gmd_scalar[c].hi |= term[i].value.word[SCALAR_HI_W-1:0];
-                  gmd_scalar[c].sel |= term[i].value.re;
-                  if (i != 3) begin
-                    gmd_scalar[c].tag = um_gmd_src_e'(gmd_scalar[c].tag | tag);
-                  end
-                end
-              end
-            end
-          end
-        end else if (step_i.gmd && g_write(step_i.group[g], step_i.layout.order)) begin
-          for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
-            if (step_i.group[g].k + 3'd1 == 3'(c)) begin
-              gmd_scalar[c].hi |= SCALAR_HI_W'(1);
-              gmd_scalar[c].sel |= from_pe(WS_X, 1'b0, step_i.vbase[g][PE_IDX_W-1:0]);
-              gmd_scalar[c].tag = um_gmd_src_e'(gmd_scalar[c].tag | GMD_SRC_G);
-            end
-          end
-        end
+      active = step_i.valid && (step_i.kind == STEP_COMPUTE) && (3'(g) < step_i.count);
+      desc   = '0;
+      if (active) begin
+        desc = step_desc(step_i.group[g], step_i.map, step_i.layout.order, step_i.gmd);
+        extra_d[g] = desc_extra(desc, step_i.vbase[g][PE_IDX_W-1:0], step_i.layout.wide);
+      end
+      for (int unsigned l = 0; l < NUM_VPE; l++) begin
+        vdest_d[g][l] = desc_vdest(desc.v[l], step_i.layout.wide);
+        bdest_d[g][l] = desc_bdest(desc.b[l], step_i.layout.wide);
+        vlive_d[g][l] = desc.v[l].valid;
+        blive_d[g][l] = desc.b[l].valid;
       end
     end
   end
 
-  always_comb begin
-    logic  [2:0] row;
-    logic  [2:0] col;
-    logic  [2:0] diag;
-    term_t       value_term;
-    term_t       left_term;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= 1'b0;
+      place_valid_q <= 1'b0;
+    end else begin
+      head_valid_q  <= step_i.valid;
+      place_valid_q <= head_valid_q;
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    head_q.ctx <= step_i.ctx;
+    head_q.kind <= step_i.kind;
+    head_q.index <= step_i.index;
+    head_q.decide <= step_i.decide;
+    head_q.layout <= step_i.layout;
+    vdest_q <= vdest_d;
+    bdest_q <= bdest_d;
+    vlive_q <= vlive_d;
+    blive_q <= blive_d;
+    vbase_q <= step_i.vbase;
+    bbase_q <= step_i.bbase;
+    extra_q <= extra_d;
+  end
+
+  // Place the destinations of each group from its PE bases
+  always_comb begin
+    um_vpe_dest_t [  NUM_VPE-1:0] vshift;
+    um_bpe_dest_t [  NUM_BPE-1:0] bshift;
+    logic         [2*NUM_VPE-1:0] vhit;
+    logic         [2*NUM_BPE-1:0] bhit;
+    logic         [  NUM_VPE-1:0] vtaken;
+    logic         [  NUM_BPE-1:0] btaken;
+    vpe_d = '0;
+    bpe_d = '0;
+    vtaken = '0;
+    btaken = '0;
+    place_conflict_d = 1'b0;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      vshift = vdest_q[g];
+      bshift = bdest_q[g];
+      vhit   = {{NUM_VPE{1'b0}}, vlive_q[g]};
+      bhit   = {{NUM_BPE{1'b0}}, blive_q[g]};
+
+      // Shift by one bit of the base per level
+      for (int unsigned i = 0; i < PE_COUNT_W; i++) begin
+        if (vbase_q[g][i]) begin
+          vshift = vshift << ($bits(um_vpe_dest_t) << i);
+          vhit   = vhit << (1 << i);
+        end
+        if (bbase_q[g][i]) begin
+          bshift = bshift << ($bits(um_bpe_dest_t) << i);
+          bhit   = bhit << (1 << i);
+        end
+      end
+      vpe_d |= vshift;
+      bpe_d |= bshift;
+      place_conflict_d |= ((vhit[NUM_VPE-1:0] & vtaken) != '0) || (vhit[2*NUM_VPE-1:NUM_VPE] != '0)
+                       || ((bhit[NUM_BPE-1:0] & btaken) != '0) || (bhit[2*NUM_BPE-1:NUM_BPE] != '0);
+      vtaken |= vhit[NUM_VPE-1:0];
+      btaken |= bhit[NUM_BPE-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    place_q <= head_q;
+    place_extra_q <= extra_q;
+    vpe_q <= vpe_d;
+    bpe_q <= bpe_d;
+    place_conflict_q <= place_conflict_d;
+  end
+
+  // List every result part with its select
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_VPE; p++) begin
+      part[4*p] = '{
+          dest: vpe_q[p].xd,
+          sel: from_pe(WS_X, 1'b0, PE_IDX_W'(p)),
+          tag: vpe_q[p].tag
+      };
+      part[4*p+1] = '{
+          dest: vpe_q[p].xs,
+          sel: from_pe(WS_X, 1'b0, PE_IDX_W'(p)),
+          tag: vpe_q[p].tag
+      };
+      part[4*p+2] = '{
+          dest: vpe_q[p].yd,
+          sel: from_pe(WS_Y, 1'b0, PE_IDX_W'(p)),
+          tag: vpe_q[p].tag
+      };
+      part[4*p+3] = '{
+          dest: vpe_q[p].zd,
+          sel: from_pe(WS_Z, 1'b0, PE_IDX_W'(p)),
+          tag: vpe_q[p].tag
+      };
+    end
+    for (int unsigned p = 0; p < NUM_BPE; p++) begin
+      part[4*NUM_VPE+2*p] = '{
+          dest: bpe_q[p].x,
+          sel: from_pe(WS_X, 1'b1, PE_IDX_W'(p)),
+          tag: GMD_SRC_NONE
+      };
+      part[4*NUM_VPE+2*p+1] = '{
+          dest: bpe_q[p].y,
+          sel: from_pe(WS_Y, 1'b1, PE_IDX_W'(p)),
+          tag: GMD_SRC_NONE
+      };
+    end
+
+    // Cleared parts of each group
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      part[4*NUM_VPE+2*NUM_BPE+2*g]   = '0;
+      part[4*NUM_VPE+2*NUM_BPE+2*g+1] = '0;
+      if (place_extra_q[g].clear_re) begin
+        part[4*NUM_VPE+2*NUM_BPE+2*g].dest = place_extra_q[g].clear;
+        part[4*NUM_VPE+2*NUM_BPE+2*g].dest.im = 1'b0;
+        part[4*NUM_VPE+2*NUM_BPE+2*g].sel = SEL_ZERO;
+      end
+      if (place_extra_q[g].clear_im) begin
+        part[4*NUM_VPE+2*NUM_BPE+2*g+1].dest = place_extra_q[g].clear;
+        part[4*NUM_VPE+2*NUM_BPE+2*g+1].dest.im = 1'b1;
+        part[4*NUM_VPE+2*NUM_BPE+2*g+1].sel = SEL_ZERO;
+      end
+    end
+  end
+
+  // Bank, scalar and direction writes
+  // Every bank part and scalar bank has one AND-OR writer over the parts,
+  // because the packer never lets two groups use one bank. A part written
+  // twice, or a bank written at two words, is flagged.
+  always_comb begin
+    logic [    NUM_MEMS-1:0][LANE_HI_W-1:0][NUM_BANKS-1:0] hi_one;
+    logic [    NUM_MEMS-1:0][LANE_HI_W-1:0][NUM_BANKS-1:0] hi_zero;
+    logic [    NUM_MEMS-1:0][NUM_BANKS-1:0]                re_taken;
+    logic [    NUM_MEMS-1:0][NUM_BANKS-1:0]                im_taken;
+    logic [SCALAR_BANKS-1:0]                               scalar_taken;
+    logic [   DIR_BANKS-1:0]                               dir_taken;
+    logic [   NUM_BANKS-1:0]                               bank_hot;
+    logic [SCALAR_BANKS-1:0]                               scalar_hot;
+    logic [   DIR_BANKS-1:0]                               dir_hot;
+    logic [   LANE_HI_W-1:0]                               pair;
+    logic [             2:0]                               row;
+    logic [             2:0]                               col;
+    logic [             2:0]                               diag;
+
+    hi_one = '0;
+    hi_zero = '0;
+    re_taken = '0;
+    im_taken = '0;
+    scalar_taken = '0;
+    dir_taken = '0;
+    bank_hot = '0;
+    scalar_hot = '0;
+    dir_hot = '0;
+    pair = '0;
+    write_conflict = 1'b0;
     row = '0;
     col = '0;
     diag = '0;
-    value_term = '0;
-    left_term = '0;
-    write_o = '0;
-    write_o.valid = step_i.valid && (step_i.kind != STEP_STORE);
-    write_o.ctx = step_i.ctx;
-    write_o.kind = step_i.kind;
-    write_o.decide = step_i.valid && step_i.decide;
+    write_d = '0;
+    write_d.valid = place_valid_q && (place_q.kind != STEP_STORE);
+    write_d.ctx = place_q.ctx;
+    write_d.kind = place_q.kind;
+    write_d.decide = place_valid_q && place_q.decide;
 
     // Load values and identity bases
-    if (step_i.kind == STEP_LOAD) begin
+    if (place_q.kind == STEP_LOAD) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (step_i.layout.wide) begin
-          row  = {step_i.index, b[3]};
+        if (place_q.layout.wide) begin
+          row  = {place_q.index, b[3]};
           diag = 3'(b);
           col  = diag - row;
         end else begin
@@ -258,71 +279,104 @@ module um_seq_write
           col = {1'b0, b[1:0]};
         end
         for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-          write_o.bank[m][b].word = step_i.layout.quarter | WORD_W'(step_i.index);
-          write_o.bank[m][b].im   = SEL_ZERO;
+          write_d.bank[m][b].word = place_q.layout.quarter | WORD_W'(place_q.index);
+          write_d.bank[m][b].im   = SEL_ZERO;
           if (m == 32'(MEM_V)) begin
-            write_o.bank[m][b].re = SEL_LOAD;
-            write_o.bank[m][b].im = SEL_LOAD;
-          end else if (row == col && 4'(row) < step_i.layout.order) begin
-            write_o.bank[m][b].re = SEL_ONE;
+            write_d.bank[m][b].re = SEL_LOAD;
+            write_d.bank[m][b].im = SEL_LOAD;
+          end else if (row == col && 4'(row) < place_q.layout.order) begin
+            write_d.bank[m][b].re = SEL_ONE;
           end else begin
-            write_o.bank[m][b].re = SEL_ZERO;
+            write_d.bank[m][b].re = SEL_ZERO;
           end
         end
       end
     end
 
-    // Compute writes
-    // Every bank and scalar field has one AND-OR writer over the writes of
-    // the groups, because the packer never lets two groups use one bank.
-    if (step_i.kind == STEP_COMPUTE) begin
-      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-        if (3'(g) < step_i.count) begin
-          for (int unsigned i = 0; i < ORDER_MAX; i++) begin
-            for (int unsigned half = 0; half < 2; half++) begin
-              value_term = row_term(
-                step_i.group[g],
-                step_i.vbase[g][PE_IDX_W-1:0],
-                3'(i),
-                half[0],
-                step_i.map,
-                step_i.layout
-              );
-              left_term = basis_term(
-                step_i.group[g].kind,
-                step_i.group[g].s,
-                step_i.group[g].t,
-                step_i.bbase[g][PE_IDX_W-1:0],
-                3'(i),
-                half[0],
-                step_i.layout
-              );
-              for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-                if (value_term.hit && !value_term.scalar && value_term.bank == um_bank_t'(b)) begin
-                  write_o.bank[value_term.mem][b] |= value_term.value;
-                end
-                if (left_term.hit && !left_term.scalar && left_term.bank == um_bank_t'(b)) begin
-                  write_o.bank[left_term.mem][b] |= left_term.value;
-                end
+    // Compute writes, each part decoded to its bank
+    if (place_q.kind == STEP_COMPUTE) begin
+      for (int unsigned o = 0; o < PARTS; o++) begin
+        bank_hot = NUM_BANKS'(1) << part[o].dest.bank;
+        for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+          if (dest_in_mem(part[o].dest.kind, m)) begin
+            for (int unsigned h = 0; h < LANE_HI_W; h++) begin
+              hi_one[m][h] |= part[o].dest.hi[h] ? bank_hot : '0;
+              hi_zero[m][h] |= part[o].dest.hi[h] ? '0 : bank_hot;
+            end
+            if (part[o].dest.im) begin
+              write_conflict |= (im_taken[m] & bank_hot) != '0;
+              im_taken[m] |= bank_hot;
+            end else begin
+              write_conflict |= (re_taken[m] & bank_hot) != '0;
+              re_taken[m] |= bank_hot;
+            end
+            for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+              if (bank_hot[b] && part[o].dest.im) begin
+                write_d.bank[m][b].im |= part[o].sel;
               end
-              for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
-                if (value_term.hit && value_term.scalar && value_term.bank == um_bank_t'(c)) begin
-                  write_o.scalar[c].sel |= value_term.value.im;
-                end
+              if (bank_hot[b] && !part[o].dest.im) begin
+                write_d.bank[m][b].re |= part[o].sel;
               end
             end
           end
         end
-      end
-      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
-        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-          write_o.bank[m][b] |= gmd_bank[m][b];
+
+        // Scalar writes, entry bits above the bank in hi
+        if (part[o].dest.kind == OPD_S) begin
+          scalar_hot = SCALAR_BANKS'(1) << part[o].dest.bank[SCALAR_BANK_W-1:0];
+          write_conflict |= (scalar_taken & scalar_hot) != '0;
+          scalar_taken |= scalar_hot;
+          for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
+            if (scalar_hot[c]) begin
+              write_d.scalar[c].hi |= part[o].dest.hi;
+              write_d.scalar[c].sel |= part[o].sel;
+              write_d.scalar[c].tag = um_gmd_src_e'(write_d.scalar[c].tag | part[o].tag);
+            end
+          end
         end
       end
-      for (int unsigned c = 0; c < SCALAR_BANKS; c++) begin
-        write_o.scalar[c] |= gmd_scalar[c];
+
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        for (int unsigned h = 0; h < LANE_HI_W; h++) begin
+          write_conflict |= (hi_one[m][h] & hi_zero[m][h]) != '0;
+        end
+        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+          for (int unsigned h = 0; h < LANE_HI_W; h++) begin
+            pair[h] = hi_one[m][h][b];
+          end
+          write_d.bank[m][b].word = place_q.layout.wide
+              ? {place_q.layout.quarter[QUARTER_W-1:LANE_HI_W], pair} : place_q.layout.quarter;
+        end
+      end
+
+      // Direction words from the first value PE of a group
+      for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+        dir_hot = place_extra_q[g].dir_wr ? DIR_BANKS'(1) << place_extra_q[g].dir_wr_entry[DIR_BANK_W-1:0] : '0;
+        write_conflict |= (dir_taken & dir_hot) != '0;
+        dir_taken |= dir_hot;
+        for (int unsigned k = 0; k < DIR_BANKS; k++) begin
+          if (dir_hot[k]) begin
+            write_d.dir[k].en = 1'b1;
+            write_d.dir[k].hi |= place_extra_q[g].dir_wr_entry[DIR_IDX_W-1:DIR_BANK_W];
+            write_d.dir[k].pe |= place_extra_q[g].dir_pe;
+          end
+        end
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+    end else begin
+      write_q <= write_d;
+    end
+  end
+
+  assign write_o = write_q;
+
+  // Every PE result and every write port serves one destination
+  `UM_ASSERT(write_one_pe, place_valid_q |-> !place_conflict_q)
+  `UM_ASSERT(write_one_word, place_valid_q |-> !write_conflict)
 
 endmodule

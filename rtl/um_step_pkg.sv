@@ -296,7 +296,12 @@ package um_step_pkg;
     SEG_CHAIN    = 5'd19,
     SEG_REPLAY   = 5'd20,
     SEG_WINDOW   = 5'd21,
-    SEG_DEFL     = 5'd22
+    SEG_DEFL     = 5'd22,
+    SEG_TTREE    = 5'd23,
+    SEG_TCOL     = 5'd24,
+    SEG_CTREE    = 5'd25,
+    SEG_MU       = 5'd26,
+    SEG_UNSHIFT  = 5'd27
   } um_seg_e;
 
   // Generator state of a context
@@ -622,7 +627,8 @@ package um_step_pkg;
     logic [SCALAR_IDX_W-1:0] entry;
   } um_opd_t;
 
-  // xs is a second, scalar destination of x_o and carries no tag
+  // xs is a second, scalar destination of x_o. The tag goes with every
+  // scalar write of the lane.
   typedef struct packed {
     logic                 valid;
     um_pe_op_e            op;
@@ -774,6 +780,184 @@ package um_step_pkg;
     end
     usage.valid = valid;
     return usage;
+  endfunction
+
+  // Expanded steps
+  // Lanes and destinations are the registered forms between the expansion
+  // stages after select. An operand or destination keeps the row pair of its
+  // element, or the upper bits of its scalar entry, in hi.
+  localparam int unsigned LANE_HI_W = 2;
+
+  typedef struct packed {
+    um_src_t              src;
+    logic [LANE_HI_W-1:0] hi;
+  } um_lane_src_t;
+
+  typedef struct packed {
+    um_vop_t              ctrl;
+    um_lane_src_t         x;
+    um_lane_src_t         y;
+    um_lane_src_t         z;
+    logic [DIR_IDX_W-1:0] dir_entry;
+  } um_vpe_lane_t;
+
+  typedef struct packed {
+    um_bop_t              ctrl;
+    um_lane_src_t         x;
+    um_lane_src_t         y;
+    logic [DIR_IDX_W-1:0] dir_entry;
+  } um_bpe_lane_t;
+
+  typedef struct packed {
+    um_opd_e              kind;
+    um_bank_t             bank;
+    logic [LANE_HI_W-1:0] hi;
+    logic                 im;
+  } um_dest_t;
+
+  typedef struct packed {
+    um_dest_t    xd;
+    um_dest_t    xs;
+    um_dest_t    yd;
+    um_dest_t    zd;
+    um_gmd_src_e tag;
+  } um_vpe_dest_t;
+
+  typedef struct packed {
+    um_dest_t x;
+    um_dest_t y;
+  } um_bpe_dest_t;
+
+  // Clears and direction write of one group
+  typedef struct packed {
+    um_dest_t             clear;
+    logic                 clear_re;
+    logic                 clear_im;
+    logic                 dir_wr;
+    logic [DIR_IDX_W-1:0] dir_wr_entry;
+    um_pe_idx_t           dir_pe;
+  } um_group_extra_t;
+
+  // Source of an operand
+  function automatic um_lane_src_t opd_lane_src(um_opd_t opd, logic wide);
+    um_lane_src_t lane_src;
+    lane_src = '0;
+    case (opd.kind)
+      OPD_V, OPD_L, OPD_P: begin
+        lane_src.src.kind = (opd.kind == OPD_V) ? SRC_V : (opd.kind == OPD_L) ? SRC_L : SRC_P;
+        lane_src.src.bank = elem_bank(opd.row, opd.col, wide);
+        lane_src.src.im = opd.im;
+        lane_src.hi = opd.row[2:1];
+      end
+      OPD_S: begin
+        lane_src.src.kind = SRC_SCALAR;
+        lane_src.src.bank = BANK_W'(opd.entry[SCALAR_BANK_W-1:0]);
+        lane_src.hi = opd.entry[SCALAR_IDX_W-1:SCALAR_BANK_W];
+      end
+      default: ;
+    endcase
+    return lane_src;
+  endfunction
+
+  // Destination of a result part
+  function automatic um_dest_t opd_dest(um_opd_t opd, logic wide);
+    um_dest_t dest;
+    dest = '0;
+    dest.kind = opd.kind;
+    case (opd.kind)
+      OPD_V, OPD_L, OPD_P: begin
+        dest.bank = elem_bank(opd.row, opd.col, wide);
+        dest.hi   = opd.row[2:1];
+        dest.im   = opd.im;
+      end
+      OPD_S: begin
+        dest.bank = BANK_W'(opd.entry[SCALAR_BANK_W-1:0]);
+        dest.hi   = opd.entry[SCALAR_IDX_W-1:SCALAR_BANK_W];
+      end
+      default: dest.kind = OPD_ZERO;
+    endcase
+    return dest;
+  endfunction
+
+  // Value PE controls and operands of a described lane
+  // A rotation that follows in lockstep takes its directions from the
+  // group's first value PE at vbase.
+  function automatic um_vpe_lane_t desc_vlane(um_lane_t lane, um_pe_idx_t vbase, logic wide);
+    um_vpe_lane_t field;
+    field = '0;
+    if (lane.valid) begin
+      field.ctrl.valid = 1'b1;
+      field.ctrl.op = lane.op;
+      field.ctrl.dsrc = lane.dsrc;
+      field.ctrl.mirror = lane.mirror;
+      field.ctrl.half = lane.half;
+      if (lane.dsrc == DSRC_STORE) begin
+        field.dir_entry = lane.dir_entry;
+      end else if (lane.op inside {PE_CROT, PE_CROTZ}) begin
+        field.ctrl.dir_pe = vbase;
+      end
+      field.x = opd_lane_src(lane.x, wide);
+      field.y = opd_lane_src(lane.y, wide);
+      field.z = opd_lane_src(lane.z, wide);
+    end
+    return field;
+  endfunction
+
+  function automatic um_bpe_lane_t desc_blane(um_blane_t lane, um_pe_idx_t vbase, logic wide);
+    um_bpe_lane_t field;
+    field = '0;
+    if (lane.valid) begin
+      field.ctrl.valid  = 1'b1;
+      field.ctrl.dsrc   = lane.dsrc;
+      field.ctrl.mirror = lane.mirror;
+      field.ctrl.zpass  = lane.zpass;
+      if (lane.dsrc == DSRC_STORE) begin
+        field.dir_entry = lane.dir_entry;
+      end else begin
+        field.ctrl.dir_pe = vbase;
+      end
+      field.x = opd_lane_src(lane.x, wide);
+      field.y = opd_lane_src(lane.y, wide);
+    end
+    return field;
+  endfunction
+
+  // Destinations of a described lane
+  function automatic um_vpe_dest_t desc_vdest(um_lane_t lane, logic wide);
+    um_vpe_dest_t dest;
+    dest = '0;
+    if (lane.valid) begin
+      dest.xd  = opd_dest(lane.xd, wide);
+      dest.xs  = opd_dest(lane.xs, wide);
+      dest.yd  = opd_dest(lane.yd, wide);
+      dest.zd  = opd_dest(lane.zd, wide);
+      dest.tag = lane.tag;
+    end
+    return dest;
+  endfunction
+
+  // Basis lanes rotate their own operands in place
+  function automatic um_bpe_dest_t desc_bdest(um_blane_t lane, logic wide);
+    um_bpe_dest_t dest;
+    dest = '0;
+    if (lane.valid) begin
+      dest.x = opd_dest(lane.x, wide);
+      dest.y = opd_dest(lane.y, wide);
+    end
+    return dest;
+  endfunction
+
+  function automatic um_group_extra_t desc_extra(um_group_desc_t desc, um_pe_idx_t vbase,
+                                                 logic wide);
+    um_group_extra_t extra;
+    extra = '0;
+    extra.clear = opd_dest(desc.clear, wide);
+    extra.clear_re = desc.clear_re;
+    extra.clear_im = desc.clear_im;
+    extra.dir_wr = desc.dir_wr;
+    extra.dir_wr_entry = desc.dir_wr_entry;
+    extra.dir_pe = vbase;
+    return extra;
   endfunction
 
 endpackage

@@ -51,6 +51,7 @@ module um_seq_tb;
   um_vpe_in_t  [NUM_VPE-1:0]   vpe_in;
   um_vpe_out_t [NUM_VPE-1:0]   vpe_out;
   um_dir_t     [NUM_VPE-1:0]   vpe_dir;
+  logic        [NUM_VPE-1:0]   vpe_zero;
   um_bpe_in_t  [NUM_BPE-1:0]   bpe_in;
   um_bpe_out_t [NUM_BPE-1:0]   bpe_out;
   logic                        resv_valid;
@@ -88,6 +89,8 @@ module um_seq_tb;
     .dec_rsp_i        (dec_rsp),
     .gmd_rsp_valid_i  (gmd_rsp_valid),
     .gmd_rsp_i        (gmd_rsp),
+    .evd_rsp_valid_i  (1'b0),
+    .evd_rsp_i        ('0),
     .reread_valid_o       (reread_valid),
     .reread_ready_i       (reread_ready),
     .reread_ctx_o         (reread_ctx),
@@ -173,12 +176,26 @@ module um_seq_tb;
     .errors_o (direct_errors)
   );
 
+  // Directed checks of the step expansion against the group descriptions
+  logic expand_start = 1'b0;
+  logic expand_done;
+  int   expand_errors;
+
+  um_seq_expand_direct u_expand (
+    .clk_i    (clk),
+    .rst_ni   (rst_n),
+    .start_i  (expand_start),
+    .done_o   (expand_done),
+    .errors_o (expand_errors)
+  );
+
   um_pev u_pev (
     .clk_i  (clk),
     .rst_ni (rst_n),
     .in_i   (vpe_in),
     .out_o  (vpe_out),
-    .dir_o  (vpe_dir)
+    .dir_o  (vpe_dir),
+    .zero_o (vpe_zero)
   );
 
   um_peb u_peb (
@@ -186,6 +203,7 @@ module um_seq_tb;
     .rst_ni (rst_n),
     .in_i   (bpe_in),
     .vdir_i (vpe_dir),
+    .vzero_i(vpe_zero),
     .out_o  (bpe_out)
   );
 
@@ -1695,6 +1713,11 @@ module um_seq_tb;
     direct_start = 1'b1;
     wait (direct_done);
     errors += direct_errors;
+
+    // Expansion of every group kind
+    expand_start = 1'b1;
+    wait (expand_done);
+    errors += expand_errors;
 
     // Results
     if (jobs_freed + jobs_reset != jobs_started) begin

@@ -4,6 +4,7 @@ module um_seq_pack_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_seq_evd_pkg::*;
   import um_seq_gen_pkg::*;
 
   localparam int JOBS_PER_ORDER = 40;
@@ -280,6 +281,107 @@ module um_seq_pack_tb;
     for (int e = 0; e < 64; e++) claimed.touch[e] |= usage.touch[e];
   endfunction
 
+  // EVD packs, checked against the generator and the use of each group
+  // The sequence itself comes from the package, so these steps check the fit
+  // with direction banks and entries, not the EVD sequence.
+  localparam int EVD_WINDOWS = 3;
+
+  bit      evd_phase = 0;
+  bit      evd_waiting = 0;
+  bit      evd_busy = 0;
+  um_gen_t evd_gen;
+  int      evd_order;
+  int      evd_windows;
+  int      evd_steps = 0;
+  int      evd_dir_steps = 0;
+  int      evd_dir_stops = 0;
+
+  function automatic bit use_fits(um_group_use_t usage, um_group_use_t claimed, int vused,
+                                  int bused, bit with_dir);
+    if (!usage.valid) return 0;
+    if (vused + int'(usage.vpes) > NUM_VPE || bused + int'(usage.bpes) > NUM_BPE) return 0;
+    if ((usage.vbanks & claimed.vbanks) != '0 || (usage.lbanks & claimed.lbanks) != '0
+        || (usage.pbanks & claimed.pbanks) != '0 || (usage.sbanks & claimed.sbanks) != '0
+        || (usage.touch & claimed.touch) != '0 || (usage.stouch & claimed.stouch) != '0) return 0;
+    if (with_dir && ((usage.dbanks & claimed.dbanks) != '0
+                     || (usage.dtouch & claimed.dtouch) != '0)) return 0;
+    return 1;
+  endfunction
+
+  task automatic check_evd_step();
+    um_gen_t       state;
+    um_gen_step_t  next;
+    um_group_use_t usage;
+    um_group_use_t claimed;
+    int            vused;
+    int            bused;
+    int            count;
+    logic          wide;
+    wide = (evd_order > 4);
+    state = evd_gen;
+    claimed = '0;
+    vused = 0;
+    bused = 0;
+    count = int'(out_packed.count);
+    evd_steps++;
+    for (int g = 0; g < count; g++) begin
+      next = gen_step(state, 4'(evd_order));
+      if (!next.valid || next.group != out_packed.group[g]) begin
+        fail($sformatf("EVD N=%0d: group %0d of the step is not the next of the sequence",
+                       evd_order, g));
+        evd_busy = 0;
+        return;
+      end
+      usage = group_use(1'b1, next.group, map_identity(), 4'(evd_order), wide, 1'b0);
+      if (!use_fits(usage, claimed, vused, bused, 1'b1)) begin
+        fail($sformatf("EVD N=%0d: group kind %0d shares a bank, entry, element or PE in its step",
+                       evd_order, next.group.kind));
+      end
+      if (int'(out_packed.vbase[g]) != vused || int'(out_packed.bbase[g]) != bused) begin
+        fail($sformatf("EVD N=%0d: group %0d PE bases %0d %0d, expected %0d %0d", evd_order, g,
+                       out_packed.vbase[g], out_packed.bbase[g], vused, bused));
+      end
+      vused += int'(usage.vpes);
+      bused += int'(usage.bpes);
+      claimed = use_merge(claimed, usage);
+      state = next.next;
+    end
+    if (out_packed.touch != claimed.touch || out_packed.stouch != claimed.stouch
+        || out_packed.dtouch != claimed.dtouch) begin
+      fail($sformatf("EVD N=%0d: touched elements or entries differ from the groups", evd_order));
+    end
+    if (out_gen != state) fail($sformatf("EVD N=%0d: state after the step differs", evd_order));
+    if (claimed.dtouch != '0) evd_dir_steps++;
+
+    // The step stops only at a group that does not fit
+    next = gen_step(state, 4'(evd_order));
+    if (count < MAX_GROUPS && next.valid) begin
+      usage = group_use(1'b1, next.group, map_identity(), 4'(evd_order), wide, 1'b0);
+      if (use_fits(usage, claimed, vused, bused, 1'b1)) begin
+        fail($sformatf("EVD N=%0d: step stopped before a group that fits", evd_order));
+      end else if (use_fits(usage, claimed, vused, bused, 1'b0)) begin
+        evd_dir_stops++;
+      end
+    end
+
+    // Window decisions with a full window, then the end of the job
+    if (out_gen.seg == SEG_WINDOW) begin
+      if (!out_packed.decide) fail($sformatf("EVD N=%0d: window not flagged", evd_order));
+      evd_windows++;
+      if (evd_windows == EVD_WINDOWS) begin
+        evd_busy = 0;
+      end else begin
+        evd_gen = evd_gen_answer(out_gen, DEC_PAYLOAD_W'({1'($urandom_range(1)), 7'd0,
+                                                          3'(evd_order - 1), 3'd0}),
+                                 4'(evd_order));
+      end
+    end else if (out_gen.seg == SEG_DONE || !out_packed.valid) begin
+      evd_busy = 0;
+    end else begin
+      evd_gen = out_gen;
+    end
+  endtask
+
   // Start a job on a lane with a random column map
   task automatic start_job(int lane, int order, int mode);
     int shuffled [$];
@@ -455,6 +557,35 @@ module um_seq_pack_tb;
     @(negedge clk);
     in_valid = 1'b0;
     repeat (10) @(posedge clk);
+
+    // EVD jobs of every order, one pack at a time
+    $display("um_seq_pack_tb: EVD jobs of orders %0d to %0d, %0d windows each", ORDER_MIN,
+             ORDER_MAX, EVD_WINDOWS);
+    evd_phase = 1;
+    for (int n = ORDER_MIN; n <= ORDER_MAX; n++) begin
+      for (int shift = 0; shift < 2; shift++) begin
+        evd_order = n;
+        evd_windows = 0;
+        evd_gen = gen_start(MODE_EVD, 1'b0, shift[0]);
+        evd_busy = 1;
+        while (evd_busy) begin
+          @(negedge clk);
+          in_valid = 1'b1;
+          in_ctx = '0;
+          in_gen = evd_gen;
+          in_map = map_identity();
+          in_order = 4'(n);
+          in_wide = (n > 4);
+          evd_waiting = 1;
+          @(negedge clk);
+          in_valid = 1'b0;
+          wait (!evd_waiting);
+        end
+      end
+    end
+    $display("um_seq_pack_tb: %0d EVD steps, %0d using the direction store, %0d stopped by a direction bank or entry alone",
+             evd_steps, evd_dir_steps, evd_dir_stops);
+    if (evd_dir_steps == 0) fail("no EVD step used the direction store");
     $display("um_seq_pack_tb: %0d jobs, %0d steps and %0d groups checked, %0d steps of four groups, %0d pivot choices",
              jobs_done, steps_checked, groups_checked, full_steps, choices_made);
     if (jobs_done != (ORDER_MAX - ORDER_MIN + 1) * JOBS_PER_ORDER) fail("jobs left unfinished");
@@ -472,7 +603,11 @@ module um_seq_pack_tb;
         $error("um_seq_pack_tb: watchdog after %0d cycles", cycle);
         $finish;
       end
-      if (out_valid) begin
+      if (out_valid && evd_phase) begin
+        if (!evd_waiting) fail("EVD step that was not asked for");
+        check_evd_step();
+        evd_waiting <= 0;
+      end else if (out_valid) begin
         int lane;
         lane = int'(out_ctx);
         if (lane >= LANES || !lanes[lane].waiting) begin
