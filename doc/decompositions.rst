@@ -2,11 +2,7 @@ Sorted QRD, EVD and GMD
 =======================
 
 This chapter specifies the decompositions that reuse the QRD machinery of
-the compute core. This release runs sorted QRD, and GMD of orders 2, 4
-and 8. EVD and GMD of the other orders are specified here, and their
-reference models exist, but such a job passes validation and then completes
-with ``ST_UNSUPPORTED`` without touching memory. GMD of orders 3, 5, 6 and 7
-waits for the ``SCALE`` operation of the processing elements.
+the compute core: sorted QRD, EVD and GMD, each of every order from 2 to 8.
 
 Sorted QRD
 ----------
@@ -510,15 +506,21 @@ The sequence of order N is, for k = 0 to N - 1:
 
 1. Left step k, which is column step k of QRD: ``C2R(r, k)`` for r = k to
    N - 1, then the R2Z tree over the rows k to N - 1.
-2. If k is at most N - 2, right step k: ``RC2R(k, c)`` for c = k + 1 to
-   N - 1 in that order, then the R2Z tree of QRD built over the column list
+2. If k is at most N - 2, right step k: ``RC2R(k, c)`` for the columns
+   c = k + 1 to N - 1, then the R2Z tree of QRD built over the column list
    (k + 1, ..., N - 1) with k + 1 in place of k. Each pair (s, t) of the
-   tree runs ``RR2Z(k, s, t)``, and column k + 1 survives.
+   tree runs ``RR2Z(k, s, t)``, and column k + 1 survives. The ``RC2R``
+   groups run in column order, except that column k + 1 goes last when the
+   list has an odd length of three or more. The tree carries that column
+   through its first level, so the pairs of the first level then find both
+   of their columns in the earliest steps.
 
-For N = 8 the first right step runs ``RC2R(0, 1)`` to ``RC2R(0, 7)``, then
-``RR2Z(0, 2, 3)``, ``RR2Z(0, 5, 4)``, ``RR2Z(0, 6, 7)``, then
-``RR2Z(0, 1, 2)``, ``RR2Z(0, 6, 5)``, then ``RR2Z(0, 1, 6)``. An order-8
-bidiagonalization has 113 groups in 85 steps and 46 T of dependency depth.
+For N = 8 the first right step runs ``RC2R(0, 2)`` to ``RC2R(0, 7)`` and
+then ``RC2R(0, 1)``, then ``RR2Z(0, 2, 3)``, ``RR2Z(0, 5, 4)``,
+``RR2Z(0, 6, 7)``, then ``RR2Z(0, 1, 2)``, ``RR2Z(0, 6, 5)``, then
+``RR2Z(0, 1, 6)``. The ``RC2R`` groups commute, so their order changes no
+result. An order-8 bidiagonalization has 113 groups in 85 steps and 46 T
+of dependency depth.
 
 The result is a real non-negative upper bidiagonal B in the value memory.
 Its imaginary parts and all elements off the two diagonals are exactly zero.
@@ -561,7 +563,12 @@ test (see Round plan).
      - T0, T1, T3 and T2 of odd nodes, as in the table below
 
 G_i is entry 8 + ((i + 1) mod 8). It holds b_ii and then u_i, and it is
-dead once ``GMW`` has read it. The five working entries of node k are:
+dead once ``GMW`` has read it. The five working entries of node k are
+given below. Entry e lies in scalar bank e mod 8, and the entries are
+placed so that the node groups of nodes 1 and 3, of nodes 5 and 7 and of
+nodes 4 and 6 use disjoint banks. Two nodes of such a pair therefore share
+a step in every node group except ``EQR`` and ``EQL``, which use all 16
+basis PEs of an order-8 context.
 
 .. list-table::
    :header-rows: 1
@@ -573,46 +580,46 @@ dead once ``GMW`` has read it. The five working entries of node k are:
      - T3
      - T4
    * - 1
-     - 19
+     - 16
      - 20
-     - 31
-     - 21
+     - 25
+     - 22
      - 9
    * - 2
-     - 19
+     - 16
      - 20
      - 2
-     - 21
+     - 22
      - 10
    * - 3
-     - 22
+     - 18
+     - 21
+     - 27
      - 23
-     - 25
-     - 24
      - 11
    * - 4
-     - 22
-     - 23
+     - 18
+     - 21
      - 4
-     - 24
+     - 23
      - 12
    * - 5
-     - 16
+     - 24
      - 17
-     - 30
-     - 18
+     - 29
+     - 19
      - 13
    * - 6
-     - 16
+     - 24
      - 17
      - 6
-     - 18
+     - 19
      - 14
    * - 7
-     - 27
-     - 28
      - 26
-     - 29
+     - 28
+     - 31
+     - 30
      - 15
 
 Nodes k and k + 1 that share entries never run in the same round. T2 of an
@@ -623,14 +630,20 @@ Y_k, which is free from the time node k + 1 has read it.
 Rank test
 ~~~~~~~~~
 
-After the last G write, ``um_gmd`` holds the N diagonal elements from
-their G writes. Let b_max and b_min be the largest and the smallest of them,
-compared as unsigned 26-bit integers of exponent and fraction. B is rank
-deficient when b_min is zero, or when (e_min + p, f_min) is less than
-(e_max, f_max) as a pair of integers, which is exactly b_min < 2^-p b_max.
-The exponent p is ``TOL.RANK_SHIFT``. A rank-deficient job restarts as
-sorted QRD (see Fallback below). Otherwise the context goes on with the
-geometric mean.
+``um_gmd`` keeps the N diagonal elements from their G writes and tests the
+rank once the last of them has arrived. Let b_max and b_min be the largest
+and the smallest of them, compared as unsigned 26-bit integers of exponent
+and fraction. B is rank deficient when b_min is zero, or when
+(e_min + p, f_min) is less than (e_max, f_max) as a pair of integers, which
+is exactly b_min < 2^-p b_max. The exponent p is ``TOL.RANK_SHIFT``.
+
+The outcome is given at the round decision of round 1, where a
+rank-deficient job restarts as sorted QRD (see Fallback below). The context
+does not wait for the test. The sequence stops once after the
+bidiagonalization, at the rank point, which ``um_gmd`` answers at once, and
+the geometric mean and the first half of round 1 run while the test is
+made. A job that falls back drops their results, which touch only the
+scalar file.
 
 Geometric mean and first sums
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -807,22 +820,29 @@ Decision points
      - Waits for
      - Outcome
    * - Rank
-     - The writes of G_0 to G_(N-1) by the bidiagonalization
-     - Fallback to sorted QRD, or the geometric mean
+     - Nothing
+     - The geometric mean
    * - Start (every round after the first)
      - Nothing, its V_k are older than the round before
      - The active set K
    * - Round
      - The writes of s1, s2 and t0 of every node in K by ``EQC`` and
        ``EQT``, and of V_j of every j in K' by ``EQU1`` (round 1: every
-       V_k by ``GMP``)
-     - End of the job, or the target of every node in K
+       V_k by ``GMP``, and the rank test)
+     - Fallback to sorted QRD (round 1 only), end of the job, or the target
+       of every node in K
+
+In round 1 the writes of ``GMP`` always arrive before t0, because
+``EQT(1)`` reads m after the last ``GMP`` level has read it and waits for
+that level to write back. ``um_gmd`` therefore needs no waiting bits for
+them.
 
 At the round decision ``um_gmd`` decides in this order:
 
-1. If every node 1 to N - 1 is within tolerance, the job ends.
-2. If 2N rounds have counted, the job ends with ``FLAG_ROUND_CAP``.
-3. Otherwise the target of each node k in K is s1 if t0 > s1, s2 if
+1. In round 1, if B is rank deficient, the job falls back.
+2. If every node 1 to N - 1 is within tolerance, the job ends.
+3. If 2N rounds have counted, the job ends with ``FLAG_ROUND_CAP``.
+4. Otherwise the target of each node k in K is s1 if t0 > s1, s2 if
    t0 < s2, and t0 otherwise. The comparisons are on signed values (s2 can
    be zero or, by rounding, slightly negative), and positive words compare
    as unsigned integers of exponent and fraction. ``EQD(k)`` then reads the
@@ -877,8 +897,7 @@ The GMD accuracy study (``make gmd-study``, described in
 model. On the 300 Gaussian 8 x 8 matrices of the requirements every matrix
 meets the diagonal, reconstruction and unitarity bounds, with a diagonal
 error of 2^-13.44 at most. An order-8 job of R rounds has a dependency depth
-of 54 + 8R T, and the study measures about 175 compute steps for three
-rounds and 192 for four.
+of 54 + 8R T.
 
 Every pair operation changes the product a c by the rounding of its
 rotations, about 2^-19 t / s2 relative, and this drift ends up in the last

@@ -26,6 +26,7 @@ module um_gmd
   `include "um_assert.svh"
 
   localparam int unsigned KEY_W = FLT_W - 1;
+  localparam int unsigned RAISED_W = FLT_EXP_W + 1;
 
   typedef logic [NUM_CTX-1:0] ctx_vec_t;
   typedef logic [SCALAR_BANKS-1:0] bank_vec_t;
@@ -79,6 +80,11 @@ module um_gmd
     endcase
   endfunction
 
+  // A start drops the answer of the context's previous job
+  function automatic logic killed(logic valid, um_ctx_id_t ctx, logic start, um_ctx_id_t start_at);
+    return valid && start && start_at == ctx;
+  endfunction
+
   // Per-context state
   ctx_vec_t                    known_q;
   ctx_vec_t                    asked_q;
@@ -90,6 +96,9 @@ module um_gmd
   um_gmd_nodes_t               active_q    [NUM_CTX];
   um_gmd_nodes_t               last_q      [NUM_CTX];
   um_gmd_nodes_t               settled_q   [NUM_CTX];
+  ctx_vec_t                    test_due_q;
+  ctx_vec_t                    tested_q;
+  ctx_vec_t                    deficient_q;
   bank_vec_t                   g_wait_q    [NUM_CTX];
   um_gmd_slots_t               s1_wait_q   [NUM_CTX];
   um_gmd_slots_t               s2_wait_q   [NUM_CTX];
@@ -103,13 +112,15 @@ module um_gmd
   assign start_ctx   = start_i.ctx;
 
   // Track the writes
-  logic                               pick_valid_q;
-  um_ctx_id_t                         pick_ctx_q;
+  logic                               pick;
+  um_ctx_id_t                         pick_ctx;
   um_flt_t         [SCALAR_BANKS-1:0] node_word;
   um_flt_t         [   GMD_SLOTS-1:0] s1_word;
   um_flt_t         [   GMD_SLOTS-1:0] s2_word;
-  logic                               arrived_valid;
-  um_gmd_arrived_t                    arrived;
+  logic                               copied_valid;
+  um_gmd_copied_t                     copied;
+  logic                               settled_valid;
+  um_gmd_settled_t                    settled;
 
   um_gmd_track u_track (
       .clk_i          (clk_i),
@@ -117,35 +128,44 @@ module um_gmd
       .start_valid_i  (start_valid),
       .start_ctx_i    (start_ctx),
       .snoop_i        (snoop_i),
-      .rd_en_i        (pick_valid_q),
-      .rd_ctx_i       (pick_ctx_q),
+      .rd_en_i        (pick),
+      .rd_ctx_i       (pick_ctx),
       .node_word_o    (node_word),
       .s1_word_o      (s1_word),
       .s2_word_o      (s2_word),
-      .arrived_valid_o(arrived_valid),
-      .arrived_o      (arrived)
+      .copied_valid_o (copied_valid),
+      .copied_o       (copied),
+      .settled_valid_o(settled_valid),
+      .settled_o      (settled)
   );
 
-  // A start drops the answer of the context's previous job
-  function automatic logic killed(logic valid, um_ctx_id_t ctx, logic start, um_ctx_id_t start_at);
-    return valid && start && start_at == ctx;
-  endfunction
-
-  // Pick a waiting context whose writes have all arrived
-  ctx_vec_t   ready;
-  logic       pick;
-  um_ctx_id_t pick_ctx;
+  // Pick a rank test, else a waiting context whose writes have all arrived
+  // The rank test runs once G_0 to G_(N-1) have arrived, well before EQT
+  // overwrites their copies with t0, and round 1 is planned only after it.
+  ctx_vec_t ready;
+  ctx_vec_t test_ready;
+  logic     pick_test;
 
   always_comb begin
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      ready[x] = waiting_q[x] && g_wait_q[x] == '0 && s1_wait_q[x] == '0 &&
+      ready[x] = waiting_q[x] && (stage_q[x] != GMD_AT_FIRST || tested_q[x]) &&
+          (g_wait_q[x] == '0 || stage_q[x] == GMD_AT_RANK) && s1_wait_q[x] == '0 &&
           s2_wait_q[x] == '0 && t0_wait_q[x] == '0 && v_wait_q[x] == '0;
+      test_ready[x] = test_due_q[x] && g_wait_q[x] == '0;
     end
     pick = 1'b0;
+    pick_test = 1'b0;
     pick_ctx = '0;
     for (int x = NUM_CTX - 1; x >= 0; x--) begin
       if (ready[x]) begin
         pick = 1'b1;
+        pick_ctx = CTX_W'(x);
+      end
+    end
+    for (int x = NUM_CTX - 1; x >= 0; x--) begin
+      if (test_ready[x]) begin
+        pick = 1'b1;
+        pick_test = 1'b1;
         pick_ctx = CTX_W'(x);
       end
     end
@@ -154,6 +174,8 @@ module um_gmd
   // Read the context state
   typedef struct packed {
     um_ctx_id_t    ctx;
+    logic          test;
+    logic          deficient;
     um_gmd_stage_e stage;
     um_order_t     order;
     logic          odd;
@@ -167,40 +189,42 @@ module um_gmd
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
       view_valid_q <= 1'b0;
     end else begin
-      pick_valid_q <= pick && !killed(pick, pick_ctx, start_valid, start_ctx);
-      view_valid_q <= pick_valid_q && !killed(pick_valid_q, pick_ctx_q, start_valid, start_ctx);
+      view_valid_q <= pick && !killed(pick, pick_ctx, start_valid, start_ctx);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    pick_ctx_q    <= pick_ctx;
-    view_q.ctx    <= pick_ctx_q;
-    view_q.stage  <= stage_q[pick_ctx_q];
-    view_q.order  <= order_q[pick_ctx_q];
-    view_q.odd    <= odd_q[pick_ctx_q];
-    view_q.round  <= round_q[pick_ctx_q];
-    view_q.active <= active_q[pick_ctx_q];
-    view_q.settled <= settled_q[pick_ctx_q];
+    view_q.ctx       <= pick_ctx;
+    view_q.test      <= pick_test;
+    view_q.deficient <= deficient_q[pick_ctx];
+    view_q.stage     <= stage_q[pick_ctx];
+    view_q.order     <= order_q[pick_ctx];
+    view_q.odd       <= odd_q[pick_ctx];
+    view_q.round     <= round_q[pick_ctx];
+    view_q.active    <= active_q[pick_ctx];
+    view_q.settled   <= settled_q[pick_ctx];
   end
 
-  // Compare t0 with s1 and s2, and take the diagonal's first spans
+  // Compare t0 with s1 and s2, choose the targets, and take the diagonal's first spans
   typedef struct packed {
-    view_t                 view;
-    um_gmd_nodes_t         next_set;
-    logic                  finished;
-    logic                  capped;
-    logic [GMD_SLOTS-1:0]  above;
-    logic [GMD_SLOTS-1:0]  below;
-    span_t [GMD_SLOTS-1:0] pair;
+    view_t                    view;
+    um_gmd_nodes_t            next_set;
+    logic                     finished;
+    logic                     capped;
+    logic [DEC_PAYLOAD_W-1:0] payload;
+    span_t [GMD_SLOTS-1:0]    pair;
   } plan_t;
 
   plan_t                            plan;
   plan_t                            plan_q;
+  logic                             plan_valid_q;
   um_gmd_nodes_t                    nodes;
   um_flt_t                          t0_word;
+  logic                             above;
+  logic                             below;
+  logic                             member;
   span_t         [SCALAR_BANKS-1:0] leaf;
 
   always_comb begin
@@ -209,10 +233,22 @@ module um_gmd
     plan.next_set = parity_nodes(view_q.odd) & nodes & ~view_q.settled;
     plan.finished = (nodes & ~view_q.settled) == '0;
     plan.capped = 6'(view_q.round) == 6'({view_q.order, 1'b0});
+    plan.payload = '0;
+    plan.payload[GMD_SET_LSB+:ORDER_MAX] = view_q.active;
     for (int unsigned j = 0; j < GMD_SLOTS; j++) begin
       t0_word = view_q.odd ? node_word[2*j+1] : ((j < GMD_SLOTS - 1) ? node_word[(2*j+2)%8] : '0);
-      plan.above[j] = float_greater(t0_word, s1_word[j]);
-      plan.below[j] = float_greater(s2_word[j], t0_word);
+      member  = view_q.active[view_q.odd?2*j+1 : (2*j+2)%8];
+      above   = float_greater(t0_word, s1_word[j]);
+      below   = float_greater(s2_word[j], t0_word);
+      if (member) begin
+        if (above) begin
+          plan.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T0;
+        end else if (below) begin
+          plan.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T1;
+        end else begin
+          plan.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T4;
+        end
+      end
     end
 
     // Entry 8 + b holds G_i with i = b - 1 mod 8
@@ -226,8 +262,6 @@ module um_gmd
     end
   end
 
-  logic plan_valid_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       plan_valid_q <= 1'b0;
@@ -240,105 +274,56 @@ module um_gmd
     plan_q <= plan;
   end
 
-  // Choose the targets and join the spans
-  typedef struct packed {
-    view_t                    view;
-    um_gmd_nodes_t            next_set;
-    logic                     finished;
-    logic                     capped;
-    logic [DEC_PAYLOAD_W-1:0] payload;
-    span_t [1:0]              quad;
-    span_t                    span;
-  } choice_t;
+  // Join the spans of the rank test
+  um_ctx_id_t                rank_ctx_q   [1:3];
+  span_t      [         1:0] quad_q1;
+  span_t                     span_q2;
+  span_t                     span_q3;
+  logic       [         3:1] rank_valid_q;
+  logic       [RAISED_W-1:0] raised_q3;
+  logic                      test_now;
 
-  choice_t choice;
-  choice_t choice_q;
+  assign test_now = plan_valid_q && plan_q.view.test;
 
-  always_comb begin
-    choice.view = plan_q.view;
-    choice.next_set = plan_q.next_set;
-    choice.finished = plan_q.finished;
-    choice.capped = plan_q.capped;
-    choice.payload = '0;
-    choice.payload[GMD_SET_LSB+:ORDER_MAX] = plan_q.view.active;
-    for (int unsigned j = 0; j < GMD_SLOTS; j++) begin
-      if (plan_q.view.active[plan_q.view.odd?2*j+1 : (2*j+2)%8]) begin
-        if (plan_q.above[j]) begin
-          choice.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T0;
-        end else if (plan_q.below[j]) begin
-          choice.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T1;
-        end else begin
-          choice.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T4;
-        end
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_valid_q <= '0;
+    end else begin
+      rank_valid_q[1] <= test_now && !killed(test_now, plan_q.view.ctx, start_valid, start_ctx);
+      rank_valid_q[2] <= rank_valid_q[1] && !killed(
+          rank_valid_q[1], rank_ctx_q[1], start_valid, start_ctx
+      );
+      rank_valid_q[3] <= rank_valid_q[2] && !killed(
+          rank_valid_q[2], rank_ctx_q[2], start_valid, start_ctx
+      );
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rank_ctx_q[1] <= plan_q.view.ctx;
+    rank_ctx_q[2] <= rank_ctx_q[1];
+    rank_ctx_q[3] <= rank_ctx_q[2];
     for (int unsigned i = 0; i < 2; i++) begin
-      choice.quad[i] = merge(plan_q.pair[2*i], plan_q.pair[2*i+1]);
+      quad_q1[i] <= merge(plan_q.pair[2*i], plan_q.pair[2*i+1]);
     end
-    choice.span = '0;
+    span_q2   <= merge(quad_q1[0], quad_q1[1]);
+    span_q3   <= span_q2;
+    raised_q3 <= RAISED_W'(span_q2.low[KEY_W-1:FLT_FRAC_W]) + RAISED_W'(glob_cfg_i.rank_shift);
   end
 
-  logic choice_valid_q;
+  // Test the rank
+  logic       tested;
+  um_ctx_id_t tested_ctx;
+  logic       rank_low;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      choice_valid_q <= 1'b0;
-    end else begin
-      choice_valid_q <= plan_valid_q &&
-          !killed(plan_valid_q, plan_q.view.ctx, start_valid, start_ctx);
-    end
-  end
+  assign tested = rank_valid_q[3] && !killed(
+      rank_valid_q[3], rank_ctx_q[3], start_valid, start_ctx
+  );
+  assign tested_ctx = rank_ctx_q[3];
+  assign rank_low = span_q3.low[KEY_W-1:FLT_FRAC_W] == '0 ||
+      {raised_q3, span_q3.low[FLT_FRAC_W-1:0]} < {1'b0, span_q3.high};
 
-  always_ff @(posedge clk_i) begin
-    choice_q <= choice;
-  end
-
-  // Find the smallest and largest diagonal element
-  choice_t joined;
-  choice_t choice_q2;
-  logic    choice_valid_q2;
-
-  always_comb begin
-    joined = choice_q;
-    joined.span = merge(choice_q.quad[0], choice_q.quad[1]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      choice_valid_q2 <= 1'b0;
-    end else begin
-      choice_valid_q2 <= choice_valid_q &&
-          !killed(choice_valid_q, choice_q.view.ctx, start_valid, start_ctx);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    choice_q2 <= joined;
-  end
-
-  // Raise the smallest exponent by the rank shift
-  localparam int unsigned RAISED_W = FLT_EXP_W + 1;
-
-  choice_t                choice_q3;
-  logic                   choice_valid_q3;
-  logic    [RAISED_W-1:0] raised_q3;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      choice_valid_q3 <= 1'b0;
-    end else begin
-      choice_valid_q3 <= choice_valid_q2 &&
-          !killed(choice_valid_q2, choice_q2.view.ctx, start_valid, start_ctx);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    choice_q3 <= choice_q2;
-    raised_q3 <= RAISED_W'(choice_q2.span.low[KEY_W-1:FLT_FRAC_W]) +
-        RAISED_W'(glob_cfg_i.rank_shift);
-  end
-
-  // Test the rank and answer
+  // Answer
   logic          answer;
   um_ctx_id_t    answer_ctx;
   um_gmd_stage_e answer_stage;
@@ -346,31 +331,29 @@ module um_gmd
   logic          ending;
   um_dec_rsp_t   rsp;
 
-  assign answer = choice_valid_q3 && !killed(
-      choice_valid_q3, choice_q3.view.ctx, start_valid, start_ctx
+  assign answer = plan_valid_q && !plan_q.view.test && !killed(
+      plan_valid_q, plan_q.view.ctx, start_valid, start_ctx
   );
-  assign answer_ctx = choice_q3.view.ctx;
-  assign answer_stage = choice_q3.view.stage;
-  assign deficient = choice_q3.span.low[KEY_W-1:FLT_FRAC_W] == '0 ||
-      {raised_q3, choice_q3.span.low[FLT_FRAC_W-1:0]} < {1'b0, choice_q3.span.high};
-  assign ending = choice_q3.finished || choice_q3.capped;
+  assign answer_ctx = plan_q.view.ctx;
+  assign answer_stage = plan_q.view.stage;
+  assign deficient = answer_stage == GMD_AT_FIRST && plan_q.view.deficient;
+  assign ending = !deficient && (plan_q.finished || plan_q.capped);
 
   always_comb begin
     rsp = '0;
     rsp.ctx = answer_ctx;
-    rsp.iterations = um_iter_t'(choice_q3.view.round);
+    rsp.iterations = um_iter_t'(plan_q.view.round);
     case (answer_stage)
-      GMD_AT_RANK: begin
-        rsp.fallback = deficient;
-        rsp.flags[FLAG_RANK_FALLBACK] = deficient;
-      end
+      GMD_AT_RANK: ;
       GMD_AT_START: begin
-        rsp.payload[GMD_SET_LSB+:ORDER_MAX] = choice_q3.next_set;
+        rsp.payload[GMD_SET_LSB+:ORDER_MAX] = plan_q.next_set;
       end
       default: begin
+        rsp.fallback = deficient;
+        rsp.flags[FLAG_RANK_FALLBACK] = deficient;
         rsp.done = ending;
-        rsp.flags[FLAG_ROUND_CAP] = !choice_q3.finished && choice_q3.capped;
-        rsp.payload = ending ? '0 : choice_q3.payload;
+        rsp.flags[FLAG_ROUND_CAP] = ending && !plan_q.finished;
+        rsp.payload = (ending || deficient) ? '0 : plan_q.payload;
       end
     endcase
   end
@@ -388,37 +371,57 @@ module um_gmd
   end
 
   // Update the context state
-  logic take_req;
+  logic          take_req;
+  um_gmd_nodes_t first_set[NUM_CTX];
 
   assign take_req = req_valid_i && (req_i.point == DEC_RANK || req_i.point == DEC_ROUND);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      known_q   <= '0;
-      asked_q   <= '0;
-      waiting_q <= '0;
+      known_q     <= '0;
+      asked_q     <= '0;
+      waiting_q   <= '0;
+      test_due_q  <= '0;
+      tested_q    <= '0;
+      deficient_q <= '0;
     end else begin
       for (int unsigned x = 0; x < NUM_CTX; x++) begin
         if (start_valid && start_ctx == CTX_W'(x)) begin
-          known_q[x]   <= start_i.mode == MODE_GMD;
-          asked_q[x]   <= 1'b0;
-          waiting_q[x] <= 1'b0;
+          known_q[x]     <= start_i.mode == MODE_GMD;
+          asked_q[x]     <= 1'b0;
+          waiting_q[x]   <= 1'b0;
+          test_due_q[x]  <= start_i.mode == MODE_GMD;
+          tested_q[x]    <= 1'b0;
+          deficient_q[x] <= 1'b0;
         end else begin
+          if (pick && pick_test && pick_ctx == CTX_W'(x)) begin
+            test_due_q[x] <= 1'b0;
+          end
+          if (tested && tested_ctx == CTX_W'(x)) begin
+            tested_q[x]    <= 1'b1;
+            deficient_q[x] <= rank_low;
+          end
           if (take_req && req_i.ctx == CTX_W'(x)) begin
             asked_q[x]   <= 1'b1;
             waiting_q[x] <= 1'b1;
-          end else if (pick && pick_ctx == CTX_W'(x)) begin
+          end else if (pick && !pick_test && pick_ctx == CTX_W'(x)) begin
             waiting_q[x] <= 1'b0;
           end
           if (answer && answer_ctx == CTX_W'(x)) begin
             asked_q[x] <= 1'b0;
-            if ((answer_stage == GMD_AT_RANK && deficient) ||
-                ((answer_stage == GMD_AT_FIRST || answer_stage == GMD_AT_ROUND) && ending)) begin
+            if (deficient || (answer_stage != GMD_AT_START && answer_stage != GMD_AT_RANK &&
+                              ending)) begin
               known_q[x] <= 1'b0;
             end
           end
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      first_set[x] = parity_nodes(1'b1) & order_nodes(order_q[x]);
     end
   end
 
@@ -441,35 +444,39 @@ module um_gmd
         end
       end else begin
         // Clear what the writes brought
-        if (arrived_valid && arrived.ctx == CTX_W'(x)) begin
-          g_wait_q[x]  <= g_wait_q[x] & ~arrived.g;
-          s1_wait_q[x] <= s1_wait_q[x] & ~arrived.s1;
-          s2_wait_q[x] <= s2_wait_q[x] & ~arrived.s2;
-          t0_wait_q[x] <= t0_wait_q[x] & ~arrived.t0;
-          v_wait_q[x]  <= v_wait_q[x] & ~arrived.v;
+        if (copied_valid && copied.ctx == CTX_W'(x)) begin
+          g_wait_q[x]  <= g_wait_q[x] & ~copied.g;
+          s1_wait_q[x] <= s1_wait_q[x] & ~copied.s1;
+          s2_wait_q[x] <= s2_wait_q[x] & ~copied.s2;
+          t0_wait_q[x] <= t0_wait_q[x] & ~copied.t0;
+        end
+        if (settled_valid && settled.ctx == CTX_W'(x)) begin
+          v_wait_q[x] <= v_wait_q[x] & ~settled.v;
           for (int unsigned b = 1; b < SCALAR_BANKS; b++) begin
-            if (arrived.v[b]) begin
-              settled_q[x][b] <= arrived.settled[b];
+            if (settled.v[b]) begin
+              settled_q[x][b] <= settled.settled[b];
             end
           end
         end
 
         // Plan the next round and wait for its writes
+        // The rank point is answered at once, and the outcome of the rank
+        // test comes with the plan of round 1.
         if (answer && answer_ctx == CTX_W'(x)) begin
           case (answer_stage)
             GMD_AT_RANK: begin
               stage_q[x]   <= GMD_AT_FIRST;
-              active_q[x]  <= parity_nodes(1'b1) & order_nodes(order_q[x]);
-              s1_wait_q[x] <= node_slots(parity_nodes(1'b1) & order_nodes(order_q[x]));
-              s2_wait_q[x] <= node_slots(parity_nodes(1'b1) & order_nodes(order_q[x]));
-              t0_wait_q[x] <= parity_nodes(1'b1) & order_nodes(order_q[x]);
+              active_q[x]  <= first_set[x];
+              s1_wait_q[x] <= node_slots(first_set[x]);
+              s2_wait_q[x] <= node_slots(first_set[x]);
+              t0_wait_q[x] <= first_set[x];
             end
             GMD_AT_START: begin
               stage_q[x]   <= GMD_AT_ROUND;
-              active_q[x]  <= choice_q3.next_set;
-              s1_wait_q[x] <= node_slots(choice_q3.next_set);
-              s2_wait_q[x] <= node_slots(choice_q3.next_set);
-              t0_wait_q[x] <= choice_q3.next_set;
+              active_q[x]  <= plan_q.next_set;
+              s1_wait_q[x] <= node_slots(plan_q.next_set);
+              s2_wait_q[x] <= node_slots(plan_q.next_set);
+              t0_wait_q[x] <= plan_q.next_set;
               v_wait_q[x]  <= last_q[x];
             end
             default: begin
@@ -489,8 +496,7 @@ module um_gmd
   // Handshakes
   logic unused_inputs;
   assign unused_inputs = ^{req_i.mode, req_i.order, req_i.k, req_i.pair, req_i.round, start_i,
-                           glob_cfg_i.herm_shift, glob_cfg_i.defl_shift,
-                           choice_q3.quad};
+                           glob_cfg_i.herm_shift, glob_cfg_i.defl_shift, span_q3.valid};
 
   `UM_ASSERT(gmd_req_known, take_req |-> known_q[req_i.ctx])
   `UM_ASSERT(gmd_req_once, take_req |-> !asked_q[req_i.ctx])
@@ -499,18 +505,25 @@ module um_gmd
              take_req |-> (req_i.point == DEC_RANK) == (stage_q[req_i.ctx] == GMD_AT_RANK))
   `UM_ASSERT(gmd_answer_asked, answer |-> asked_q[answer_ctx] && known_q[answer_ctx])
   `UM_ASSERT(gmd_answer_once, answer |-> !waiting_q[answer_ctx])
+  `UM_ASSERT(gmd_test_once, pick && pick_test |-> !tested_q[pick_ctx])
   `UM_ASSERT_KNOWN(gmd_rsp_valid_known, rsp_valid_o)
   `UM_ASSERT_KNOWN(gmd_rsp_known, rsp_valid_o ? rsp_o : '0)
 
   // Nothing the context waits for arrives once it is ready or picked
-  logic tracked_write;
-
-  assign tracked_write = arrived_valid &&
-      ({arrived.g, arrived.t0, arrived.v, arrived.s1, arrived.s2} != '0);
-
+  // Round 1 does not wait for its V_k, because EQT(1) reads m after the
+  // last GMP level has written it, so its t0 comes a whole step after them.
+  // This check covers that order too.
   `UM_ASSERT(
-      gmd_no_late_write,
-      tracked_write |-> !asked_q[arrived.ctx] || (waiting_q[arrived.ctx] && !ready[arrived.ctx]))
+      gmd_no_late_copy,
+      copied_valid |-> !asked_q[copied.ctx] || stage_q[copied.ctx] == GMD_AT_RANK || (waiting_q[copied.ctx] && !ready[copied.ctx]))
+
+  // No t0 overwrites a G copy before the rank test has read it
+  `UM_ASSERT(
+      gmd_test_before_t0,
+      copied_valid && copied.t0 != '0 |-> !test_due_q[copied.ctx] || (pick && pick_test && pick_ctx == copied.ctx))
+  `UM_ASSERT(
+      gmd_no_late_settle,
+      settled_valid |-> !asked_q[settled.ctx] || stage_q[settled.ctx] == GMD_AT_RANK || (waiting_q[settled.ctx] && !ready[settled.ctx]))
 
   // Round count never passes 2N
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_round_bound

@@ -28,16 +28,21 @@ package um_gmd_pkg;
     um_gmd_write_t [SCALAR_BANKS-1:0] scalar;
   } um_gmd_snoop_t;
 
-  // Writes that have reached the copies, with the tolerance of each V_k written
+  // Writes that have reached the copies
   typedef struct packed {
     um_ctx_id_t              ctx;
     logic [SCALAR_BANKS-1:0] g;
     um_gmd_nodes_t           t0;
-    um_gmd_nodes_t           v;
     um_gmd_slots_t           s1;
     um_gmd_slots_t           s2;
-    um_gmd_nodes_t           settled;
-  } um_gmd_arrived_t;
+  } um_gmd_copied_t;
+
+  // V_k writes with their tolerance bits
+  typedef struct packed {
+    um_ctx_id_t    ctx;
+    um_gmd_nodes_t v;
+    um_gmd_nodes_t settled;
+  } um_gmd_settled_t;
 
   // Entry that serves as the target t
   typedef enum logic [1:0] {
@@ -59,8 +64,8 @@ package um_gmd_pkg;
   } um_gmd_stage_e;
 
   // Node entries T0 and T1 of each slot, nodes 2j + 1 and 2j + 2 of slot j
-  localparam logic [GMD_SLOTS-1:0][SCALAR_IDX_W-1:0] GMD_SLOT_T0 = {5'd27, 5'd16, 5'd22, 5'd19};
-  localparam logic [GMD_SLOTS-1:0][SCALAR_IDX_W-1:0] GMD_SLOT_T1 = {5'd28, 5'd17, 5'd23, 5'd20};
+  localparam logic [GMD_SLOTS-1:0][SCALAR_IDX_W-1:0] GMD_SLOT_T0 = um_seq_gmd_pkg::GMD_NODE_T0;
+  localparam logic [GMD_SLOTS-1:0][SCALAR_IDX_W-1:0] GMD_SLOT_T1 = um_seq_gmd_pkg::GMD_NODE_T1;
 
   // Nodes 1 to N - 1
   function automatic um_gmd_nodes_t order_nodes(um_order_t order);

@@ -22,9 +22,11 @@ module um_gmd_track
     output um_flt_t    [   GMD_SLOTS-1:0] s1_word_o,
     output um_flt_t    [   GMD_SLOTS-1:0] s2_word_o,
 
-    // Writes that have reached the copies and the tolerance bits
-    output logic            arrived_valid_o,
-    output um_gmd_arrived_t arrived_o
+    // Writes that have reached the copies, and V_k writes with their tolerance
+    output logic            copied_valid_o,
+    output um_gmd_copied_t  copied_o,
+    output logic            settled_valid_o,
+    output um_gmd_settled_t settled_o
 );
 
   `include "um_assert.svh"
@@ -138,15 +140,11 @@ module um_gmd_track
     );
   end
 
-  // Carry each write along the conversion
+  // Carry each V_k write along the conversion
   typedef struct packed {
-    um_ctx_id_t    ctx;
-    logic          mean;
-    bank_vec_t     v;
-    bank_vec_t     g;
-    bank_vec_t     t0;
-    um_gmd_slots_t s1;
-    um_gmd_slots_t s2;
+    um_ctx_id_t ctx;
+    logic       mean;
+    bank_vec_t  v;
   } tol_stage_t;
 
   tol_stage_t       tol_0;
@@ -155,28 +153,34 @@ module um_gmd_track
   tol_stage_t       tol_q3;
   logic       [3:1] tol_valid_q;
 
-  assign tol_0 = '{
-          ctx: snoop_q.ctx,
-          mean: mean_take,
-          v: v_take,
-          g: g_take,
-          t0: t0_take,
-          s1: s1_take,
-          s2: s2_take
-      };
+  assign tol_0 = '{ctx: snoop_q.ctx, mean: mean_take, v: v_take};
 
   // A start drops the writes of the context's previous job
-  function automatic logic killed(logic valid, um_ctx_id_t ctx);
-    return valid && start_valid_i && start_ctx_i == ctx;
+  function automatic logic killed(logic valid, um_ctx_id_t ctx, logic kill, um_ctx_id_t kill_ctx);
+    return valid && kill && kill_ctx == ctx;
   endfunction
+
+  // Report the copied writes at once
+  // The copies take them at the end of this cycle, so a read after the
+  // report sees them.
+  assign copied_valid_o = snoop_valid_q && !killed(
+      snoop_valid_q, snoop_q.ctx, start_valid_i, start_ctx_i
+  ) && ({g_take, t0_take, s1_take, s2_take} != '0);
+  assign copied_o = '{ctx: snoop_q.ctx, g: g_take, t0: t0_take, s1: s1_take, s2: s2_take};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tol_valid_q <= '0;
     end else begin
-      tol_valid_q[1] <= snoop_valid_q && !killed(snoop_valid_q, snoop_q.ctx);
-      tol_valid_q[2] <= tol_valid_q[1] && !killed(tol_valid_q[1], tol_q1.ctx);
-      tol_valid_q[3] <= tol_valid_q[2] && !killed(tol_valid_q[2], tol_q2.ctx);
+      tol_valid_q[1] <= snoop_valid_q && !killed(
+          snoop_valid_q, snoop_q.ctx, start_valid_i, start_ctx_i
+      );
+      tol_valid_q[2] <= tol_valid_q[1] && !killed(
+          tol_valid_q[1], tol_q1.ctx, start_valid_i, start_ctx_i
+      );
+      tol_valid_q[3] <= tol_valid_q[2] && !killed(
+          tol_valid_q[2], tol_q2.ctx, start_valid_i, start_ctx_i
+      );
     end
   end
 
@@ -235,17 +239,9 @@ module um_gmd_track
     end
   end
 
-  // Report the writes
-  assign arrived_valid_o = tol_valid_q[3];
-  assign arrived_o = '{
-          ctx: tol_q3.ctx,
-          g: tol_q3.g,
-          t0: tol_q3.t0,
-          v: tol_q3.v,
-          s1: tol_q3.s1,
-          s2: tol_q3.s2,
-          settled: settled
-      };
+  // Report the V_k writes
+  assign settled_valid_o = tol_valid_q[3] && tol_q3.v != '0;
+  assign settled_o = '{ctx: tol_q3.ctx, v: tol_q3.v, settled: settled};
 
   // Track the mean of every context
   ctx_vec_t mean_seen_q;

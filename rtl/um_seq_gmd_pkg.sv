@@ -14,28 +14,24 @@ package um_seq_gmd_pkg;
     return {2'b01, k};
   endfunction
 
+  // Node entries T0, T1 and T3 of slot j, which nodes 2j + 1 and 2j + 2 share,
+  // and T2 of node 2j + 1
+  localparam logic [3:0][SCALAR_IDX_W-1:0] GMD_NODE_T0 = {5'd26, 5'd24, 5'd18, 5'd16};
+  localparam logic [3:0][SCALAR_IDX_W-1:0] GMD_NODE_T1 = {5'd28, 5'd17, 5'd21, 5'd20};
+  localparam logic [3:0][SCALAR_IDX_W-1:0] GMD_NODE_T3 = {5'd30, 5'd19, 5'd23, 5'd22};
+  localparam logic [3:0][SCALAR_IDX_W-1:0] GMD_NODE_T2 = {5'd31, 5'd29, 5'd27, 5'd25};
+
   // Entry T0, T1, T2, T3 or T4 of node k
+  // The banks are chosen so that nodes 1 and 3, 5 and 7, and 4 and 6 can
+  // share a step in every node group.
   function automatic logic [SCALAR_IDX_W-1:0] node_entry(logic [2:0] k, int unsigned which);
-    logic [SCALAR_IDX_W-1:0] base;
-    case (2'((k - 3'd1) >> 1))
-      2'd0:    base = 5'd19;
-      2'd1:    base = 5'd22;
-      2'd2:    base = 5'd16;
-      default: base = 5'd27;
-    endcase
+    logic [1:0] slot;
+    slot = 2'((k - 3'd1) >> 1);
     case (which)
-      0: return base;
-      1: return base + 5'd1;
-      2: begin
-        if (!k[0]) return {2'b00, k};
-        case (k)
-          3'd1: return 5'd31;
-          3'd3: return 5'd25;
-          3'd5: return 5'd30;
-          default: return 5'd26;
-        endcase
-      end
-      3: return base + 5'd2;
+      0: return GMD_NODE_T0[slot];
+      1: return GMD_NODE_T1[slot];
+      2: return k[0] ? GMD_NODE_T2[slot] : {2'b00, k};
+      3: return GMD_NODE_T3[slot];
       default: return y_entry(k);
     endcase
   endfunction
@@ -45,6 +41,15 @@ package um_seq_gmd_pkg;
     if (order <= 4'd2) return 3'd1;
     if (order <= 4'd4) return 3'd2;
     return 3'd3;
+  endfunction
+
+  // SCALE operation of the last level when N is not a power of two
+  function automatic um_pe_op_e scale_op(logic [3:0] order);
+    case (order)
+      4'd5:    return PE_SCALE5;
+      4'd7:    return PE_SCALE7;
+      default: return PE_SCALE3;
+    endcase
   endfunction
 
   // Entry of node j at level l of the mean tree, leaves at level 0
@@ -169,6 +174,10 @@ package um_seq_gmd_pkg;
             desc.v[j].half = 1'b1;
             desc.v[j].xd   = opd_entry(mean_entry(k, 3'(j), order));
             desc.v[j].tag  = (k == tree_levels(order)) ? GMD_SRC_MEAN : GMD_SRC_NONE;
+            if (k == tree_levels(order) && (order & (order - 4'd1)) != '0) begin
+              desc.v[j].op   = scale_op(order);
+              desc.v[j].half = 1'b0;
+            end
           end
         end
       end
@@ -392,6 +401,7 @@ package um_seq_gmd_pkg;
   // 15 and 22 are decisions.
   localparam int unsigned PARTS = 23;
   localparam logic [4:0] PART_ROUND = 5'd9;
+  localparam logic [4:0] PART_START = 5'd15;
   localparam logic [4:0] PART_NEXT = 5'd16;
 
   typedef enum logic [1:0] {
@@ -507,7 +517,7 @@ package um_seq_gmd_pkg;
         if (info.set == SET_STOP) begin
           found = 1'b1;
           next.part = 5'(p);
-          next.seg = (p == 15) ? SEG_START : SEG_ROUND;
+          next.seg = (5'(p) == PART_START) ? SEG_START : SEG_ROUND;
         end else if (set != '0) begin
           found = 1'b1;
           next.part = 5'(p);
@@ -550,6 +560,7 @@ package um_seq_gmd_pkg;
     logic         [6:0] entry;
     logic         [7:0] set;
     logic         [3:0] after;
+    logic         [2:0] column;
     um_part_t           info;
     last_row = 3'(order - 4'd1);
     length = order - {1'b0, state.k};
@@ -558,9 +569,15 @@ package um_seq_gmd_pkg;
     result.next = state;
     case (state.seg)
       // RC2R columns of right step k
+      // With an odd count of three or more, column k + 1 goes last, because
+      // the tree pairs the columns after it first and carries it.
       SEG_BIDIAG: begin
         result.valid = 1'b1;
-        result.group = '{kind: GROUP_RC2R, k: state.k, s: state.row, t: state.row};
+        column = state.row;
+        if (length[0] == 1'b0 && {1'b0, state.k} + 4'd4 <= order) begin
+          column = (state.row == last_row) ? state.k + 3'd1 : state.row + 3'd1;
+        end
+        result.group = '{kind: GROUP_RC2R, k: state.k, s: column, t: column};
         if (state.row != last_row) begin
           result.next.row = state.row + 3'd1;
         end else if ({1'b0, state.k} + 4'd3 <= order) begin

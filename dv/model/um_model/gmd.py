@@ -12,8 +12,8 @@ TOL_EXP = 13
 RANK_SHIFT_RESET = 16
 
 MEAN = 0
-SLOT_ENTRIES = ((19, 20, 21), (22, 23, 24), (16, 17, 18), (27, 28, 29))
-ODD_ANGLE_ENTRIES = {1: 31, 3: 25, 5: 30, 7: 26}
+SLOT_ENTRIES = ((16, 20, 22), (18, 21, 23), (24, 17, 19), (26, 28, 30))
+ODD_ANGLE_ENTRIES = {1: 25, 3: 27, 5: 29, 7: 31}
 TREE_ENTRIES = {1: (1, 2, 3, 4), 2: (5, 6)}
 
 

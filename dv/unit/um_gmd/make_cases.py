@@ -33,6 +33,12 @@ TARGET_CODE = {0: 0, 1: 1, 4: 2}
 LABELS = {"gaussian": 0, "flat": 1, "graded": 2, "deficient": 3, "lone": 4, "spread": 5,
           "rising": 6, "boundary": 7}
 
+# Node entries T0, T1 and T3 of slots 0 to 3 and T2 of odd nodes, as in the design
+SLOT_T0 = (16, 18, 24, 26)
+SLOT_T1 = (20, 21, 17, 28)
+SLOT_T3 = (22, 23, 19, 30)
+ODD_T2 = {1: 25, 3: 27, 5: 29, 7: 31}
+
 
 # Case file: the job count, then per job a header (order in bits 3:0, rank shift
 # in 13:8, kind in 23:16, item count in 47:32) and its items of five words. A
@@ -71,6 +77,24 @@ class Recorder:
         gmd._Context.decide = record_decide
 
 
+def design_entries():
+    """Scalar entry of the design for each entry of the model, by node and role."""
+    mapping = {}
+    for k in range(1, 8):
+        slot = (k - 1) // 2
+        wanted = (SLOT_T0[slot], SLOT_T1[slot], ODD_T2.get(k, k), SLOT_T3[slot], 8 + k)
+        for model_entry, entry in zip(gmd.node_entries(k), wanted):
+            assert mapping.setdefault(model_entry, entry) == entry, (k, model_entry)
+    return mapping
+
+
+ENTRY = design_entries()
+
+
+def entry_of(model_entry):
+    return ENTRY.get(model_entry, model_entry)
+
+
 def source(group, n):
     if group.name in ("LC2R", "LR2Z"):
         return SRC["G"] if group.writes else SRC["NONE"]
@@ -88,7 +112,8 @@ def pack_steps(records, rng):
         writes = {}
         for group, values, n in step:
             tag = source(group, n)
-            for entry, word in values.items():
+            for model_entry, word in values.items():
+                entry = entry_of(model_entry)
                 bank = entry % gmd.SCALAR_BANKS
                 assert bank not in writes
                 writes[bank] = (tag, entry // gmd.SCALAR_BANKS, word)
@@ -99,12 +124,14 @@ def pack_steps(records, rng):
     def fits(group):
         if len(step) >= GROUPS_PER_STEP:
             return False
-        banks = {e % gmd.SCALAR_BANKS for g, _, _ in step for e in g.writes}
-        entries = {e for g, _, _ in step for e in g.reads + g.writes}
+        written = [entry_of(e) for e in group.writes]
+        touched = [entry_of(e) for e in group.reads + group.writes]
+        banks = {entry_of(e) % gmd.SCALAR_BANKS for g, _, _ in step for e in g.writes}
+        entries = {entry_of(e) for g, _, _ in step for e in g.reads + g.writes}
         value = set().union(*(g.value for g, _, _ in step)) if step else set()
-        if banks & {e % gmd.SCALAR_BANKS for e in group.writes}:
+        if banks & {e % gmd.SCALAR_BANKS for e in written}:
             return False
-        if entries & set(group.reads + group.writes):
+        if entries & set(touched):
             return False
         return not value & group.value
 
@@ -122,7 +149,10 @@ def pack_steps(records, rng):
 
 
 def expected_answers(records, result, n):
-    """Answer of every decision point, taken from what the model went on to do."""
+    """Answer of every decision point, taken from what the model went on to do.
+
+    The rank point is answered at once, and the rank test comes with the plan of round 1.
+    """
     answers = []
     groups_after = collections.defaultdict(list)
     decision = -1
@@ -132,14 +162,15 @@ def expected_answers(records, result, n):
         elif decision >= 0:
             groups_after[decision].append(record[1])
     decisions = [record[1] for record in records if record[0] == "decide"]
+    fallback = bool(result.flags & (1 << job.FLAG_RANK_FALLBACK))
     counted = 0
     active = [k for k in range(1, n) if k % 2 == 1]
     for index, name in enumerate(decisions):
         after = groups_after[index]
         if name == "RANK":
-            fallback = bool(result.flags & (1 << job.FLAG_RANK_FALLBACK))
-            flags = (1 << job.FLAG_RANK_FALLBACK) if fallback else 0
-            answers.append((DEC_RANK, 0, 0, int(fallback), flags, 0))
+            answers.append((DEC_RANK, 0, 0, 0, 0, 0))
+        elif fallback:
+            answers.append((DEC_ROUND, 0, 0, 1, 1 << job.FLAG_RANK_FALLBACK, 0))
         elif name == "START":
             active = [g.args[0] for g in after if g.name == "EQA"]
             mask = sum(1 << k for k in active)
@@ -160,6 +191,21 @@ def expected_answers(records, result, n):
                 counted += 1 if active else 0
     assert counted == result.rounds, (counted, result.rounds)
     return answers
+
+
+def fallback_run(words, n):
+    """Groups of a rank-deficient job up to the plan of round 1, which the model leaves out."""
+    context = gmd._Context(words, n)
+    context.bidiagonalize()
+    context.decide('RANK', value=[(k, k) for k in range(n)])
+    odd = list(range(1, n, 2))
+    for k in range(n):
+        context.hlog(k)
+    context.tree()
+    context.prefix(odd)
+    for k in odd:
+        context.eqt(k)
+    context.decide('ROUND')
 
 
 def unitary(rng, n):
@@ -226,6 +272,9 @@ def make_job(kind, n, shift, rng, pack_rng, recorder):
                 break
         recorder.records.clear()
         result = gmd.run(loaded.words, n, shift)
+        if result.flags & (1 << job.FLAG_RANK_FALLBACK):
+            recorder.records.clear()
+            fallback_run(loaded.words, n)
         if kind != "rising" or chooses_s1(recorder.records):
             break
     records = list(recorder.records)

@@ -4,6 +4,7 @@ module um_gmd_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_seq_gmd_pkg::*;
   import um_gmd_pkg::*;
 
   localparam string CASE_FILE = "dv/tests/cases/gmd_decisions.hex";
@@ -15,6 +16,7 @@ module um_gmd_tb;
   localparam int EARLY_MAX = 3;
   localparam int RESTART_ROUNDS = 8;
   localparam int MEAN_GAP = 3;
+  localparam int PREFIX_GAP = 4;
   localparam int ANSWER_LIMIT = 64;
   localparam longint WATCHDOG = 200000;
 
@@ -27,6 +29,18 @@ module um_gmd_tb;
       "spread",
       "rising",
       "boundary"
+  };
+  localparam um_group_kind_e NODE_GROUPS[10] = '{
+      GROUP_EQA,
+      GROUP_EQB,
+      GROUP_EQC,
+      GROUP_EQT,
+      GROUP_EQE,
+      GROUP_EQF,
+      GROUP_EQR,
+      GROUP_EQL,
+      GROUP_EQU0,
+      GROUP_EQU1
   };
   localparam int ITEM_WRITE = 1;
   localparam int ITEM_REQUEST = 2;
@@ -106,6 +120,7 @@ module um_gmd_tb;
   int     jobs_done = 0;
   int     writes_sent = 0;
   int     answers = 0;
+  int     rank_points = 0;
   int     rank_pass = 0;
   int     rank_fallback = 0;
   int     starts = 0;
@@ -226,26 +241,32 @@ module um_gmd_tb;
   endtask
 
   // Count what was checked
-  // A job asks for the rank, then for round plans and starts in turn.
+  // A job asks at the rank point, then for the plan of round 1, which may
+  // fall back, then for starts and round plans in turn. Rank points and starts
+  // are answered without waiting for writes.
   task automatic count_answer(int job, int item, logic [63:0] expect_word, output bit start);
     int asked_before;
     asked_before = 0;
     for (int i = 0; i < item; i++) begin
       if (item_kind(job, i) == ITEM_REQUEST) asked_before++;
     end
-    start = asked_before > 0 && asked_before % 2 == 0;
+    start = asked_before % 2 == 0;
     if (asked_before == 0) begin
-      if (expect_word[17]) rank_fallback++;
-      else rank_pass++;
+      rank_points++;
+    end else if (expect_word[17]) begin
+      rank_fallback++;
     end else if (asked_before % 2 == 0) begin
       starts++;
-    end else if (expect_word[16]) begin
-      ends++;
-      if (expect_word[24+FLAG_ROUND_CAP]) capped++;
     end else begin
-      rounds_planned++;
-      for (int k = 1; k < ORDER_MAX; k++) begin
-        if (expect_word[k]) targets[expect_word[8+2*((k-1)/2)+:2]]++;
+      if (asked_before == 1) rank_pass++;
+      if (expect_word[16]) begin
+        ends++;
+        if (expect_word[24+FLAG_ROUND_CAP]) capped++;
+      end else begin
+        rounds_planned++;
+        for (int k = 1; k < ORDER_MAX; k++) begin
+          if (expect_word[k]) targets[expect_word[8+2*((k-1)/2)+:2]]++;
+        end
       end
     end
   endtask
@@ -263,6 +284,13 @@ module um_gmd_tb;
     end
     writes_sent++;
   endtask
+
+  function automatic bit writes_prefix();
+    for (int b = 0; b < SCALAR_BANKS; b++) begin
+      if (snoop.scalar[b].src == GMD_SRC_GMP) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit writes_diagonal();
     for (int b = 0; b < SCALAR_BANKS; b++) begin
@@ -349,8 +377,8 @@ module um_gmd_tb;
 
   // Restart a context while its writes or its decision are inside the unit
   task automatic restart_inside();
-    bit         valid[11];
-    um_ctx_id_t ctx  [11];
+    bit         valid[10];
+    um_ctx_id_t ctx  [10];
     int         pick;
     valid = '{
         u_gmd.u_track.snoop_valid_q,
@@ -358,12 +386,11 @@ module um_gmd_tb;
         u_gmd.u_track.tol_valid_q[2],
         u_gmd.u_track.tol_valid_q[3],
         u_gmd.pick,
-        u_gmd.pick_valid_q,
         u_gmd.view_valid_q,
         u_gmd.plan_valid_q,
-        u_gmd.choice_valid_q,
-        u_gmd.choice_valid_q2,
-        u_gmd.choice_valid_q3
+        u_gmd.rank_valid_q[1],
+        u_gmd.rank_valid_q[2],
+        u_gmd.rank_valid_q[3]
     };
     ctx = '{
         u_gmd.u_track.snoop_q.ctx,
@@ -371,14 +398,13 @@ module um_gmd_tb;
         u_gmd.u_track.tol_q2.ctx,
         u_gmd.u_track.tol_q3.ctx,
         u_gmd.pick_ctx,
-        u_gmd.pick_ctx_q,
         u_gmd.view_q.ctx,
         u_gmd.plan_q.view.ctx,
-        u_gmd.choice_q.view.ctx,
-        u_gmd.choice_q2.view.ctx,
-        u_gmd.choice_q3.view.ctx
+        u_gmd.rank_ctx_q[1],
+        u_gmd.rank_ctx_q[2],
+        u_gmd.rank_ctx_q[3]
     };
-    pick = $urandom_range(0, 10);
+    pick = $urandom_range(0, 9);
     if (!valid[pick] || $urandom_range(0, 11) != 0) return;
     for (int l = 0; l < LANES; l++) begin
       if (lanes[l].busy && lanes[l].ctx == int'(ctx[pick])) begin
@@ -458,7 +484,127 @@ module um_gmd_tb;
 
       // Keep the mean ahead of GMW, which depends on it in the design
       if (snoop.scalar[0].src == GMD_SRC_MEAN && lanes[l].gap < MEAN_GAP) lanes[l].gap = MEAN_GAP;
+
+      // Keep the prefix sums ahead of the next write, which in the design comes a step later
+      if (writes_prefix() && lanes[l].gap < PREFIX_GAP) lanes[l].gap = PREFIX_GAP;
     end
+  endtask
+
+  // Check that a GMD group uses each bank of each memory once for reads and once for writes
+  int groups_checked = 0;
+
+  function automatic string opd_name(um_opd_t opd);
+    if (opd.kind == OPD_S) return $sformatf("entry %0d", opd.entry);
+    return $sformatf("%s(%0d,%0d)", opd.kind.name(), opd.row, opd.col);
+  endfunction
+
+  task automatic check_group(um_group_t group, logic [3:0] order);
+    um_group_desc_t desc;
+    um_opd_t        reads [$];
+    um_opd_t        writes[$];
+    string          where;
+    int             vpes;
+    int             bpes;
+    desc = gmd_desc(group, order);
+    where = $sformatf("N=%0d %s(%0d,%0d,%0d)", order, group.kind.name(), group.k, group.s, group.t);
+    vpes = 0;
+    bpes = 0;
+    for (int p = 0; p < NUM_VPE; p++) begin
+      if (!desc.v[p].valid) continue;
+      vpes++;
+      reads.push_back(desc.v[p].x);
+      reads.push_back(desc.v[p].y);
+      reads.push_back(desc.v[p].z);
+      writes.push_back(desc.v[p].xd);
+      writes.push_back(desc.v[p].yd);
+      writes.push_back(desc.v[p].zd);
+      writes.push_back(desc.v[p].xs);
+    end
+    for (int p = 0; p < NUM_BPE; p++) begin
+      if (!desc.b[p].valid) continue;
+      bpes++;
+      reads.push_back(desc.b[p].x);
+      reads.push_back(desc.b[p].y);
+      writes.push_back(desc.b[p].x);
+      writes.push_back(desc.b[p].y);
+    end
+    writes.push_back(desc.clear);
+    if (vpes == 0 || vpes > NUM_VPE || bpes > NUM_BPE) begin
+      fail($sformatf("%s: %0d value and %0d basis PEs", where, vpes, bpes));
+    end
+    check_ports(where, reads, order > 4'd4, 1'b0);
+    check_ports(where, writes, order > 4'd4, 1'b1);
+    groups_checked++;
+  endtask
+
+  task automatic check_ports(string where, um_opd_t opds[$], logic wide, logic writing);
+    um_opd_t seen  [string];
+    string   key;
+    bit      clash;
+    for (int i = 0; i < opds.size(); i++) begin
+      if (opds[i].kind == OPD_ZERO) continue;
+      if (opds[i].kind == OPD_S) begin
+        key = $sformatf("S%0d", opds[i].entry % SCALAR_BANKS);
+      end else begin
+        key = $sformatf("%0d:%0d", opds[i].kind, elem_bank(opds[i].row, opds[i].col, wide));
+      end
+      clash = 1'b0;
+      if (seen.exists(key)) begin
+        clash = seen[key].kind != opds[i].kind || seen[key].entry != opds[i].entry ||
+            seen[key].row != opds[i].row || seen[key].col != opds[i].col;
+      end
+      if (clash) begin
+        fail($sformatf(
+             "%s: %s and %s %s one bank",
+             where,
+             opd_name(
+                 seen[key]
+             ),
+             opd_name(
+                 opds[i]
+             ),
+             writing ? "write" : "read"
+             ));
+      end
+      seen[key] = opds[i];
+    end
+  endtask
+
+  task automatic check_groups();
+    for (int n = 2; n <= ORDER_MAX; n++) begin
+      for (int k = 0; k < n - 1; k++) begin
+        for (int c = k + 1; c < n; c++) begin
+          check_group('{kind: GROUP_RC2R, k: 3'(k), s: 3'(c), t: 3'(c)}, 4'(n));
+          for (int t = k + 1; t < n; t++) begin
+            if ((t + c) % 2 == 1) begin
+              check_group('{kind: GROUP_RR2Z, k: 3'(k), s: 3'(c), t: 3'(t)}, 4'(n));
+            end
+          end
+        end
+      end
+      for (int i = 0; i < n; i++) begin
+        check_group('{kind: GROUP_HLOG, k: 3'(i), s: '0, t: '0}, 4'(n));
+      end
+      for (int l = 1; l <= $clog2(n); l++) begin
+        check_group('{kind: GROUP_GMT, k: 3'(l), s: '0, t: '0}, 4'(n));
+      end
+      check_group('{kind: GROUP_GMW, k: '0, s: '0, t: '0}, 4'(n));
+      for (int d = 1; d < n; d *= 2) begin
+        check_group('{kind: GROUP_GMP, k: 3'(d), s: '0, t: '0}, 4'(n));
+      end
+      for (int k = 1; k < n; k++) begin
+        foreach (NODE_GROUPS[g]) begin
+          check_group('{kind: NODE_GROUPS[g], k: 3'(k), s: '0, t: '0}, 4'(n));
+        end
+        for (int target = 0; target < 3; target++) begin
+          check_group('{kind: GROUP_EQD, k: 3'(k), s: 3'(target), t: '0}, 4'(n));
+        end
+      end
+      for (int set = 1; set < (1 << (n - 2)); set++) begin
+        check_group('{kind: GROUP_EQY, k: '0, s: 3'(set), t: 3'(set >> 3)}, 4'(n));
+      end
+    end
+    $display("um_gmd_tb: %0d GMD group descriptions use each bank once per port", groups_checked);
   endtask
 
   // Check the conversion against the model, two cycles per word
@@ -559,6 +705,7 @@ module um_gmd_tb;
     end
     fix_in = '0;
     read_cases();
+    check_groups();
     check_conversion();
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
@@ -567,9 +714,9 @@ module um_gmd_tb;
 
     $display("um_gmd_tb: %0d jobs, %0d writes, %0d answers checked, %0d requests sent early",
              jobs_done, writes_sent, answers, early_requests);
-    $display("um_gmd_tb: rank %0d passed and %0d fell back, %0d starts, %0d round plans,",
-             rank_pass, rank_fallback, starts, rounds_planned, " %0d ends (%0d at the cap)", ends,
-             capped);
+    $display("um_gmd_tb: %0d rank points, rank %0d passed and %0d fell back, %0d starts,",
+             rank_points, rank_pass, rank_fallback, starts,
+             " %0d round plans, %0d ends (%0d at the cap)", rounds_planned, ends, capped);
     $display("um_gmd_tb: targets T0 %0d, T1 %0d, T4 %0d, up to %0d contexts at once", targets[0],
              targets[1], targets[2], busy_peak);
     $display("um_gmd_tb: %0d jobs dropped, %0d of them inside the unit, %0d late answers ignored",
