@@ -16,11 +16,7 @@ record into the ring's completion ring and advances the completion producer
 index. Every descriptor that the block consumes completes exactly once, and
 the records of one ring are published in ring order.
 
-This build runs QRD, sorted QRD and GMD of orders 2, 4 and 8. A descriptor
-for EVD, or for GMD of order 3, 5, 6 or 7, that passes validation completes
-with ``ST_UNSUPPORTED``, without any memory access for
-the job. The formats and rules of those modes are given below so that the
-interface will not change when they are added.
+This build runs QRD, sorted QRD, EVD and GMD of every order from 2 to 8.
 
 Ports
 -----
@@ -445,7 +441,8 @@ region, except for ``ST_WRITE_ERROR``, whose region is partly written.
      - Ring aborted before the job had a status
    * - 12
      - ``ST_UNSUPPORTED``
-     - Valid job that this build does not run (EVD, GMD of order 3, 5, 6 or 7)
+     - Valid job of a mode that the build does not run. This build runs
+       every mode, so it never reports this status.
 
 Flags
 -----
@@ -634,10 +631,6 @@ The first failing check in this order sets the status:
    window ``[WIN_BASE, WIN_LIMIT)``. A range [a, a + s) is inside when
    a >= ``WIN_BASE`` and a + s <= ``WIN_LIMIT``. The sums are formed in 41
    bits, so a range that passes 2^40 is outside every window.
-6. ``ST_UNSUPPORTED``: ``mode`` 2 (EVD) in this build, or ``mode`` 3 (GMD)
-   with an order other than 2, 4 and 8. GMD of orders 3, 5, 6 and 7 needs
-   the ``SCALE`` operation of the processing elements, which this build does
-   not have.
 
 A rejected job completes in ring order like any other, with a record and no
 memory access of its own. The window registers reset to zero, so every job

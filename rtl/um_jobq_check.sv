@@ -112,7 +112,6 @@ module um_jobq_check
   logic                   bad_order_q;
   logic                   bad_iter_q;
   logic                   misaligned_q;
-  logic                   unsupported_q;
   logic       [END_W-1:0] in_end_q;
   logic       [END_W-1:0] out_end_q;
 
@@ -154,8 +153,6 @@ module um_jobq_check
       bad_iter_q <= (desc.mode == 4'(MODE_EVD))
                     && ((desc.iter_cap == '0) || (desc.iter_cap > 7'(ITER_CAP_MAX)));
       misaligned_q <= (desc.in_addr[4:0] != '0) || (desc.out_addr[4:0] != '0);
-      unsupported_q <= (desc.mode != 4'(MODE_QRD)) && (desc.mode != 4'(MODE_SQRD))
-                       && !((desc.mode == 4'(MODE_GMD)) && (desc.order inside {4'd2, 4'd4, 4'd8}));
       in_end_q <= END_W'(desc.in_addr) + END_W'(in_size);
       out_end_q <= END_W'(desc.out_addr) + END_W'(out_size);
     end
@@ -185,8 +182,6 @@ module um_jobq_check
       result_status_o = ST_MISALIGNED;
     end else if (outside) begin
       result_status_o = ST_WINDOW;
-    end else if (unsupported_q) begin
-      result_status_o = ST_UNSUPPORTED;
     end else begin
       result_status_o = ST_OK;
     end

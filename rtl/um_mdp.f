@@ -6,6 +6,7 @@ rtl/um_seq_gen_pkg.sv
 rtl/um_regs_pkg.sv
 rtl/um_st_pkg.sv
 rtl/um_gmd_pkg.sv
+rtl/um_evd_pkg.sv
 rtl/um_fifo.sv
 rtl/um_ram_1r1w.sv
 rtl/um_regs_axil.sv
@@ -34,6 +35,9 @@ rtl/um_seq_pivot.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
 rtl/um_gmd.sv
+rtl/um_evd_copy.sv
+rtl/um_evd_defl.sv
+rtl/um_evd.sv
 rtl/um_ctx_mem.sv
 rtl/um_ctx.sv
 rtl/um_pe_lzc.sv

@@ -134,6 +134,8 @@ module um_mdp
   logic                                      gmd_rsp_valid;
   um_step_pkg::um_dec_rsp_t                  gmd_rsp;
   um_gmd_pkg::um_gmd_snoop_t                 gmd_snoop;
+  logic                                      evd_rsp_valid;
+  um_step_pkg::um_dec_rsp_t                  evd_rsp;
 
   // Re-read of the GMD rank fallback
   logic                                      reread_valid;
@@ -156,6 +158,7 @@ module um_mdp
   um_vpe_in_t                [  NUM_VPE-1:0] vpe_in;
   um_vpe_out_t               [  NUM_VPE-1:0] vpe_out;
   um_dir_t                   [  NUM_VPE-1:0] vpe_dir;
+  logic                      [  NUM_VPE-1:0] vpe_zero;
   um_bpe_in_t                [  NUM_BPE-1:0] bpe_in;
   um_bpe_out_t               [  NUM_BPE-1:0] bpe_out;
 
@@ -313,6 +316,8 @@ module um_mdp
       .dec_rsp_i           (dec_rsp),
       .gmd_rsp_valid_i     (gmd_rsp_valid),
       .gmd_rsp_i           (gmd_rsp),
+      .evd_rsp_valid_i     (evd_rsp_valid),
+      .evd_rsp_i           (evd_rsp),
       .reread_valid_o      (reread_valid),
       .reread_ready_i      (reread_ready),
       .reread_ctx_o        (reread_ctx),
@@ -367,6 +372,19 @@ module um_mdp
       .rsp_o        (gmd_rsp)
   );
 
+  um_evd u_evd (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .glob_cfg_i   (glob_cfg),
+      .start_valid_i(start_valid && start_ready),
+      .start_i      (start),
+      .wb_data_i    (wb_data),
+      .req_valid_i  (dec_req_valid),
+      .req_i        (dec_req),
+      .rsp_valid_o  (evd_rsp_valid),
+      .rsp_o        (evd_rsp)
+  );
+
   um_ctx u_ctx (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -391,15 +409,17 @@ module um_mdp
       .rst_ni(rst_ni),
       .in_i  (vpe_in),
       .out_o (vpe_out),
-      .dir_o (vpe_dir)
+      .dir_o (vpe_dir),
+      .zero_o(vpe_zero)
   );
 
   um_peb u_peb (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .in_i  (bpe_in),
-      .vdir_i(vpe_dir),
-      .out_o (bpe_out)
+      .in_i   (bpe_in),
+      .vdir_i (vpe_dir),
+      .vzero_i(vpe_zero),
+      .out_o  (bpe_out)
   );
 
   um_pe_lock_check u_pe_lock_check (

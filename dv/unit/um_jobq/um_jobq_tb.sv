@@ -234,11 +234,6 @@ module um_jobq_tb;
         || d.out_addr < cfg.win_base || out_end > longint'(cfg.win_limit)) begin
       return ST_WINDOW;
     end
-    // Sorted QRD and GMD of orders 2, 4 and 8 run in this build as well as QRD
-    if (d.mode != 4'(MODE_QRD) && d.mode != 4'(MODE_SQRD)
-        && !(d.mode == 4'(MODE_GMD) && d.order inside {4'd2, 4'd4, 4'd8})) begin
-      return ST_UNSUPPORTED;
-    end
     return ST_OK;
   endfunction
 
