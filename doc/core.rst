@@ -54,14 +54,26 @@ Step pipeline
 
 Each context keeps its next step pre-packed, with a registered ready bit,
 and a compute context can keep one more packed step behind it.
-Issue takes two stages because selecting a context and expanding its groups
-do not fit in one cycle:
+Issue takes three stages, because selecting a context and expanding its
+groups into PE controls and bank reads do not fit in one cycle:
 
 1. Select. One ready context is picked round robin. Its pending bits are set
-   and a compact record of the step enters the flight line. The context
-   picked in the previous cycle is masked, because its ready bit was
-   computed before that pick.
-2. Expand. The selected step is expanded into the full step register.
+   and a compact record of the step (the flight record) enters the flight
+   line. The context picked in the previous cycle is masked, because its
+   ready bit was computed before that pick.
+2. Describe. Every group of the step is described lane by lane (see Group
+   descriptions below), and the PE controls and operand sources of its
+   lanes are registered, group by group.
+3. Place and read. The lanes of each group are shifted to the group's PE
+   bases. The packer gives every group its own PE range, so each PE takes
+   the OR of the lanes that land on it. The bank, scalar and direction
+   reads are then decoded from the operands of the placed PEs, and the
+   issue half is registered.
+
+The write half is expanded from the flight record in three stages of the
+same kind, which register the destinations of every lane group by group,
+then the destinations placed on the PEs, and then the bank, scalar and
+direction writes. Neither half stores a description per context.
 
 The select is followed by a hold and a commit stage, which move the context
 to its next phase and, for a compute step, move the step behind up.
@@ -112,10 +124,12 @@ All offsets below are counted from the issue cycle c, the cycle in which
 
    * - Cycle
      - Event
-   * - c - 2
+   * - c - 3
      - Select. Pending bits of the step are set.
+   * - c - 2
+     - Describe. The next step of the context is packed from this cycle on.
    * - c - 1
-     - Expand. The next step of the context is packed.
+     - Place and read.
    * - c
      - Issue. Bank, scalar and direction read addresses are applied.
    * - c + 1
@@ -132,10 +146,14 @@ All offsets below are counted from the issue cycle c, the cycle in which
 The RAMs read before they write, so a dependent step issued at
 c + ``STEP_WB_OFFSET`` + 1 reads the new value. The issue-to-dependent-issue
 time T is therefore 34 cycles. The pending bits of a step clear, and its
-in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 2, because a step
-selected in the following cycle issues two cycles later, after the write.
-The sequencer takes this time from its own flight record, and checks that
-``wb`` arrives for the same context two cycles later.
+in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 3, because a step
+selected in the following cycle issues three cycles later, after the write.
+The sequencer takes this time from its own flight record (``ISSUE_LEAD`` in
+``um_seq`` is the select-to-issue distance of 3), expands the write half
+from the same record, and checks that the write half and ``wb`` arrive for
+the same context two and three cycles later. A deeper expansion therefore
+moves the select and the clear earlier by the same amount and leaves T
+unchanged.
 
 Step format
 ~~~~~~~~~~~
@@ -201,13 +219,15 @@ groups, and stops at the first group that does not fit. A group fits when:
 
 - the value PEs and basis PEs of the step so far and the group are at most
   16 each;
-- none of its value, left-basis, right-basis or scalar banks is used by an
-  earlier group of the step;
-- it touches no element and no scalar entry that an earlier group of the
-  step touches.
+- none of its value, left-basis, right-basis, scalar or direction banks is
+  used by an earlier group of the step;
+- it touches no element, no scalar entry and no direction entry that an
+  earlier group of the step touches.
 
 A bank is used by a group when the group reads or writes it, so two groups
-never meet on a read port or a write port. Every figure is computed at run
+never meet on a read port or a write port. A direction bank is used once per
+step, for a replay or for a stored word, and a group touches every direction
+entry it replays or stores. Every figure is computed at run
 time from the groups as mapped through the column map, for every order from
 2 to 8. The PE sums and bank masks of the fit are prefixes over the four
 candidates, because groups are taken without gaps.
@@ -267,9 +287,9 @@ and the value bits cover the left basis too.
 
 GMD adds the groups of ``doc/decompositions.rst`` (``RC2R`` to ``EQY``).
 The step package describes each of them element by element and entry by
-entry (``gmd_desc``), and the banks, PEs, elements and scalar entries of
-the fit, the operands of the issue half and the writes of the write half
-all follow from that one description. The left groups of GMD are the
+entry (``gmd_desc``, see Group descriptions), and the banks, PEs, elements
+and scalar entries of the fit, the operands of the issue half and the writes
+of the write half all follow from that one description. The left groups of GMD are the
 ``C2R`` and ``R2Z`` of QRD, and the one that writes b_kk for the last time
 also writes G_k.
 
@@ -307,6 +327,65 @@ also writes G_k.
 The right basis P takes the pending bits of V. A left-basis element of
 ``EQL`` also takes the bit of the value element with the same row and
 column, so that ``EQL`` never passes an earlier group on those columns.
+
+Group descriptions
+~~~~~~~~~~~~~~~~~~
+
+Both halves of a step are expanded from group descriptions
+(``um_group_desc_t`` in ``um_step_pkg``), one per group, which
+``step_desc`` of ``um_seq_gen_pkg`` returns. A QRD or sorted-QRD group is
+described by ``qrd_desc`` with its columns taken through the column map, a
+GMD group by ``gmd_desc`` and an EVD group by ``evd_desc``. The packer
+takes the use of a described group from the same description
+(``desc_use``), and the QRD groups keep the shorter rules of the tables
+above. A description holds 16 value lanes, 16 basis lanes, one cleared
+element and one direction write. Value lane p runs on value PE vbase + p
+and basis lane p on basis PE bbase + p, where vbase and bbase are the PE
+bases that the packer gave the group. The valid lanes of a description must
+start at lane 0 and leave no gap.
+
+.. list-table:: Value lane ``um_lane_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``op``, ``half``
+     - Operation of the PE and the halving of ``PRE``
+   * - ``x``, ``y``, ``z``
+     - Operands: an element of V, L or P with its part, a scalar entry, or
+       zero
+   * - ``xd``, ``xs``, ``yd``, ``zd``
+     - Destinations of x_o (two), y_o and z_o, each one part of an element
+       or a scalar entry, or none
+   * - ``tag``
+     - Source tag of every scalar write of the lane
+   * - ``dsrc``, ``dir_entry``, ``mirror``
+     - Direction source of a rotation (``CROT`` or ``CROTZ``).
+       ``DSRC_LOCK`` follows the group's first value PE in lockstep,
+       ``DSRC_STORE`` replays direction entry ``dir_entry``. ``mirror``
+       goes to the PE.
+
+.. list-table:: Basis lane ``um_blane_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``x``, ``y``
+     - Operands, which are also the destinations of x_o and y_o
+   * - ``dsrc``, ``dir_entry``, ``mirror``
+     - As for a value lane. A basis lane always rotates.
+   * - ``zpass``
+     - The PE runs ``CROTZ`` (``um_bop_t.zpass``)
+
+A replayed entry e is read at issue from direction bank e mod 4 at word
+4 ctx + (e >> 2), and the PE step names bank e mod 4 in ``dir_bank``.
+``clear`` names an element whose real part (``clear_re``), imaginary part
+(``clear_im``) or both are written with zero. With ``dir_wr`` set, the
+direction word of the group's first value PE is written to entry
+``dir_wr_entry`` in the writeback cycle, through ``dir[k]`` of the write
+half. Reading and writing direction entries follows the direction pending
+bits, as the scalar entries do, so a replay issues only after the word it
+replays has been written.
 
 Load and store steps
 ~~~~~~~~~~~~~~~~~~~~
@@ -364,14 +443,16 @@ the last writeback. At most one reservation is presented at a time and the
 contexts waiting for it are served round robin. ``resv_valid`` stays high with
 a stable payload until ``resv_ready``. After the reservation is accepted the
 store steps issue, and the context is released with ``ctx_free`` after its
-last store step has read the memories. ``ctx_free`` can arrive in the same
-cycle as the last store data.
+last store step has read the memories. ``ctx_free`` can arrive one cycle
+before the last store data.
 
 When ``ring_aborting`` is high for the ring of a context in the compute,
 decide or reserve phase, the context issues no further step, waits until
 nothing is in flight and no pack is under way, sends ``ctx_free`` and reports
 ``fin`` with ``ST_ABORTED``. A step
-selected in the cycle in which the abort arrives still issues. A context
+selected in the cycle in which the abort arrives still issues. The in-flight
+count of a step drops three cycles before its write, so ``ctx_free`` of a
+draining context arrives in the cycle of its last write at the earliest. A context
 still in its load phase finishes its load steps first, so that the last load
 request always reaches the staging buffer. A context whose reservation has
 been presented is stored normally, because ``resv_valid`` cannot be
@@ -407,8 +488,9 @@ because it must first load and compute.
    * - ``ctx``, ``mode``, ``order``
      - Context and its job
    * - ``point``
-     - Decision point: ``DEC_PIVOT``, and ``DEC_RANK``, ``DEC_ROUND``,
-       ``DEC_WINDOW`` and ``DEC_SHIFT`` for GMD and EVD
+     - Decision point: ``DEC_PIVOT`` for sorted QRD, ``DEC_RANK`` and
+       ``DEC_ROUND`` for GMD, ``DEC_WINDOW`` for EVD. ``DEC_SHIFT`` is
+       reserved.
    * - ``k``, ``pair``, ``round``
      - Loop counters of the generator (the position being chosen for
        ``DEC_PIVOT``)
@@ -422,25 +504,40 @@ because it must first load and compute.
      - Context
    * - ``payload``
      - 16 bits: the pivot's original column in bits 2:0, an EVD window
-       (lo in bits 2:0, hi in bits 5:3) or a GMD round plan
+       (lo in bits 2:0, hi in bits 5:3, the deflation mask in bits 12:6 and
+       the side of the Wilkinson shift in bit 13) or a GMD round plan
    * - ``done``, ``fallback``
      - The job ends, or restarts as sorted QRD
    * - ``flags``, ``iterations``
      - Flags and iteration count for the completion record
 
 The deciding units accept a request in every cycle. The sequencer has one
-answer port for the pivot unit (``dec_rsp``) and one for ``um_gmd``
-(``gmd_rsp``), and applies an answer from each in the same cycle, because a
-context waits for one decision at a time. The point of a request follows
-from the segment the generator stopped in: ``SEG_DECIDE`` asks
-``DEC_PIVOT``, ``SEG_RANK`` asks ``DEC_RANK``, and ``SEG_ROUND`` and
-``SEG_START`` ask ``DEC_ROUND``. The writeback data bus (``um_wb_data_t``,
+answer port for the pivot unit (``dec_rsp``), one for ``um_gmd``
+(``gmd_rsp``) and one for ``um_evd`` (``evd_rsp``), and applies an answer
+from each in the same cycle, because a context waits for one decision at a
+time. The point of a request follows from the segment the generator stopped
+in: ``SEG_DECIDE`` asks ``DEC_PIVOT``, ``SEG_RANK`` asks ``DEC_RANK``,
+``SEG_ROUND`` and ``SEG_START`` ask ``DEC_ROUND``, and ``SEG_WINDOW`` asks
+``DEC_WINDOW`` with ``round`` set to the generator's iteration count. The
+marked steps before ``SEG_DECIDE`` and ``SEG_WINDOW`` carry the mark on
+their write half, so that the pivot unit and ``um_evd`` see their
+writeback. GMD steps do not, because ``um_gmd`` waits for the tagged
+scalar writes instead. The writeback data bus (``um_wb_data_t``,
 from ``um_ctx``) carries, in the writeback cycle of every written step, its
 context, kind and ``decide`` mark, the write enable, upper entry bits,
 source tag and data of every scalar bank, and the part enables, word and
 data of every value-memory bank. The top level builds the snoop of
 ``um_gmd`` from it, with the tag of every bank that is not written set to
 ``GMD_SRC_NONE``.
+
+An EVD answer is applied with ``evd_gen_answer`` of ``um_seq_evd_pkg``.
+When ``done`` is set, the answer's flags are added to those of the job and
+its ``iterations`` go to the record, as for a final GMD answer. The context
+then runs the groups that the generator still has after the answer, such
+as the zeroing of deflated elements, and ends its compute phase with the
+last of them. If the generator has none (it stops in ``SEG_DONE`` or in a
+decision segment), the context enters the reserve phase at once. An answer
+without ``done`` returns the context to the compute phase.
 
 A GMD plan can reach a decision with no group in between, for example when
 a round has an empty active set and an empty set before it. The pack then
@@ -537,17 +634,20 @@ two kinds of ``DEC_ROUND`` apart by this order. The ``k``, ``pair`` and
      - Waits for
      - Answer
    * - Rank
-     - The G writes of entries 8 + ((i + 1) mod 8), i = 0 to N - 1
-     - ``fallback`` and ``FLAG_RANK_FALLBACK`` when B is rank deficient,
-       payload zero
+     - Nothing
+     - Payload zero, never a fallback
    * - Start
      - Nothing
      - The active set K in payload bits 7:0
    * - Round
      - The ``EQC`` writes of T0 and T1 and the ``EQT`` write of every node
-       in K, and the ``EQU1`` write of every node in K'
+       in K, and the ``EQU1`` write of every node in K'. In round 1 also the
+       rank test, which the unit runs by itself once the G writes of entries
+       8 + ((i + 1) mod 8), i = 0 to N - 1, have arrived.
      - ``done``, with ``FLAG_ROUND_CAP`` when the cap ended the job and a
-       zero payload, or K in bits 7:0 and the targets in bits 15:8
+       zero payload, or K in bits 7:0 and the targets in bits 15:8. In
+       round 1, ``fallback`` and ``FLAG_RANK_FALLBACK`` with a zero payload
+       when B is rank deficient.
 
 The set K has bit k for node k (bit 0 is zero). The target of node k is in
 payload bits 9 + 2j to 8 + 2j with j = (k - 1) / 2, encoded as
@@ -557,17 +657,50 @@ the decision, which is the record's value when ``done`` is set. In round 1
 the unit relies on the ``GMP`` writes reaching it no later than the ``EQT``
 writes, which the group order guarantees.
 
-The answer leaves eight cycles after the request, or twelve cycles after
-the last awaited write was on ``snoop_i``, whichever is later (the unit
-testbench measures both). m must reach the unit at least three cycles
-before the first ``GMP`` write, which the dependency of ``GMW`` on m
+The answer leaves four cycles after the request, five cycles after the
+last awaited s1, s2 or t0 write was on ``snoop_i``, or eight cycles after
+the last awaited V_k write, whichever is latest (the unit testbench prints
+the first two). The rank test takes six cycles of its own pick and runs
+ahead of every request in the pick. m must reach the unit at least three
+cycles before the first ``GMP`` write, which the dependency of ``GMW`` on m
 guarantees.
 
 The tolerance test converts m and every V_k write like the ``HEXP``
-argument, and stores one bit per node. The rank test keeps a copy of G_0 to
-G_(N-1), and the target choice copies of s1 and s2 of every slot and of t0
-of every node. All copies are arrays of 32 words or less and are kept in
-flops through ``um_ram_1r1w``.
+argument, and stores one bit per node. The unit keeps copies of entries 8
+to 15, which hold G_0 to G_(N-1) and later t0 of every node, and of s1 and
+s2 of every slot. The rank test reads its copy of G_0 to G_(N-1) before
+``EQT`` overwrites entries 9 to 15 with t0, which the group order
+guarantees by several steps and an assertion checks. All copies are arrays
+of 32 words or less and are kept in flops through ``um_ram_1r1w``.
+
+EVD decisions
+~~~~~~~~~~~~~
+
+``um_evd`` answers the ``DEC_WINDOW`` requests of EVD contexts and ignores
+every other request. It has the ports of ``um_gmd``, except that it takes
+the writeback data bus (``wb_data_i``) in place of the snoop, and its
+answers go to their own port of the sequencer. The unit keeps a copy of the
+real parts of t_ii and e_k = Re v_(k+1)k of every context, 15 words of 27
+bits for each of the 32 contexts (12,960 bits), in flops through
+``um_ram_1r1w``. Every value write of an EVD context, load steps included,
+is mapped back from its bank and word to the element through the layout
+that the start gave the context, and only the real part of the elements of
+the copy is kept.
+
+A request is answered once it and the writeback of its marked step have
+both arrived, in either order. The seven deflation tests and the signed
+comparisons for the Wilkinson side run in parallel over four registered
+stages, which hold the exponent difference, the alignment shift, the sum
+and the final comparison. The window, the mask and the answer follow in a
+fifth stage. The answer leaves eight cycles after the request or nine
+cycles after the marked step was on the writeback data bus, whichever is
+later, and one cycle later for each lower-numbered context that is ready at
+the same time. A start of the context drops a decision that is still inside
+the unit.
+
+The unit counts the iterations of each context itself, because the
+``round`` field of the request has six bits and the cap can be 64. An
+assertion checks that ``round`` equals the low six bits of that count.
 
 Re-read
 ~~~~~~~
@@ -693,6 +826,9 @@ Signals
    * - ``gmd_rsp``
      - ``um_gmd`` to sequencer
      - Valid only, once per ``DEC_RANK`` or ``DEC_ROUND`` request.
+   * - ``evd_rsp``
+     - ``um_evd`` to sequencer
+     - Valid only, once per ``DEC_WINDOW`` request.
 
 Packing changes only when a group runs, never what it computes, because
 every element sees its operations in sequence order.
@@ -834,8 +970,12 @@ the list length and are built at elaboration (``TREE_TABLE`` in
      - The target codes of ``um_gmd``, two bits per node slot
    * - ``first``
      - The GMD job is in its first round
-   * - ``round``, ``lo``, ``hi``
-     - Kept for EVD
+   * - ``round``
+     - EVD iterations started, modulo 64
+   * - ``lo``, ``hi``, ``mask``
+     - The EVD window and the deflated elements still to be cleared
+   * - ``side``, ``wilkinson``
+     - The side of the Wilkinson shift, and whether the job uses it
 
 The column map m (eight 3-bit entries) is kept beside the state and starts
 as the identity. The reservation carries it in ``resv.perm`` in the record's
@@ -872,20 +1012,21 @@ otherwise.
 QRD starts in ``SEG_C2R`` and sorted QRD in ``SEG_MAG``. A pack that ends
 in ``SEG_DONE`` marks its step as the last of the sequence, and one that
 ends in a decision segment (``SEG_DECIDE``, ``SEG_RANK``, ``SEG_ROUND`` or
-``SEG_START``) marks it ``decide``. Only a step before ``SEG_DECIDE``
-carries the mark on to its write half, so that the pivot unit sees no GMD
-step.
+``SEG_START`` or ``SEG_WINDOW``) marks it ``decide``. Only a step before
+``SEG_DECIDE`` or ``SEG_WINDOW`` carries the mark on to its write half (see
+Decisions).
 
 GMD sequence
 ~~~~~~~~~~~~
 
 GMD runs the sequence of ``doc/decompositions.rst``. It starts in
 ``SEG_C2R`` like QRD. After the tree of left step k it runs ``SEG_BIDIAG``
-(``RC2R(k, row)`` for row = k + 1 to N - 1) and then ``SEG_RTREE``, the R2Z
+(``RC2R(k, c)`` over the columns k + 1 to N - 1, with column k + 1 last
+when their count is odd and at least three) and then ``SEG_RTREE``, the R2Z
 tree of ``TREE_TABLE`` over the columns k + 1 to N - 1 with ``RR2Z``
 groups, left out when one column is left. After ``C2R(N - 1, N - 1)`` the
-generator stops in ``SEG_RANK``. When the rank test passes, ``SEG_LOG``
-runs ``HLOG(row)`` for every diagonal element and ``SEG_MEAN`` runs
+generator stops in ``SEG_RANK``, which ``um_gmd`` answers at once.
+``SEG_LOG`` then runs ``HLOG(row)`` for every diagonal element and ``SEG_MEAN`` runs
 ``GMT(k)`` for the levels of the mean tree. ``SEG_EQUALIZE`` then walks the
 parts of the round plan. Each part is one group kind over its node set,
 ascending or descending:
@@ -919,10 +1060,10 @@ is skipped, so a pack can go from one part to the next inside a step.
      - Answer
      - Next
    * - ``SEG_RANK``
-     - Rank passed
+     - Payload zero
      - ``SEG_LOG`` with K the odd nodes, K' empty and ``first`` set
-   * - ``SEG_RANK``
-     - ``fallback``
+   * - ``SEG_ROUND``
+     - ``fallback`` (round 1 only)
      - Re-read phase, then sorted QRD from ``SEG_MAG``
    * - ``SEG_ROUND``
      - ``done``
@@ -936,8 +1077,135 @@ is skipped, so a pack can go from one part to the next inside a step.
 
 A GMD job whose screening found a zero line runs as sorted QRD from the
 start, with ``FLAG_RANK_FALLBACK`` added to its flags. The job keeps
-``MODE_GMD``, so the store unit writes P from the map. EVD has no sequence
-yet, and its group kinds and segments are reserved.
+``MODE_GMD``, so the store unit writes P from the map. The sequencer takes
+a ``fallback`` at any decision, but ``um_gmd`` sends one only at the round
+decision of round 1.
+
+EVD sequence
+~~~~~~~~~~~~
+
+EVD runs the group order of ``doc/decompositions.rst``. The package
+``um_seq_evd_pkg`` describes every EVD group lane by lane (``evd_desc``),
+and the packer, the issue expansion and the write half take its banks,
+operands and destinations from that description. A group carries its
+arguments in the fields of ``um_group_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - ``k``
+     - ``s``
+     - ``t``
+   * - ``TC2R(r, k)``, ``CC2R(r, k)``
+     - k
+     - r
+     - r
+   * - ``TR2Z(s, t, k)``, ``CR2Z(s, t, k)``
+     - k
+     - s
+     - t
+   * - ``MU(h)``, ``WMID(h)``, ``WRAD(h)``
+     - h
+     - 0
+     - 0
+   * - ``WPICK(h, u)``
+     - h
+     - u
+     - 0
+   * - ``SHIFT(a, b)``, ``UNSHIFT(a, b)``
+     - 0
+     - a
+     - b
+   * - ``CHAIN(i)``
+     - i
+     - 0
+     - hi of the window
+   * - ``REPLAY(i)``, ``DEFL(k)``
+     - i or k
+     - 0
+     - 0
+
+The vectoring lane of a group is lane 0, and the rotations of its columns or
+rows follow in index order, two per element for ``TR2Z`` and ``CR2Z`` with
+the real part first. Replayed rotations name their direction entry and need
+no lockstep source. Two writes need more than the one cleared element that a
+description carries, and a ``COPY`` of two zeros writes the second:
+``DEFL(k)`` clears v_(k+1)k and copies zero to v_k(k+1), and the last
+``CR2Z`` of a reduction step copies zero to Im v_ss. These two groups
+therefore take one value PE more than the group tables of the EVD chapter
+show. ``REPLAY(i)`` writes e_i to v_i(i+1) through the second destination
+``xs`` of its lower lane.
+
+.. list-table:: Segments of EVD
+   :header-rows: 1
+
+   * - Segment
+     - Group
+     - Next
+   * - ``SEG_TRIDIAG``
+     - ``TC2R(row, k)``
+     - row + 1, then ``SEG_TTREE``, or ``SEG_TCOL`` when step k has one row
+   * - ``SEG_TTREE``
+     - ``TR2Z`` of the pair, from ``TREE_TABLE`` over rows k + 1 to N - 1
+     - pair + 1, then ``SEG_TCOL`` with row = k + 1
+   * - ``SEG_TCOL``
+     - ``CC2R(row, k)``
+     - row + 1, then ``SEG_CTREE``, or ``SEG_WINDOW`` after step N - 2
+   * - ``SEG_CTREE``
+     - ``CR2Z`` of the pair
+     - pair + 1, then ``SEG_TRIDIAG`` with k + 1
+   * - ``SEG_WINDOW``
+     - none
+     - decided by the answer
+   * - ``SEG_DEFL``
+     - ``DEFL`` of the lowest bit of ``mask``
+     - the bit clears, then ``SEG_DONE`` if hi is zero, else ``SEG_MU``
+   * - ``SEG_MU``
+     - ``MU(hi)``, or ``WMID``, ``WRAD`` and ``WPICK`` by row
+     - ``SEG_SHIFT``
+   * - ``SEG_SHIFT``, ``SEG_UNSHIFT``
+     - ``SHIFT`` or ``UNSHIFT`` of (lo, lo + 3), then of (lo + 4, hi)
+     - ``SEG_CHAIN`` with row = lo, or ``SEG_WINDOW``
+   * - ``SEG_CHAIN``
+     - ``CHAIN(row)``
+     - ``CHAIN(lo + 1)`` after ``CHAIN(lo)``, else ``REPLAY(row - 1)``,
+       or ``REPLAY(lo)`` when the window is lo and lo + 1 alone
+   * - ``SEG_REPLAY``
+     - ``REPLAY(row)``
+     - ``CHAIN(row + 2)``, ``REPLAY(hi - 1)`` or ``SEG_UNSHIFT``
+
+``SHIFT`` and ``UNSHIFT`` cover a window of at most four diagonal elements
+in one group and a longer one, possible only for N from 5 to 8, in two. The
+pair counter of the reduction trees runs over ``TREE_TABLE`` of length
+N - k - 1 with its offsets added to row k + 1, which gives the parity rule of
+the EVD chapter.
+
+An answer of ``um_evd`` (``evd_rsp``) sets ``lo``, ``hi``, ``mask`` and
+``side`` from its payload (``evd_gen_answer``). A non-zero hi starts an
+iteration and adds one to ``round``, so the request of the next decision
+carries the number of iterations run, modulo 64 in its 6-bit field. The
+generator goes to ``SEG_DEFL`` when the mask is not empty, else to
+``SEG_DONE`` for a zero hi, else to ``SEG_MU``. A ``done`` answer with a
+non-empty mask therefore still computes the ``DEFL`` groups, and the step
+that holds the last of them is the last step of the job.
+
+Every EVD group reads and writes at most one word of each bank of V, L, the
+scalar file and the direction store, for every order in both layouts. The
+unit testbench ``dv/unit/um_seq_evd`` checks this lane by lane for every
+group of its cases, walks the generator with the model's answers and
+compares each group with the model's, and then runs its jobs through the
+sequencer, the context memory, ``um_evd`` and both PE arrays. There it
+compares every write to V, L and the scalar file with the model in sequence
+order, V and L after the reduction and at the store, and every answer of
+``um_evd``. The cases (``dv/tests/cases/evd_seq_jobs.hex``, written from the
+model by ``dv/unit/um_seq_evd/make_cases.py``) cover every order from 2 to
+8 with both shifts, diagonal inputs including diag(-1, -2), the all-zero
+matrix, repeated and low-rank spectra, caps of 1 and 2, and the two equal
+Toeplitz blocks, which run to the cap of 64 with the Rayleigh shift. The
+testbench also runs each order-8 case alone and prints its compute steps
+and the time to its first decision. You can answer from the model instead
+of ``um_evd`` with ``+model_answers``.
 
 Sequencer testbench
 -------------------
@@ -1010,6 +1278,14 @@ the store unit builds P from the map.
      - Directed steps on a second context memory with echo PEs: load, store,
        scalar and direction-store writes and reads, stored replay, P and
        basis-PE results
+   * - Expansion
+     - The groups of one job of every mode and order, taken from the
+       generators with made-up decisions and packed by the rules of the
+       packer, run through a second ``um_seq_issue`` and ``um_seq_write``.
+       Every field of both halves is compared with an expansion that the
+       testbench writes lane by lane from the descriptions, and the phase
+       fails unless some EVD group replays a stored direction, stores one
+       and passes zero directions.
 
 The store unit model accepts a reservation in 70% of cycles, and in 20% during
 the abort phase, so that contexts queue for it. The rate figures
@@ -1031,3 +1307,14 @@ V, L or P, no scalar bank and no element is used twice in a step, the PE
 sums stay within 16 and the PE bases are the prefix sums, the touched
 elements are those of the groups, and the step stops only at a group that
 does not fit, at a decision point or after four groups.
+
+The testbench then packs two EVD jobs of every order, one pack at a time,
+answering three window decisions with the full window. Because these groups
+come from the same package as the packer's, each step is checked only for
+its fit: the groups are the next ones of the generator, no bank, element,
+scalar entry or direction entry is used twice, the PE bases are the prefix
+sums, the touched elements and entries are those of the groups, and the
+step stops only at a group that does not fit. The testbench prints how
+many steps a direction bank or entry alone stopped. With the EVD sequences
+of this release the count is zero, so that rule of the fit is not
+exercised.

@@ -33,10 +33,12 @@ specification. The last column names a test or run only once it exists.
        with the bench's ID-reuse check in every test. ``make formal`` proves
        that the allocator never holds an ID or quarter twice. The re-read
        cases are covered by ``tests/test_gmd.test_reread_abort`` and
-       ``tests/test_gmd.test_reread_error`` and by ``unit/um_ld``
+       ``tests/test_gmd.test_reread_error`` (order 8) and by ``unit/um_ld``
        (``test_reread_errors``, ``test_reread_with_staging_full``), with
        the assertions ``ld_reread_not_freed`` and ``ld_reread_not_claimed``.
-       The re-read rule is not proved.
+       ``tests/test_gmd.test_odd_special`` takes the re-read of a
+       rank-deficient input at orders 3, 5, 6 and 7, without an abort or a
+       read error. The re-read rule is not proved.
    * - R2
      - Reset in mid-traffic with a write burst half sent and reads
        outstanding. The subordinate takes the next job's W beats as the rest
@@ -99,8 +101,9 @@ specification. The last column names a test or run only once it exists.
        x < 0. It travels as a 21st direction bit, in lockstep and in the
        direction store, and angle outputs add pi.
      - ``unit/um_pe/test_pe`` (``test_cvec_quadrants``, ``test_lockstep_chains``,
-       ``test_stored_replay``). The EVD replay of a quadrant-flipped rotation
-       is not yet covered, because EVD is not built.
+       ``test_stored_replay``), and ``tests/test_evd.test_orders_and_formats``
+       for the EVD replay of stored, quadrant-flipped directions, with the
+       output of every job of orders 2 to 8 compared with the model.
    * - R8
      - The geometric mean's leaf logs read the order-8 diagonal in one step,
        but (0, 0) and (4, 4) share a bank. A sorted-QRD swap of columns 0
@@ -113,8 +116,10 @@ specification. The last column names a test or run only once it exists.
        bank) and the bank assertions of ``um_ctx``, ``unit/um_seq_pack``
        (random column maps of every order, no bank used twice in a step),
        and ``tests/test_sqrd`` (sorted QRD of every order 2 to 8 bit-exact).
-       The leaf logs of GMD are checked through ``tests/test_gmd`` for
-       orders 2, 4 and 8.
+       The leaf logs of GMD are checked through
+       ``tests/test_gmd.test_orders_and_formats`` for every order 2 to 8,
+       and through ``tests/test_gmd.test_odd_orders`` and
+       ``tests/test_gmd.test_odd_special`` for orders 3, 5, 6 and 7.
    * - R9
      - 4x4 QRD at 12 cycles per matrix. With two or three write transactions
        per job and 16 outstanding, a write round trip above 64 to 96 cycles
@@ -141,14 +146,19 @@ specification. The last column names a test or run only once it exists.
        study through equalization (``make gmd-study``). At the top level,
        ``tests/test_gmd.test_accuracy_set`` with ``UM_LONG=1``: 300 of 300
        matrices with every diagonal element within 2^-11, worst 2^-12.44.
+       For orders 3, 5, 6 and 7, ``dv/model/studies/gmd_odd.py`` runs the
+       model and ``tests/test_gmd.test_odd_accuracy`` the RTL (8 matrices
+       per order, 100 with ``UM_LONG=1``).
    * - R11
      - Select, pack and hazard update in one cycle take about 2.25 ns
        against 1,739 ps. At two cycles per issue, 4x4 QRD needs 20 cycles per
        matrix and 8x8 GMD 290.
      - major
-     - Issue takes two stages, with a pre-packed next step and a registered
-       ready bit per context. The second stage masks the context that issued
-       in the previous cycle.
+     - Issue is split over registered stages (select, then three cycles to
+       issue in this release), with a pre-packed next step and a registered
+       ready bit per context. The select masks the context picked in the
+       previous cycle. T stays at 34 cycles, because the pending bits clear
+       as many cycles before the write as the select leads the issue.
      - ``tests/test_rate.test_qrd4_rate`` and the synthesis of ``um_seq`` alone
        (``doc/implementation.rst``)
    * - R12
@@ -159,10 +169,11 @@ specification. The last column names a test or run only once it exists.
      - A pair operation with a composed right angle and one left R2Z, about
        6.5 T per round, and 32 scalar entries per context.
      - ``tests/test_gmd`` runs every equalization round within the 32
-       scalar entries of the specification. A round is about 8 T deep in
-       the sequence of ``doc/decompositions.rst``, and
-       ``tests/test_gmd.test_gmd8_rate`` measures 258.1 cycles per matrix,
-       which misses 250 (listed as a known issue).
+       scalar entries of the specification, and
+       ``tests/test_gmd.test_odd_orders`` runs up to 6 rounds at order 7.
+       A round is about 8 T deep in the sequence of
+       ``doc/decompositions.rst``, and ``tests/test_gmd.test_gmd8_rate``
+       measures 243.6 cycles per matrix against 250.
    * - R13
      - Alignment, pre-add, 20 micro-rotations, gain, normalization and
        rounding at one add per stage need 28 to 30 stages, not 26.
@@ -177,9 +188,8 @@ specification. The last column names a test or run only once it exists.
      - critical
      - The memories hold 1,024 words, 16 order-8 contexts, with 32 contexts
        in flight as before.
-     - ``tests/test_gmd.test_gmd8_rate`` with 16 order-8 contexts: 258.1
-       cycles per matrix against 250, limited by the shared issue slot
-       rather than by the context count.
+     - ``tests/test_gmd.test_gmd8_rate`` with 16 order-8 contexts: 243.6
+       cycles per matrix against 250.
    * - R15
      - The EVD deflation test compares \|e\| with 2^-d times the signed sum
        of the two diagonal neighbours. For diag(-1, -2), e = 0 never
@@ -187,14 +197,13 @@ specification. The last column names a test or run only once it exists.
        matrices a converged negative or null eigenvalue keeps the shift and
        the window.
      - major
-     - Deflation compares \|e\| with 2^-d (\|d_k\| + \|d_k+1\|). EVD is not
-       built yet, so the rule stands in ``doc/decompositions.rst``, and the
-       EVD tests are to take indefinite, negative-definite and
-       rank-deficient matrices.
-     - ``dv/model/tests/test_evd.py`` runs diag(-1, -2) and indefinite,
-       negative-definite and rank-deficient inputs through the bit-exact
-       EVD model without reaching the cap. EVD is not built in the RTL, so
-       no top-level test covers it.
+     - Deflation compares \|e\| with 2^-d (\|d_k\| + \|d_k+1\|), as
+       ``doc/decompositions.rst`` states and ``um_evd`` implements.
+     - ``tests/test_evd.test_special_inputs`` (diag(-1, -2) with caps of 1
+       and 64, diag(-1, ..., -8), and indefinite, negative-definite and
+       rank-deficient inputs) and ``unit/um_evd``.
+       ``dv/model/tests/test_evd.py`` runs the same kinds of input through
+       the bit-exact model without reaching the cap.
    * - R16
      - A record write fails with 20 jobs of the ring in flight. Software
        handles the error interrupt and re-enables the ring at once. The
@@ -225,11 +234,11 @@ specification. The last column names a test or run only once it exists.
      - major
      - The GMD rate is measured from the producer-index write to the last
        record, divided by the batch size, and a 546-job batch must finish
-       within 136,500 cycles. GMD is not built yet.
-     - ``tests/test_gmd.test_gmd8_rate`` (in CI) and
-       ``tests/test_gmd.test_gmd8_slot`` (``UM_LONG=1``): 258.1 cycles per
-       matrix, above its target of 250 and listed as a known issue, and
-       130,301 cycles for 546 jobs, within 136,500
+       within 136,500 cycles.
+     - ``tests/test_gmd.test_gmd8_rate`` (in CI): 243.6 cycles per matrix
+       over 64 jobs against 250. ``tests/test_gmd.test_gmd8_slot``
+       (``UM_LONG=1``) measured 130,301 cycles for 546 jobs against 136,500
+       on the previous release and was not run again on this one.
    * - R19
      - Records carried a phase bit that toggles on each wrap. After a failed
        record write and a re-enable, the new pass uses the same phase, so

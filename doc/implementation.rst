@@ -146,16 +146,60 @@ took 35 minutes to write the netlist and 7 more to time it.
    * - Register bits found constant
      - 3,104
 
-The issue expansion of ``um_seq`` (``um_seq_issue`` and ``um_seq_write``)
-now builds every operand and result select of a step from the group
-descriptions of all modes in the cycle between ``expand_q`` and ``step_q``.
-With the GMD groups that is about ten clock periods of logic, and
-``um_seq_write`` alone holds about a fifth of the gates by synthesis's own
-count. The descriptions depend only on the group kind, k, the order and the
-column map, so they can be formed in the background pack pipeline, or the
-expansion split over stages within T. Until then the whole design misses
-575 MHz by this path. The figures of the previous release follow for
-comparison.
+In that build the issue expansion of ``um_seq`` (``um_seq_issue`` and
+``um_seq_write``) built every operand and result select of a step from the
+group descriptions of all modes in the one cycle between ``expand_q`` and
+``step_q``, about ten clock periods of logic. The expansion has since been
+split into registered stages (see Step pipeline in ``doc/core.rst``). The
+issue half describes every group and registers its lanes group by group,
+then shifts them to their PE bases and decodes the reads. The write half
+registers the destinations group by group, then the placed destinations,
+and then the writes. The select now leads the issue by three cycles
+instead of two, and T stays 34 cycles. ``make synth`` of ``um_mdp`` was not
+run again after this change, so the table above still shows the old path.
+``um_seq`` alone was synthesized before and after the change with::
+
+   make synth TOP_MODULE=um_seq BUILD=build/seqtime VENV=build/venv SYNTH_THREADS=2
+
+.. list-table:: ``make synth`` on ``um_seq``
+   :header-rows: 1
+
+   * - Figure
+     - Commit ``8584fc4``
+     - Staged expansion
+   * - Cells
+     - 421,074
+     - 330,311
+   * - Registers
+     - 36,244
+     - 44,195
+   * - Area
+     - 51,096.7 um²
+     - 42,911.6 um²
+   * - Worst setup slack, slow corner, synthesis estimate
+     - -10,002 ps, from ``expand_q[34]`` to ``step_q[1707]``
+     - +45 ps, from ``u_pack.gen2_q[5]`` to ``u_pack.use_usage_q[84]``
+   * - Worst setup slack, slow corner, written netlist
+     - -10,954.5 ps, from ``expand_q[88]`` to ``step_q[1707]``
+     - -368.0 ps and 30 cells, from ``ring_aborting_i[3]`` to ``resv_q[66]``
+   * - Worst written-netlist slack into the expansion stages
+     - The path above
+     - +28.0 ps into ``u_write.vdest_q``, +55.5 ps into ``u_issue.vlane_q``
+   * - Clock relaxed by synthesis
+     - Yes
+     - No
+
+The EVD group descriptions were empty in the first build and present in
+the second, so the second holds more description logic than the first. The
+worst written-netlist paths of the second build start at the inputs
+(``ring_aborting_i`` to the context table and the reservation), in the pack
+stage that finds the use of the described groups (-231.6 ps into
+``u_pack.use_usage_q``, path P8 below), and in the select (-18.4 ps from
+``rr_q`` to ``inflight_q``). None of them runs through the expansion, whose
+other stages show +91.4 ps (``u_issue.issue_q``), +403.7 ps
+(``u_write.bpe_q``) and +305.3 ps (``u_write.write_q``) in the same listing.
+The layout of ``um_seq`` was not run again. The figures of the previous
+release follow for comparison.
 
 The figures below come from ``make synth BUILD=build/impl/mdp
 SYNTH_THREADS=3`` on commit ``3a8c298``, before this release's sequencer,
@@ -343,12 +387,12 @@ clock source.
      - ``u_beat.beat_slot_q[1]`` to ``u_beat.side_q[0][53]``
      - -128.3, 19
    * - ``um_seq``
-     - 109,958
-     - 16,753
-     - 14,414.4
-     - +60
-     - ``ring_aborting_i[0]`` to ``resv_q[25]``
-     - -212.8, 40
+     - 330,311
+     - 44,195
+     - 42,911.6
+     - +45
+     - ``u_pack.gen2_q[5]`` to ``u_pack.use_usage_q[84]``
+     - -368.0, 30
    * - ``um_ctx``
      - 1,014,698
      - 217,260
@@ -357,12 +401,13 @@ clock source.
      - ``step_valid_i`` to ``g_mem[1].u_mem.g_bank[10].u_re.rd_data_o[1]``
      - -257.3, 13
    * - ``um_pev``
-     - 422,290
-     - 96,480
-     - 63,456.4
-     - +13
-     - ``g_pe[3].u_pe.u_align.neg_x_o[0]`` to ``g_pe[3].u_pe.rot_x[0][23]``
-     - -204.6, 33
+     - 524,129
+     - 98,204
+     - 74,732.6
+     - +16
+     - ``g_pe[2].u_pe.coef_x_q[5]`` to
+       ``g_pe[2].u_pe.u_post_x.u_gain.g_gain.prod_sum_q[24]``
+     - -240.4, 33
    * - ``um_peb``
      - 209,442
      - 43,136
@@ -842,12 +887,15 @@ Not run
   not parameters of ``um_mdp``.
 - The synthesized netlist was not simulated, neither in the top-level test
   nor from unknown values through reset.
-- The RTL changed while these runs were made. The whole design, ``um_seq``
-  and ``um_st`` were measured on the latest RTL. ``um_regs`` and ``um_jobq``
-  were synthesized again after the RTL was reformatted and gave identical
-  netlists, and no later change touched them. ``um_ld``, ``um_ctx``,
-  ``um_pev`` and ``um_peb`` were measured on the RTL before its
-  reformatting and were not run again. An earlier build of ``um_mdp``,
+- The RTL changed while these runs were made. ``um_seq`` and ``um_pev``
+  were measured on the RTL of this release, with the staged expansion and
+  with ``SCALE`` and ``CROTZ``. ``um_peb``, which gained ``CROTZ``, and
+  ``um_jobq``, whose validation now accepts every mode and order, changed
+  after their runs and were not synthesized again. ``um_regs`` was
+  synthesized again after the RTL was reformatted and gave an identical
+  netlist. ``um_ld`` and ``um_ctx`` were measured on the RTL before its
+  reformatting, and ``um_st`` and the whole design on the previous
+  release, and none of them was run again. An earlier build of ``um_mdp``,
   before a one-line change in ``um_st_resv.sv``, missed by 144 ps instead of
   126 ps on the same ``um_seq`` path, so figures of a few tens of
   picoseconds move from build to build.
@@ -879,9 +927,11 @@ layout of those units was not run. The fixes are proposals for the owners.
        ones in a priority chain. ``um_seq`` alone then measures +3 ps. Before
        the fix: -126 ps by the estimate of ``make synth`` on ``um_mdp``
        (to ``step_q``), -448.2 ps and 46 cells in the written netlist (to
-       ``commit_next_index_q``). The unit alone meets
+       ``commit_next_index_q``). The unit alone met
        its estimate (+60 ps) and its layout (+103.3 ps). Why the two
-       estimates differ was not examined.
+       estimates differ was not examined. The GMD descriptions later grew
+       the issue expansion to -10,002 ps, and it has since been split into
+       stages (see Whole design).
      - ``um_seq_pack`` reads four candidate groups from the QRD table, fits
        them one after another (PE counts added, bank and element masks
        accumulated) and then adds the count to the group index. All of this
@@ -910,7 +960,9 @@ layout of those units was not run. The fixes are proposals for the owners.
        ``g_rot[8].u_stage.z_o[25]``), and ``um_peb`` from +6 to +3 ps and
        from -98.2 to -134.8 ps, on the same normalization path as before.
        Before the first fix: the ten worst endpoints of ``um_mdp`` (-555.0
-       ps, 38 to 43 cells) and -451.6 ps inside ``um_pev``.
+       ps, 38 to 43 cells) and -451.6 ps inside ``um_pev``. After the
+       changes of P7, no lockstep path of ``um_pev`` alone has negative
+       slack in the written netlist.
      - A lockstep rotation, value or basis, runs ``PE_LOCK_LAG`` = 1 cycle
        behind its direction source and takes each direction bit from the
        register in which the source stored it (``rot_word[k+1][k]``), and
@@ -1005,3 +1057,56 @@ layout of those units was not run. The fixes are proposals for the owners.
        arithmetic and the table's write enables off ``resv_i``. The beat
        generator keeps its output room in a register (``credit_q``) instead
        of adding up the valid bits of its pipeline before each issue.
+   * - P7, first gain stage and angle step of the value PE
+     - ``um_pev``
+     - Known miss. ``um_pev`` alone, ``make synth TOP_MODULE=um_pev``, with
+       ``SCALE`` and ``CROTZ`` in place. The row of ``um_pev`` above is the
+       final run. On commit ``8584fc4``, before these changes, the run gave
+       the earlier figures again: +13 ps by the estimate, -204.6 ps (33
+       cells, the angle add of P2) and a total of -106,961 ps in the written
+       netlist. A first round of fixes gave +52 ps, -228.1 ps (14 cells,
+       ``in_i[1691]`` to ``g_pe[14].u_pe.u_align.ref_y_q1[3]``) and a total
+       of -78,663 ps. The second round, which the RTL holds, gives +16 ps,
+       -240.4 ps (33 cells, the row that adds the coefficient for a negative
+       value, ahead of the partial-product tree) and a total of -55,747 ps.
+       A longer listing of the same netlist (its 4,000 worst endpoints, not
+       a make target) shows 1,118 negative endpoints, all of them in the
+       first gain stage (down to -240.4 ps, from ``coef_x_q`` and
+       ``coef_y_q`` and from the sign bit of the last chain stage) and in
+       the angle add of the chain (down to -72.0 ps, from the step select in
+       ``lane_q``), against 2,447 before, which also covered the alignment,
+       the lockstep and sign directions, the lane adds, the gain add, the
+       log, angle and exponential adds and the input ports. The area grew
+       by 18% (from 63,456.4 um²), most of it for the second sum of each
+       lane. ``um_peb`` and ``um_mdp`` were not synthesized again.
+     - Done: each micro-rotation of a value PE forms the sum and the
+       difference of each lane, and the direction (lockstep bit, sign of y
+       or z) only picks one. Every add that was one ripple chain is split
+       into kept half-word parts, the upper part formed for both carries:
+       lanes, angle steps, gain add, ``PRE`` and ``SCALE`` add, log offset,
+       angle fold and exponential remainder. Without ``keep`` synthesis
+       joins the parts again. The alignment registers only the exponent
+       differences in stage 0 and picks the shift side in stage 1, the log
+       rows are built from a registered exponent, the own quadrant bit is
+       resolved at issue, and both rounding increments are formed before
+       the quadrant bit picks one. The exponential's remainder is zero for
+       other operations and joins the chain by an OR. The angle step is
+       picked by a one-hot select from ``lane_q``. Proposed next: register
+       the inputs of the partial-product rows, that is the row K + 2^23 - 1
+       as a constant of the coefficient table beside ``coef_x_q`` (no adder
+       ahead of the tree), copies of the coefficient bits for each half row,
+       and copies of the sign bit of the last chain stage for the fold.
+   * - P8, ``u_pack.gen2_group_q`` to ``u_pack.use_usage_q``
+     - ``um_seq``
+     - At risk. In the second build of ``um_seq`` alone (see Whole design)
+       this is the latest path by the estimate (+45 ps) and -231.6 ps in
+       the written netlist. The first build, without EVD descriptions, had
+       no path into ``use_usage_q`` among the three worst of the packer.
+     - The use stage of the packer forms the PE counts, bank masks and
+       touched elements and entries of four described groups
+       (``desc_use`` of ``gmd_desc`` and ``evd_desc``) in one cycle.
+       Proposed: split it into two registered stages, per lane and then the
+       OR over the lanes, so that a packed step is ready seven cycles after
+       its pick instead of six. Synthesis also counts a large share of the
+       packer's gates in the lane indices that ``gmd_desc`` computes
+       (``desc.v[lane]``), which constant lane indices would avoid.

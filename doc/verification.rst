@@ -89,8 +89,9 @@ Checks made in every test
 Running the tests
 -----------------
 
-Every module runs from ``make test``. You can also run one module or one test
-alone::
+``make test`` runs each top-level test in its own simulation, named
+``tests/test_x.test_y``. You can also run one test, or every test of a
+module by the module's name::
 
    python3 dv/run_tests.py tests/test_qrd
    python3 dv/run_tests.py tests/test_qrd.test_special_inputs
@@ -312,11 +313,10 @@ job took the fallback), and that ||H - Q R P^H|| / ||H|| and the unitarity
 errors of Q and P are at most 2^-12 with binary32 output (2^-7 with
 binary16). H is the input after conversion and normalization, scaled back.
 A job with ``FLAG_RANK_FALLBACK`` must return a permutation in ``perm``, the
-matching permutation matrix as P and zero ``iterations``, and
-``FLAG_ROUND_CAP`` must be set exactly when ``iterations`` is 2N. This build
-runs GMD of orders 2, 4 and 8 (``SUPPORTED_GMD_ORDERS`` in
-``dv/model/um_model/job.py``), and the tests expect ``ST_UNSUPPORTED`` for
-the other orders.
+matching permutation matrix as P and zero ``iterations``.
+``FLAG_ROUND_CAP`` must come with 2N ``iterations``, and a job may also end
+within tolerance after round 2N without the flag. Every order from 2 to 8
+must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -329,8 +329,7 @@ the other orders.
        random scales over four rings, 27 jobs. The output format alternates
        so that every order and every input format meets both, and orders 5
        and 8 run all six pairs of formats. With ``UM_LONG=1`` every order
-       runs every pair twice. Every job must end ``ST_OK`` without flags, and
-       a GMD job of any order that ends ``ST_UNSUPPORTED`` fails the test.
+       runs every pair twice. Every job must end ``ST_OK`` without flags.
      - GMD of every order
    * - ``test_special_inputs``
      - For orders 2, 4 and 8: a scaled unitary matrix (all singular values
@@ -434,8 +433,9 @@ the other orders.
 
 The plans of these tests can also be run through the model alone. Run
 ``python3 dv/tests/test_gmd.py`` with the Python of ``build/venv`` and any of
-``orders``, ``special``, ``mixed``, ``accuracy`` and ``rate`` (all of them
-by default, and the accuracy set of 300 with ``UM_LONG=1``). It runs every
+``orders``, ``special``, ``odd``, ``odd_special``, ``mixed``, ``accuracy``,
+``odd_accuracy`` and ``rate`` (all of them by default, and the accuracy sets
+of 300 and of 100 per order with ``UM_LONG=1``). It runs every
 job of the plan through the model, applies the checks above and prints a
 line for each plan.
 
@@ -595,11 +595,9 @@ Rejections (``test_reject``)
    * - ``test_build_modes``
      - Every reserved mode code (4 to 15) with ``ST_BAD_MODE``. EVD with
        Hermitian inputs and with a Gaussian one, and GMD of every order, each
-       expected as the model gives it with the modes and GMD orders of
-       ``SUPPORTED_MODES`` and ``SUPPORTED_GMD_ORDERS`` in
-       ``dv/model/um_model/job.py`` (``ST_UNSUPPORTED`` without memory access
-       for a mode that the build does not run, ``ST_NOT_HERMITIAN`` for the
-       Gaussian EVD input otherwise)
+       expected as the model gives it. This build runs every mode and order,
+       so the Gaussian EVD input ends ``ST_NOT_HERMITIAN`` and every other
+       job ``ST_OK``, and no job may end ``ST_UNSUPPORTED``
      - Validation rule 6, screening
    * - ``test_nonfinite``
      - NaN and infinity patterns of both float formats at the first, an
@@ -790,6 +788,38 @@ Memory order (every module)
        (``test_rate``, ``test_host``)
      - AXI4 ordering across IDs
 
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+The unit testbenches below check EVD and the step expansion below the top
+level. They run from ``make test`` as ``unit/NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - What it checks
+   * - ``unit/um_evd``
+     - Jobs of every order 2 to 8 written from the model
+       (``dv/unit/um_evd/make_cases.py``) replay their value writes on the
+       writeback data bus, with noise and jobs of other modes on the same
+       bus. Every window answer (payload, ``done``, flags and
+       ``iterations``) is compared with the model and must leave eight
+       cycles after the request or nine after the marked step, later only
+       behind another context. Requests come before and after the marked
+       step, jobs are dropped and restarted while a decision is inside the
+       unit, and resets arrive in mid-traffic. Each deflation shift runs as
+       its own phase.
+   * - ``unit/um_seq_evd``
+     - The EVD sequence against the model, group by group and through the
+       sequencer, the context memory, ``um_evd`` and both PE arrays, as
+       described in the EVD sequence section of ``doc/core.rst``
+   * - ``um_seq_expand_direct`` in ``unit/um_seq``
+     - The Expansion phase of the sequencer testbench. The groups of one
+       job of every mode and order pass through a second ``um_seq_issue``
+       and ``um_seq_write``, and every field of both halves is compared with
+       an expansion written lane by lane from the group descriptions
+
 Cover points
 ------------
 
@@ -970,24 +1000,20 @@ The whole suite was not run with ``UM_LONG=1`` or from X in this release.
 Checks not yet run
 ------------------
 
-- The GMD rate target is not met. ``test_gmd8_rate`` measures 258.1
-  cycles per matrix over 64 jobs against 250 at seed 1 (``make test``).
-  ``test_gmd8_slot`` (``make test`` with ``UM_LONG=1``) took 130,301 cycles
-  for 546 jobs and meets its target of 136,500. Every record and output region
-  of these batches matched the model, and the accuracy set of 300
-  matrices met every bound through GMD. The slot test is not part of CI
-  because of its length (about half an hour of simulation).
-- Orders 3, 5, 6 and 7 of GMD wait for the ``SCALE`` operation of the value
-  PE, and ``test_gmd`` expects them to end ``ST_UNSUPPORTED``.
-- EVD is not built, so its tests (iteration cap, shifts) are not written.
-  The validation test only checks that EVD ends ``ST_UNSUPPORTED`` without
-  memory access.
-- ``ST_NOT_HERMITIAN`` and the ``TOL`` thresholds need EVD. The EVD tests
-  are to include indefinite, negative-definite and rank-deficient matrices,
-  which check that deflation compares magnitudes (for example diag(-1, -2)
-  must deflate at once and not run to its cap).
-- The accuracy requirement on the full set of 300 matrices runs only with
-  ``UM_LONG=1``, which CI does not set. The default run takes 16 of them.
+- GMD of every order and EVD are tested at the top level. ``test_gmd8_rate``
+  measures 243.6 cycles per 8x8 GMD over 64 jobs against 250
+  (``make test``), and ``test_evd8_cycles`` prints 566.7 cycles per 8x8 EVD
+  with the Rayleigh shift, for which there is no target.
+- ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
+  because of its length (about half an hour of simulation). It took 130,301
+  cycles for 546 jobs against 136,500 on the previous release and was not
+  run again on this one.
+- The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
+  odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
+  The default run takes 16 of the 300, and 8 per order of the odd-order set.
+- ``test_weights`` cannot tell weighted round robin from an arbiter that
+  gives weight 0 no credit at all, because such an arbiter also stays
+  within the bound in both windows of the test.
 - The synthesized netlist has not been run against these tests.
 - Line and branch coverage (below) was measured on the previous release,
   before the sequencer, sorted-QRD and GMD work, and ``make coverage`` was

@@ -26,8 +26,9 @@ irq <--| um_regs |<-------------->| um_jobq |<------------->|      |    |
                                     |   +------+   reserve   v        |
                                     +---| um_st|<-------+ +--------+  |   +--------+
                                         |      |--------|-| um_seq |<-|-->| um_gmd |
-                                        +------+        | +--------+  |   +--------+
-                                          ^  |  AW/W/B  |     | steps |    decisions
+                                        +------+        | +--------+  |   | um_evd |
+                                          ^  |  AW/W/B  |     | steps |   +--------+
+                                          |  |          |     |       |    decisions
                                           |  +----------|-----|-------+
                                 store data|             |     v
                                           |           +---------------------+
@@ -46,8 +47,9 @@ irq <--| um_regs |<-------------->| um_jobq |<------------->|      |    |
 | `um_regs` | AXI4-Lite registers, ring configuration, interrupts and coalescing, error counters |
 | `um_jobq` | Weighted round-robin descriptor fetch, validation, 128-entry job table, in-order completion per ring, abort, ring error state |
 | `um_ld` | AXI reads, input conversion and screening, block-exponent normalization, staging buffer, context allocator |
-| `um_seq` | Context table, sequence generation for every mode from per-context state, run-time packing, hazard tracking, decide phase, two-stage issue; `um_seq_pivot` chooses sorted-QRD pivots |
+| `um_seq` | Context table, sequence generation for every mode from per-context state, run-time packing, hazard tracking, decide phase, issue and write expansion over registered stages; `um_seq_pivot` chooses sorted-QRD pivots |
 | `um_gmd` | GMD decisions: rank test, equalization round plans and targets, round cap |
+| `um_evd` | EVD decisions: copy of the tridiagonal, deflation test on magnitudes, window, Wilkinson side, iteration cap |
 | `um_ctx` | Value and basis memories, operand and result crossbars, scalar file, direction store |
 | `um_pev`, `um_peb` | 16 value and 16 basis PEs, 30-cycle pipelines with 20 micro-rotations |
 | `um_st` | Store reservation, output conversion, AXI writes, up to four completion-record bursts in flight |
@@ -59,8 +61,13 @@ irq <--| um_regs |<-------------->| um_jobq |<------------->|      |    |
 - Sorted QRD (A P = Q R, the remaining column of least norm first) of every
   order from 2 to 8, with the permutation in the completion record.
 - GMD (H = Q R P^H, every diagonal element of R equal to the geometric mean
-  of the singular values) of orders 2, 4 and 8, with the zero-line and
-  rank-deficiency fallback to sorted QRD on a re-read of the input.
+  of the singular values) of every order from 2 to 8, odd orders with their
+  lone diagonal element included, with the zero-line and rank-deficiency
+  fallback to sorted QRD on a re-read of the input.
+- EVD of Hermitian matrices (C = U Lambda U^H) of every order from 2 to 8:
+  tridiagonal reduction, then shifted QR with the Rayleigh or Wilkinson
+  shift, deflation on magnitudes and a per-job iteration cap of 1 to 64. The
+  input's Hermitian part is used after an asymmetry screen.
 - Input as complex binary16, binary32 or 16-bit fixed I/Q with a block
   exponent, output as binary16 or binary32 chosen per job, with saturation
   and underflow flags.
@@ -71,10 +78,6 @@ irq <--| um_regs |<-------------->| um_jobq |<------------->|      |    |
 - Validation before any memory access, NaN and Inf screening, zero-line
   flag, and AXI errors that fail only their own job.
 - 32 contexts interleaved in the CORDIC pipelines, one step per cycle.
-
-EVD and GMD of orders 3, 5, 6 and 7 are specified in
-`doc/decompositions.rst`, and the reference model runs them, but a job of
-those kinds completes with `ST_UNSUPPORTED`.
 
 ## Documents
 
