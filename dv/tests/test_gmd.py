@@ -7,6 +7,7 @@ import sys
 from dataclasses import dataclass, field
 
 import cocotb
+import pytest
 import numpy as np
 from cocotb.triggers import RisingEdge
 from scipy.linalg import svdvals
@@ -752,8 +753,11 @@ async def test_gmd8_rate(dut):
                          f"{TARGET_GMD8_CYCLES}")
 
 
-@cocotb.test(skip=not LONG)
+@cocotb.test()
 async def test_gmd8_slot(dut):
+    # Skip from inside, because a test that the runner names alone would run despite a skip mark
+    if not LONG:
+        pytest.skip("the 546-job slot runs only with UM_LONG=1")
     bench, cycles = await run_batch(dut, SLOT_BATCH, 10, 92, 4_000_000)
     bench.log.info("8x8 GMD slot of %d jobs, latency %d: %d cycles from the doorbell to the "
                    "last record, target %d", SLOT_BATCH, MEMORY_LATENCY, cycles,
