@@ -225,6 +225,8 @@ def main():
     parser.add_argument("--count", type=int, default=None)
     parser.add_argument("--exclude", nargs="*", default=None,
                         help="file names under rtl/ never drawn")
+    parser.add_argument("--units", nargs="*", default=None,
+                        help="draw only from these units (default: every unit)")
     parser.add_argument("--append", action="store_true",
                         help="add rows to an existing table")
     parser.add_argument("--work", default="build/mutants")
@@ -243,7 +245,8 @@ def main():
         args.count = int(settings.get("count", ["30"])[0])
     if args.exclude is None:
         args.exclude = settings.get("exclude", [])
-    print(f"draw: seed {args.seed}, {args.count} rows, excluding {' '.join(args.exclude) or 'nothing'}")
+    print(f"draw: seed {args.seed}, {args.count} rows, excluding {' '.join(args.exclude) or 'nothing'}"
+          f", units {' '.join(args.units) if args.units else 'all'}")
 
     table_path = root / args.table
     rows = read_table(table_path)
@@ -254,7 +257,8 @@ def main():
     # List the lines that an operator applies to
     taken = {(row["file"], int(row["line"])) for row in rows}
     candidates = [c for c in candidate_lines(root / "rtl", set(args.exclude))
-                  if (str(c[1].relative_to(root)), c[2]) not in taken]
+                  if (str(c[1].relative_to(root)), c[2]) not in taken
+                  and (not args.units or c[0] in args.units)]
     control = [c for c in candidates if c[4]]
     datapath = [c for c in candidates if not c[4]]
     print(f"draw: {len(candidates)} candidate lines, {len(control)} in control logic")
