@@ -10,21 +10,24 @@ under ``build/`` and run the row's test against that copy. The design in
 Drawing the table
 -----------------
 
-``dv/mutants/draw.py`` drew the 30 rows once, with the settings in
+``dv/mutants/draw.py`` drew the first 30 rows with the settings in
 ``dv/mutants/draw.conf`` (seed 3719, 30 rows). The candidates are the lines
 of every ``rtl/um_*.sv`` except the packages and ``um_mdp.sv``, which only
 connects the units, to which at least one operator applies. Comments,
 declarations, ports, parameters, assertions and lint sinks are never drawn.
 A line counts as control logic when it names a handshake, state, counter,
 pointer or flag, or holds a condition or a comparison. Of the 1,403
-candidate lines, 935 were control logic.
+candidate lines of the first draw, 935 were control logic. The RTL of the
+third draw had 1,957 candidate lines, 1,386 of them control logic.
 
 ``shuf`` draws 15 lines of each class, reading its random bytes from a
 stream made from the seed. The operator of each line is picked from those
 that apply to it by a hash of the seed, the file and the line. Running
 ``draw.py`` again with the same settings on the same RTL gives the same
-rows, and it refuses to overwrite the table. A later draw adds rows with ``--append``, so that
-the rows already drawn keep their numbers.
+rows, and it refuses to overwrite the table. A later draw adds rows with
+``--append``, so that the rows already drawn keep their numbers, and can be
+limited to some units with ``--units``. Every draw is listed with its seed in
+``draw.conf``.
 
 .. list-table:: Operators
    :header-rows: 1
@@ -103,19 +106,24 @@ run a proof alone::
 Units in CI
 ~~~~~~~~~~~
 
-The rows of ``um_regs``, ``um_jobq``, ``um_alloc``, ``um_pe`` and
-``um_seq`` run in CI, because these units' own testbenches pass. ``um_ld``
-and ``um_st`` have no testbench of their own, so their 12 rows join CI when
-they get one. Until then they are run with ``run.py --all``.
+``make mutants`` runs the rows of every unit whose own testbench passes:
+``um_regs``, ``um_jobq``, ``um_alloc``, ``um_pe``, ``um_seq``, ``um_gmd``,
+``um_evd``, ``um_ld`` and ``um_st``. Every unit of the table is therefore in
+``dv/mutants/enabled.txt``.
 
-The command of ``make mutants`` (``run.py --enabled dv/mutants/enabled.txt
---jobs 2``) ran the 18 enabled rows in 157 s, baseline runs included, on a
-shared 8-core machine at a load of 9 to 13.
+The CI run time was not measured with the command of ``make mutants``. It
+is estimated from the runs below, which shared the machine at a load of 20
+to 30. The baselines and rows of the enabled units add up to about 2,300 s
+of single runs, the proofs of M19, M26 and M38 included, which is about 6
+to 7 minutes with the six jobs of ``make mutants`` at that load. Most of it
+is taken by the rows of ``um_seq`` (about 580 s) and of ``um_pe`` (about
+500 s, because each of M19, M36 and M37 runs the whole of
+``unit/um_pe/test_pe``).
 
 Changes since the draw
 ----------------------
 
-Two things changed the table after the results below were taken. The
+Two things changed the table after the first results were taken. The
 Verible formatting split the line of M19 over several lines, so ``run.py``
 now matches a row's statement without white space and across the lines of
 one statement, and M19 still applies. The packing of ``um_seq`` then moved
@@ -137,8 +145,8 @@ and M07 (``um_st``) are gone, so those rows left the table, and with M13 and
 M32 their two waivers. The table now has 24 rows, fewer than the 30 that the
 requirements ask for, and the new lines of ``um_seq``, ``um_gmd`` and
 ``um_seq_pivot`` have no rows. They are left to a later draw with
-``--append``. A run of all 24 rows on this release
-(``run.py --all --jobs 3``, results in ``dv/mutants/results.tsv``) killed 21,
+``--append``. A run of all 24 rows on that release
+(``run.py --all --jobs 3``) killed 21,
 found 2 equivalent as before (M19, M26) and left M09 alive. M09 now sits on
 a reset line of the rebuilt sequencer, where it holds ``commit_valid_q`` at
 1 through reset. Its waiver gives the reason: the unreset commit registers
@@ -147,14 +155,56 @@ is equivalent by reading and not proved, and the assertion
 ``seq_idle_until_start`` was added to ``um_seq`` while looking for a test
 that kills it.
 
+The sequencer's issue and write halves were then restructured, the step
+package was split, and GMD of every order, EVD and the SCALE and CROTZ
+operations were added. Every row was checked against this RTL. M09 moved
+from ``um_seq.sv:690`` to line 754, where its text is the only match in the
+file, so the row now points to line 754. The line of M29
+(``rest_rows[QUOT_W+1] = REST_W'(1);`` in ``um_pe_hexp.sv``) is gone, because
+the offset row of the remainder now comes from ``offset_q3``, so M29 left
+the table. The other rows still sit on their drawn lines (M19 as a
+statement over five lines).
+
+That left 23 rows. A third draw (seed 3721) added M32 to M41 with one call
+of ``draw.py --append --units`` for each unit whose lines were rebuilt or
+are new: four rows in ``um_seq`` and two each in ``um_pe``, ``um_gmd`` and
+``um_evd``. Each call takes half its rows from control logic by the rule
+above, so M32, M33, M36, M38 and M40 are control logic and the other five
+are not. The table was written before any of these rows was run. It now
+has 33 rows. Note that ``draw.py`` numbers new rows after the highest row
+left in the table, so the M32 of this draw (in ``um_seq_issue.sv``) is not
+the M32 of the second draw, which left the table before.
+
+The test of each new row was first the unit's own testbench. After the
+runs, rows moved to faster tests that were seen to kill them: the rows of
+``um_ld`` to ``unit/um_ld/test_ld``, M11, M24 and M25 to ``unit/um_st``, and
+M32 to M35 to ``unit/um_seq_evd``. M03 stays on
+``tests/test_qrd.test_special_inputs``. Its mutant fails assertions of
+``um_st_resv`` and ``um_st_axi`` in every cycle of ``unit/um_st``, and that
+run was stopped after about 4 minutes without a result. M09 moved to
+``unit/um_seq_evd``, which it survives as it survives ``unit/um_seq``.
+
 Results
 -------
 
-``dv/mutants/results.tsv`` holds the outcome of every row from the last run
-of all 30 rows (``run.py --all --jobs 1 --results dv/mutants/results.tsv``,
-556 s). 27 rows are killed, 2 are proved equivalent and 1 survivor is
-waived. Rows M01 to M15 are control logic and M16 to M30 are not, by the
-rule above.
+``dv/mutants/results.tsv`` holds the outcome of every row against the test
+named in the table. It was put together from these runs on this RTL, all
+with seed 1:
+
+* ``run.py --all --jobs 3`` with the tests the table named then (2,086 s at a load
+  of 20 to 30). It killed 28 rows, proved M19 and M26 equivalent and left
+  M09, M37 and M38 alive. The proof of M38 then covered the whole of
+  ``um_gmd`` and was stopped by the 900 s limit.
+* ``run.py ROWS --test unit/um_ld/test_ld`` for the rows of ``um_ld``, and
+  ``--test unit/um_st`` for M11, M24 and M25.
+* ``run.py M09 M32 M33 M34 M35 --test unit/um_seq_evd`` (423 s with two
+  jobs).
+* ``run.py M37 M38`` with the proof of M38 as it now stands.
+
+Of the 33 rows, 28 are killed, 3 are proved equivalent (M19, M26 and M38)
+and 2 are survivors with a waiver (M09 and M37). 17 rows are control logic by the
+rule above (M01 to M15 of the first draw as far as they remain, M31, M32,
+M33, M36, M38 and M40) and 16 are not.
 
 .. list-table::
    :header-rows: 1
@@ -168,13 +218,13 @@ rule above.
      - Result
    * - M01
      - um_ld
-     - ``um_ld_stage.sv:60``
+     - ``um_ld_stage.sv:67``
      - invert-if
-     - ``tests/test_qrd.test_special_inputs``
+     - ``unit/um_ld/test_ld``
      - killed
    * - M02
      - um_jobq
-     - ``um_jobq_table.sv:138``
+     - ``um_jobq_table.sv:184``
      - eq-to-ne
      - ``unit/um_jobq``
      - killed
@@ -186,40 +236,22 @@ rule above.
      - killed
    * - M04
      - um_ld
-     - ``um_ld_beat.sv:460``
+     - ``um_ld_beat.sv:465``
      - ne-to-eq
-     - ``tests/test_qrd.test_special_inputs``
-     - killed
-   * - M05
-     - um_seq
-     - ``um_seq_issue.sv:115``
-     - invert-if
-     - ``unit/um_seq``
-     - killed
-   * - M06
-     - um_st
-     - ``um_st_resv.sv:66``
-     - eq-to-ne
-     - ``tests/test_qrd.test_special_inputs``
-     - killed
-   * - M07
-     - um_st
-     - ``um_st_axi.sv:178``
-     - plus-to-minus
-     - ``tests/test_qrd.test_special_inputs``
+     - ``unit/um_ld/test_ld``
      - killed
    * - M08
      - um_ld
-     - ``um_ld_herm.sv:227``
+     - ``um_ld_herm.sv:233``
      - flip-constant
-     - ``tests/test_qrd.test_special_inputs``
+     - ``unit/um_ld/test_ld``
      - killed (assertion ``herm_result_checking``)
    * - M09
      - um_seq
-     - ``um_seq.sv:427``
+     - ``um_seq.sv:754``
      - flip-constant
-     - ``unit/um_seq``
-     - killed
+     - ``unit/um_seq_evd``
+     - survived, waived
    * - M10
      - um_alloc
      - ``um_alloc.sv:62``
@@ -228,9 +260,9 @@ rule above.
      - killed
    * - M11
      - um_st
-     - ``um_st_axi.sv:201``
+     - ``um_st_axi.sv:267``
      - invert-if
-     - ``tests/test_regs.test_coalescing``
+     - ``unit/um_st``
      - killed
    * - M12
      - um_regs
@@ -238,12 +270,6 @@ rule above.
      - and-to-or
      - ``unit/um_regs``
      - killed
-   * - M13
-     - um_seq
-     - ``um_seq_pack.sv:92``
-     - flip-constant
-     - ``unit/um_seq``
-     - survived, waived
    * - M14
      - um_regs
      - ``um_regs_ring.sv:215``
@@ -252,21 +278,15 @@ rule above.
      - killed
    * - M15
      - um_jobq
-     - ``um_jobq.sv:194``
+     - ``um_jobq.sv:245``
      - and-to-or
      - ``unit/um_jobq``
      - killed
    * - M16
      - um_jobq
-     - ``um_jobq_fetch.sv:131``
+     - ``um_jobq_fetch.sv:155``
      - minus-to-plus
      - ``unit/um_jobq``
-     - killed
-   * - M17
-     - um_seq
-     - ``um_seq_pack.sv:87``
-     - flip-constant
-     - ``unit/um_seq``
      - killed
    * - M18
      - um_regs
@@ -282,15 +302,9 @@ rule above.
      - equivalent (eqy)
    * - M20
      - um_ld
-     - ``um_ld_beat.sv:406``
+     - ``um_ld_beat.sv:411``
      - flip-constant
-     - ``tests/test_qrd.test_special_inputs``
-     - killed
-   * - M21
-     - um_seq
-     - ``um_seq_write.sv:115``
-     - flip-constant
-     - ``unit/um_seq``
+     - ``unit/um_ld/test_ld``
      - killed
    * - M22
      - um_regs
@@ -306,70 +320,103 @@ rule above.
      - killed
    * - M24
      - um_st
-     - ``um_st_gen.sv:173``
+     - ``um_st_gen.sv:184``
      - flip-constant
-     - ``tests/test_qrd.test_special_inputs``
+     - ``unit/um_st``
      - killed
    * - M25
      - um_st
-     - ``um_st_gen.sv:190``
+     - ``um_st_gen.sv:201``
      - plus-to-minus
-     - ``tests/test_qrd.test_special_inputs``
+     - ``unit/um_st``
      - killed
    * - M26
      - um_ld
      - ``um_ld_herm_cmp.sv:123``
      - flip-constant
-     - ``tests/test_qrd``
+     - ``unit/um_ld/test_ld``
      - equivalent (SymbiYosys miter)
    * - M27
      - um_jobq
-     - ``um_jobq_check.sv:46``
+     - ``um_jobq_check.sv:48``
      - flip-constant
      - ``unit/um_jobq``
      - killed
-   * - M28
-     - um_seq
-     - ``um_seq_issue.sv:83``
-     - plus-to-minus
-     - ``unit/um_seq``
-     - killed
-   * - M29
-     - um_pe
-     - ``um_pe_hexp.sv:145``
-     - plus-to-minus
-     - ``unit/um_pe/test_pe.test_hyperbolic``
-     - killed
    * - M30
      - um_ld
-     - ``um_ld_stage.sv:62``
+     - ``um_ld_stage.sv:69``
      - minus-to-plus
-     - ``tests/test_qrd.test_special_inputs``
+     - ``unit/um_ld/test_ld``
      - killed
-
-The first run took every row against the test column as committed with the
-draw. It killed 24 rows and left 5 survivors (M13, M14, M19, M22 and M26).
-M11 was stopped after 294 s, because its mutant fails the assertion
-``axi_outstanding_max`` in every cycle while ``tests/test_qrd`` waits for
-its 2,000,000-cycle watchdog. At the speed of that run the watchdog would
-have come after the 900 s wall-clock limit, which is no kill. The rows now naming ``test_special_inputs`` were killed by the whole
-``tests/test_qrd`` module in that run and again by that one test alone, and
-M29 was killed by ``test_hyperbolic`` and ``test_random_mix``.
+   * - M31
+     - um_ld
+     - ``um_ld_ctl.sv:571``
+     - minus-to-plus
+     - ``unit/um_ld/test_ld``
+     - killed
+   * - M32
+     - um_seq
+     - ``um_seq_issue.sv:256``
+     - drop-d-term
+     - ``unit/um_seq_evd``
+     - killed
+   * - M33
+     - um_seq
+     - ``um_seq_issue.sv:213``
+     - eq-to-ne
+     - ``unit/um_seq_evd``
+     - killed
+   * - M34
+     - um_seq
+     - ``um_seq_write.sv:142``
+     - flip-constant
+     - ``unit/um_seq_evd``
+     - killed
+   * - M35
+     - um_seq
+     - ``um_seq_write.sv:282``
+     - drop-d-term
+     - ``unit/um_seq_evd``
+     - killed
+   * - M36
+     - um_pe
+     - ``um_pe_align.sv:57``
+     - and-to-or
+     - ``unit/um_pe/test_pe``
+     - killed
+   * - M37
+     - um_pe
+     - ``um_pe_hexp.sv:38``
+     - ge-to-gt
+     - ``unit/um_pe/test_pe``
+     - survived, waived
+   * - M38
+     - um_gmd
+     - ``um_gmd.sv:50``
+     - lt-to-le
+     - ``unit/um_gmd``
+     - equivalent (eqy)
+   * - M39
+     - um_gmd
+     - ``um_gmd.sv:307``
+     - plus-to-minus
+     - ``unit/um_gmd``
+     - killed
+   * - M40
+     - um_evd
+     - ``um_evd.sv:97``
+     - flip-constant
+     - ``unit/um_evd``
+     - killed
+   * - M41
+     - um_evd
+     - ``um_evd.sv:257``
+     - flip-constant
+     - ``unit/um_evd``
+     - killed
 
 Survivors
 ---------
-
-M14 and M22 (``um_regs_ring``)
-   M14 loads ``SQ_BASE_HI`` in every unlocked cycle except the cycle of its
-   own write, from whatever ring register the write port shows. M22 ignores
-   every write to ``CQ_BASE_HI``. Both pass ``unit/um_regs``, and the
-   top-level tests named above kill them. To catch them in the unit
-   testbench, write a nonzero value to ``SQ_BASE_HI`` and ``CQ_BASE_HI`` of
-   one ring, then write every other register of that ring with different
-   data, and read both back and compare ``ring_cfg`` against them. The
-   existing check of ``SQ_BASE_HI`` compares right after its write, with no
-   other write of that ring in between, and ``CQ_BASE_HI`` is not written
-   with a nonzero value there.
 
 M19 (``um_pe_norm``)
    The mutant selects ``rounded[FLT_FRAC_W+1:0]`` instead of
@@ -386,14 +433,32 @@ M26 (``um_ld_herm_cmp``)
    the same ``over_o`` whenever ``valid_o`` is set. This is a SymbiYosys
    miter rather than eqy, because eqy pairs the registers of both versions
    and cannot relate two registers that differ only in their reset value.
-   The same miter that compares ``over_o`` in every cycle fails, as it
-   should.
 
-M13 (``um_seq_pack``), waived
-   The mutant sets ``last`` on every compute step. ``um_seq`` reads
-   ``last`` only on load and store steps (the commit of a load step, the
-   load request and the store tag), so the bit is never sampled. This was
-   found by reading ``um_seq``, ``um_ctx`` and ``um_ld_ctl``. No proof was
-   run, because eqy cannot match the registers that carry the bit and a
-   miter of the whole sequencer would need invariants that are not written.
-   The waiver in ``dv/mutants/waivers.txt`` gives this reason.
+M38 (``um_gmd``)
+   The mutant takes the lower bound of two spans with ``<=`` instead of
+   ``<``, which picks the other operand only when both are equal.
+   ``equiv/M38.eqy`` proves it equivalent. The merge function feeds only
+   ``plan_q``, ``quad_q1`` and ``span_q2``, so ``equiv/span_cut.ys`` cuts
+   both versions down to these registers and the logic between them and
+   the registers they read, which become free inputs. A proof of the
+   whole unit, split into about 2,100 partitions, did not finish within
+   900 s.
+
+M09 (``um_seq``), waived
+   The mutant holds ``commit_valid_q`` at 1 through reset. Its waiver in
+   ``dv/mutants/waivers.txt`` gives the reason, which was written for the
+   sequencer before its issue and write halves were restructured. On this
+   RTL only the commit registers were read again: they still load from the
+   select stage without a reset. The effect of the extra commit on an idle
+   context was not read again. M09 survives ``unit/um_seq`` and
+   ``unit/um_seq_evd``.
+
+M37 (``um_pe_hexp``), waived
+   The mutant moves an exponent of exactly 123 from the exact path to the
+   small path. The exact path then has a quotient of 0 and passes the
+   magnitude through unchanged, and the small path shifts by 0 and drops
+   its rounding bit, so ``rest_o`` and ``ref_o`` are the same for both
+   signs. This was found by reading ``um_pe_hexp`` and is not proved. A
+   SymbiYosys miter of the unit (k-induction, depth 8) did not finish
+   within 600 s and is not kept. No test of ``unit/um_pe/test_pe`` kills
+   the mutant.
