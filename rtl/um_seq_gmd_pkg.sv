@@ -63,6 +63,26 @@ package um_seq_gmd_pkg;
     endcase
   endfunction
 
+  // Basis lanes that rotate columns k - 1 and k of L or P, both parts of every row
+  typedef um_blane_t [NUM_BPE-1:0] um_blanes_t;
+
+  function automatic um_blanes_t column_pair_lanes(um_opd_e memory, logic [2:0] k,
+                                                   logic [3:0] order);
+    um_blanes_t lanes;
+    lanes = '0;
+    for (int unsigned i = 0; i < ORDER_MAX; i++) begin
+      for (int unsigned part = 0; part < 2; part++) begin
+        if (i < 32'(order)) begin
+          lanes[2*i+part].valid = 1'b1;
+          lanes[2*i+part].dsrc = DSRC_LOCK;
+          lanes[2*i+part].x = opd_elem(memory, 3'(i), k - 3'd1, part[0]);
+          lanes[2*i+part].y = opd_elem(memory, 3'(i), k, part[0]);
+        end
+      end
+    end
+    return lanes;
+  endfunction
+
   // Operations, operands and destinations of a GMD group
   function automatic um_group_desc_t gmd_desc(um_group_t group, logic [3:0] order);
     um_group_desc_t    desc;
@@ -272,21 +292,7 @@ package um_seq_gmd_pkg;
             desc.v[lane].yd = desc.v[lane].y;
           end
         end
-        for (int unsigned i = 0; i < ORDER_MAX; i++) begin
-          for (int unsigned part = 0; part < 2; part++) begin
-            if (i < 32'(order)) begin
-              desc.b[2*i+part] = '{
-                  valid: 1'b1,
-                  zpass: 1'b0,
-                  dsrc: DSRC_LOCK,
-                  dir_entry: '0,
-                  mirror: 1'b0,
-                  x: opd_elem(OPD_P, 3'(i), k - 3'd1, part[0]),
-                  y: opd_elem(OPD_P, 3'(i), k, part[0])
-              };
-            end
-          end
-        end
+        desc.b = column_pair_lanes(OPD_P, k, order);
       end
 
       // Rows k - 1 and k from column k - 1 on, columns k - 1 and k of L
@@ -323,21 +329,7 @@ package um_seq_gmd_pkg;
             desc.v[lane].yd = desc.v[lane].y;
           end
         end
-        for (int unsigned i = 0; i < ORDER_MAX; i++) begin
-          for (int unsigned part = 0; part < 2; part++) begin
-            if (i < 32'(order)) begin
-              desc.b[2*i+part] = '{
-                  valid: 1'b1,
-                  zpass: 1'b0,
-                  dsrc: DSRC_LOCK,
-                  dir_entry: '0,
-                  mirror: 1'b0,
-                  x: opd_elem(OPD_L, 3'(i), k - 3'd1, part[0]),
-                  y: opd_elem(OPD_L, 3'(i), k, part[0])
-              };
-            end
-          end
-        end
+        desc.b = column_pair_lanes(OPD_L, k, order);
       end
 
       // Node update after the round
