@@ -237,8 +237,8 @@ specification. The last column names a test or run only once it exists.
        within 136,500 cycles.
      - ``tests/test_gmd.test_gmd8_rate`` (in CI): 243.6 cycles per matrix
        over 64 jobs against 250. ``tests/test_gmd.test_gmd8_slot``
-       (``UM_LONG=1``) measured 130,301 cycles for 546 jobs against 136,500
-       on the previous release and was not run again on this one.
+       (``UM_LONG=1``) measured 122,696 cycles for 546 jobs against
+       136,500.
    * - R19
      - Records carried a phase bit that toggles on each wrap. After a failed
        record write and a re-enable, the new pass uses the same phase, so

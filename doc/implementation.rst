@@ -118,45 +118,63 @@ unit file lists also pass the lint commands of ``make lint``.
 Whole design
 ------------
 
-This release was synthesized whole with ``make synth BUILD=build/impl
-SYNTH_THREADS=4`` on a copy of commit ``4a62587`` (``git archive``), the
-RTL of this release with sorted QRD and GMD of orders 2, 4 and 8. The run
-took 35 minutes to write the netlist and 7 more to time it.
+The whole design was synthesized with ``make synth BUILD=build/synth_full
+SYNTH_THREADS=3`` on a copy of the tree that was committed as ``f3bb6bf``,
+with every mode of every order. Two later commits change only the form of
+the RTL that was synthesized: ``um_gmd_track`` passes the start signals to
+its kill check as arguments (synthesis already followed them at once), and
+``um_seq_gmd_pkg`` builds the basis lanes of two GMD groups in one
+function. On a loaded machine the run took about an hour to write the
+netlist and ten more minutes to time it.
 
-.. list-table:: ``make synth`` on ``um_mdp``, commit ``4a62587``
+.. list-table:: ``make synth`` on ``um_mdp``
    :header-rows: 1
 
    * - Figure
-     - Value
+     - Commit ``4a62587`` (previous release)
+     - Commit ``f3bb6bf``
    * - Cells
      - 2,522,744
+     - 2,754,593
    * - Registers
      - 541,139
+     - 598,026
    * - Area
      - 366,247.5 um²
+     - 399,557.5 um²
    * - Worst setup slack, slow corner, synthesis estimate
      - -9,151 ps, from ``u_seq.expand_q[33]`` to ``u_seq.step_q[1736]``
+     - +30 ps
    * - Worst setup slack, slow corner, written netlist
      - -10,228.3 ps, from ``u_seq.expand_q[34]`` to ``u_seq.step_q[1305]``
+     - -293.9 ps, from ``u_seq.u_pack.gen2_group_q[38]`` to
+       ``u_seq.u_pack.use_usage_q[545]``
    * - Total negative slack, written netlist
      - -38,300,953.8 ps
+     - -518,022.6 ps
    * - Clock relaxed by synthesis
-     - Yes, because the issue expansion is out of reach, so the other
-       paths of this netlist are not meaningful
-   * - Register bits found constant
-     - 3,104
+     - Yes
+     - No
 
-In that build the issue expansion of ``um_seq`` (``um_seq_issue`` and
-``um_seq_write``) built every operand and result select of a step from the
-group descriptions of all modes in the one cycle between ``expand_q`` and
-``step_q``, about ten clock periods of logic. The expansion has since been
-split into registered stages (see Step pipeline in ``doc/core.rst``). The
-issue half describes every group and registers its lanes group by group,
-then shifts them to their PE bases and decodes the reads. The write half
-registers the destinations group by group, then the placed destinations,
-and then the writes. The select now leads the issue by three cycles
-instead of two, and T stays 34 cycles. ``make synth`` of ``um_mdp`` was not
-run again after this change, so the table above still shows the old path.
+The worst written-netlist slack of each unit in the listing of the second
+build is -293.9 ps in the packer's use stage of ``um_seq`` (path P8), -272.9
+ps in the select of ``um_seq`` (``rr_q`` to ``pending_q``), -227.9 ps in
+``um_gmd_track``, -134.6 ps in a value PE, -124.3 ps in ``um_ld_beat``, -84.5
+ps in ``um_regs``, -75.2 ps in the job table of ``um_jobq`` and -60.2 ps in a
+basis PE. ``um_st``, ``um_seq_pivot``, ``um_evd`` and ``um_ctx`` have no
+negative path. None of the listed paths runs through the issue or write
+expansion.
+
+In the build of the previous release the issue expansion of ``um_seq``
+(``um_seq_issue`` and ``um_seq_write``) built every operand and result select
+of a step from the group descriptions of all modes in the one cycle between
+``expand_q`` and ``step_q``, about ten clock periods of logic. The
+expansion is now split into registered stages (see Step pipeline in
+``doc/core.rst``). The issue half describes every group and registers its
+lanes group by group, then shifts them to their PE bases and decodes the
+reads. The write half registers the destinations group by group, then the
+placed destinations, and then the writes. The select leads the issue by
+three cycles instead of two, and T stays 34 cycles.
 ``um_seq`` alone was synthesized before and after the change with::
 
    make synth TOP_MODULE=um_seq BUILD=build/seqtime VENV=build/venv SYNTH_THREADS=2

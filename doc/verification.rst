@@ -890,14 +890,11 @@ The bench prints its cover points at the end of each test.
 Results
 -------
 
-``dv/run_tests.py``, the runner of ``make test``, ran every top-level and
-unit test with seed 1 and a random start on the design of this release, four
-simulator runs at a time, in 13 minutes. 71 tests passed, one failed and one
-was skipped by its own test. The failure was the job-queue testbench, whose
-validation model still treated GMD as unsupported. It passed after that
-fix, alone. ``tests/test_gmd.test_gmd8_rate`` failed as listed in
-``dv/known_issues.txt``, and ``tests/test_gmd.test_gmd8_slot`` runs only
-with ``UM_LONG=1``.
+CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) ran every
+top-level and unit test with seed 1 and a random start on the design of
+this release, six simulator runs at a time, in 19 minutes on a loaded
+machine. 89 tests passed, none failed, and ``test_gmd8_slot`` was skipped
+by its own test because it runs only with ``UM_LONG=1``.
 
 .. list-table::
    :header-rows: 1
@@ -917,15 +914,17 @@ with ``UM_LONG=1``.
    * - ``test_sqrd_robust``
      - 5
      - pass
-   * - ``test_gmd``
+   * - ``test_evd``
      - 8
-     - 6 pass, ``test_gmd8_rate`` fails (known issue), ``test_gmd8_slot``
-       skipped without ``UM_LONG=1``
+     - pass
+   * - ``test_gmd``
+     - 11
+     - 10 pass, ``test_gmd8_slot`` skipped without ``UM_LONG=1``
    * - ``test_rings``
      - 4
      - pass
    * - ``test_reject``
-     - 2
+     - 3
      - pass
    * - ``test_errors``
      - 5
@@ -946,8 +945,9 @@ with ``UM_LONG=1``.
      - 2
      - pass
    * - Unit testbenches (``um_regs``, ``um_jobq``, ``um_alloc``, ``um_ld``,
-       ``um_seq``, ``um_seq_pack``, ``um_gmd``, ``um_st``, ``um_pe``)
-     - 24
+       ``um_seq``, ``um_seq_pack``, ``um_seq_evd``, ``um_evd``, ``um_gmd``,
+       ``um_st``, ``um_pe``)
+     - 28
      - pass
 
 Figures measured by the ``test`` target (through ``dv/run_tests.py``):
@@ -961,11 +961,11 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
      - Target
    * - 4x4 QRD, binary32 Q and R, records 64 to 192 over 128
      - ``test_qrd4_rate``
-     - 11.31 cycles per matrix
+     - 11.36 cycles per matrix
      - at most 12
    * - The same, doorbell to last record over 256
      - ``test_qrd4_rate``
-     - 14.33 cycles per matrix
+     - 14.38 cycles per matrix
      - none
    * - Records from one ring, records 64 to 448 over 384
      - ``test_record_rate``
@@ -973,29 +973,33 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
      - at most 12
    * - 8x8 GMD, Q, R and P in binary32, 64 jobs, doorbell to last record
      - ``test_gmd8_rate``
-     - 258.1 cycles per matrix
+     - 243.6 cycles per matrix
      - at most 250
    * - 4x4 and 8x8 sorted QRD, doorbell to last record
      - ``test_sqrd.test_cycles``
-     - 26.57 and 138.23 cycles per matrix
+     - 27.00 and 138.00 cycles per matrix
+     - none
+   * - 8x8 EVD, Rayleigh shift, V and U in binary32, 32 jobs, doorbell to last record
+     - ``test_evd8_cycles``
+     - 566.7 cycles per matrix
      - none
    * - Descriptor drift from the weighted share, ring 3 (weight 4)
      - ``test_wrr_shares``
-     - 19.6 descriptors
+     - 20.0 descriptors
      - at most 176
    * - Jobs between input read and output write at a read error
      - ``test_read_error_in_flight``
-     - 36 to 43
+     - 31 to 37
      - 31 or more
    * - Output bursts started while the write data channel was stalled
      - ``test_store_stall``
      - 3
      - 3 or more
 
-The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 130,301
-cycles against 136,500 on this release, in 23 minutes of simulation. The accuracy set of 300 matrices passed through GMD with
-``UM_LONG=1`` on the design as integrated before the last sequencer change.
-The whole suite was not run with ``UM_LONG=1`` or from X in this release.
+The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,696
+cycles against 136,500 on this release, in 40 minutes of simulation on a
+loaded machine. The accuracy sets of 300 matrices and the rest of the
+suite were not run with ``UM_LONG=1`` on this release.
 
 Checks not yet run
 ------------------
@@ -1005,9 +1009,8 @@ Checks not yet run
   (``make test``), and ``test_evd8_cycles`` prints 566.7 cycles per 8x8 EVD
   with the Rayleigh shift, for which there is no target.
 - ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
-  because of its length (about half an hour of simulation). It took 130,301
-  cycles for 546 jobs against 136,500 on the previous release and was not
-  run again on this one.
+  because of its length (about half an hour of simulation). It took 122,696
+  cycles for 546 jobs against 136,500 on this release.
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.

@@ -123,22 +123,22 @@ cycles of read and write latency, answering out of order across AXI IDs.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
-| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.31 cycles per matrix | at most 12 | `make test` (`tests/test_rate.test_qrd4_rate`) |
-| The same, first doorbell to last record over 256 | 14.33 cycles per matrix | none (includes filling 32 contexts) | `make test` (`tests/test_rate.test_qrd4_rate`) |
+| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.36 cycles per matrix | at most 12 | `make test` (`tests/test_rate.test_qrd4_rate`) |
+| The same, first doorbell to last record over 256 | 14.38 cycles per matrix | none (includes filling 32 contexts) | `make test` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 10.02 cycles per record | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 258.1 cycles per matrix | at most 250 | `make test` (`tests/test_gmd.test_gmd8_rate`) |
-| 546 jobs of 8x8 GMD from the first doorbell | 130,301 cycles | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
-| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.57 and 138.23 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
-| QRD and sorted QRD of orders 2 to 8, GMD of orders 2, 4, 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_gmd`) |
-| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | GMD 300 of 300 within 2^-12 (reconstruction and unitarity of Q and P) with every diagonal element within 2^-11 of the geometric mean; QRD 300 of 300 within 2^-12 on the previous release; sorted QRD 16 of 16 at the top level and 300 of 300 in the model | 99% | `make test` with `UM_LONG=1` (CI runs 16 of each) |
-| Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 19.6 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| GMD of the bit-exact model, 300-matrix set | 300 of 300 within every bound; 9 of 20 stress matrices with seven equal singular values miss the diagonal bound | 99% | `make gmd-study` |
-| EVD of the bit-exact model, covariances of the 300-matrix set | 300 of 300 within 2^-12 with either shift | 99% | `make evd-study` |
-| Top-level and unit tests | 72 of 74 passed (the job-queue testbench again after a fix of its validation model), `test_gmd8_rate` failed as listed, `test_gmd8_slot` skipped without `UM_LONG=1` | all pass | `make test` |
-| Mutant table, 24 rows | 21 killed, 2 proved equivalent, 1 waived (M09, equivalent by reading) | at most 2 waived | `dv/mutants/run.py --all` (`make mutants` runs the rows of units with their own testbench) |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 243.6 cycles per matrix | at most 250 | `make test` (`tests/test_gmd.test_gmd8_rate`) |
+| 546 jobs of 8x8 GMD from the first doorbell | 122,696 cycles | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 566.7 cycles per matrix | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
+| 4x4 and 8x8 sorted QRD, first doorbell to last record | 27.00 and 138.00 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
+| QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
+| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | CI runs 16 of each mode at the top level, all within bounds. The full 300 were last run at the top level for GMD on the previous release and for QRD on an earlier one, 300 of 300 each, and not on this release. In the model: sorted QRD 300 of 300, GMD 300 of 300, EVD of the covariances 300 of 300 with either shift, GMD of orders 3, 5, 6 and 7 100 of 100 each | 99% | `make test` with `UM_LONG=1` for 300; `make model-test`, `make gmd-study`, `make evd-study` |
+| Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 20.0 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
+| Top-level and unit tests | 89 passed, 0 failed, `test_gmd8_slot` skipped without `UM_LONG=1` (CI run of this release) | all pass | `make test` |
+| Mutant table | 33 rows: 28 killed, 3 proved equivalent (M19, M26, M38), 2 waived (M09, M37, equivalent by reading) | at most 2 waived | `dv/mutants/run.py --all` (`make mutants` runs the rows of the units listed in `dv/mutants/enabled.txt`) |
+| Line and branch coverage of the top-level tests | last measured before this release's EVD, odd-order GMD and sequencer work (92.9% of lines, 89.6% of branches); a rerun on this release was started and had not finished at landing | 90% each | `make coverage` |
 | Context allocator properties | proved unbounded | proved | `make formal` |
-| Completion-reordering properties | no failure in a 20-cycle bounded check, with four record bursts in flight | proved | `make formal` |
-| Whole-design synthesis, ASAP7 slow corner | 2.52 million cells, 541,139 registers, 366,248 um²; worst setup slack -9,151 ps by synthesis's estimate (clock relaxed) and -10,228 ps in the written netlist, both on the issue expansion of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
+| Completion-reordering properties | no failure in a 20-cycle bounded check on the previous release; not rerun on this one | proved | `make formal` |
+| Whole-design synthesis, ASAP7 slow corner | 2.75 million cells, 598,026 registers, 399,558 um²; worst setup slack +30 ps by synthesis's estimate and -293.9 ps in the written netlist, in the packer's use stage of `um_seq` (from -9,151 and -10,228 ps on the previous release) | 575 MHz, no negative slack in either figure | `make synth` |
 | Layout of `um_regs`, `um_jobq`, `um_seq` (earlier RTL) | every net routed, no router DRC, setup and hold met at both corners, routed netlist equivalent to the RTL | the same | `make pnr TOP_MODULE=...` |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
@@ -146,54 +146,45 @@ results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- EVD is specified and modelled, and the load unit writes its Hermitian
-  part, but the sequencer runs no EVD sequence and `um_evd` is not built, so
-  EVD jobs complete with `ST_UNSUPPORTED`. The EVD specification adds one PE
-  operation (`CROTZ`) that the value PE does not have yet.
-- GMD of orders 3, 5, 6 and 7 needs the `SCALE` operation of the value PE,
-  which is not built, so those jobs complete with `ST_UNSUPPORTED`.
-- The 8x8 GMD rate over 64 jobs misses its target: 258.1 cycles per matrix
-  against 250 (`tests/test_gmd.test_gmd8_rate`, in `dv/known_issues.txt`).
-  The sequence needs about 180 compute steps per job for three rounds, and
-  all contexts share one issue slot per cycle. The 546-job slot meets its
-  target (130,301 cycles against 136,500, `UM_LONG=1`).
-- In the GMD model, 9 of 20 stress matrices of condition 1,000 with seven
-  equal singular values miss the 2^-11 diagonal bound, because the rounding
-  of each pair operation collects in the last diagonal element. The
-  300-matrix set of the requirements is not affected.
-- Timing at 575 MHz is not met in the written netlist, after two attempts
-  at the lockstep direction path of the PEs (path P2). Best figures, each
-  from `make synth` of the unit (`doc/implementation.rst`): both PE arrays
-  built together -256.2 ps in the written netlist (from -412.0 ps), `um_pev`
-  alone -204.6 ps, `um_peb` alone -134.8 ps, `um_jobq` -167.0 ps (from
-  -267.1 ps), `um_st` +54.3 ps (from -225.3 ps); synthesis's own estimate is
-  +3 to +35 ps for each. The remaining PE paths are the alignment inputs,
-  the gain add and the normalization rounding, not the lockstep path.
-  The whole design misses far more: -10,228 ps in the written netlist and
-  -9,151 ps by synthesis's estimate (`make synth`), on the issue expansion
-  of `um_seq` (`expand_q` to `step_q`). The expansion now builds every
-  operand and result select from the group descriptions of all modes,
-  GMD's included, in one cycle. It must be moved into the pack pipeline or
-  split over stages. The previous release measured -10 ps on that path,
-  before sorted QRD and GMD.
+- Timing at 575 MHz is not met in the written netlist. The whole design
+  meets the clock by synthesis's estimate (+30 ps) and misses by -293.9 ps
+  in the written netlist (`make synth`), after the sequencer's issue and
+  write expansion was split into registered stages (from -10,228 ps). The
+  worst paths are the packer's use stage and the select of `um_seq`, then
+  `um_gmd_track` (-227.9 ps), a value PE (-134.6 ps) and `um_ld_beat`
+  (-124.3 ps). Synthesized alone, the value PE array misses by -240.4 ps
+  in the written netlist (+16 ps estimate) in its first gain stage and
+  angle-step select, after two attempts this release whose best
+  written-netlist figure stays the previous release's -204.6 ps (`make
+  synth TOP_MODULE=um_pev`). `doc/implementation.rst` has the paths.
 - Layout was run for `um_regs`, `um_jobq` and `um_seq` only, on earlier
   RTL. The other units and the whole design were not laid out, and the
   synthesized netlist has not been simulated.
 - Every storage array is kept in flops, because the RAM wrapper has no macro
   mapping yet. `um_ctx` alone is about one million cells.
-- Line and branch coverage (`make coverage`) was last measured before this
-  release's sequencer, sorted-QRD and GMD work (92.9% of lines, 89.6% of
-  branches) and was not rerun. `make coverage` and `make formal` are not
-  part of CI.
+- An 8x8 EVD job alone needs more compute steps than
+  `doc/decompositions.rst` estimates: the reduction packs into 86 steps
+  against 74, because a left-basis element takes the pending bit of the
+  value element with the same row and column, which orders consecutive
+  reduction groups. Results are not affected.
+- In the GMD model, 9 of 20 stress matrices of condition 1,000 with seven
+  equal singular values miss the 2^-11 diagonal bound, because the rounding
+  of each pair operation collects in the last diagonal element. The
+  300-matrix set of the requirements is not affected.
+- `tests/test_rate.test_qrd4_rate` measures 11.36 cycles per matrix at seed
+  1, and the same test measured 12.40 at seed 2 on the previous release, so
+  the 4x4 rate target holds with little margin and depends on the seed.
 - The completion-reordering check is bounded at 20 cycles and does not prove
-  progress. Its cover run reaches the error, abort and four-burst cases only
-  at depth 24, beyond the proof's depth. The re-read rule of the load unit
-  (no context freed or claimed while its re-read is pending) is checked by
-  assertions in simulation and not proved.
-- Seven rows of the mutant table left it because their lines are gone
-  (M05, M13, M21, M28 and M32 of `um_seq`, M06 and M07 of `um_st`), so the
-  table holds 24 rows. The new lines of `um_seq` and `um_gmd` have no rows
-  until a later draw.
+  progress. Its harness offers an EVD descriptor that the previous build
+  rejected with `ST_UNSUPPORTED` and this build accepts, and `make formal`
+  was not run on this release. An unbounded proof with a progress bound is
+  being written and is not part of this release.
+- Line and branch coverage (`make coverage`) was last measured before this
+  release (92.9% of lines, 89.6% of branches). `make coverage` and `make
+  formal` are not part of CI.
+- The re-read rule of the load unit (no context freed or claimed while its
+  re-read is pending) is checked by assertions in simulation and not
+  proved.
 - A nonzero job-table quota both reserves and caps a ring's entries. A ring
   with quota 0 shares the free entries, so rings that all have quota 0 can
   still fill the table behind one full completion ring.
@@ -201,9 +192,15 @@ results, and `doc/verification.rst` the test plan with its cover points.
   always takes a free staging slot at once or after a job that already has
   its context, but one slot is not set aside for it, so that jobs waiting
   for a context never hold more than 15 of the 16 slots.
-- A lockstep follower, value or basis, must take its directions from a
-  direction source of the same step, and an assertion flags any other
-  source.
-- `tests/test_rings.test_weights` checks the weighted-share bound over only
-  about 900 descriptors, where a round robin that ignored the weights would
-  also stay within the bound.
+- `tests/test_rings.test_weights` fails a round robin that ignores the
+  weights, but an arbiter that gave a ring of weight 0 no credit at all
+  would still stay within the bound in both of its windows.
+- The packer testbench never sees a step stopped by a direction bank or
+  entry alone, so a fault in that rule would go unseen there, and
+  direction-entry hazards across steps are exercised only by the EVD
+  sequence testbench and the top-level EVD tests.
+- The EVD model's `chain` counts one value PE more than the
+  specification's table for `CHAIN(i)`. This changes only the step counts
+  that the accuracy study prints, not any result.
+- The full accuracy sets of 300 matrices and the whole suite with
+  `UM_LONG=1` were not run at the top level on this release.
