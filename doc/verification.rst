@@ -1042,7 +1042,11 @@ because they are checker logic that feeds an assertion, is not
 synthesized, and takes its error branch only when the design is wrong. No
 other point is excluded.
 
-.. list-table:: Line and branch coverage from ``make coverage``
+The figures below were measured on the previous release, before EVD, GMD
+of orders 3, 5, 6 and 7 and the staged issue expansion. ``make coverage``
+was not completed on this release.
+
+.. list-table:: Line and branch coverage from ``make coverage``, previous release
    :header-rows: 1
 
    * - Unit
