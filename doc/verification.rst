@@ -1018,9 +1018,11 @@ Checks not yet run
   gives weight 0 no credit at all, because such an arbiter also stays
   within the bound in both windows of the test.
 - The synthesized netlist has not been run against these tests.
-- Line and branch coverage (below) was measured on the previous release,
-  before the sequencer, sorted-QRD and GMD work, and ``make coverage`` was
-  not run again.
+- ``make coverage`` (below) fails on this release, because two cover
+  properties are not hit and 24 plan points are recorded by their tests
+  after the bench has printed its report. The tests of ``test_errors``,
+  ``test_sqrd`` and ``test_evd`` must print the report again after their
+  last cover point.
 - Reset of one clock domain alone does not apply, because the block has one
   clock and one reset.
 
@@ -1028,25 +1030,52 @@ Coverage
 --------
 
 ``make coverage`` builds ``um_mdp`` in Verilator with line, branch and
-assertion cover counters, runs every module of ``dv/tests/`` against it
-with seed 1 and merges the counters. The instances of one source line or
-branch arm count as one point, hit when any instance is. A line is hit when
-a block or branch arm holding it ran. The target is 90% of the lines and
-90% of the branch arms of ``rtl/``, every cover property of the RTL hit,
-and every cover point of the table above reported, with
-``contexts_in_flight_at_read_error`` at 31 or more. ``make coverage`` fails
-on any miss, and ``build/coverage/missed.txt`` lists the points not hit.
+cover-property counters and runs every module of ``dv/tests/`` against that
+build with seed 1, ``JOBS`` modules at a time. Only the top-level ports are
+public in this build, because the tests reach nothing below them. The
+instances of one source line or branch arm count as one point, which is hit
+when any instance is, and a line is hit when a block or branch arm holding
+it ran. ``make coverage`` fails unless all of these are met:
 
-Lines inside ``ifndef SYNTHESIS`` blocks are excluded (120 points),
-because they are checker logic that feeds an assertion, is not
-synthesized, and takes its error branch only when the design is wrong. No
-other point is excluded.
+- 90% of the lines and 90% of the branch arms of ``rtl/`` are hit;
+- every cover property of the RTL is hit;
+- every point of the cover-point table above is reported in the test logs,
+  with ``contexts_in_flight_at_read_error`` and
+  ``sqrd_in_flight_at_read_error`` at 31 or more;
+- every test passes or is listed in ``dv/known_issues.txt``.
 
-The figures below were measured on the previous release, before EVD, GMD
-of orders 3, 5, 6 and 7 and the staged issue expansion. ``make coverage``
-was not completed on this release.
+The status points take every status except ``ST_UNSUPPORTED``. This build
+runs every mode and order, so validation never reports that status and it
+is not a plan point. You find the points not hit in
+``build/coverage/missed.txt`` and the annotated sources in
+``build/coverage/annotated/``.
 
-.. list-table:: Line and branch coverage from ``make coverage``, previous release
+Exclusions and tool limits
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lines inside ``ifndef SYNTHESIS`` blocks are excluded (175 points), because
+they are checker logic that feeds an assertion, is not synthesized, and
+takes its error branch only when the design is wrong. No other point is
+excluded.
+
+Two limits of Verilator 5.052 shape the figures. It writes no point for a
+function declared in a package, so the functions of the ``*_pkg.sv`` files
+(about 1,800 lines, most of them the sequencer's step generators) are not
+in the table. It also counts zero for a branch arm or case item of a
+function that ends in ``return``, even when that arm runs. A small example
+in which every arm of such functions ran showed both. These arms stay in
+the figures as misses.
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The last run covered the design of this release, with EVD, GMD of every
+order, ``SCALE`` and ``CROTZ`` in the PEs and the staged issue pipeline.
+Of its 62 tests, 61 passed and ``test_gmd8_slot`` skipped itself without
+``UM_LONG=1``. The build took 17 minutes and the tests 10 minutes, three
+simulations at a time on a shared machine.
+
+.. list-table:: Line and branch coverage from ``make coverage``
    :header-rows: 1
 
    * - Unit
@@ -1056,47 +1085,169 @@ was not completed on this release.
      - 332 of 332 (100.0%)
      - 93 of 96 (96.9%)
    * - ``um_jobq``
-     - 602 of 622 (96.8%)
-     - 168 of 172 (97.7%)
+     - 761 of 769 (99.0%)
+     - 181 of 186 (97.3%)
    * - ``um_alloc``
      - 76 of 76 (100.0%)
      - 28 of 28 (100.0%)
    * - ``um_ld``
-     - 804 of 879 (91.5%)
-     - 210 of 246 (85.4%)
-   * - ``um_seq``
-     - 512 of 514 (99.6%)
-     - 77 of 78 (98.7%)
-   * - ``um_ctx``
-     - 127 of 135 (94.1%)
-     - 18 of 18 (100.0%)
-   * - ``um_pe``
-     - 312 of 377 (82.8%)
-     - 88 of 126 (69.8%)
+     - 998 of 1,006 (99.2%)
+     - 288 of 290 (99.3%)
    * - ``um_st``
-     - 421 of 428 (98.4%)
-     - 131 of 138 (94.9%)
+     - 530 of 530 (100.0%)
+     - 174 of 174 (100.0%)
+   * - ``um_ctx``
+     - 160 of 167 (95.8%)
+     - 20 of 20 (100.0%)
+   * - ``um_pe``
+     - 448 of 472 (94.9%)
+     - 115 of 124 (92.7%)
+   * - ``um_seq``
+     - 971 of 981 (99.0%)
+     - 154 of 156 (98.7%)
+   * - ``um_evd``
+     - 170 of 170 (100.0%)
+     - 56 of 56 (100.0%)
+   * - ``um_gmd``
+     - 280 of 290 (96.6%)
+     - 71 of 74 (95.9%)
    * - FIFO and RAM wrappers
      - 20 of 20 (100.0%)
      - 16 of 16 (100.0%)
-   * - Package functions
-     - 51 of 124 (41.1%)
-     - 17 of 26 (65.4%)
+   * - ``um_mdp``
+     - 8 of 8 (100.0%)
+     - 2 of 2 (100.0%)
    * - Total
-     - 3,257 of 3,507 (92.9%)
-     - 846 of 944 (89.6%)
+     - 4,754 of 4,821 (98.6%)
+     - 1,198 of 1,222 (98.0%)
 
-Line coverage meets the target and branch coverage does not. Most of the
-missed arms are in logic that only GMD and EVD use: the hyperbolic
-operations of the value PEs (``um_pe_value``, ``um_pe_rot_stage``,
-``um_pe_angle``) and the Hermitian check of ``um_ld_herm`` and
-``um_ld_ctl``. Jobs of those modes end ``ST_UNSUPPORTED`` at validation,
-so no top-level test reaches this logic yet.
+Line and branch coverage meet the goal. ``make coverage`` still fails,
+on two cover properties of the RTL and on 24 plan points that were not
+reported (see below).
 
-Every bench cover point of the table was hit except two.
-``status_ST_NOT_HERMITIAN`` needs EVD. ``contexts_in_flight_at_read_error``
-is recorded by ``test_read_error_in_flight`` after the bench has printed
-its report, so it never reaches the report. That test's own log gives 36,
-41 and 43 jobs in flight at its three read errors. Of the eight cover
-properties in the RTL, ``ClearMeetsIncrement`` (``um_regs``) and
-``ClearMeetsCause`` (``um_regs_ring``) were never hit.
+Misses
+~~~~~~
+
+Of the 67 lines and 24 branch arms missed, 33 lines and 5 arms are
+function arms that end in ``return`` and that Verilator cannot count, and
+12 lines and 4 arms are the functions ``rows_after`` and ``level_count`` of
+``um_pe_csa_tree``, which size the tree at elaboration and never run in
+simulation. The ``return`` arms are in ``pick_operand`` and ``pick_result``
+(``um_ctx``), ``merge`` and ``float_greater`` (``um_gmd``), ``place``
+(``um_ld_herm``), ``gain_coef`` (``um_pe_value``), ``rr_pick``
+(``um_seq``), ``src_in_mem`` (``um_seq_issue``), ``dest_in_mem``
+(``um_seq_write``) and ``least`` (``um_seq_pivot``). Two more pairs of
+lines are the default arms of fully decoded state cases in ``um_ld_ctl``
+(line 394) and ``um_ld_herm`` (line 198), which cannot be reached.
+
+The remaining 18 lines and 15 arms are logic that no test reaches.
+
+.. list-table:: Logic not reached by the top-level tests
+   :header-rows: 1
+
+   * - Unit
+     - Source
+     - Logic
+   * - ``um_jobq``
+     - ``um_jobq_rec.sv`` 278 to 281, 337 to 340
+     - Abandoning a record collection and clearing its in-record bits
+   * - ``um_jobq``
+     - ``um_jobq_rec.sv`` 347
+     - A record request held while ``rec_req_ready`` is low
+   * - ``um_jobq``
+     - ``um_jobq_rec.sv`` 454
+     - A record write error on a ring that is already in error
+   * - ``um_ld``
+     - ``um_ld_ctl.sv`` 366
+     - An abort of a slot while its input is checked
+   * - ``um_ld``
+     - ``um_ld_ctl.sv`` 537
+     - A context start held because the sequencer has not taken the last one
+   * - ``um_pe``
+     - ``um_pe_angle.sv`` 51, 78
+     - A left shift past the angle width, and the fold by +pi
+   * - ``um_pe``
+     - ``um_pe_basis.sv`` 74
+     - Mirrored replay of stored directions
+   * - ``um_pe``
+     - ``um_pe_hexp.sv`` 43, 44
+     - Saturation of the hyperbolic input at a large exponent
+   * - ``um_pe``
+     - ``um_pe_norm.sv`` 83
+     - Exponent overflow to the largest internal float
+   * - ``um_pe``
+     - ``um_pe_rot_stage.sv`` 192
+     - The add arm of the short angle update (``g_angle``)
+   * - ``um_gmd``
+     - ``um_gmd_fix.sv`` 54
+     - Saturation of the fixed-point conversion
+   * - ``um_regs``
+     - ``um_regs.sv`` 247, ``um_regs_ring.sv`` 312, 338
+     - Saturation of an event counter, of the pending record count and of
+       the coalescing timer
+
+Cover points reached
+~~~~~~~~~~~~~~~~~~~~
+
+Six of the eight cover properties of the RTL were hit: ``WriteSameCycle``
+(4,133 times), ``WriteAddressFirst`` (13), ``WriteDataFirst`` (22),
+``EnableRefused`` (2), ``QuotaRefused`` (6) and ``TimerEvent`` (1).
+``ClearMeetsIncrement`` (``um_regs``) and ``ClearMeetsCause``
+(``um_regs_ring``) were never hit, because no test clears a counter or a
+cause in the cycle in which it counts.
+
+Every burst, boundary, error and status point of the table was reported,
+``status_ST_NOT_HERMITIAN`` included (10 records). So were
+``sqrd_first_pivot_0`` to ``sqrd_first_pivot_7``, the five ``sqrd_abort``
+points, ``evd_rayleigh``, ``evd_wilkinson``, ``evd_iter_cap``,
+``evd_capped``, ``evd_deflated`` and ``evd_aborted_computing``. The
+highest counts reported were the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Highest
+   * - ``reads_outstanding``, ``writes_outstanding``
+     - 16, 16
+   * - ``entries_held``
+     - 124
+   * - ``output_bursts_started_in_stall``
+     - 3
+   * - ``sqrd_in_flight_at_read_error``
+     - 35
+   * - ``sqrd_computing_at_reset``
+     - 23
+   * - ``worst_recon_log2``, ``worst_unitarity_log2``
+     - -11, -11
+
+The points below are recorded by their tests after the bench has printed
+its report, so they never reach the log and ``make coverage`` fails on
+them. The tests' own log lines show the events. ``evd_order_N`` and
+``evd_zero_iterations`` reach the report only from
+``test_abort_at_decision``, which is why orders 6 and 7 are missing.
+
+.. list-table:: Plan points recorded after the report
+   :header-rows: 1
+
+   * - Point
+     - Test
+     - Seen in the test's log
+   * - ``contexts_in_flight_at_read_error``
+     - ``test_errors.test_read_error_in_flight``
+     - 31, 33 and 37 jobs at the three read errors
+   * - ``sqrd_perm_moved_nN``
+     - ``test_sqrd``
+     - 78 of 84 jobs moved a column (orders not logged)
+   * - ``sqrd_copy`` to ``sqrd_rank`` (11 kinds)
+     - ``test_sqrd.test_ties_zeros_and_rank``
+     - each job checked, kinds not counted in the log
+   * - ``sqrd_qrd_pairs_in_flight``
+     - ``test_sqrd.test_mixed_with_qrd``
+     - 2,014 pairs
+   * - ``evd_other_pairs_in_flight``
+     - ``test_evd.test_mixed_modes``
+     - 840 pairs
+   * - ``evd_order_6``, ``evd_order_7``, ``evd_zero_iterations``
+     - ``test_evd``
+     - iteration counts from 0 per test, orders not counted in the log

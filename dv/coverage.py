@@ -3,10 +3,12 @@
 
 import argparse
 import collections
+import concurrent.futures
 import json
 import re
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
@@ -26,16 +28,31 @@ UNIT_OF_FILE = {"um_pev": "um_pe", "um_peb": "um_pe", "um_fifo": "shared",
 EXCLUSIONS = []
 
 # Bench cover points of the test plan, and the aims it sets
+# ST_UNSUPPORTED is left out because this build runs every mode and order, so
+# validation never reports it.
 STATUSES = ["OK", "BAD_MODE", "BAD_ORDER", "BAD_ITER_CAP", "MISALIGNED", "WINDOW", "NONFINITE",
-            "NOT_HERMITIAN", "READ_ERROR", "DESC_ERROR", "WRITE_ERROR", "ABORTED", "UNSUPPORTED"]
+            "NOT_HERMITIAN", "READ_ERROR", "DESC_ERROR", "WRITE_ERROR", "ABORTED"]
 PLAN_POINTS = ([f"desc_burst_{n}" for n in range(1, 9)] + [f"record_burst_{n}" for n in range(1, 9)]
                + ["desc_burst_to_page_end", "desc_burst_to_sq_wrap", "record_burst_to_cq_wrap",
                   "cq_wrapped", "sq_slot_rewritten", "desc_burst_error", "record_burst_error",
                   "output_write_error", "output_out_of_ring_order"]
-               + [f"status_ST_{name}" for name in STATUSES])
+               + [f"status_ST_{name}" for name in STATUSES]
+               + [f"sqrd_first_pivot_{column}" for column in range(8)]
+               + [f"sqrd_perm_moved_n{order}" for order in range(2, 9)]
+               + [f"sqrd_{kind}" for kind in ("copy", "negated", "times_i", "three_copies",
+                                               "unit_columns", "equal_norms", "zero_column",
+                                               "zero_columns", "zero_row", "zero_matrix", "rank")]
+               + [f"sqrd_abort_{kind}" for kind in ("computing_aborted", "computing_stored",
+                                                     "stored_ok", "late_load_aborted",
+                                                     "unloaded_aborted")]
+               + [f"evd_order_{order}" for order in range(2, 9)]
+               + ["evd_rayleigh", "evd_wilkinson", "evd_iter_cap", "evd_zero_iterations",
+                  "evd_capped", "evd_deflated", "evd_aborted_computing"])
 PLAN_MAXIMA = {"reads_outstanding": None, "writes_outstanding": None, "entries_held": None,
                "contexts_in_flight_at_read_error": 31, "output_bursts_started_in_stall": None,
-               "worst_recon_log2": None, "worst_unitarity_log2": None}
+               "worst_recon_log2": None, "worst_unitarity_log2": None,
+               "sqrd_qrd_pairs_in_flight": None, "sqrd_computing_at_reset": None,
+               "sqrd_in_flight_at_read_error": 31, "evd_other_pairs_in_flight": None}
 
 CHECKER_REASON = ("checker logic under `ifndef SYNTHESIS, which feeds an assertion, is not "
                   "synthesized and takes its error branch only when the design is wrong")
@@ -182,7 +199,8 @@ def main():
     parser.add_argument("--filelist", default=f"rtl/{TOP_MODULE}.f")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--goal", type=float, default=90.0)
-    parser.add_argument("--jobs", type=int, default=2, help="compiler jobs for the build")
+    parser.add_argument("--jobs", type=int, default=2,
+                        help="compiler jobs for the build, and simulations at once")
     parser.add_argument("--out", default="build/coverage", help="folder for the build and counters")
     parser.add_argument("--report-only", action="store_true",
                         help="report the counters of the last run without running")
@@ -308,15 +326,28 @@ def run_tests(root, out, modules, args):
     # Hold the compiler to the job count
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
 
+    # Make only the top ports public, because the tests reach nothing below them
+    # and a design that is public throughout compiles to half as much C++ again.
+    # Compile the evaluation code at -O1, because -Os takes minutes a file where the
+    # step package functions are inlined into the sequencer.
+    class CoverageBuild(cocotb_tools.runner.Verilator):
+        def _build_command(self):
+            verilate, make = super()._build_command()
+            verilate.remove("--public-flat-rw")
+            return [verilate, make + ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]]
+
     # Build once with coverage counters
+    out.mkdir(parents=True, exist_ok=True)
+    ports = out / "ports.vlt"
+    ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n')
     sources = read_filelist(root, args.filelist)
     print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
-    runner = get_runner("verilator")
-    runner.build(sources=sources, includes=[str(root / "rtl")], hdl_toplevel=TOP_MODULE,
-                 build_args=COVERAGE_ARGS, build_dir=str(out / "sim"),
-                 timescale=("1ns", "1ps"), always=True)
+    start = time.monotonic()
+    CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
+                          hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
+                          build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
+    print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
 
-    # Run each test module and keep its counters
     # The runner passes sys.path on to the simulator
     sys.path[:0] = [str(root / "dv"), str(root / "dv" / "tests")]
     known = set()
@@ -325,31 +356,52 @@ def run_tests(root, out, modules, args):
         for line in known_path.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
+
+    # Run the test modules side by side, each with its own runner and counters
     failed = []
-    for module in modules:
-        test_dir = out / module.stem
-        test_dir.mkdir(parents=True, exist_ok=True)
-        for stale in test_dir.glob("*.dat"):
-            stale.unlink()
-        print(f"coverage: running {module.stem}", flush=True)
-        results = runner.test(hdl_toplevel=TOP_MODULE, test_module=module.stem,
-                              test_dir=str(test_dir), build_dir=str(out / "sim"),
-                              seed=int(args.seed), results_xml=str(test_dir / "results.xml"),
-                              log_file=str(test_dir / "sim.log"))
-        cases = []
-        if Path(results).exists():
-            cases = list(ElementTree.parse(results).iter("testcase"))
-        bad = [case.get("name") for case in cases
-               if (case.find("failure") is not None or case.find("error") is not None)
-               and f"tests/{module.stem}.{case.get('name')}" not in known]
-        listed = [case.get("name") for case in cases
-                  if f"tests/{module.stem}.{case.get('name')}" in known]
-        if listed:
-            print(f"coverage: known issues in {module.stem}: {', '.join(listed)}")
-        if not cases or bad:
-            failed.append(f"{module.stem}: {', '.join(bad) or 'no results'}")
-        if not list(test_dir.glob("*.dat")):
-            failed.append(f"{module.stem}: no coverage data")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_module, get_runner, out, module, args.seed, known): module
+                   for module in modules}
+        for future in concurrent.futures.as_completed(futures):
+            failed += future.result()
+    return sorted(failed)
+
+
+def run_module(get_runner, out, module, seed, known):
+    test_dir = out / module.stem
+    test_dir.mkdir(parents=True, exist_ok=True)
+    for stale in list(test_dir.glob("*.dat")) + list(test_dir.glob("results.xml")):
+        stale.unlink()
+    print(f"coverage: running {module.stem}", flush=True)
+    start = time.monotonic()
+    failed = []
+
+    # Keep going when a simulation ends abnormally, for example on an assertion
+    results = test_dir / "results.xml"
+    try:
+        get_runner("verilator").test(
+            hdl_toplevel=TOP_MODULE, hdl_toplevel_lang="verilog", test_module=module.stem,
+            test_dir=str(test_dir), build_dir=str(out / "sim"), seed=int(seed),
+            results_xml=str(results), log_file=str(test_dir / "sim.log"))
+    except (Exception, SystemExit) as error:
+        failed.append(f"{module.stem}: simulation ended abnormally ({error})")
+
+    cases = []
+    if results.exists():
+        cases = list(ElementTree.parse(results).iter("testcase"))
+    bad = [case.get("name") for case in cases
+           if (case.find("failure") is not None or case.find("error") is not None)
+           and f"tests/{module.stem}.{case.get('name')}" not in known]
+    listed = [case.get("name") for case in cases
+              if f"tests/{module.stem}.{case.get('name')}" in known]
+    if listed:
+        print(f"coverage: known issues in {module.stem}: {', '.join(listed)}", flush=True)
+    if not cases or bad:
+        failed.append(f"{module.stem}: {', '.join(bad) or 'no results'}")
+    if not list(test_dir.glob("*.dat")):
+        failed.append(f"{module.stem}: no coverage data")
+    verdict = "failed" if failed else "passed"
+    print(f"coverage: {module.stem} {verdict} in {time.monotonic() - start:.0f} s", flush=True)
     return failed
 
 

@@ -135,7 +135,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 20.0 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 89 passed, 0 failed, `test_gmd8_slot` skipped without `UM_LONG=1` (CI run of this release) | all pass | `make test` |
 | Mutant table | 33 rows: 28 killed, 3 proved equivalent (M19, M26, M38), 2 waived (M09, M37, equivalent by reading) | at most 2 waived | `dv/mutants/run.py --all` (`make mutants` runs the rows of the units listed in `dv/mutants/enabled.txt`) |
-| Line and branch coverage of the top-level tests | last measured before this release's EVD, odd-order GMD and sequencer work (92.9% of lines, 89.6% of branches); a rerun on this release was started and had not finished at landing | 90% each | `make coverage` |
+| Line and branch coverage of the top-level tests | 98.6% of lines, 98.0% of branches; 6 of 8 RTL cover properties hit; 24 plan points recorded after the bench's report, so `make coverage` fails (known issue) | 90% each, every cover point | `make coverage` |
 | Context allocator properties | proved unbounded | proved | `make formal` |
 | Completion-reordering properties | no failure in a 20-cycle bounded check on the previous release; not rerun on this one | proved | `make formal` |
 | Whole-design synthesis, ASAP7 slow corner | 2.75 million cells, 598,026 registers, 399,558 um²; worst setup slack +30 ps by synthesis's estimate and -293.9 ps in the written netlist, in the packer's use stage of `um_seq` (from -9,151 and -10,228 ps on the previous release) | 575 MHz, no negative slack in either figure | `make synth` |
@@ -179,9 +179,14 @@ results, and `doc/verification.rst` the test plan with its cover points.
   rejected with `ST_UNSUPPORTED` and this build accepts, and `make formal`
   was not run on this release. An unbounded proof with a progress bound is
   being written and is not part of this release.
-- Line and branch coverage (`make coverage`) was last measured before this
-  release (92.9% of lines, 89.6% of branches). `make coverage` and `make
-  formal` are not part of CI.
+- `make coverage` measures 98.6% of lines and 98.0% of branches but fails:
+  two cover properties of the RTL (`ClearMeetsIncrement`,
+  `ClearMeetsCause`) are never hit, and 24 plan points (the read-error
+  context count, sorted-QRD permutation and special-input kinds, and some
+  EVD points) are recorded by their tests after the bench has printed its
+  report. The simulator's coverage counts nothing inside package
+  functions, so the sequence generators (about 1,800 lines) are not
+  measured. `make coverage` and `make formal` are not part of CI.
 - The re-read rule of the load unit (no context freed or claimed while its
   re-read is pending) is checked by assertions in simulation and not
   proved.
