@@ -998,8 +998,11 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
 
 The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,696
 cycles against 136,500 on this release, in 40 minutes of simulation on a
-loaded machine. The accuracy sets of 300 matrices and the rest of the
-suite were not run with ``UM_LONG=1`` on this release.
+loaded machine. ``test_evd.test_accuracy_set`` with ``UM_LONG=1`` met both
+bounds on 300 of 300 covariances (worst reconstruction 2^-16.01, unitarity
+2^-16.16, eigenvalues within 2^-16.88 of the largest against ``eigh``). The
+other accuracy sets of 300 matrices and the rest of the suite were not run
+with ``UM_LONG=1`` on this release.
 
 Checks not yet run
 ------------------

@@ -131,7 +131,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 566.7 cycles per matrix | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 27.00 and 138.00 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
-| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | CI runs 16 of each mode at the top level, all within bounds. The full 300 were last run at the top level for GMD on the previous release and for QRD on an earlier one, 300 of 300 each, and not on this release. In the model: sorted QRD 300 of 300, GMD 300 of 300, EVD of the covariances 300 of 300 with either shift, GMD of orders 3, 5, 6 and 7 100 of 100 each | 99% | `make test` with `UM_LONG=1` for 300; `make model-test`, `make gmd-study`, `make evd-study` |
+| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | CI runs 16 of each mode at the top level, all within bounds. EVD of the 300 covariances at the top level on this release: 300 of 300 (worst reconstruction 2^-16.01, unitarity 2^-16.16). The full 300 were last run at the top level for GMD on the previous release and for QRD on an earlier one, 300 of 300 each. In the model: sorted QRD 300 of 300, GMD 300 of 300, EVD of the covariances 300 of 300 with either shift, GMD of orders 3, 5, 6 and 7 100 of 100 each | 99% | `make test` with `UM_LONG=1` for 300; `make model-test`, `make gmd-study`, `make evd-study` |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 20.0 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 89 passed, 0 failed, `test_gmd8_slot` skipped without `UM_LONG=1` (CI run of this release) | all pass | `make test` |
 | Mutant table | 33 rows: 28 killed, 3 proved equivalent (M19, M26, M38), 2 waived (M09, M37, equivalent by reading) | at most 2 waived | `dv/mutants/run.py --all` (`make mutants` runs the rows of the units listed in `dv/mutants/enabled.txt`) |
@@ -207,5 +207,5 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - The EVD model's `chain` counts one value PE more than the
   specification's table for `CHAIN(i)`. This changes only the step counts
   that the accuracy study prints, not any result.
-- The full accuracy sets of 300 matrices and the whole suite with
-  `UM_LONG=1` were not run at the top level on this release.
+- Of the full accuracy sets of 300 matrices, only EVD's was run at the top
+  level on this release, and the whole suite was not run with `UM_LONG=1`.
