@@ -177,8 +177,10 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - The completion-reordering check is bounded at 20 cycles and does not prove
   progress. Its harness offers an EVD descriptor that the previous build
   rejected with `ST_UNSUPPORTED` and this build accepts, and `make formal`
-  was not run on this release. An unbounded proof with a progress bound is
-  being written and is not part of this release.
+  was not run on this release.
+- The EVD sequence testbench (`dv/unit/um_seq_evd`) repeats about 36 lines
+  of job setup and checking from the sequencer testbench instead of sharing
+  them.
 - `make coverage` measures 98.6% of lines and 98.0% of branches but fails:
   two cover properties of the RTL (`ClearMeetsIncrement`,
   `ClearMeetsCause`) are never hit, and 24 plan points (the read-error
