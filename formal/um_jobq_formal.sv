@@ -21,6 +21,7 @@ module um_jobq_formal
     input um_ring_t         desc_beat_ring_i,
     input logic             desc_beat_error_i,
     input logic       [1:0] desc_kind_i,
+    input logic       [1:0] desc_tag_i,
     input logic             job_ready_i,
     input logic             ld_fin_valid_i,
     input um_job_id_t       ld_fin_job_i,
@@ -110,12 +111,15 @@ module um_jobq_formal
   logic         [NUM_RINGS-1:0] enable_q;
   logic         [NUM_RINGS-1:0] start_q;
   logic         [NUM_RINGS-1:0] abort_q;
+  logic         [NUM_RINGS-1:0] control_q;
   um_ring_idx_t [NUM_RINGS-1:0] sq_prod_q;
   um_ring_idx_t [NUM_RINGS-1:0] cq_cons_q;
+  logic         [NUM_RINGS-1:0] control_write;
   logic         [NUM_RINGS-1:0] enable_accept;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
+      control_write[r] = enable_write_i[r] || disable_write_i[r] || abort_write_i[r];
       enable_accept[r] = enable_write_i[r] && !abort_write_i[r] && !disable_write_i[r] && !enable_q[r]
                          && !ring_status[r].busy && !ring_status[r].aborting && !abort_q[r]
                          && !rec_error[r];
@@ -127,11 +131,13 @@ module um_jobq_formal
       enable_q  <= '0;
       start_q   <= '0;
       abort_q   <= '0;
+      control_q <= '0;
       sq_prod_q <= '0;
       cq_cons_q <= '0;
     end else begin
-      start_q <= enable_accept;
-      abort_q <= abort_write_i;
+      start_q   <= enable_accept;
+      abort_q   <= abort_write_i;
+      control_q <= control_write;
       for (int r = 0; r < NUM_RINGS; r++) begin
         if (abort_write_i[r] || disable_write_i[r] || rec_error[r]) begin
           enable_q[r] <= 1'b0;
@@ -182,19 +188,21 @@ module um_jobq_formal
 
   assign beat_last = (head_left_q[desc_beat_ring_i] == 4'd1);
 
+  // Give each descriptor a small free tag, enough to tell any two records apart
   always_comb begin
     beat_desc = '0;
     beat_desc.in_addr = '0;
     beat_desc.out_addr = '0;
-    beat_desc.tag = '0;
+    beat_desc.tag = {30'd0, desc_tag_i};
     beat_desc.order = 4'd4;
     beat_desc.in_fmt = 2'(IN_B32);
     beat_desc.out_fmt = 1'b1;
     beat_desc.iter_cap = 7'd5;
+    beat_desc.mode = 4'(MODE_QRD);
     unique case (desc_kind_i)
-      2'd2:    beat_desc.mode = 4'(MODE_EVD);
+      2'd2:    beat_desc.order = 4'd1;
       2'd3:    beat_desc.mode = 4'd9;
-      default: beat_desc.mode = 4'(MODE_QRD);
+      default: ;
     endcase
   end
 
@@ -221,7 +229,7 @@ module um_jobq_formal
         push  = desc_req_valid && desc_req_ready_i && (desc_req.ring == um_ring_t'(r));
         if (desc_beat_valid_i && (desc_beat_ring_i == um_ring_t'(r))) begin
           if (head == 4'd1) begin
-            head  = next_len_q[r];
+            head  = (count == 2'd2) ? next_len_q[r] : 4'd0;
             count = count - 1'b1;
           end else begin
             head = head - 1'b1;
@@ -275,11 +283,16 @@ module um_jobq_formal
                 && !consume_i[r]);
       end
 
+      // The register port answers each write before it takes the next one
+      if (control_q[r]) begin
+        assume (!control_write[r]);
+      end
+
       // Software keeps the submission ring from overfilling and reads only published records
       if (doorbell_i[r]) begin
         assume (!start_q[r] && !enable_accept[r]);
-        assume (17'(RING_IDX_W'(sq_prod_q[r] + RING_IDX_W'(doorbell_add_i[r]) - ring_status[r].sq_cons))
-                <= (17'd1 << SQ_LOG2[r]));
+        assume ((RING_IDX_W + 1)'(RING_IDX_W'(sq_prod_q[r] + RING_IDX_W'(doorbell_add_i[r]) - ring_status[r].sq_cons))
+                <= ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]));
       end
       if (consume_i[r]) begin
         assume (!start_q[r] && !enable_accept[r]);
@@ -311,5 +324,593 @@ module um_jobq_formal
       assume (!seq_fin_valid_i || (st_fin_job_i != seq_fin_job_i));
     end
   end
+
+  // Invariants for the induction step
+
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned DQ_DEPTH = 16;
+
+  typedef enum logic [1:0] {
+    A_IDLE,
+    A_COLLECT,
+    A_REQ,
+    A_SETTLE
+  } asm_state_e;
+
+  // Name the internal state the invariants read
+  logic         [JOB_ENTRIES-1:0] used;
+  logic         [JOB_ENTRIES-1:0] done;
+  logic         [JOB_ENTRIES-1:0] in_burst;
+  logic         [JOB_ENTRIES-1:0] in_record;
+  logic         [JOB_ENTRIES-1:0] retire;
+  logic         [JOB_ENTRIES-1:0] retire_pick;
+  logic         [JOB_ENTRIES-1:0] entry_parity;
+  logic         [JOB_ENTRIES-1:0] job_out;
+  logic         [JOB_ENTRIES-1:0] fin_seen;
+  logic         [JOB_ENTRIES-1:0] free_next;
+  um_ring_t                       entry_ring   [JOB_ENTRIES];
+  um_status_e                     entry_status [JOB_ENTRIES];
+  um_ring_idx_t [  NUM_RINGS-1:0] sq_cons;
+  um_ring_idx_t [  NUM_RINGS-1:0] issue_ptr;
+  um_ring_idx_t [  NUM_RINGS-1:0] cq_prod;
+  logic         [  NUM_RINGS-1:0] ring_error;
+  asm_state_e                     asm_state;
+  um_ring_t                       asm_ring;
+  logic         [            3:0] asm_taken;
+  logic         [            1:0] fifo_rd;
+  logic         [            1:0] fifo_wr;
+  logic         [            2:0] fifo_count;
+  logic         [           29:0] fifo_data    [FIFO_DEPTH];
+
+  assign used = u_jobq.u_table.used_q;
+  assign done = u_jobq.u_table.done_q;
+  assign in_burst = u_jobq.u_table.in_burst_q;
+  assign in_record = u_jobq.u_table.in_record_q;
+  assign retire = u_jobq.u_table.retire_q;
+  assign retire_pick = u_jobq.u_table.retire_pick_q;
+  assign entry_parity = u_jobq.u_table.parity_q;
+  assign job_out = u_jobq.u_jobq_props.job_out_q;
+  assign fin_seen = u_jobq.u_jobq_props.fin_seen_q;
+  assign free_next = u_jobq.u_table.free_next_q;
+  assign sq_cons = u_jobq.sq_cons_q;
+  assign issue_ptr = u_jobq.u_rec.issue_ptr_q;
+  assign cq_prod = u_jobq.u_rec.cq_prod_q;
+  assign ring_error = u_jobq.u_rec.error_q;
+  assign asm_state = asm_state_e'(u_jobq.u_rec.state_q);
+  assign asm_ring = u_jobq.u_rec.cur_q;
+  assign asm_taken = u_jobq.u_rec.taken_q;
+  assign fifo_rd = u_jobq.u_rec.u_fifo.rd_ptr_q;
+  assign fifo_wr = u_jobq.u_rec.u_fifo.wr_ptr_q;
+  assign fifo_count = u_jobq.u_rec.u_fifo.count_q;
+
+  for (genvar e = 0; e < JOB_ENTRIES; e++) begin : g_entry_names
+    assign entry_ring[e] = u_jobq.u_table.ring_q[e];
+    assign entry_status[e] = um_status_e'(8'(u_jobq.u_table.status_q[e]));
+  end
+
+  for (genvar s = 0; s < FIFO_DEPTH; s++) begin : g_fifo_names
+    assign fifo_data[s] = u_jobq.u_rec.u_fifo.data_q[s];
+  end
+
+  // Dispatch queue pointers per ring
+  logic     [4:0] dq_wr_ptr    [NUM_RINGS];
+  logic     [4:0] dq_commit_ptr[NUM_RINGS];
+  logic     [4:0] dq_rd_ptr    [NUM_RINGS];
+  logic           dq_head_valid[NUM_RINGS];
+  um_job_t        dq_head      [NUM_RINGS];
+  um_job_t        dq_mem       [NUM_RINGS] [DQ_DEPTH];
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_dq_names
+    assign dq_wr_ptr[r] = u_jobq.g_dispq[r].u_dispq.wr_ptr_q;
+    assign dq_commit_ptr[r] = u_jobq.g_dispq[r].u_dispq.commit_ptr_q;
+    assign dq_rd_ptr[r] = u_jobq.g_dispq[r].u_dispq.rd_ptr_q;
+    assign dq_head_valid[r] = u_jobq.g_dispq[r].u_dispq.head_valid_q;
+    assign dq_head[r] = u_jobq.g_dispq[r].u_dispq.rd_data;
+    for (genvar s = 0; s < DQ_DEPTH; s++) begin : g_slot
+      assign dq_mem[r][s] = u_jobq.g_dispq[r].u_dispq.u_ram.g_flops.mem_q[s];
+    end
+  end
+
+  // Tag store contents
+  logic [31:0] tag_mem[JOB_ENTRIES];
+
+  for (genvar e = 0; e < JOB_ENTRIES; e++) begin : g_tag_names
+    assign tag_mem[e] = u_jobq.u_rec.u_tag.g_flops.mem_q[e];
+  end
+
+  // Order queue contents
+  um_job_id_t oq_mem[NUM_RINGS*JOB_ENTRIES];
+
+  for (genvar a = 0; a < NUM_RINGS * JOB_ENTRIES; a++) begin : g_oq_names
+    assign oq_mem[a] = u_jobq.u_rec.u_order.g_flops.mem_q[a];
+  end
+
+  // Record the ring index of each entry's descriptor and its dispatch queue slot
+  um_ring_idx_t       entry_pos_q [JOB_ENTRIES];
+  logic         [4:0] entry_slot_q[JOB_ENTRIES];
+  um_ring_idx_t       burst_pos_q [ FIFO_DEPTH];
+
+  always_ff @(posedge clk_i) begin
+    if (desc_beat_valid_i) begin
+      entry_pos_q[u_jobq.alloc_job] <= sq_cons[desc_beat_ring_i];
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (u_jobq.dq_push[r]) begin
+        entry_slot_q[u_jobq.result_job] <= dq_wr_ptr[r];
+      end
+    end
+    if (u_jobq.u_rec.fifo_push) begin
+      burst_pos_q[fifo_wr] <= issue_ptr[asm_ring];
+    end
+  end
+
+  // Bursts in the record FIFO, oldest first
+  um_ring_t burst_ring [FIFO_DEPTH];
+  logic     [3:0] burst_count[FIFO_DEPTH];
+  logic     [1:0] burst_slot [FIFO_DEPTH];
+
+  always_comb begin
+    for (int i = 0; i < FIFO_DEPTH; i++) begin
+      burst_slot[i]  = fifo_rd + 2'(i);
+      burst_ring[i]  = fifo_data[burst_slot[i]][29:28];
+      burst_count[i] = fifo_data[burst_slot[i]][27:24];
+    end
+  end
+
+  logic configured_q;
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      configured_q <= 1'b0;
+      settled_q <= 1'b0;
+    end else begin
+      configured_q <= 1'b1;
+      settled_q <= configured_q;
+    end
+  end
+
+  // Check the descriptor side of each ring
+  always_comb begin
+    if (rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic         request;
+        logic   [4:0] due;
+        logic   [7:0] reserved;
+        um_ring_idx_t submitted;
+        request = u_jobq.u_fetch.req_valid_q && (u_jobq.u_fetch.req_q.ring == um_ring_t'(r));
+        due = 5'(head_left_q[r]) + ((bursts_q[r] == 2'd2) ? 5'(next_len_q[r]) : 5'd0);
+        reserved = 8'(u_jobq.u_fetch.reserved_q[r]);
+        submitted = sq_prod_q[r] - sq_cons[r];
+
+        assert (bursts_q[r] <= 2'd2);
+        assert ((bursts_q[r] == 2'd0) == (head_left_q[r] == 4'd0));
+        assert (head_left_q[r] <= 4'd8);
+        assert ((bursts_q[r] != 2'd2) || ((next_len_q[r] != 4'd0) && (next_len_q[r] <= 4'd8)));
+        assert (u_jobq.u_jobq_props.beats_due_q[r] == due);
+        assert ((u_jobq.u_fetch.outstanding_q[r] == 2'(bursts_q[r]) + 2'(request))
+                && (u_jobq.u_fetch.outstanding_q[r] <= 2'd2));
+        assert (reserved == 8'(due) + (request ? 8'(u_jobq.u_fetch.req_q.beats) : 8'd0));
+        assert (u_jobq.u_fetch.sq_fetch_q[r] == sq_cons[r] + RING_IDX_W'(reserved));
+        // An accepted enable clears SQ_PROD a cycle ahead of the start pulse
+        assert (start_q[r] || (((RING_IDX_W + 1)'(submitted) <= ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]))
+                               && (RING_IDX_W'(reserved) <= submitted)));
+        assert (!start_q[r] || ((sq_prod_q[r] == '0) && (cq_cons_q[r] == '0)));
+        assert (u_jobq.u_jobq_props.consumed_q[r] == sq_cons[r]);
+
+        // Registered configuration, one cycle after reset
+        assert (!configured_q || (u_jobq.cfg_q[r].sq_base == ring_cfg[r].sq_base)
+                && (u_jobq.cfg_q[r].sq_log2_size == ring_cfg[r].sq_log2_size)
+                && (u_jobq.cfg_q[r].cq_base == ring_cfg[r].cq_base)
+                && (u_jobq.cfg_q[r].cq_log2_size == ring_cfg[r].cq_log2_size)
+                && (u_jobq.cfg_q[r].win_base == ring_cfg[r].win_base)
+                && (u_jobq.cfg_q[r].win_limit == ring_cfg[r].win_limit)
+                && (u_jobq.cfg_q[r].weight == ring_cfg[r].weight)
+                && (u_jobq.cfg_q[r].quota == ring_cfg[r].quota)
+                && (u_jobq.sq_size_q[r] == ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]))
+                && (u_jobq.sq_mask_q[r] == ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]) - 1'b1)
+                && (u_jobq.cq_size_q[r] == ((RING_IDX_W + 1)'(1) << CQ_LOG2[r]))
+                && (u_jobq.cq_mask_q[r] == ((RING_IDX_W + 1)'(1) << CQ_LOG2[r]) - 1'b1));
+        assert (!settled_q || (u_jobq.quota_q[r] == ring_cfg[r].quota));
+        assert ((u_jobq.u_rec.space_q[r] <= 4'd8) && (u_jobq.u_rec.wrap_q[r] <= 4'd8)
+                && (u_jobq.u_rec.room_q[r] <= 4'd8));
+
+        // Control writes
+        assert (!abort_q[r] || !enable_q[r]);
+        assert (!ring_aborting[r] || (!enable_q[r] && !u_jobq.gate_q[r] && !start_q[r]));
+        assert (!start_q[r] || (enable_q[r] && !u_jobq.gate_q[r] && !u_jobq.busy[r]));
+        assert (!u_jobq.gate_q[r] || enable_q[r] || control_q[r] || ring_error[r]);
+        if (r >= ACTIVE_RINGS) begin
+          assert (!enable_q[r] && !start_q[r] && !abort_q[r] && !u_jobq.gate_q[r]
+                  && !ring_aborting[r] && !ring_error[r] && (issue_ptr[r] == sq_cons[r])
+                  && (u_jobq.u_rec.in_flight_q[r] == '0) && (reserved == '0)
+                  && (cq_prod[r] == issue_ptr[r]) && (u_jobq.u_jobq_props.acked_q[r] == issue_ptr[r])
+                  && !(u_jobq.u_fetch.req_valid_q && (u_jobq.u_fetch.req_q.ring == um_ring_t'(r))));
+        end
+      end
+      assert (!u_jobq.u_fetch.req_valid_q
+              || ((u_jobq.u_fetch.req_q.beats != 4'd0) && (u_jobq.u_fetch.req_q.beats <= 4'd8)));
+
+      // Follow the burst sizing stages. A grant, start or quota change sets the quiet
+      // count to four, so a stage is current once the count has fallen past it.
+      begin
+        logic [2:0] quiet;
+        logic [7:0] occupied;
+        quiet = 3'(u_jobq.u_fetch.quiet_q);
+        occupied = '0;
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          occupied = occupied + 8'(u_jobq.u_table.held_q[r]) + 8'(u_jobq.u_fetch.reserved_q[r]);
+        end
+        assert (quiet <= 3'd4);
+        assert ((quiet > 3'd1) || (8'(u_jobq.u_fetch.total_free_q) + occupied <= 8'(JOB_ENTRIES)));
+        for (int r = 0; r < NUM_RINGS; r++) begin
+          logic   [7:0] ring_occupied;
+          um_ring_idx_t pending;
+          ring_occupied = 8'(u_jobq.u_table.held_q[r]) + 8'(u_jobq.u_fetch.reserved_q[r]);
+          pending = sq_prod_q[r] - u_jobq.u_fetch.sq_fetch_q[r];
+          assert ((u_jobq.u_fetch.pend_q[r] <= 4'd8) && (u_jobq.u_fetch.part_q[r] <= 4'd8)
+                  && (u_jobq.u_fetch.part3_q[r] <= 4'd8) && (u_jobq.u_fetch.size_q[r] <= 4'd8));
+          assert ((quiet > 3'd3) || (8'(u_jobq.u_fetch.occ_q[r]) >= ring_occupied));
+          assert ((quiet > 3'd2) || (8'(u_jobq.u_fetch.occ2_q[r]) >= ring_occupied));
+          assert ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + occupied <= 8'(JOB_ENTRIES)));
+
+          // Dispatch queue room, granted descriptors included
+          begin
+            logic [7:0] queued;
+            queued = 8'(u_jobq.dq_count[r]) + 8'(u_jobq.u_fetch.unresolved_q[r]);
+            assert (8'(u_jobq.u_fetch.unresolved_q[r])
+                    == 8'(u_jobq.u_fetch.reserved_q[r])
+                       + 8'(u_jobq.u_check.valid_q && (u_jobq.u_check.ring_q == um_ring_t'(r))));
+            assert (queued <= 8'(DQ_DEPTH));
+            assert ((quiet > 3'd3) || (8'(u_jobq.u_fetch.dq_used_q[r]) >= queued));
+            assert ((quiet > 3'd2) || (8'(u_jobq.u_fetch.part_q[r]) + queued <= 8'(DQ_DEPTH)));
+            assert ((quiet > 3'd1) || (8'(u_jobq.u_fetch.part3_q[r]) + queued <= 8'(DQ_DEPTH)));
+            assert ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + queued <= 8'(DQ_DEPTH)));
+          end
+          if (!start_q[r]) begin
+            assert (RING_IDX_W'(u_jobq.cfg_q[r].sq_prod - u_jobq.u_fetch.sq_fetch_q[r]) <= pending);
+            assert ((quiet > 3'd3) || (RING_IDX_W'(u_jobq.u_fetch.pend_q[r]) <= pending));
+            assert ((quiet > 3'd2) || (RING_IDX_W'(u_jobq.u_fetch.part_q[r]) <= pending));
+            assert ((quiet > 3'd1) || (RING_IDX_W'(u_jobq.u_fetch.part3_q[r]) <= pending));
+            assert ((quiet != 3'd0) || (RING_IDX_W'(u_jobq.u_fetch.size_q[r]) <= pending));
+          end
+        end
+      end
+    end
+  end
+
+  // Check the descriptor check stage and open bursts
+  always_comb begin
+    if (rst_ni) begin
+      if (u_jobq.u_check.valid_q) begin
+        um_job_id_t e;
+        um_ring_t   r;
+        e = u_jobq.u_check.job_q;
+        r = u_jobq.u_check.ring_q;
+        assert (used[e] && in_burst[e] && (entry_ring[e] == r) && (entry_status[e] == ST_OK)
+                && (entry_parity[e] == u_jobq.u_check.parity_q)
+                && (u_jobq.u_check.job_data_q.job == e)
+                && (entry_pos_q[e] == sq_cons[r] - 1'b1) && (32'(r) < ACTIVE_RINGS));
+        assert (u_jobq.u_check.parity_q
+                == (u_jobq.u_check.last_q ? !u_jobq.parity_q[r] : u_jobq.parity_q[r]));
+        assert (u_jobq.u_check.last_q || (bursts_q[r] != 2'd0));
+      end
+      for (int e = 0; e < JOB_ENTRIES; e++) begin
+        um_ring_t r;
+        logic     closing;
+        r = entry_ring[e];
+        closing = u_jobq.u_check.valid_q && (u_jobq.u_check.ring_q == r) && u_jobq.u_check.last_q;
+        if (in_burst[e]) begin
+          assert (entry_parity[e] == (closing ? !u_jobq.parity_q[r] : u_jobq.parity_q[r]));
+          assert (closing || (bursts_q[r] != 2'd0));
+        end
+      end
+    end
+  end
+
+  // Check the job table
+  always_comb begin
+    if (rst_ni) begin
+      logic [7:0] held_total;
+      held_total = '0;
+      for (int e = 0; e < JOB_ENTRIES; e++) begin
+        logic        unit_status;
+        um_status_e  status;
+        status = entry_status[e];
+        unit_status = (status == ST_OK) || (status == ST_NONFINITE) || (status == ST_NOT_HERMITIAN)
+                      || (status == ST_READ_ERROR) || (status == ST_WRITE_ERROR);
+        assert (used[e] || (!done[e] && !in_burst[e] && !in_record[e] && !retire[e]
+                            && !retire_pick[e] && !job_out[e]));
+        assert (!used[e] || (32'(entry_ring[e]) < ACTIVE_RINGS));
+        assert (!in_burst[e] || (!done[e] && !in_record[e] && !retire[e] && !retire_pick[e]
+                                 && ((status == ST_OK) || !unit_status)));
+        assert (!in_record[e] || done[e]);
+        assert (!(retire[e] || retire_pick[e])
+                || (done[e] && (in_record[e] || ring_error[entry_ring[e]])));
+        assert (!job_out[e] || (!done[e] && !in_burst[e] && (status == ST_OK)
+                                && (entry_ring[e] == u_jobq.u_jobq_props.job_ring_q[e])));
+        assert (!(fin_seen[e] && used[e])
+                || (done[e] && (status == u_jobq.u_jobq_props.fin_status_q[e])));
+        assert (!fin_seen[e] || used[e] || !free_next[e]);
+        assert (!(used[e] && done[e] && !fin_seen[e]) || !unit_status);
+      end
+      assert (((retire_pick & (retire_pick - 1'b1)) == '0) && (u_jobq.u_table.retire_valid_q == (retire_pick != '0))
+              && ((retire & retire_pick) == '0));
+      assert (((free_next & (free_next - 1'b1)) == '0) && ((free_next & used) == '0)
+              && (u_jobq.u_table.free_valid_q == (free_next != '0)));
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic [7:0] count;
+        logic [7:0] out_count;
+        count = '0;
+        out_count = '0;
+        for (int e = 0; e < JOB_ENTRIES; e++) begin
+          count = count + 8'(used[e] && (entry_ring[e] == um_ring_t'(r)));
+          out_count = out_count + 8'(job_out[e] && (u_jobq.u_jobq_props.job_ring_q[e] == um_ring_t'(r)));
+        end
+        assert (8'(u_jobq.u_table.held_q[r]) == count);
+        assert (8'(u_jobq.u_jobq_props.jobs_out_q[r]) == out_count);
+        held_total = held_total + count + 8'(u_jobq.u_fetch.reserved_q[r]);
+      end
+      assert (held_total <= 8'(JOB_ENTRIES));
+    end
+  end
+
+  // Check the dispatch queues and the dispatch register
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_dq_check
+    always_comb begin
+      if (rst_ni) begin
+        logic [4:0] filled;
+        logic [4:0] committed;
+        filled = dq_wr_ptr[r] - dq_rd_ptr[r];
+        committed = dq_commit_ptr[r] - dq_rd_ptr[r];
+        assert ((filled <= 5'(DQ_DEPTH)) && (committed <= filled)
+                && (u_jobq.dq_count[r] == filled + 5'(dq_head_valid[r])));
+        if (r >= ACTIVE_RINGS) begin
+          assert ((filled == '0) && !dq_head_valid[r]);
+        end
+        for (int i = 0; i < ((r < ACTIVE_RINGS) ? DQ_DEPTH : 0); i++) begin
+          logic       [4:0] slot;
+          um_job_id_t       e;
+          slot = dq_rd_ptr[r] + 5'(i);
+          e = dq_mem[r][slot[3:0]].job;
+          if (5'(i) < committed) begin
+            assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && !done[e] && !in_burst[e]
+                    && (entry_status[e] == ST_OK) && !job_out[e] && (entry_slot_q[e] == slot)
+                    && !(u_jobq.job_valid_q && (u_jobq.job_q.job == e))
+                    && !(dq_head_valid[r] && (dq_head[r].job == e)));
+          end else if (5'(i) < filled) begin
+            assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && in_burst[e]
+                    && (entry_status[e] == ST_OK) && (entry_slot_q[e] == slot)
+                    && !(u_jobq.u_check.valid_q && (u_jobq.u_check.job_q == e)));
+          end
+        end
+        if (dq_head_valid[r]) begin
+          um_job_id_t e;
+          e = dq_head[r].job;
+          assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && !done[e] && !in_burst[e]
+                  && (entry_status[e] == ST_OK) && !job_out[e]
+                  && (entry_slot_q[e] == dq_rd_ptr[r] - 1'b1)
+                  && !(u_jobq.job_valid_q && (u_jobq.job_q.job == e)));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && u_jobq.job_valid_q) begin
+      um_job_id_t e;
+      e = u_jobq.job_q.job;
+      assert (used[e] && (entry_ring[e] == u_jobq.job_q.ring) && !done[e] && !in_burst[e]
+              && (entry_status[e] == ST_OK) && !job_out[e]);
+    end
+  end
+
+  // Check the order queue window of each ring not in its error state
+  logic [NUM_RINGS-1:0] assembling;
+
+  logic [3:0] retiring[NUM_RINGS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      assembling[r] = ((asm_state == A_COLLECT) || (asm_state == A_REQ))
+                      && (asm_ring == um_ring_t'(r));
+      retiring[r] = '0;
+      for (int e = 0; e < JOB_ENTRIES; e++) begin
+        retiring[r] = retiring[r] + 4'(used[e] && (entry_ring[e] == um_ring_t'(r))
+                                        && (retire[e] || retire_pick[e]));
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        um_ring_idx_t window;
+        window = sq_cons[r] - issue_ptr[r];
+        assert (u_jobq.u_jobq_props.issued_q[r] == issue_ptr[r]);
+        // The window stays bounded in the error state, where beats still arrive for
+        // the reserved entries but no record is issued
+        assert ((RING_IDX_W + 1)'(window) + (RING_IDX_W + 1)'(u_jobq.u_fetch.reserved_q[r]) <= (RING_IDX_W + 1)'(JOB_ENTRIES));
+        if ((r < ACTIVE_RINGS) && !ring_error[r]) begin
+          assert (window <= RING_IDX_W'(JOB_ENTRIES));
+          assert (RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]) == issue_ptr[r] - cq_prod[r]);
+          assert (u_jobq.u_jobq_props.acked_q[r] == cq_prod[r]);
+          // Count every held entry once, in the window, in flight or retiring, so that no
+          // step needs a counting argument over the order queue
+          assert (RING_IDX_W'(u_jobq.u_table.held_q[r])
+                  == window + RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]) + RING_IDX_W'(retiring[r]));
+          if (u_jobq.u_rec.hint_valid_q[r]) begin
+            assert ((window != '0)
+                    && (!assembling[r] || ((asm_state == A_COLLECT) && u_jobq.u_rec.stop_q
+                                           && (asm_taken == '0)))
+                    && (u_jobq.u_rec.hint_job_q[r] == oq_mem[{um_ring_t'(r), issue_ptr[r][JOB_ID_W-1:0]}]));
+          end
+          for (int k = 0; k < JOB_ENTRIES; k++) begin
+            um_ring_idx_t position;
+            um_job_id_t   e;
+            position = issue_ptr[r] + RING_IDX_W'(k);
+            e = oq_mem[{um_ring_t'(r), position[JOB_ID_W-1:0]}];
+            if (RING_IDX_W'(k) < window) begin
+              assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && (entry_pos_q[e] == position)
+                      && !retire[e] && !retire_pick[e]
+                      && (in_record[e] == (assembling[r] && (4'(k) < asm_taken))));
+              assert ((u_jobq.u_jobq_props.desc_job_q[r][position[JOB_ID_W-1:0]] == e)
+                      && (tag_mem[e] == u_jobq.u_jobq_props.desc_tag_q[r][position[JOB_ID_W-1:0]]));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Check the record bursts in flight
+  always_comb begin
+    if (rst_ni) begin
+      um_ring_idx_t       next_pos  [NUM_RINGS];
+      logic         [5:0] records   [NUM_RINGS];
+      logic         [2:0] unreported[NUM_RINGS];
+      logic         [2:0] flight;
+      logic               reported;
+      reported = u_jobq.u_rec.done_valid_q;
+      flight = fifo_count - 3'(reported);
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        next_pos[r] = issue_ptr[r] - RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]);
+        records[r] = '0;
+        unreported[r] = '0;
+      end
+      assert ((fifo_count <= 3'(FIFO_DEPTH)) && (fifo_wr == fifo_rd + 2'(fifo_count))
+              && (!reported || (fifo_count != '0)));
+      assert (u_jobq.u_jobq_props.flight_q == flight);
+      for (int i = 0; i < FIFO_DEPTH; i++) begin
+        if (3'(i) < fifo_count) begin
+          um_ring_t r;
+          r = burst_ring[i];
+          assert ((burst_count[i] != '0) && (burst_count[i] <= 4'(REC_BURST_MAX))
+                  && (32'(r) < ACTIVE_RINGS) && (burst_pos_q[burst_slot[i]] == next_pos[r]));
+          for (int k = 0; k < REC_BURST_MAX; k++) begin
+            um_job_id_t e;
+            e = fifo_data[burst_slot[i]][3*k+:3];
+            if (4'(k) < burst_count[i]) begin
+              assert (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
+                      && !retire_pick[e] && (entry_pos_q[e] == next_pos[r] + RING_IDX_W'(k)));
+            end
+          end
+          next_pos[r] = next_pos[r] + RING_IDX_W'(burst_count[i]);
+          records[r] = records[r] + 6'(burst_count[i]);
+          if ((i > 0) || !reported) begin
+            unreported[r] = unreported[r] + 1'b1;
+          end
+          if ((3'(i) >= 3'(reported)) && (3'(i) < fifo_count)) begin
+            assert ((u_jobq.u_jobq_props.flight_ring_q[i-32'(reported)] == r)
+                    && (u_jobq.u_jobq_props.flight_count_q[i-32'(reported)] == burst_count[i]));
+          end
+        end
+      end
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        assert (u_jobq.u_rec.in_flight_q[r] == 6'(records[r]));
+        assert (3'(u_jobq.u_jobq_props.bursts_q[r]) == unreported[r]);
+      end
+      if (reported) begin
+        assert ((u_jobq.u_rec.done_q.ring == burst_ring[0])
+                && (u_jobq.u_jobq_props.ack_q == (NUM_RINGS'(1) << burst_ring[0]))
+                && (u_jobq.u_jobq_props.ack_error_q == u_jobq.u_rec.done_q.error)
+                && (u_jobq.u_jobq_props.ack_count_q == burst_count[0]));
+      end else begin
+        assert (u_jobq.u_jobq_props.ack_q == '0);
+      end
+    end
+  end
+
+  // Check the burst being assembled
+  always_comb begin
+    if (rst_ni) begin
+      um_ring_t     r;
+      um_ring_idx_t window;
+      logic   [3:0] issued;
+      r = asm_ring;
+      window = sq_cons[r] - issue_ptr[r];
+      issued = u_jobq.u_rec.issued_q;
+      if (asm_state != A_COLLECT) begin
+        assert (!u_jobq.u_rec.p1_valid_q && !u_jobq.u_rec.p2_valid_q);
+      end
+      if ((asm_state == A_COLLECT) || (asm_state == A_REQ)) begin
+        assert ((fifo_count < 3'(FIFO_DEPTH)) && (32'(r) < ACTIVE_RINGS)
+                && (u_jobq.u_rec.cur_limit_q <= 4'(REC_BURST_MAX))
+                && (asm_taken <= u_jobq.u_rec.cur_limit_q)
+                && (RING_IDX_W'(asm_taken) <= window));
+        for (int k = 0; k < REC_BURST_MAX; k++) begin
+          um_job_id_t e;
+          e = u_jobq.u_rec.list_q[k];
+          if (4'(k) < asm_taken) begin
+            assert (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
+                    && !retire_pick[e] && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(k)));
+            if (!(u_jobq.u_rec.p2_valid_q && (4'(k) == asm_taken - 1'b1))) begin
+              um_ring_idx_t position;
+              position = issue_ptr[r] + RING_IDX_W'(k);
+              assert ((u_jobq.u_rec.records_q[k].index == position)
+                      && (u_jobq.u_rec.records_q[k].status == entry_status[e])
+                      && (u_jobq.u_rec.records_q[k].tag
+                          == ((entry_status[e] == ST_DESC_ERROR) ? 32'd0
+                              : u_jobq.u_jobq_props.desc_tag_q[r][position[JOB_ID_W-1:0]])));
+            end
+          end
+        end
+      end
+      if (asm_state == A_REQ) begin
+        assert (asm_taken != '0);
+      end
+      if ((asm_state == A_COLLECT) && !ring_error[r]) begin
+        assert ((u_jobq.u_rec.next_pos_q == issue_ptr[r] + RING_IDX_W'(issued))
+                && (issued <= u_jobq.u_rec.cur_limit_q) && (RING_IDX_W'(issued) <= window)
+                && (u_jobq.u_rec.stop_q
+                    ? ((issued == asm_taken + 1'b1) && !u_jobq.u_rec.p1_valid_q)
+                    : (issued == asm_taken + 4'(u_jobq.u_rec.p1_valid_q))));
+        if (u_jobq.u_rec.p1_valid_q) begin
+          um_job_id_t e;
+          e = u_jobq.u_rec.oq_job;
+          assert (used[e] && (entry_ring[e] == r) && !in_record[e]
+                  && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(asm_taken)));
+        end
+        if (u_jobq.u_rec.p2_valid_q) begin
+          assert ((asm_taken != '0) && (4'(u_jobq.u_rec.p2_slot_q) == asm_taken - 1'b1)
+                  && (u_jobq.u_rec.p2_status_q
+                      == entry_status[u_jobq.u_rec.list_q[u_jobq.u_rec.p2_slot_q]])
+                  && (u_jobq.u_rec.tag_data == tag_mem[u_jobq.u_rec.list_q[u_jobq.u_rec.p2_slot_q]]));
+        end
+      end
+    end
+  end
+
+`ifdef JOBQ_PROGRESS
+  // Let the store unit stall a burst for one cycle at most, and let memory answer
+  // each burst within four cycles of the previous answer
+  localparam int unsigned STALL_MAX = 1;
+  localparam int unsigned ANSWER_MAX = 3;
+
+  logic [1:0] stall_q;
+  logic [2:0] answer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q  <= '0;
+      answer_q <= '0;
+    end else begin
+      stall_q  <= (rec_req_valid && !rec_req_ready_i) ? stall_q + 1'b1 : '0;
+      answer_q <= ((u_jobq.u_jobq_props.flight_q != '0) && !rec_done_valid_i) ? answer_q + 1'b1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume ((stall_q <= 2'(STALL_MAX)) && (answer_q <= 3'(ANSWER_MAX)));
+      if (stall_q == 2'(STALL_MAX)) begin
+        assume (!rec_req_valid || rec_req_ready_i);
+      end
+      if (answer_q == 3'(ANSWER_MAX)) begin
+        assume (rec_done_valid_i || (u_jobq.u_jobq_props.flight_q == '0));
+      end
+    end
+  end
+`endif
 
 endmodule

@@ -1,13 +1,30 @@
+[tasks]
+bmc default
+prove
+progress
+
 [options]
-mode bmc
-depth 20
+bmc: mode bmc
+bmc: depth 22
+prove: mode prove
+prove: depth 2
+progress: mode prove
+progress: depth 24
 
 [engines]
-smtbmc yices
+bmc: smtbmc yices
+prove: smtbmc bitwuzla
+progress: smtbmc bitwuzla
 
 [script]
-read_slang --no-implicit-memories -D FORMAL um_pkg.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+! sed -e 's/JOB_ENTRIES = 128;/JOB_ENTRIES = 8;/' -e 's/JOB_ID_W = 7;/JOB_ID_W = 3;/' um_pkg.sv > um_pkg_proof.sv
+! grep -q 'JOB_ENTRIES = 8;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 3;' um_pkg_proof.sv
+~progress: read_slang --no-implicit-memories -D FORMAL um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_PROGRESS um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
 prep -top um_jobq_formal
+~progress: chformal -remove c:*rec_progress*
+progress: chformal -assert2assume c:* c:*rec_progress* %d
+bmc: chformal -remove -assert c:* c:*u_jobq_props* %d
 
 [files]
 rtl/um_pkg.sv

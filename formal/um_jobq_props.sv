@@ -7,6 +7,7 @@ module um_jobq_props
     input logic rst_ni,
 
     // Job queue ports
+    input um_ring_cfg_t    [NUM_RINGS-1:0] ring_cfg_i,
     input logic            [NUM_RINGS-1:0] ring_start_i,
     input logic            [NUM_RINGS-1:0] ring_abort_i,
     input um_ring_status_t [NUM_RINGS-1:0] ring_status_o,
@@ -32,6 +33,7 @@ module um_jobq_props
     input um_rec_done_t                    rec_done_i,
 
     // Job table state and record assembly
+    input um_job_id_t                   alloc_job,
     input logic       [JOB_ENTRIES-1:0] used,
     input logic       [JOB_ENTRIES-1:0] done,
     input logic       [JOB_ENTRIES-1:0] in_burst,
@@ -44,6 +46,13 @@ module um_jobq_props
   localparam int unsigned BURSTS_MAX = 4;
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned FLIGHT_W = $clog2(BURSTS_MAX + 1);
+  localparam int unsigned POS_W = JOB_ID_W;
+  localparam int unsigned WAIT_W = 8;
+
+  // Counted cycles within which the oldest finished record of a ring is issued. Each
+  // ring may wait for one burst of every other ring, and a burst of n records holds
+  // the assembler for at most n + 6 cycles.
+  localparam int unsigned PROGRESS_BOUND = NUM_RINGS * (REC_BURST_MAX + 8);
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -251,6 +260,84 @@ module um_jobq_props
     end
   end
 
+  // Keep each descriptor's tag and job entry by ring position
+  logic       [31:0] desc_tag_q[NUM_RINGS][JOB_ENTRIES];
+  um_job_id_t        desc_job_q[NUM_RINGS][JOB_ENTRIES];
+
+  always_ff @(posedge clk_i) begin
+    if (desc_beat_valid_i) begin
+      desc_tag_q[desc_beat_i.ring][consumed_q[desc_beat_i.ring][POS_W-1:0]] <=
+          desc_beat_i.error ? 32'd0 : desc_beat_i.data[159:128];
+      desc_job_q[desc_beat_i.ring][consumed_q[desc_beat_i.ring][POS_W-1:0]] <= alloc_job;
+    end
+  end
+
+  // Check that each record carries the tag of the descriptor at its index
+  logic rec_tagged;
+
+  always_comb begin
+    um_ring_t ring;
+    ring = rec_req_o.ring;
+    rec_tagged = 1'b1;
+    for (int k = 0; k < REC_BURST_MAX; k++) begin
+      um_ring_idx_t position;
+      logic  [31:0] expected;
+      position = issued_q[ring] + RING_IDX_W'(k);
+      expected = (rec_req_o.records[k].status == ST_DESC_ERROR) ? 32'd0
+                 : desc_tag_q[ring][position[POS_W-1:0]];
+      if ((count_t'(k) < rec_req_o.count) && (rec_req_o.records[k].tag != expected)) begin
+        rec_tagged = 1'b0;
+      end
+    end
+  end
+
+  // Count the cycles in which a ring could publish its oldest record and has not. A
+  // cycle counts only while the completion ring has room, fewer than four bursts are
+  // in flight and no burst waits for the store unit.
+  logic [NUM_RINGS-1:0] head_finished;
+  logic [NUM_RINGS-1:0] may_publish;
+  logic [   WAIT_W-1:0] wait_q        [NUM_RINGS];
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      um_job_id_t        head;
+      logic [RING_IDX_W:0] room;
+      head = desc_job_q[r][issued_q[r][POS_W-1:0]];
+      room = ((RING_IDX_W + 1)'(1) << ring_cfg_i[r].cq_log2_size)
+             - (RING_IDX_W + 1)'(RING_IDX_W'(issued_q[r] - ring_cfg_i[r].cq_cons));
+      head_finished[r] = (consumed_q[r] != issued_q[r]) && done[head] && !ring_error[r];
+      may_publish[r] = head_finished[r] && !room[RING_IDX_W] && (room != '0)
+                       && (flight_q < FLIGHT_W'(BURSTS_MAX)) && !(rec_req_valid_o && !rec_req_ready_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        wait_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (!head_finished[r] || ring_start_i[r] || (rec_take && (rec_req_o.ring == um_ring_t'(r)))) begin
+          wait_q[r] <= '0;
+        end else if (may_publish[r] && (wait_q[r] != '1)) begin
+          wait_q[r] <= wait_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic progress_met;
+
+  always_comb begin
+    progress_met = 1'b1;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (wait_q[r] >= WAIT_W'(PROGRESS_BOUND)) begin
+        progress_met = 1'b0;
+      end
+    end
+  end
+
   // Check fins and record assembly against the entries handed out
   logic fin_live;
   logic record_finished;
@@ -286,6 +373,8 @@ module um_jobq_props
       rec_order : assert (!rec_take || rec_in_order);
       rec_flight_bound : assert (!rec_take || (flight_q < FLIGHT_W'(BURSTS_MAX)));
       rec_of_consumed : assert (!rec_take || rec_consumed);
+      rec_tag_match : assert (!rec_take || rec_tagged);
+      rec_progress : assert (progress_met);
       idle_nothing_lost : assert (&idle_complete);
       abort_done_empty : assert (&abort_clean);
       index_match : assert (&counts_match);
@@ -310,6 +399,8 @@ module um_jobq_props
       cover_abort_done : cover (aborting_q[0] && !ring_aborting_o[0] && (issued_q[0] != '0));
       cover_idle_after_fin : cover (!ring_status_o[0].busy && (acked_q[0] >= RING_IDX_W'(2)));
       cover_error_idle : cover (ring_error[0] && !ring_status_o[0].busy && (consumed_q[0] != '0));
+      cover_table_full : cover (&used);
+      cover_long_burst : cover (rec_take && (rec_req_o.count >= count_t'(4)));
     end
   end
 `endif
@@ -322,6 +413,10 @@ module um_jobq_props
     rec_take |-> flight_q < FLIGHT_W'(BURSTS_MAX));
   jobq_rec_of_consumed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_take |-> rec_consumed);
+  jobq_rec_tag_match :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_take |-> rec_tagged);
+  jobq_rec_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) progress_met);
   jobq_idle_nothing_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &idle_complete);
   jobq_abort_done_empty :

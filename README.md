@@ -137,7 +137,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Mutant table | 33 rows: 28 killed, 3 proved equivalent (M19, M26, M38), 2 waived (M09, M37, equivalent by reading) | at most 2 waived | `dv/mutants/run.py --all` (`make mutants` runs the rows of the units listed in `dv/mutants/enabled.txt`) |
 | Line and branch coverage of the top-level tests | 98.6% of lines, 98.0% of branches; 6 of 8 RTL cover properties hit; 24 plan points recorded after the bench's report, so `make coverage` fails (known issue) | 90% each, every cover point | `make coverage` |
 | Context allocator properties | proved unbounded | proved | `make formal` |
-| Completion-reordering properties | no failure in a 20-cycle bounded check on the previous release; not rerun on this one | proved | `make formal` |
+| Completion-reordering properties | no failure in cycles 0 to 21 with an 8-entry job table, tag check included; induction with 88 invariants undecided after 39 minutes; progress (64 counted cycles) not proved, induction fails at depth 24 | proved | `make formal` (default task of `formal/um_jobq_order.sby`) |
 | Whole-design synthesis, ASAP7 slow corner | 2.75 million cells, 598,026 registers, 399,558 um²; worst setup slack +30 ps by synthesis's estimate and -293.9 ps in the written netlist, in the packer's use stage of `um_seq` (from -9,151 and -10,228 ps on the previous release) | 575 MHz, no negative slack in either figure | `make synth` |
 | Layout of `um_regs`, `um_jobq`, `um_seq` (earlier RTL) | every net routed, no router DRC, setup and hold met at both corners, routed netlist equivalent to the RTL | the same | `make pnr TOP_MODULE=...` |
 
@@ -174,10 +174,13 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - `tests/test_rate.test_qrd4_rate` measures 11.36 cycles per matrix at seed
   1, and the same test measured 12.40 at seed 2 on the previous release, so
   the 4x4 rate target holds with little margin and depends on the seed.
-- The completion-reordering check is bounded at 20 cycles and does not prove
-  progress. Its harness offers an EVD descriptor that the previous build
-  rejected with `ST_UNSUPPORTED` and this build accepts, and `make formal`
-  was not run on this release.
+- The completion-reordering properties are checked only in cycles 0 to 21,
+  with the job table reduced to 8 entries. Their induction with 88
+  invariants (task `prove`) passes its base case, but the solver did not
+  decide the induction step within 39 minutes. The progress property is
+  not proved, because its induction fails at depth 24 where nothing bounds
+  its counter, and it is checked in `unit/um_jobq` only. The cover run does
+  not reach a full job table or a four-record burst within 28 cycles.
 - The EVD sequence testbench (`dv/unit/um_seq_evd`) repeats about 36 lines
   of job setup and checking from the sequencer testbench instead of sharing
   them.
