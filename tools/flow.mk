@@ -49,12 +49,16 @@ sim-cocotb:
 
 # Elaboration check
 # Refuses latches, combinational loops and undriven or multiply driven nets.
+# The register-file macros are read from their port stubs as black boxes.
 ELAB_CMD = $(SYNTHESIS) lint --top $(TOP_MODULE) --rules chip --no-latches \
-	$(SIM_INCLUDES) $(addprefix --blackbox ,$(CLOCK_GATE_MODULES)) \
-	--lists $(BUILD)/elab/$(TOP_MODULE). -f $(TOP_FILELIST)
+	$(SIM_INCLUDES) $(addprefix --blackbox ,$(CLOCK_GATE_MODULES) $(MACRO_CELLS)) \
+	--lists $(BUILD)/elab/$(TOP_MODULE). -f $(MACRO_STUBS) -f $(TOP_FILELIST)
 
 # Synthesis at the slow corner
 # Registers keep their polarity so that the equivalence check can pair them.
+# The macro libraries come last, because the first library sets the time unit
+# and theirs is the nanosecond. The platform has one Liberty a macro.
+SYNTH_MACRO_LIBS := $(foreach cell,$(MACRO_CELLS),$(ASAP7_LIB_DIR)/$(cell).lib)
 SYNTH_VT       ?= RVT
 SYNTH_LIBS     := $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_$(SYNTH_VT)_SS_nldm_220123.lib \
 	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_$(SYNTH_VT)_SS_nldm_211120.lib.gz \
