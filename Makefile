@@ -21,6 +21,10 @@ PNR_CORES    ?= 2
 # Clock gate modules kept as black boxes by the elaboration check
 CLOCK_GATE_MODULES ?= $(if $(wildcard rtl/um_clock_gate.sv),um_clock_gate)
 
+# Register-file macros of the RAM wrapper, seen as ports by lint and elaboration
+MACRO_CELLS := fakeregfile_64x64 fakeregfile_32x46
+MACRO_STUBS := rtl/lint/macros.f
+
 # Python environment with the pinned packages
 VENV ?= $(BUILD)/venv
 ifneq ($(wildcard $(VENV)/bin/python3),)
@@ -64,9 +68,10 @@ lint:
 $(LINT_TARGETS): lint-%:
 	@echo "lint: verilator rtl/$*.f (top $*)"
 	@verilator --lint-only -Wall --top-module $* $(addprefix +incdir+,$(RTL_INCDIRS)) \
-	  $(LINT_WAIVERS) -f rtl/$*.f
+	  $(LINT_WAIVERS) -f $(MACRO_STUBS) -f rtl/$*.f
 	@echo "lint: slang rtl/$*.f (top $*)"
-	@slang --quiet -Werror --top $* $(addprefix +incdir+,$(RTL_INCDIRS)) -f rtl/$*.f
+	@slang --quiet -Werror --top $* $(addprefix +incdir+,$(RTL_INCDIRS)) -f $(MACRO_STUBS) \
+	  -f rtl/$*.f
 
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --seed $(SEED)

@@ -340,7 +340,7 @@ def run_tests(root, out, modules, args):
     out.mkdir(parents=True, exist_ok=True)
     ports = out / "ports.vlt"
     ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n')
-    sources = read_filelist(root, args.filelist)
+    sources = read_filelist(root, "dv/macros/macros.f") + read_filelist(root, args.filelist)
     print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
     start = time.monotonic()
     CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],

@@ -15,7 +15,7 @@ from dataclasses import dataclass, field
 from pathlib import Path
 
 TOP_MODULE = "um_mdp"
-TOP_FILELIST = "rtl/um_mdp.f"
+TOP_FILELIST = "dv/tb/um_mdp.f"
 TEST_PATTERN = re.compile(r"^@cocotb\.test\([^)]*\)\s*\nasync def (test_\w+)", re.MULTILINE)
 
 

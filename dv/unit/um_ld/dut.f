@@ -1,1 +1,2 @@
+-f dv/macros/macros.f
 -f rtl/um_ld.f

@@ -1,3 +1,4 @@
+-f dv/macros/macros.f
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
 rtl/um_seq_gmd_pkg.sv

@@ -1,3 +1,4 @@
+-f dv/macros/macros.f
 rtl/um_pkg.sv
 rtl/um_st_pkg.sv
 rtl/um_fifo.sv

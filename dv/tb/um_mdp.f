@@ -1,0 +1,2 @@
+-f dv/macros/macros.f
+-f rtl/um_mdp.f
