@@ -407,6 +407,42 @@ module um_ctx
 
   `UM_ASSERT(ctx_operand_bank_read,
              step_valid_i && issue.kind == STEP_COMPUTE |-> !operand_bank_off)
+
+  // Every word read was written since reset
+  // The banks have no reset. A load step writes every word of its context's
+  // quarters before any other step of the context reads them.
+  logic [NUM_MEMS-1:0][NUM_BANKS-1:0][BANK_WORDS-1:0][1:0] written_q;
+  logic                                                  unwritten_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+        for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+          if (wr_re_q[m][b]) begin
+            written_q[m][b][wr_word_q[m][b]][0] <= 1'b1;
+          end
+          if (wr_im_q[m][b]) begin
+            written_q[m][b][wr_word_q[m][b]][1] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    unwritten_read = 1'b0;
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        if (rd_en[m][b] && written_q[m][b][rd_word[m][b]] != 2'b11) begin
+          unwritten_read = 1'b1;
+        end
+      end
+    end
+  end
+
+  `UM_ASSERT(ctx_read_written, !unwritten_read)
 `endif
 
   // PE results are present when the write half selects them

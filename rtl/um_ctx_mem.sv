@@ -13,34 +13,22 @@ module um_ctx_mem
     input  um_cpx_t [NUM_BANKS-1:0]             wr_data_i
 );
 
-  // Keep real and imaginary parts in separate RAMs
-  // A result may write one part of a word and leave the other, and a RAM
-  // cannot read and write one word in the same cycle.
+  // Keep both parts of a word in one RAM word
+  // A result may write one part of a word and leave the other, so each part
+  // has its own write enable.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     um_ram_1r1w #(
-        .WIDTH(FLT_W),
-        .DEPTH(BANK_WORDS)
-    ) u_re (
+        .WIDTH(CPX_W),
+        .DEPTH(BANK_WORDS),
+        .PARTS(2)
+    ) u_ram (
         .clk_i    (clk_i),
         .rd_en_i  (rd_en_i[b]),
         .rd_addr_i(rd_word_i[b]),
-        .rd_data_o(rd_data_o[b].re),
-        .wr_en_i  (wr_re_i[b]),
+        .rd_data_o(rd_data_o[b]),
+        .wr_en_i  ({wr_im_i[b], wr_re_i[b]}),
         .wr_addr_i(wr_word_i[b]),
-        .wr_data_i(wr_data_i[b].re)
-    );
-
-    um_ram_1r1w #(
-        .WIDTH(FLT_W),
-        .DEPTH(BANK_WORDS)
-    ) u_im (
-        .clk_i    (clk_i),
-        .rd_en_i  (rd_en_i[b]),
-        .rd_addr_i(rd_word_i[b]),
-        .rd_data_o(rd_data_o[b].im),
-        .wr_en_i  (wr_im_i[b]),
-        .wr_addr_i(wr_word_i[b]),
-        .wr_data_i(wr_data_i[b].im)
+        .wr_data_i(wr_data_i[b])
     );
   end
 
