@@ -59,6 +59,8 @@ module um_ld_stage
   um_scale_t                                   read_scale_q;
   logic                                        read_herm_q;
   um_cpx_t      [NUM_BANKS-1:0]                load_data_d;
+  logic         [NUM_BANKS-1:0][          3:0] word_bank;
+  logic         [NUM_BANKS-1:0]                element_used;
 
   // Drop the block scale and flush what falls below the range
   function automatic um_flt_t normalize(input stage_part_t part, input um_scale_t scale);
@@ -72,32 +74,22 @@ module um_ld_stage
     return result;
   endfunction
 
-  // Keep each context bank in two halves of the slots. The half is chosen
-  // after the read register, which takes one mux level off the read path.
-  // The read register runs every cycle to keep an enable off that path too,
-  // and the address only moves on a read.
-  localparam int unsigned HALF_DEPTH = SLOTS * LOAD_STEPS_MAX / 2;
-
-  logic [NUM_BANKS-1:0][1:0][WORD_BITS-1:0] half_word;
-  logic [NUM_BANKS-1:0]                     read_upper_q;
-
+  // Read the banks only for a load step or a check
+  // An idle read could meet a beat written to the same word, and the macro
+  // leaves such a read undefined.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    for (genvar h = 0; h < 2; h++) begin : g_half
-      um_ram_1r1w #(
-          .WIDTH(WORD_BITS),
-          .DEPTH(HALF_DEPTH)
-      ) u_ram (
-          .clk_i    (clk_i),
-          .rd_en_i  (1'b1),
-          .rd_addr_i(bank_addr_q[b][ADDR_W-2:0]),
-          .rd_data_o(half_word[b][h]),
-          .wr_en_i  (write_en_i[b] && write_addr_i[b][ADDR_W-1] == 1'(h)),
-          .wr_addr_i(write_addr_i[b][ADDR_W-2:0]),
-          .wr_data_i(write_data_i[b])
-      );
-    end
-
-    assign read_word[b] = half_word[b][read_upper_q[b]];
+    um_ram_1r1w #(
+        .WIDTH(WORD_BITS),
+        .DEPTH(SLOTS * LOAD_STEPS_MAX)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (addr_valid_q),
+        .rd_addr_i(bank_addr_q[b]),
+        .rd_data_o(read_word[b]),
+        .wr_en_i  (write_en_i[b]),
+        .wr_addr_i(write_addr_i[b]),
+        .wr_data_i(write_data_i[b])
+    );
   end
 
   assign raw_word_o = read_word;
@@ -150,7 +142,6 @@ module um_ld_stage
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
-      read_upper_q <= '0;
       read_step_q  <= '0;
       read_order_q <= '0;
       read_scale_q <= '0;
@@ -158,9 +149,6 @@ module um_ld_stage
     end else begin
       read_valid_q <= addr_valid_q;
       if (addr_valid_q) begin
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          read_upper_q[b] <= bank_addr_q[b][ADDR_W-1];
-        end
         read_step_q  <= addr_step_q;
         read_order_q <= addr_order_q;
         read_scale_q <= addr_scale_q;
@@ -187,6 +175,7 @@ module um_ld_stage
       end
       lower = read_herm_q && (row > col);
       source_diag[b] = read_herm_q && (row == col);
+      word_bank[b] = 4'(lower ? source : b);
       source_re[b] = lower ? read_re[source] : read_re[b];
       source_im[b] = lower ? read_im[source] : read_im[b];
       source_im[b].sign = source_im[b].sign ^ lower;
@@ -207,6 +196,7 @@ module um_ld_stage
         col = {1'b0, 3'(3'(b % 8) - row[2:0])};
       end
       in_matrix = (row < read_order_q) && (col < read_order_q);
+      element_used[b] = read_valid_q && in_matrix;
       load_data_d[b] = CPX_ZERO;
       if (read_valid_q && in_matrix) begin
         load_data_d[b].re = normalize(source_re[b], read_scale_q);
@@ -226,6 +216,38 @@ module um_ld_stage
   end
 
 `ifndef SYNTHESIS
+  // Every word that a load places was written since reset
+  // The banks have no reset. Words outside the matrix are read unwritten and
+  // cleared, so only the words that reach the load data are checked.
+  logic [NUM_BANKS-1:0][SLOTS*LOAD_STEPS_MAX-1:0] written_q;
+  logic [NUM_BANKS-1:0]                           read_written_q;
+  logic                                           unwritten_use;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q      <= '0;
+      read_written_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (write_en_i[b]) begin
+          written_q[b][write_addr_i[b]] <= 1'b1;
+        end
+        read_written_q[b] <= written_q[b][bank_addr_q[b]];
+      end
+    end
+  end
+
+  always_comb begin
+    unwritten_use = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (element_used[b] && !read_written_q[word_bank[b]]) begin
+        unwritten_use = 1'b1;
+      end
+    end
+  end
+
+  `UM_ASSERT(stage_read_written, !unwritten_use)
+
   // Normalized exponents never pass the bias
   logic exponent_over;
 
