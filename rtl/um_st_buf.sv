@@ -107,45 +107,34 @@ module um_st_buf
   assign pool_we[POOL_L] = valid_q;
   assign pool_we[POOL_P] = valid_q && info.right_basis && !info.perm_basis;
 
+  // Keep the three pools of a bank in one RAM word
+  // The pools are written together at one row and read one at a time, at
+  // one row a bank, so each pool is a part with its own write enable.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    um_ram_1r1w #(
-        .WIDTH(CPX_W),
-        .DEPTH(ST_ROWS)
-    ) u_v_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (rd_en_i[POOL_V][b]),
-        .rd_addr_i(rd_addr_i[b]),
-        .rd_data_o(rd_data_o[POOL_V][b]),
-        .wr_en_i  (pool_we[POOL_V]),
-        .wr_addr_i(row),
-        .wr_data_i(v_data[b])
-    );
+    logic [ST_POOLS-1:0][CPX_W-1:0] wr_word;
+    logic [ST_POOLS-1:0][CPX_W-1:0] rd_word;
+
+    assign wr_word[POOL_V] = v_data[b];
+    assign wr_word[POOL_L] = l_q[b];
+    assign wr_word[POOL_P] = p_q[b];
 
     um_ram_1r1w #(
-        .WIDTH(CPX_W),
-        .DEPTH(ST_ROWS)
-    ) u_l_ram (
+        .WIDTH(ST_POOLS * CPX_W),
+        .DEPTH(ST_ROWS),
+        .PARTS(ST_POOLS)
+    ) u_ram (
         .clk_i    (clk_i),
-        .rd_en_i  (rd_en_i[POOL_L][b]),
+        .rd_en_i  (rd_en_i[POOL_V][b] || rd_en_i[POOL_L][b] || rd_en_i[POOL_P][b]),
         .rd_addr_i(rd_addr_i[b]),
-        .rd_data_o(rd_data_o[POOL_L][b]),
-        .wr_en_i  (pool_we[POOL_L]),
+        .rd_data_o(rd_word),
+        .wr_en_i  (pool_we),
         .wr_addr_i(row),
-        .wr_data_i(l_q[b])
+        .wr_data_i(wr_word)
     );
 
-    um_ram_1r1w #(
-        .WIDTH(CPX_W),
-        .DEPTH(ST_ROWS)
-    ) u_p_ram (
-        .clk_i    (clk_i),
-        .rd_en_i  (rd_en_i[POOL_P][b]),
-        .rd_addr_i(rd_addr_i[b]),
-        .rd_data_o(rd_data_o[POOL_P][b]),
-        .wr_en_i  (pool_we[POOL_P]),
-        .wr_addr_i(row),
-        .wr_data_i(p_q[b])
-    );
+    for (genvar pool = 0; pool < ST_POOLS; pool++) begin : g_pool
+      assign rd_data_o[pool][b] = rd_word[pool];
+    end
   end
 
   // Count the steps of large jobs, which wraps to zero on the fourth
@@ -166,6 +155,41 @@ module um_st_buf
   assign stored_job_o   = job_q;
 
   `UM_ASSERT(buf_step_reserved, valid_q |-> live_i[job_q])
+
+`ifndef SYNTHESIS
+  // Every word read was written since reset
+  // The banks have no reset, and the beat generator reads only the elements of
+  // a job's own rows.
+  logic [ST_POOLS-1:0][NUM_BANKS-1:0][ST_ROWS-1:0] written_q;
+  logic                                            unwritten_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      for (int pool = 0; pool < ST_POOLS; pool++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if (pool_we[pool]) begin
+            written_q[pool][b][row] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    unwritten_read = 1'b0;
+    for (int pool = 0; pool < ST_POOLS; pool++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (rd_en_i[pool][b] && !written_q[pool][b][rd_addr_i[b]]) begin
+          unwritten_read = 1'b1;
+        end
+      end
+    end
+  end
+
+  `UM_ASSERT(buf_read_written, !unwritten_read)
+`endif
   `UM_ASSERT(buf_small_step, valid_q && !info.large_ctx |-> step_q == '0)
   `UM_ASSERT(buf_last_step, valid_q |-> last_q == done)
 
