@@ -14,9 +14,11 @@ export SDC_FILE             = $(SYN_DIR)um_mdp.sdc
 # Time the reset release once layout buffers the reset net
 export UM_RESET_TIMED = 1
 
-# RAM macros, listed here once the RAM wrapper maps arrays to them
-export ADDITIONAL_LEFS ?=
-export ADDITIONAL_LIBS ?=
+# Register-file macros of the RAM wrapper
+# The platform has one Liberty file a macro, which serves both corners.
+MACRO_CELLS = fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
+export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
 
 # Corners
 export CORNER       = WC
@@ -36,7 +38,7 @@ export MACRO_PLACE_HALO = 2 2
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN  = 10
 
-# The fakeram macros have no GDS
+# The register-file macros have no GDS
 export GDS_ALLOW_EMPTY = fake.*
 
 # Bar don't-use cells from the first timing repair on
