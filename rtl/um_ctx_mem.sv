@@ -17,7 +17,7 @@ module um_ctx_mem
   // A result may write one part of a word and leave the other, so each part
   // has its own write enable.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    um_ram_1r1w #(
+    um_ram_1r1w_mask #(
         .WIDTH(CPX_W),
         .DEPTH(BANK_WORDS),
         .PARTS(2)

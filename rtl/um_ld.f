@@ -1,6 +1,6 @@
 rtl/um_pkg.sv
 rtl/um_fifo.sv
-rtl/um_ram_1r1w.sv
+rtl/um_ram_1r1w_mask.sv
 rtl/um_alloc.sv
 rtl/um_ld_rd.sv
 rtl/um_ld_cvt.sv

@@ -78,7 +78,7 @@ module um_ld_stage
   // An idle read could meet a beat written to the same word, and the macro
   // leaves such a read undefined.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    um_ram_1r1w #(
+    um_ram_1r1w_mask #(
         .WIDTH(WORD_BITS),
         .DEPTH(SLOTS * LOAD_STEPS_MAX)
     ) u_ram (

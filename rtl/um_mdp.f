@@ -9,6 +9,7 @@ rtl/um_gmd_pkg.sv
 rtl/um_evd_pkg.sv
 rtl/um_fifo.sv
 rtl/um_ram_1r1w.sv
+rtl/um_ram_1r1w_mask.sv
 rtl/um_regs_axil.sv
 rtl/um_regs_ring.sv
 rtl/um_regs.sv

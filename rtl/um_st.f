@@ -1,7 +1,7 @@
 rtl/um_pkg.sv
 rtl/um_st_pkg.sv
 rtl/um_fifo.sv
-rtl/um_ram_1r1w.sv
+rtl/um_ram_1r1w_mask.sv
 rtl/um_st_resv.sv
 rtl/um_st_buf.sv
 rtl/um_st_cvt.sv

@@ -118,7 +118,7 @@ module um_st_buf
     assign wr_word[POOL_L] = l_q[b];
     assign wr_word[POOL_P] = p_q[b];
 
-    um_ram_1r1w #(
+    um_ram_1r1w_mask #(
         .WIDTH(ST_POOLS * CPX_W),
         .DEPTH(ST_ROWS),
         .PARTS(ST_POOLS)
