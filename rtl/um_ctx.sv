@@ -412,7 +412,7 @@ module um_ctx
   // The banks have no reset. A load step writes every word of its context's
   // quarters before any other step of the context reads them.
   logic [NUM_MEMS-1:0][NUM_BANKS-1:0][BANK_WORDS-1:0][1:0] written_q;
-  logic                                                  unwritten_read;
+  logic                                                    unwritten_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -76,7 +76,7 @@ module um_ram_1r1w_mask #(
 
     assign rd_data_o = rd_padded[WIDTH-1:0];
 
-    // The padding bits are written as zero and never read
+    // Leave the padding bits unwritten and unread
     logic unused_padding;
     if (PADDED_W > WIDTH) begin : g_pad
       assign unused_padding = ^rd_padded[PADDED_W-1:WIDTH];
@@ -144,8 +144,7 @@ module um_ram_1r1w_mask #(
     end
   end else begin : g_too_large
     // Arrays above the flop limit must be banked by the caller.
-    $error("um_ram_1r1w_mask: %0d x %0d fits no macro and exceeds the flop limit, bank it",
-           DEPTH, WIDTH);
+    $error("um_ram_1r1w_mask: %0d x %0d fits no macro and is over the flop limit", DEPTH, WIDTH);
   end
 
   // Check addresses

@@ -17,7 +17,7 @@ module um_regfile_model #(
 );
 
   // Words start unknown, as the macro has no reset
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem     [DEPTH];
   logic             collide;
 
   // Write the bits whose mask bit is high
