@@ -41,6 +41,79 @@ in direction bank k mod 4 at word 4x + (k >> 2). A step reads and writes at
 most one word per bank. Sorted QRD keeps the norm of original column c in
 scalar entry c and uses P as scratch space.
 
+Register-file macros
+~~~~~~~~~~~~~~~~~~~~
+
+The masked RAM wrapper ``um_ram_1r1w_mask`` places an array in the
+platform's 1R1W register-file macros when its shape fits one of them, and
+keeps it in flops otherwise. An array goes to a macro shape when it holds at
+least 2,048 bits, fills at least half of the macro's words, and fills at
+least three quarters of the bits of the macros placed side by side for its
+width. A wrapper word can be split into equal parts, each with its own write
+enable, which the wrapper turns into the macro's per-bit write mask. The
+choice is made at elaboration from the shape alone, so no unit names a
+macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Wrapper shape
+     - Macros
+   * - V, L and P banks (``um_ctx_mem``)
+     - 64 words of 54 bits, one a bank, in two parts: real (bits 26:0) and
+       imaginary (bits 53:27)
+     - 48 ``fakeregfile_64x64``
+   * - Staging buffer (``um_ld_stage``)
+     - 64 words of 58 bits, one a bank, word 4 slot + step
+     - 16 ``fakeregfile_64x64``
+   * - Store buffer (``um_st_buf``)
+     - 16 words of 162 bits, one a bank, in three parts: the V, L and P
+       pools
+     - 64 ``fakeregfile_32x46``, four side by side a bank
+
+The scalar file, the direction store, the job queue's tables and the copies
+kept by the deciding units use the plain wrapper ``um_ram_1r1w``, which is
+always built of flops and holds its read data until the next read. Some of
+its users rely on that, and a macro gives no data after a cycle without a
+read, so only the three arrays above use the masked wrapper. The store
+buffer's pools share a word because they are written together at one row and
+read one at a time, and a 16-word bank fills half of the smallest macro.
+
+A macro returns the word in the cycle after the read address, as the flop
+banks did, so the step timing below is unchanged. Its read data is
+undefined after a cycle without a read and for a word that the same edge
+writes. The wrapper asserts in simulation that no macro word is read and
+written in one cycle. The macros have no reset, and each array keeps what it
+reads before a write away from results:
+
+- Context memory. A load step writes every word of its context's quarters
+  in V, L and P, the zeros outside the matrix included, and its pending bits
+  hold back every other step of the context until the last load step has
+  written. Compute and store steps read only their own context's words, so
+  no word is read before it is written. ``um_ctx`` asserts this against a
+  record of the words written since reset (``ctx_read_written``).
+- Staging buffer. Beat placement writes only the elements inside the
+  matrix, so a load step also reads words outside it that hold nothing, or
+  an earlier job's values. The staging buffer replaces those words with
+  zero in ``load_data``, and the Hermitian check compares only elements
+  inside the matrix, so such a read reaches no result and no control
+  output. A load step reads only a slot whose beats have all arrived
+  without error. ``um_ld_stage`` asserts that every word placed in
+  ``load_data`` was written since reset (``stage_read_written``), and reads
+  the banks only for a load step or a check, so an idle read never meets a
+  beat written to the same word.
+- Store buffer. A store step writes V and L at its row in every bank, and
+  P for jobs with a right basis that is not built from the column map. The
+  beat generator reads only elements of the job's own rows and only the
+  pool it sends, so no word is read before it is written. ``um_st_buf``
+  asserts this (``buf_read_written``).
+
+The record behind each assertion counts writes since the last reset, so a
+stale word of an earlier job inside the matrix would pass it. The
+top-level tests compare every output with the model bit for bit, which
+would show such a word.
+
 Steps
 -----
 
@@ -143,8 +216,9 @@ All offsets below are counted from the issue cycle c, the cycle in which
    * - c + ``STEP_WB_OFFSET`` (33)
      - Banks written. ``wb`` is valid.
 
-The RAMs read before they write, so a dependent step issued at
-c + ``STEP_WB_OFFSET`` + 1 reads the new value. The issue-to-dependent-issue
+The banks are written at the edge that ends cycle c + ``STEP_WB_OFFSET``,
+so a dependent step issued at c + ``STEP_WB_OFFSET`` + 1 reads the new value
+one edge later and never meets the write. The issue-to-dependent-issue
 time T is therefore 34 cycles. The pending bits of a step clear, and its
 in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 3, because a step
 selected in the following cycle issues three cycles later, after the write.
