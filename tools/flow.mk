@@ -88,6 +88,15 @@ synth-paths:
 	@test -s $(BUILD)/synth/$(TOP_MODULE).v || { echo "synth-paths: no netlist, run make synth first"; exit 1; }
 	$(SYNTH_PATHS_CMD)
 
+# Paths through the register-file macros of the synthesized netlist
+SYNTH_MACRO_PATHS_CMD = $(SYNTHESIS) tools/synth_macro_paths.tcl $(BUILD)/synth/$(TOP_MODULE).v \
+	$(TOP_MODULE) $(SDC_FILE) $(BUILD)/synth/macro_paths.txt $(SYNTH_LIBS)
+
+.PHONY: synth-macro-paths
+synth-macro-paths:
+	@test -s $(BUILD)/synth/$(TOP_MODULE).v || { echo "synth-macro-paths: no netlist, run make synth first"; exit 1; }
+	$(SYNTH_MACRO_PATHS_CMD)
+
 # Both worst slacks at the slow corner, from the synthesis log and the netlist timing
 # Either figure missing or unparsed fails the target.
 SYNTH_SLACK_CMD = $(PYTHON) tools/synth_slack.py --top $(TOP_MODULE) \
