@@ -117,12 +117,12 @@ module um_seq
   // Select stage
   logic                               sel_valid;
   um_ctx_id_t                         sel_ctx;
-  um_ctx_id_t                         rr_q;
+  ctx_vec_t                           grant;
+  ctx_vec_t                           rr_mask_q;
   ctx_vec_t                           request;
   ctx_vec_t                           last_sel_q;
   um_packed_t                         sel_next;
   um_flight_t                         sel_flight;
-  um_elem_mask_t                      sel_set;
   um_scalar_mask_t                    sel_sset;
   um_dir_mask_t                       sel_dset;
   logic                               expand_valid_q;
@@ -240,6 +240,40 @@ module um_seq
     return '0;
   endfunction
 
+  // One-hot round-robin grant, first request at or above the mask
+  function automatic ctx_vec_t rr_grant(ctx_vec_t requests, ctx_vec_t mask);
+    ctx_vec_t upper;
+    upper = requests & mask;
+    return (upper != '0) ? first_one(upper) : first_one(requests);
+  endfunction
+
+  // Every bit at or above a set bit, through a log-depth prefix OR
+  function automatic ctx_vec_t spread_up(ctx_vec_t bits);
+    ctx_vec_t spread;
+    spread = bits;
+    for (int unsigned span = 1; span < NUM_CTX; span *= 2) begin
+      spread |= spread << span;
+    end
+    return spread;
+  endfunction
+
+  // Lowest set bit alone
+  function automatic ctx_vec_t first_one(ctx_vec_t bits);
+    return bits & ~spread_up(bits << 1);
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic um_ctx_id_t onehot_index(ctx_vec_t bits);
+    um_ctx_id_t index;
+    index = '0;
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      if (bits[x]) begin
+        index |= CTX_W'(x);
+      end
+    end
+    return index;
+  endfunction
+
   // Load or store step, which carries no groups
   function automatic um_packed_t transfer_step(um_step_kind_e kind, um_step_idx_t index,
                                                logic last);
@@ -265,13 +299,14 @@ module um_seq
 
   // Select a ready context
   // The context selected in the previous cycle is masked, because its ready
-  // bit was computed before that selection.
+  // bit was computed before that selection. The grant stays one-hot, so that
+  // each context sets its own pending bits from its own packed step and no
+  // wide multiplexer sits between the arbiter and the context table.
   always_comb begin
-    logic [CTX_W:0] pick;
     request = ready_q & ~last_sel_q;
-    pick = rr_pick(request, rr_q);
-    sel_valid = pick[CTX_W];
-    sel_ctx = pick[CTX_W-1:0];
+    grant = rr_grant(request, rr_mask_q);
+    sel_valid = (request != '0);
+    sel_ctx = onehot_index(grant);
     sel_next = next_q[sel_ctx];
 
     sel_flight = '0;
@@ -294,17 +329,14 @@ module um_seq
     sel_dset = '0;
     case (sel_next.kind)
       STEP_LOAD: begin
-        sel_set   = '1;
         sel_clear = sel_next.last ? '1 : '0;
       end
       STEP_COMPUTE: begin
-        sel_set   = sel_next.touch;
         sel_clear = sel_next.touch;
         sel_sset  = sel_next.stouch;
         sel_dset  = sel_next.dtouch;
       end
       default: begin
-        sel_set   = '0;
         sel_clear = '0;
       end
     endcase
@@ -512,7 +544,7 @@ module um_seq
       logic shift;
       hold_now = hold_valid_q && (hold_ctx_q == CTX_W'(x));
       commit_now = commit_valid_q && (commit_ctx_q == CTX_W'(x)) && (phase_q[x] != PH_DRAIN);
-      sel_now = sel_valid && (sel_ctx == CTX_W'(x));
+      sel_now = grant[x];
       packed_now = packed_valid && (packed_ctx == CTX_W'(x));
       answer_now = rsp_valid_q && (rsp_ctx_q == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
       gmd_now = gmd_valid_q && (gmd_rsp_q.ctx == CTX_W'(x)) && (phase_q[x] == PH_DECIDE);
@@ -529,10 +561,18 @@ module um_seq
       dpending_d[x] = dpending_q[x] & ~dcleared[x];
       inflight_d[x] = inflight_q[x] - INFLIGHT_W'(retiring[x]);
       if (sel_now) begin
-        pending_d[x] |= sel_set;
-        spending_d[x] |= sel_sset;
-        dpending_d[x] |= sel_dset;
-        if (sel_next.kind != STEP_STORE) begin
+        case (next_q[x].kind)
+          STEP_LOAD: begin
+            pending_d[x] = '1;
+          end
+          STEP_COMPUTE: begin
+            pending_d[x] |= next_q[x].touch;
+            spending_d[x] |= next_q[x].stouch;
+            dpending_d[x] |= next_q[x].dtouch;
+          end
+          default: ;
+        endcase
+        if (next_q[x].kind != STEP_STORE) begin
           inflight_d[x] += INFLIGHT_W'(1);
         end
       end
@@ -716,7 +756,7 @@ module um_seq
       need_pack_q <= '0;
       packing_q <= '0;
       last_sel_q <= '0;
-      rr_q <= '0;
+      rr_mask_q <= '1;
       next_q <= '0;
       spare_q <= '0;
     end else begin
@@ -732,9 +772,9 @@ module um_seq
       status_q <= status_d;
       need_pack_q <= need_pack_d;
       packing_q <= packing_d;
-      last_sel_q <= sel_valid ? (ctx_vec_t'(1) << sel_ctx) : '0;
+      last_sel_q <= grant;
       if (sel_valid) begin
-        rr_q <= sel_ctx + CTX_W'(1);
+        rr_mask_q <= spread_up(grant << 1);
       end
       next_q  <= next_d;
       spare_q <= spare_d;
