@@ -95,6 +95,7 @@ package um_seq_evd_pkg;
     logic           [2:0] s;
     logic           [2:0] t;
     logic           [3:0] lane;
+    logic           [3:0] index;
     logic                 last;
     desc = '0;
     k = group.k;
@@ -108,10 +109,10 @@ package um_seq_evd_pkg;
         desc.v[0].xd = v_re(s, k);
         desc.clear = v_im(s, k);
         desc.clear_im = 1'b1;
-        for (int unsigned c = 1; c < ORDER_MAX; c++) begin
-          if (c > 32'(k) && c < 32'(order)) begin
-            lane = 4'(c - 32'(k));
-            desc.v[lane] = lane_rot(PE_CROTZ, v_re(s, 3'(c)), v_im(s, 3'(c)));
+        for (int unsigned l = 1; l < ORDER_MAX; l++) begin
+          index = {1'b0, k} + 4'(l);
+          if (index < order) begin
+            desc.v[l] = lane_rot(PE_CROTZ, v_re(s, index[2:0]), v_im(s, index[2:0]));
           end
         end
         for (int unsigned i = 0; i < ORDER_MAX; i++) begin
@@ -130,13 +131,11 @@ package um_seq_evd_pkg;
         desc.clear = v_re(t, k);
         desc.clear_re = 1'b1;
         desc.clear_im = 1'b1;
-        for (int unsigned c = 1; c < ORDER_MAX; c++) begin
-          for (int unsigned part = 0; part < 2; part++) begin
-            if (c > 32'(k) && c < 32'(order)) begin
-              lane = 4'(2 * (c - 32'(k)) - 1 + part);
-              desc.v[lane] =
-                  lane_rot(PE_CROTZ, v_part(s, 3'(c), part[0]), v_part(t, 3'(c), part[0]));
-            end
+        for (int unsigned l = 1; l < NUM_VPE; l++) begin
+          index = {1'b0, k} + 4'((l + 1) / 2);
+          if (index < order) begin
+            desc.v[l] = lane_rot(PE_CROTZ, v_part(s, index[2:0], l % 2 == 0),
+                                 v_part(t, index[2:0], l % 2 == 0));
           end
         end
         for (int unsigned i = 0; i < ORDER_MAX; i++) begin
@@ -156,12 +155,13 @@ package um_seq_evd_pkg;
       // rounding level.
       GROUP_CC2R: begin
         last = (32'(k) + 2 == 32'(order));
-        for (int unsigned i = 1; i < ORDER_MAX; i++) begin
-          if (i > 32'(k) && i < 32'(order)) begin
-            lane = 4'(i - 32'(k) - 1);
-            desc.v[lane] = lane_replay(PE_CROTZ, v_re(3'(i), s), v_im(3'(i), s), {1'b0, s}, 1'b1);
-            if (last && 3'(i) == s) begin
-              desc.v[lane].yd = '0;
+        for (int unsigned l = 0; l < ORDER_MAX - 1; l++) begin
+          index = {1'b0, k} + 4'(l + 1);
+          if (index < order) begin
+            desc.v[l] =
+                lane_replay(PE_CROTZ, v_re(index[2:0], s), v_im(index[2:0], s), {1'b0, s}, 1'b1);
+            if (last && index[2:0] == s) begin
+              desc.v[l].yd = '0;
             end
           end
         end
@@ -186,18 +186,27 @@ package um_seq_evd_pkg;
       // element, so a copy of zero writes it.
       GROUP_CR2Z: begin
         last = (s == k + 3'd1) && (t == last_nulled(k, order));
-        for (int unsigned i = 1; i < ORDER_MAX; i++) begin
-          for (int unsigned part = 0; part < 2; part++) begin
-            if (i > 32'(k) && i < 32'(order)) begin
-              lane = 4'(2 * (i - 32'(k) - 1) + part);
-              desc.v[lane] = lane_replay(PE_CROTZ, v_part(3'(i), s, part[0]),
-                                         v_part(3'(i), t, part[0]), r2z_entry(t), 1'b0);
-              if (part == 1 && 3'(i) == t) begin
-                desc.v[lane].yd = '0;
-              end
-              if (part == 1 && 3'(i) == s && last) begin
-                desc.v[lane].xd = '0;
-              end
+        for (int unsigned l = 0; l < 2 * (ORDER_MAX - 1); l++) begin
+          index = {1'b0, k} + 4'(l / 2 + 1);
+          if (index < order) begin
+            desc.v[l] = lane_replay(
+                PE_CROTZ,
+                v_part(
+                    index[2:0], s, l % 2 == 1
+                ),
+                v_part(
+                    index[2:0], t, l % 2 == 1
+                ),
+                r2z_entry(
+                    t
+                ),
+                1'b0
+            );
+            if (l % 2 == 1 && index[2:0] == t) begin
+              desc.v[l].yd = '0;
+            end
+            if (l % 2 == 1 && index[2:0] == s && last) begin
+              desc.v[l].xd = '0;
             end
           end
         end
@@ -236,14 +245,14 @@ package um_seq_evd_pkg;
 
       // Diagonal rows s to t less or plus mu
       GROUP_SHIFT, GROUP_UNSHIFT: begin
-        for (int unsigned i = 0; i < ORDER_MAX; i++) begin
-          if (i >= 32'(s) && i <= 32'(t)) begin
-            lane = 4'(i - 32'(s));
-            desc.v[lane] = lane_op(PE_PRE, v_re(3'(i), 3'(i)), opd_entry(MU_ENTRY), '0);
+        for (int unsigned l = 0; l < ORDER_MAX; l++) begin
+          index = {1'b0, s} + 4'(l);
+          if (index <= {1'b0, t}) begin
+            desc.v[l] = lane_op(PE_PRE, v_re(index[2:0], index[2:0]), opd_entry(MU_ENTRY), '0);
             if (group.kind == GROUP_SHIFT) begin
-              desc.v[lane].yd = v_re(3'(i), 3'(i));
+              desc.v[l].yd = v_re(index[2:0], index[2:0]);
             end else begin
-              desc.v[lane].xd = v_re(3'(i), 3'(i));
+              desc.v[l].xd = v_re(index[2:0], index[2:0]);
             end
           end
         end

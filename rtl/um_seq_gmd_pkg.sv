@@ -88,7 +88,7 @@ package um_seq_gmd_pkg;
     um_group_desc_t    desc;
     logic [2:0]  k;
     logic [2:0]  c;
-    logic [3:0]  lane;
+    logic [3:0]  index;
     logic [3:0]  count;
     logic [3:0]  width;
     logic [SCALAR_IDX_W-1:0] t0, t1, t2, t3, t4, target;
@@ -108,13 +108,21 @@ package um_seq_gmd_pkg;
         desc.v[0].xd = opd_elem(OPD_V, k, c, 1'b0);
         desc.clear = opd_elem(OPD_V, k, c, 1'b1);
         desc.clear_im = 1'b1;
-        for (int unsigned r = 1; r < ORDER_MAX; r++) begin
-          if (r > 32'(k) && r < 32'(order)) begin
-            lane = 4'(r - 32'(k));
-            desc.v[lane] = lane_op(PE_CROT, opd_elem(OPD_V, 3'(r), c, 1'b0),
-                                   opd_elem(OPD_V, 3'(r), c, 1'b1), '0);
-            desc.v[lane].xd = desc.v[lane].x;
-            desc.v[lane].yd = desc.v[lane].y;
+        for (int unsigned l = 1; l < ORDER_MAX; l++) begin
+          index = {1'b0, k} + 4'(l);
+          if (index < order) begin
+            desc.v[l] = lane_op(
+                PE_CROT,
+                opd_elem(
+                    OPD_V, index[2:0], c, 1'b0
+                ),
+                opd_elem(
+                    OPD_V, index[2:0], c, 1'b1
+                ),
+                '0
+            );
+            desc.v[l].xd = desc.v[l].x;
+            desc.v[l].yd = desc.v[l].y;
           end
         end
         for (int unsigned i = 0; i < ORDER_MAX; i++) begin
@@ -140,23 +148,21 @@ package um_seq_gmd_pkg;
         desc.clear = opd_elem(OPD_V, k, group.t, 1'b0);
         desc.clear_re = 1'b1;
         desc.clear_im = 1'b1;
-        for (int unsigned r = 1; r < ORDER_MAX; r++) begin
-          for (int unsigned part = 0; part < 2; part++) begin
-            if (r > 32'(k) && r < 32'(order)) begin
-              lane = 4'(2 * (r - 32'(k)) - 1 + part);
-              desc.v[lane] = lane_op(
-                  PE_CROT,
-                  opd_elem(
-                      OPD_V, 3'(r), group.s, part[0]
-                  ),
-                  opd_elem(
-                      OPD_V, 3'(r), group.t, part[0]
-                  ),
-                  '0
-              );
-              desc.v[lane].xd = desc.v[lane].x;
-              desc.v[lane].yd = desc.v[lane].y;
-            end
+        for (int unsigned l = 1; l < NUM_VPE; l++) begin
+          index = {1'b0, k} + 4'((l + 1) / 2);
+          if (index < order) begin
+            desc.v[l] = lane_op(
+                PE_CROT,
+                opd_elem(
+                    OPD_V, index[2:0], group.s, l % 2 == 0
+                ),
+                opd_elem(
+                    OPD_V, index[2:0], group.t, l % 2 == 0
+                ),
+                '0
+            );
+            desc.v[l].xd = desc.v[l].x;
+            desc.v[l].yd = desc.v[l].y;
           end
         end
         for (int unsigned i = 0; i < ORDER_MAX; i++) begin
@@ -217,12 +223,12 @@ package um_seq_gmd_pkg;
 
       // Prefix level of distance k
       GROUP_GMP: begin
-        for (int unsigned i = 1; i < ORDER_MAX; i++) begin
-          if (i >= 32'(k) && i < 32'(order)) begin
-            lane = 4'(i - 32'(k));
-            desc.v[lane] = lane_op(PE_PRE, opd_entry(5'(i)), opd_entry(5'(i - 32'(k))), '0);
-            desc.v[lane].xd = opd_entry(5'(i));
-            desc.v[lane].tag = GMD_SRC_GMP;
+        for (int unsigned l = 0; l < ORDER_MAX; l++) begin
+          index = {1'b0, k} + 4'(l);
+          if (index != '0 && index < order) begin
+            desc.v[l] = lane_op(PE_PRE, opd_entry({1'b0, index}), opd_entry(5'(l)), '0);
+            desc.v[l].xd = opd_entry({1'b0, index});
+            desc.v[l].tag = GMD_SRC_GMP;
           end
         end
       end
@@ -285,11 +291,10 @@ package um_seq_gmd_pkg;
         desc.v[0] = lane_op(PE_CVEC, opd_entry(t0), opd_entry(t3), '0);
         for (int unsigned i = 0; i < ORDER_MAX; i++) begin
           if (i <= 32'(k)) begin
-            lane = 4'(i + 1);
-            desc.v[lane] = lane_op(PE_CROT, opd_elem(OPD_V, 3'(i), k - 3'd1, 1'b0),
-                                   opd_elem(OPD_V, 3'(i), k, 1'b0), '0);
-            desc.v[lane].xd = desc.v[lane].x;
-            desc.v[lane].yd = desc.v[lane].y;
+            desc.v[i+1] = lane_op(PE_CROT, opd_elem(OPD_V, 3'(i), k - 3'd1, 1'b0),
+                                  opd_elem(OPD_V, 3'(i), k, 1'b0), '0);
+            desc.v[i+1].xd = desc.v[i+1].x;
+            desc.v[i+1].yd = desc.v[i+1].y;
           end
         end
         desc.b = column_pair_lanes(OPD_P, k, order);
@@ -312,21 +317,21 @@ package um_seq_gmd_pkg;
         desc.clear = opd_elem(OPD_V, k, k - 3'd1, 1'b0);
         desc.clear_re = 1'b1;
         desc.clear_im = 1'b1;
-        for (int unsigned col = 1; col < ORDER_MAX; col++) begin
-          if (col >= 32'(k) && col < 32'(order)) begin
-            lane = 4'(col - 32'(k) + 1);
-            desc.v[lane] = lane_op(
+        for (int unsigned l = 1; l <= ORDER_MAX; l++) begin
+          index = {1'b0, k} + 4'(l - 1);
+          if (index != '0 && index < order) begin
+            desc.v[l] = lane_op(
                 PE_CROT,
                 opd_elem(
-                    OPD_V, k - 3'd1, 3'(col), 1'b0
+                    OPD_V, k - 3'd1, index[2:0], 1'b0
                 ),
                 opd_elem(
-                    OPD_V, k, 3'(col), 1'b0
+                    OPD_V, k, index[2:0], 1'b0
                 ),
                 '0
             );
-            desc.v[lane].xd = desc.v[lane].x;
-            desc.v[lane].yd = desc.v[lane].y;
+            desc.v[l].xd = desc.v[l].x;
+            desc.v[l].yd = desc.v[l].y;
           end
         end
         desc.b = column_pair_lanes(OPD_L, k, order);

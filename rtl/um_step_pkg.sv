@@ -745,12 +745,24 @@ package um_step_pkg;
     return usage;
   endfunction
 
+  // Number of valid lanes, added as a balanced tree
+  function automatic um_pe_count_t lane_count(logic [NUM_VPE-1:0] valid);
+    logic [3:0][2:0] quad;
+    for (int unsigned q = 0; q < 4; q++) begin
+      quad[q] = (3'(valid[4*q]) + 3'(valid[4*q+1])) + (3'(valid[4*q+2]) + 3'(valid[4*q+3]));
+    end
+    return (um_pe_count_t'(quad[0]) + um_pe_count_t'(quad[1]))
+         + (um_pe_count_t'(quad[2]) + um_pe_count_t'(quad[3]));
+  endfunction
+
   // Everything a described group uses
   function automatic um_group_use_t desc_use(logic valid, um_group_desc_t desc, logic wide);
     um_group_use_t usage;
+    logic [NUM_VPE-1:0] vvalid;
+    logic [NUM_BPE-1:0] bvalid;
     usage = '0;
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
-      usage.vpes += um_pe_count_t'(desc.v[p].valid);
+      vvalid[p] = desc.v[p].valid;
       if (desc.v[p].valid) begin
         usage = use_merge(usage, opd_use(desc.v[p].x, wide));
         usage = use_merge(usage, opd_use(desc.v[p].y, wide));
@@ -765,7 +777,7 @@ package um_step_pkg;
       end
     end
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
-      usage.bpes += um_pe_count_t'(desc.b[p].valid);
+      bvalid[p] = desc.b[p].valid;
       if (desc.b[p].valid) begin
         usage = use_merge(usage, opd_use(desc.b[p].x, wide));
         usage = use_merge(usage, opd_use(desc.b[p].y, wide));
@@ -778,6 +790,8 @@ package um_step_pkg;
     if (desc.dir_wr) begin
       usage = use_merge(usage, dir_use(desc.dir_wr_entry));
     end
+    usage.vpes  = lane_count(vvalid);
+    usage.bpes  = lane_count(bvalid);
     usage.valid = valid;
     return usage;
   endfunction
