@@ -327,6 +327,81 @@ package um_seq_gen_pkg;
     return result;
   endfunction
 
+  // Groups of a step taken in order while PEs, banks, elements and entries allow
+  // Groups are taken without gaps, so the PE sums and the claimed masks are
+  // prefixes over the candidates and need no chain through the fit result.
+  typedef struct packed {
+    logic [2:0]                    count;
+    um_pe_count_t [MAX_GROUPS-1:0] vbase;
+    um_pe_count_t [MAX_GROUPS-1:0] bbase;
+    um_elem_mask_t                 touch;
+    um_scalar_mask_t               stouch;
+    um_dir_mask_t                  dtouch;
+  } um_fit_t;
+
+  function automatic um_fit_t fit_groups(um_group_use_t [MAX_GROUPS-1:0] usage);
+    um_fit_t                            fit;
+    logic            [    PE_COUNT_W:0] vsum;
+    logic            [    PE_COUNT_W:0] bsum;
+    logic            [   NUM_BANKS-1:0] vclaimed;
+    logic            [   NUM_BANKS-1:0] lclaimed;
+    logic            [   NUM_BANKS-1:0] pclaimed;
+    logic            [SCALAR_BANKS-1:0] sclaimed;
+    logic            [   DIR_BANKS-1:0] dclaimed;
+    um_elem_mask_t                      written;
+    um_scalar_mask_t                    swritten;
+    um_dir_mask_t                       dwritten;
+    logic                               open;
+    fit = '0;
+    vsum = '0;
+    bsum = '0;
+    vclaimed = '0;
+    lclaimed = '0;
+    pclaimed = '0;
+    sclaimed = '0;
+    dclaimed = '0;
+    written = '0;
+    swritten = '0;
+    dwritten = '0;
+    open = 1'b1;
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      logic [PE_COUNT_W:0] vnext;
+      logic [PE_COUNT_W:0] bnext;
+      vnext = vsum + (PE_COUNT_W + 1)'(usage[g].vpes);
+      bnext = bsum + (PE_COUNT_W + 1)'(usage[g].bpes);
+      open = open && usage[g].valid
+          && (vnext <= (PE_COUNT_W + 1)'(NUM_VPE))
+          && (bnext <= (PE_COUNT_W + 1)'(NUM_BPE))
+          && ((usage[g].vbanks & vclaimed) == '0)
+          && ((usage[g].lbanks & lclaimed) == '0)
+          && ((usage[g].pbanks & pclaimed) == '0)
+          && ((usage[g].sbanks & sclaimed) == '0)
+          && ((usage[g].dbanks & dclaimed) == '0)
+          && ((usage[g].touch & written) == '0)
+          && ((usage[g].stouch & swritten) == '0)
+          && ((usage[g].dtouch & dwritten) == '0);
+      if (open) begin
+        fit.vbase[g] = vsum[PE_COUNT_W-1:0];
+        fit.bbase[g] = bsum[PE_COUNT_W-1:0];
+        fit.touch |= usage[g].touch;
+        fit.stouch |= usage[g].stouch;
+        fit.dtouch |= usage[g].dtouch;
+        fit.count = 3'(g + 1);
+      end
+      vsum = vnext;
+      bsum = bnext;
+      vclaimed |= usage[g].vbanks;
+      lclaimed |= usage[g].lbanks;
+      pclaimed |= usage[g].pbanks;
+      sclaimed |= usage[g].sbanks;
+      dclaimed |= usage[g].dbanks;
+      written |= usage[g].touch;
+      swritten |= usage[g].stouch;
+      dwritten |= usage[g].dtouch;
+    end
+    return fit;
+  endfunction
+
   // Decision segments, where a pack stops and the context asks
   function automatic logic seg_decides(um_seg_e seg);
     return seg inside {SEG_DECIDE, SEG_RANK, SEG_ROUND, SEG_START, SEG_WINDOW};
@@ -355,6 +430,5 @@ package um_seq_gen_pkg;
     next.pair = '0;
     return next;
   endfunction
-
 
 endpackage

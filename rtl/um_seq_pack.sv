@@ -32,8 +32,6 @@ module um_seq_pack
     logic       gmd;
   } stage_t;
 
-  typedef logic [PE_COUNT_W:0] sum_t;
-
   // Stage registers
   logic [3:0] stage_valid_q;
   stage_t in_q, gen1_q, gen2_q;
@@ -50,6 +48,7 @@ module um_seq_pack
   um_gen_step_t step0, step1, step2, step3;
   um_group_use_t [MAX_GROUPS-1:0] usage;
 
+  um_fit_t fit;
   um_packed_t fit_packed;
   um_gen_t fit_gen;
 
@@ -123,82 +122,28 @@ module um_seq_pack
   end
 
   // Fit groups in order while PEs, banks and elements allow
-  // Groups are taken without gaps, so the PE sums and the claimed masks are
-  // prefixes over the candidates and need no chain through the fit result.
+  assign fit = fit_groups(use_usage_q);
+
+  // A GMD plan can reach a decision with no group before it. The step is
+  // then empty and only carries the decide mark.
   always_comb begin
-    sum_t vsum;
-    sum_t bsum;
-    logic [NUM_BANKS-1:0] vclaimed;
-    logic [NUM_BANKS-1:0] lclaimed;
-    logic [NUM_BANKS-1:0] pclaimed;
-    logic [SCALAR_BANKS-1:0] sclaimed;
-    logic [DIR_BANKS-1:0] dclaimed;
-    um_elem_mask_t written;
-    um_scalar_mask_t swritten;
-    um_dir_mask_t dwritten;
-    logic open;
-    logic fits;
-    logic [2:0] count;
-    vsum = '0;
-    bsum = '0;
-    vclaimed = '0;
-    lclaimed = '0;
-    pclaimed = '0;
-    sclaimed = '0;
-    dclaimed = '0;
-    written = '0;
-    swritten = '0;
-    dwritten = '0;
-    open = 1'b1;
-    count = '0;
+    fit_gen = use_state_q[fit.count];
     fit_packed = '0;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      um_group_use_t candidate;
-      sum_t vnext;
-      sum_t bnext;
-      candidate = use_usage_q[g];
-      vnext = vsum + sum_t'(candidate.vpes);
-      bnext = bsum + sum_t'(candidate.bpes);
-      fits = candidate.valid
-          && (vnext <= sum_t'(NUM_VPE))
-          && (bnext <= sum_t'(NUM_BPE))
-          && ((candidate.vbanks & vclaimed) == '0)
-          && ((candidate.lbanks & lclaimed) == '0)
-          && ((candidate.pbanks & pclaimed) == '0)
-          && ((candidate.sbanks & sclaimed) == '0)
-          && ((candidate.dbanks & dclaimed) == '0)
-          && ((candidate.touch & written) == '0)
-          && ((candidate.stouch & swritten) == '0)
-          && ((candidate.dtouch & dwritten) == '0);
-      open = open && fits;
-      if (open) begin
+      if (3'(g) < fit.count) begin
         fit_packed.group[g] = use_group_q[g];
-        fit_packed.vbase[g] = vsum[PE_COUNT_W-1:0];
-        fit_packed.bbase[g] = bsum[PE_COUNT_W-1:0];
-        fit_packed.touch |= candidate.touch;
-        fit_packed.stouch |= candidate.stouch;
-        fit_packed.dtouch |= candidate.dtouch;
-        count = 3'(g + 1);
       end
-      vsum = vnext;
-      bsum = bnext;
-      vclaimed |= candidate.vbanks;
-      lclaimed |= candidate.lbanks;
-      pclaimed |= candidate.pbanks;
-      sclaimed |= candidate.sbanks;
-      dclaimed |= candidate.dbanks;
-      written |= candidate.touch;
-      swritten |= candidate.stouch;
-      dwritten |= candidate.dtouch;
     end
-    // A GMD plan can reach a decision with no group before it. The step is
-    // then empty and only carries the decide mark.
-    fit_gen = use_state_q[count];
-    fit_packed.kind = STEP_COMPUTE;
-    fit_packed.count = count;
-    fit_packed.done = (fit_gen.seg == SEG_DONE);
+    fit_packed.vbase  = fit.vbase;
+    fit_packed.bbase  = fit.bbase;
+    fit_packed.touch  = fit.touch;
+    fit_packed.stouch = fit.stouch;
+    fit_packed.dtouch = fit.dtouch;
+    fit_packed.kind   = STEP_COMPUTE;
+    fit_packed.count  = fit.count;
+    fit_packed.done   = (fit_gen.seg == SEG_DONE);
     fit_packed.decide = seg_decides(fit_gen.seg);
-    fit_packed.valid = (count != '0) || fit_packed.decide;
+    fit_packed.valid  = (fit.count != '0) || fit_packed.decide;
   end
 
   // Hand the step to the context table

@@ -382,6 +382,88 @@ module um_seq_pack_tb;
     end
   endtask
 
+  // Fit rule on crafted candidates
+  // No generator state gives a step that a direction bank or a direction
+  // entry alone stops, so the rule of the fit is also checked on random
+  // candidates, some of which meet only there. An entry conflict without a
+  // bank conflict cannot come from a real group and is made up here.
+  localparam int FIT_TRIALS = 20000;
+
+  int fit_dir_bank_stops = 0;
+  int fit_dir_entry_stops = 0;
+
+  function automatic um_group_use_t random_use();
+    um_group_use_t usage;
+    usage = '0;
+    usage.valid = ($urandom_range(19) != 0);
+    usage.vpes = um_pe_count_t'($urandom_range(8));
+    usage.bpes = um_pe_count_t'($urandom_range(8));
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      usage.vbanks[b] = ($urandom_range(15) == 0);
+      usage.lbanks[b] = ($urandom_range(15) == 0);
+      usage.pbanks[b] = ($urandom_range(15) == 0);
+    end
+    for (int b = 0; b < SCALAR_BANKS; b++) usage.sbanks[b] = ($urandom_range(15) == 0);
+    for (int e = 0; e < 64; e++) usage.touch[e] = ($urandom_range(47) == 0);
+    for (int e = 0; e < SCALARS_PER_CTX; e++) usage.stouch[e] = ($urandom_range(31) == 0);
+    if ($urandom_range(1) == 0) begin
+      usage.dbanks[$urandom_range(DIR_BANKS - 1)] = 1'b1;
+      usage.dtouch[$urandom_range(DIRS_PER_CTX - 1)] = 1'b1;
+    end
+    return usage;
+  endfunction
+
+  task automatic check_fit_rule();
+    for (int trial = 0; trial < FIT_TRIALS; trial++) begin
+      um_group_use_t [MAX_GROUPS-1:0] usage;
+      um_group_use_t claimed;
+      um_fit_t fit;
+      int vused;
+      int bused;
+      int count;
+      foreach (usage[g]) usage[g] = random_use();
+      fit = fit_groups(usage);
+      claimed = '0;
+      vused = 0;
+      bused = 0;
+      count = 0;
+      while (count < MAX_GROUPS && use_fits(usage[count], claimed, vused, bused, 1'b1)) begin
+        if (int'(fit.vbase[count]) != vused || int'(fit.bbase[count]) != bused) begin
+          fail($sformatf("fit trial %0d: group %0d PE bases %0d %0d, expected %0d %0d", trial,
+                         count, fit.vbase[count], fit.bbase[count], vused, bused));
+        end
+        vused += int'(usage[count].vpes);
+        bused += int'(usage[count].bpes);
+        claimed = use_merge(claimed, usage[count]);
+        count++;
+      end
+      if (int'(fit.count) != count) begin
+        fail($sformatf("fit trial %0d: %0d groups taken, expected %0d", trial, fit.count, count));
+      end
+      if (fit.touch != claimed.touch || fit.stouch != claimed.stouch
+          || fit.dtouch != claimed.dtouch) begin
+        fail($sformatf("fit trial %0d: touched elements or entries differ", trial));
+      end
+
+      // Count stops that only the direction store makes
+      if (count < MAX_GROUPS && use_fits(usage[count], claimed, vused, bused, 1'b0)) begin
+        if ((usage[count].dbanks & claimed.dbanks) != '0
+            && (usage[count].dtouch & claimed.dtouch) == '0) begin
+          fit_dir_bank_stops++;
+        end
+        if ((usage[count].dtouch & claimed.dtouch) != '0
+            && (usage[count].dbanks & claimed.dbanks) == '0) begin
+          fit_dir_entry_stops++;
+        end
+      end
+    end
+    $display("um_seq_pack_tb: %0d crafted fits, %0d stopped by a direction bank alone, %0d by a direction entry alone",
+             FIT_TRIALS, fit_dir_bank_stops, fit_dir_entry_stops);
+    if (fit_dir_bank_stops == 0 || fit_dir_entry_stops == 0) begin
+      fail("no crafted step stopped by a direction bank or entry alone");
+    end
+  endtask
+
   // Start a job on a lane with a random column map
   task automatic start_job(int lane, int order, int mode);
     int shuffled [$];
@@ -586,6 +668,7 @@ module um_seq_pack_tb;
     $display("um_seq_pack_tb: %0d EVD steps, %0d using the direction store, %0d stopped by a direction bank or entry alone",
              evd_steps, evd_dir_steps, evd_dir_stops);
     if (evd_dir_steps == 0) fail("no EVD step used the direction store");
+    check_fit_rule();
     $display("um_seq_pack_tb: %0d jobs, %0d steps and %0d groups checked, %0d steps of four groups, %0d pivot choices",
              jobs_done, steps_checked, groups_checked, full_steps, choices_made);
     if (jobs_done != (ORDER_MAX - ORDER_MIN + 1) * JOBS_PER_ORDER) fail("jobs left unfinished");
