@@ -4,6 +4,7 @@ module um_seq_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_seq_tb_pkg::*;
   import um_gmd_pkg::*;
 
   localparam int CASE_WORDS = 16384;
@@ -249,7 +250,6 @@ module um_seq_tb;
 
   // Contexts and staging
   typedef struct {
-    bit          busy;
     int          job;
     int          case_index;
     int          order;
@@ -277,9 +277,7 @@ module um_seq_tb;
   } context_t;
 
   context_t    ctx_table [NUM_CTX];
-  bit          quarter_busy [NUM_QUARTERS];
-  int          slot_ctx [STAGE_SLOTS];
-  bit          slot_busy [STAGE_SLOTS];
+  um_seq_tb_space space = new();
 
   um_cpx_t [NUM_BANKS-1:0] load_schedule [SCHEDULE];
   bit                      load_scheduled [SCHEDULE];
@@ -399,65 +397,9 @@ module um_seq_tb;
     $display("um_seq_tb: read %0d sorted QRD cases from %s", sorted_jobs, path);
   endtask
 
-  // Element of a bank word in a context, or -1 outside it
-  function automatic int element_of(int ctx, int bank, int word, int row_pair);
-    int order;
-    int quarter;
-    int row;
-    int col;
-    order = ctx_table[ctx].order;
-    quarter = ctx_table[ctx].quarter;
-    if (order <= 4) begin
-      if (word != quarter) return -1;
-      row = bank >> 2;
-      col = bank & 3;
-    end else begin
-      if ((word >> 2) != (quarter >> 2)) return -1;
-      if (row_pair >= 0 && (word & 3) != row_pair) return -1;
-      row = 2 * (word & 3) + (bank >> 3);
-      col = ((bank & 7) - row) & 7;
-    end
-    if (row >= order || col >= order) return -1;
-    return row * 8 + col;
-  endfunction
-
-  // Allocate a context and its quarters
-  function automatic int find_quarter(int order);
-    if (order <= 4) begin
-      for (int q = 0; q < NUM_QUARTERS; q++) begin
-        if (!quarter_busy[q]) return q;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUARTERS; q += 4) begin
-        if (!quarter_busy[q] && !quarter_busy[q + 1] && !quarter_busy[q + 2]
-            && !quarter_busy[q + 3]) return q;
-      end
-    end
-    return -1;
-  endfunction
-
-  function automatic int find_ctx();
-    int free [$];
-    for (int x = 0; x < NUM_CTX; x++) begin
-      if (!ctx_table[x].busy) free.push_back(x);
-    end
-    if (free.size() == 0) return -1;
-    return free[$urandom_range(free.size() - 1)];
-  endfunction
-
-  function automatic int find_slot();
-    for (int s = 0; s < STAGE_SLOTS; s++) begin
-      if (!slot_busy[s]) return s;
-    end
-    return -1;
-  endfunction
-
   // Free slot for a re-read, other than the one of a start being presented
   function automatic int reread_slot();
-    for (int s = 0; s < STAGE_SLOTS; s++) begin
-      if (!slot_busy[s] && !(start_valid && int'(start.slot) == s)) return s;
-    end
-    return -1;
+    return space.find_slot(start_valid ? int'(start.slot) : -1);
   endfunction
 
   // Sorted QRD sequence in positions, from the QRD sequence of the cases
@@ -585,7 +527,7 @@ module um_seq_tb;
         if (issue.vpe[p].x.kind == SRC_V && issue.vpe[p].y.kind == SRC_V
             && issue.vpe[p].x.bank == issue.vpe[p].y.bank
             && !issue.vpe[p].x.im && issue.vpe[p].y.im) begin
-          e1 = element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_V][issue.vpe[p].x.bank].word, -1);
+          e1 = space.element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_V][issue.vpe[p].x.bank].word);
           if (e1 < 0) return -1;
           s = e1 / 8;
           t = s;
@@ -594,8 +536,8 @@ module um_seq_tb;
         end
         if (issue.vpe[p].x.kind == SRC_P && issue.vpe[p].y.kind == SRC_P
             && !issue.vpe[p].x.im && !issue.vpe[p].y.im) begin
-          e1 = element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_P][issue.vpe[p].x.bank].word, -1);
-          e2 = element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_P][issue.vpe[p].y.bank].word, -1);
+          e1 = space.element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_P][issue.vpe[p].x.bank].word);
+          e2 = space.element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_P][issue.vpe[p].y.bank].word);
           if (e1 < 0 || e2 < 0 || e1 % 8 != e2 % 8) return -1;
           s = e1 / 8;
           t = e2 / 8;
@@ -606,7 +548,7 @@ module um_seq_tb;
       PE_PRE: begin
         if (issue.vpe[p].x.kind == SRC_SCALAR && issue.vpe[p].y.kind == SRC_P
             && !issue.vpe[p].y.im && !issue.vpe[p].ctrl.half) begin
-          e1 = element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_P][issue.vpe[p].y.bank].word, -1);
+          e1 = space.element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_P][issue.vpe[p].y.bank].word);
           if (e1 < 0 || int'(issue.vpe[p].x.bank) != e1 % 8) return -1;
           if (!issue.scalar[e1 % 8].en || issue.scalar[e1 % 8].hi != 0) return -1;
           s = e1 / 8;
@@ -619,7 +561,7 @@ module um_seq_tb;
         if (issue.vpe[p].x.kind == SRC_P && issue.vpe[p].y.kind == SRC_P
             && issue.vpe[p].x.bank == issue.vpe[p].y.bank
             && !issue.vpe[p].x.im && issue.vpe[p].y.im) begin
-          e1 = element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_P][issue.vpe[p].x.bank].word, -1);
+          e1 = space.element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_P][issue.vpe[p].x.bank].word);
           if (e1 < 0) return -1;
           s = e1 / 8;
           t = s;
@@ -795,8 +737,8 @@ module um_seq_tb;
         fail($sformatf("ctx %0d: vectoring PE %0d does not read V", ctx, p));
         continue;
       end
-      ex = element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_V][issue.vpe[p].x.bank].word, -1);
-      ey = element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_V][issue.vpe[p].y.bank].word, -1);
+      ex = space.element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_V][issue.vpe[p].x.bank].word);
+      ey = space.element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_V][issue.vpe[p].y.bank].word);
       if (ex < 0 || ey < 0) begin
         fail($sformatf("ctx %0d: vectoring PE %0d reads outside its context", ctx, p));
         continue;
@@ -843,8 +785,8 @@ module um_seq_tb;
               && issue.vpe[q].ctrl.dsrc == DSRC_LOCK && issue.vpe[q].ctrl.dir_pe == p)) continue;
         owned_v[q] = 1'b1;
         rotations++;
-        a = element_of(ctx, issue.vpe[q].x.bank, issue.bank[MEM_V][issue.vpe[q].x.bank].word, -1);
-        b = element_of(ctx, issue.vpe[q].y.bank, issue.bank[MEM_V][issue.vpe[q].y.bank].word, -1);
+        a = space.element_of(ctx, issue.vpe[q].x.bank, issue.bank[MEM_V][issue.vpe[q].x.bank].word);
+        b = space.element_of(ctx, issue.vpe[q].y.bank, issue.bank[MEM_V][issue.vpe[q].y.bank].word);
         if (a < 0 || b < 0 || a / 8 != s || b / 8 != t || position_of(ctx, a % 8) <= k
             || b % 8 != a % 8
             || (kind == 1 && issue.vpe[q].x.im != issue.vpe[q].y.im)
@@ -879,8 +821,8 @@ module um_seq_tb;
           fail($sformatf("ctx %0d: basis PE %0d does not read L", ctx, q));
           continue;
         end
-        a = element_of(ctx, issue.bpe[q].x.bank, issue.bank[MEM_L][issue.bpe[q].x.bank].word, -1);
-        b = element_of(ctx, issue.bpe[q].y.bank, issue.bank[MEM_L][issue.bpe[q].y.bank].word, -1);
+        a = space.element_of(ctx, issue.bpe[q].x.bank, issue.bank[MEM_L][issue.bpe[q].x.bank].word);
+        b = space.element_of(ctx, issue.bpe[q].y.bank, issue.bank[MEM_L][issue.bpe[q].y.bank].word);
         if (a < 0 || b < 0 || a % 8 != s || b % 8 != t || a / 8 != b / 8
             || issue.bpe[q].ctrl.mirror != (kind == 0)
             || (kind == 0 && (issue.bpe[q].x.im || !issue.bpe[q].y.im))
@@ -936,7 +878,7 @@ module um_seq_tb;
       int ctx;
       ctx = int'(step.issue.ctx);
       steps_checked++;
-      if (!ctx_table[ctx].busy) begin
+      if (!space.busy[ctx]) begin
         fail($sformatf("step for idle context %0d", ctx));
       end else begin
         ctx_table[ctx].steps++;
@@ -984,10 +926,7 @@ module um_seq_tb;
   end
 
   task automatic release_context(int x);
-    ctx_table[x].busy = 1'b0;
-    for (int q = 0; q < ((ctx_table[x].order <= 4) ? 1 : 4); q++) begin
-      quarter_busy[ctx_table[x].quarter + q] = 1'b0;
-    end
+    space.release_ctx(x);
     jobs_freed++;
     busy_now--;
   endtask
@@ -1000,9 +939,9 @@ module um_seq_tb;
       int quarter;
       int slot;
       order = case_order[stream_case[0]];
-      x = find_ctx();
-      quarter = find_quarter(order);
-      slot = find_slot();
+      x = space.find_ctx();
+      quarter = space.find_quarter(order);
+      slot = space.find_slot();
       if (x >= 0 && quarter >= 0 && slot >= 0 && $urandom_range(99) < 90) begin
         ctx_table[x].job = job_counter;
         ctx_table[x].case_index = stream_case[0];
@@ -1046,26 +985,16 @@ module um_seq_tb;
         um_cpx_t [NUM_BANKS-1:0] data;
         slot = int'(load_req.slot);
         j = int'(load_req.step);
-        ctx = slot_ctx[slot];
-        if (!slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
+        ctx = space.slot_ctx[slot];
+        if (!space.slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
         for (int b = 0; b < NUM_BANKS; b++) begin
-          int row;
-          int col;
-          int order;
-          order = ctx_table[ctx].order;
-          if (order <= 4) begin
-            row = b >> 2;
-            col = b & 3;
-          end else begin
-            row = 2 * j + (b >> 3);
-            col = ((b & 7) - row) & 7;
-          end
-          data[b] = (row < order && col < order)
-              ? case_in[ctx_table[ctx].case_index][row * order + col] : '0;
+          int element;
+          element = space.load_element(ctx, j, b);
+          data[b] = (element >= 0) ? case_in[ctx_table[ctx].case_index][element] : '0;
         end
         load_schedule[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = data;
         load_scheduled[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = 1'b1;
-        if (load_req.last) slot_busy[slot] = 1'b0;
+        if (load_req.last) space.slot_busy[slot] = 1'b0;
       end
       load_data <= load_scheduled[(cycle + 1) % SCHEDULE] ? load_schedule[(cycle + 1) % SCHEDULE]
                                                           : 'x;
@@ -1092,8 +1021,8 @@ module um_seq_tb;
         int slot;
         x = int'(reread_done_ctx);
         slot = reread_slot();
-        slot_busy[slot] = 1'b1;
-        slot_ctx[slot] = x;
+        space.slot_busy[slot] = 1'b1;
+        space.slot_ctx[slot] = x;
         reread_done_valid <= 1'b1;
         reread_done_slot <= STAGE_SLOT_W'(slot);
         reread_wait = -1;
@@ -1111,7 +1040,7 @@ module um_seq_tb;
       if (ctx_free_valid) begin
         int x;
         x = int'(ctx_free);
-        if (!ctx_table[x].busy || ctx_table[x].free_seen) fail($sformatf("free of idle context %0d", x));
+        if (!space.busy[x] || ctx_table[x].free_seen) fail($sformatf("free of idle context %0d", x));
         if (!ctx_table[x].aborted
             && ctx_table[x].next_store != ((ctx_table[x].order <= 4) ? 1 : 4)) begin
           fail($sformatf("context %0d freed before its store steps or abort", x));
@@ -1124,7 +1053,7 @@ module um_seq_tb;
       if (start_valid && start_ready) begin
         int x;
         x = int'(start.ctx);
-        ctx_table[x].busy = 1'b1;
+        space.claim(x, ctx_table[x].order, ctx_table[x].quarter);
         ctx_table[x].stored = 1'b0;
         ctx_table[x].aborted = 1'b0;
         ctx_table[x].free_seen = 1'b0;
@@ -1146,11 +1075,8 @@ module um_seq_tb;
           ctx_table[x].r_seen[e] = 'x;
           ctx_table[x].q_seen[e] = 'x;
         end
-        for (int q = 0; q < ((ctx_table[x].order <= 4) ? 1 : 4); q++) begin
-          quarter_busy[ctx_table[x].quarter + q] = 1'b1;
-        end
-        slot_busy[int'(start.slot)] = 1'b1;
-        slot_ctx[int'(start.slot)] = x;
+        space.slot_busy[int'(start.slot)] = 1'b1;
+        space.slot_ctx[int'(start.slot)] = x;
         jobs_started++;
         busy_now++;
         if (ctx_table[x].phase == 2 && batch_start < 0) batch_start = cycle;
@@ -1294,7 +1220,7 @@ module um_seq_tb;
       if (resv_valid && resv_ready) begin
         int x;
         x = int'(resv.ctx);
-        if (!ctx_table[x].busy || ctx_table[x].resv_done) fail($sformatf("bad reservation for %0d", x));
+        if (!space.busy[x] || ctx_table[x].resv_done) fail($sformatf("bad reservation for %0d", x));
         if (int'(resv.order) != ctx_table[x].order || int'(resv.job) != (ctx_table[x].job % 128)) begin
           fail($sformatf("reservation fields of context %0d", x));
         end
@@ -1454,7 +1380,7 @@ module um_seq_tb;
         int x;
         x = -1;
         for (int c = 0; c < NUM_CTX; c++) begin
-          if (ctx_table[c].busy && (ctx_table[c].job % 128) == int'(fin.job)) x = c;
+          if (space.busy[c] && (ctx_table[c].job % 128) == int'(fin.job)) x = c;
         end
         if (x < 0) begin
           fail("fin for an unknown job");
@@ -1502,7 +1428,7 @@ module um_seq_tb;
         ring_aborting[2] <= 1'b0;
       end else if (choice_aborts && cycle - last_pulse > 150) begin
         for (int x = 0; x < NUM_CTX; x++) begin
-          if (u_seq.phase_q[x] == PH_DECIDE && ctx_table[x].busy && ctx_table[x].ring == 2
+          if (u_seq.phase_q[x] == PH_DECIDE && space.busy[x] && ctx_table[x].ring == 2
               && !ring_aborting[2]) begin
             ring_aborting[2] <= 1'b1;
             last_pulse = cycle;
@@ -1534,6 +1460,53 @@ module um_seq_tb;
              cycle, jobs_started, jobs_stored, jobs_aborted);
   endtask
 
+  // Reset for a number of cycles under QRD traffic
+  // The jobs cut by the reset are dropped and the stream starts again, with
+  // a start presented in reset so that it meets the first cycle after it.
+  task automatic reset_under_traffic(int length, bit after_last_step);
+    for (int j = 0; j < main_jobs; j++) begin
+      stream_case.push_back(j);
+      stream_ring.push_back(j % 4);
+      stream_phase.push_back(4);
+      stream_mode.push_back(0);
+    end
+    $display("um_seq_tb: %0d-cycle reset under traffic, %0d jobs", length, stream_case.size());
+    repeat (300) @(posedge clk);
+    if (after_last_step) begin
+      do @(posedge clk);
+      while (!(u_seq.sel_valid && u_seq.sel_next.kind == STEP_COMPUTE && u_seq.sel_next.done));
+    end
+    rst_n <= 1'b0;
+    @(negedge clk);
+    jobs_reset += busy_now;
+    $display("um_seq_tb: reset with %0d contexts busy", busy_now);
+    stream_case.delete();
+    stream_ring.delete();
+    stream_phase.delete();
+    stream_mode.delete();
+    space.clear();
+    for (int s = 0; s < SCHEDULE; s++) load_scheduled[s] = 1'b0;
+    busy_now = 0;
+    last_step_ctx = -1;
+    for (int j = 0; j < main_jobs; j++) begin
+      stream_case.push_back(j);
+      stream_ring.push_back(j % 4);
+      stream_phase.push_back(4);
+      stream_mode.push_back(0);
+    end
+    present_in_reset = 1'b1;
+    for (int c = 0; c < length; c++) begin
+      if (c > 0) @(negedge clk);
+      if (start_ready) fail("start accepted in reset");
+      @(posedge clk);
+    end
+    rst_n <= 1'b1;
+    @(negedge clk);
+    if (!start_valid) fail("no start presented in reset");
+    present_in_reset = 1'b0;
+    wait_idle($sformatf("%0d-cycle reset under traffic", length));
+  endtask
+
   // Test sequence
   initial begin
     string path;
@@ -1549,9 +1522,7 @@ module um_seq_tb;
     glob_cfg.rank_shift = 6'd16;
     ring_aborting = '0;
     load_data = '0;
-    for (int x = 0; x < NUM_CTX; x++) ctx_table[x].busy = 1'b0;
-    for (int q = 0; q < NUM_QUARTERS; q++) quarter_busy[q] = 1'b0;
-    for (int s = 0; s < STAGE_SLOTS; s++) slot_busy[s] = 1'b0;
+    space.clear();
     for (int s = 0; s < SCHEDULE; s++) load_scheduled[s] = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1670,44 +1641,11 @@ module um_seq_tb;
 
     // Reset in mid-traffic, then a start in the first cycle after it
     resv_percent = 70;
-    for (int j = 0; j < main_jobs; j++) begin
-      stream_case.push_back(j);
-      stream_ring.push_back(j % 4);
-      stream_phase.push_back(4);
-      stream_mode.push_back(0);
-    end
-    $display("um_seq_tb: reset under traffic, %0d jobs", stream_case.size());
-    repeat (300) @(posedge clk);
-    rst_n <= 1'b0;
-    @(posedge clk);
-    jobs_reset += busy_now;
-    $display("um_seq_tb: reset with %0d contexts busy", busy_now);
-    stream_case.delete();
-    stream_ring.delete();
-    stream_phase.delete();
-    stream_mode.delete();
-    for (int x = 0; x < NUM_CTX; x++) ctx_table[x].busy = 1'b0;
-    for (int q = 0; q < NUM_QUARTERS; q++) quarter_busy[q] = 1'b0;
-    for (int s = 0; s < STAGE_SLOTS; s++) slot_busy[s] = 1'b0;
-    for (int s = 0; s < SCHEDULE; s++) load_scheduled[s] = 1'b0;
-    busy_now = 0;
-    last_step_ctx = -1;
-    for (int j = 0; j < main_jobs; j++) begin
-      stream_case.push_back(j);
-      stream_ring.push_back(j % 4);
-      stream_phase.push_back(4);
-      stream_mode.push_back(0);
-    end
-    present_in_reset = 1'b1;
-    repeat (4) begin
-      @(negedge clk);
-      if (start_ready) fail("start accepted in reset");
-    end
-    if (!start_valid) fail("no start presented in reset");
-    @(posedge clk);
-    rst_n <= 1'b1;
-    present_in_reset = 1'b0;
-    wait_idle("reset under traffic");
+    reset_under_traffic(5, 1'b0);
+
+    // One-cycle reset right after a final compute step is selected, so that
+    // the hold and commit stages carry a live step into the reset
+    reset_under_traffic(1, 1'b1);
 
     // Context-memory paths
     direct_start = 1'b1;

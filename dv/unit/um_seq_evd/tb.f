@@ -28,4 +28,5 @@ rtl/um_pe_value.sv
 rtl/um_peb.sv
 rtl/um_pe_lock_check.sv
 rtl/um_pev.sv
+dv/unit/um_seq/um_seq_tb_pkg.sv
 dv/unit/um_seq_evd/um_seq_evd_tb.sv

@@ -4,6 +4,7 @@ module um_seq_evd_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_seq_tb_pkg::*;
   import um_seq_evd_pkg::*;
   import um_seq_gen_pkg::*;
 
@@ -197,7 +198,6 @@ module um_seq_evd_tb;
 
   // Contexts
   typedef struct {
-    bit          busy;
     int          job;
     int          order;
     int          quarter;
@@ -222,9 +222,7 @@ module um_seq_evd_tb;
 
   context_t ctx_table [NUM_CTX];
   int       expect_pos [NUM_CTX][KEYS][$];
-  bit       quarter_busy [NUM_QUARTERS];
-  int       slot_ctx [STAGE_SLOTS];
-  bit       slot_busy [STAGE_SLOTS];
+  um_seq_tb_space space = new();
   um_cpx_t [NUM_BANKS-1:0] load_schedule [SCHEDULE];
   bit       load_scheduled [SCHEDULE];
   int       stream [$];
@@ -636,57 +634,6 @@ module um_seq_evd_tb;
 
   // Jobs through the sequencer
 
-  // Element of a bank word in a context, or -1 outside it
-  function automatic int element_of(int x, int bank, int word);
-    int order;
-    int quarter;
-    int row;
-    int col;
-    order = ctx_table[x].order;
-    quarter = ctx_table[x].quarter;
-    if (order <= 4) begin
-      if (word != quarter) return -1;
-      row = bank >> 2;
-      col = bank & 3;
-    end else begin
-      if ((word >> 2) != (quarter >> 2)) return -1;
-      row = 2 * (word & 3) + (bank >> 3);
-      col = ((bank & 7) - row) & 7;
-    end
-    if (row >= order || col >= order) return -1;
-    return row * 8 + col;
-  endfunction
-
-  function automatic int find_quarter(int order);
-    if (order <= 4) begin
-      for (int q = 0; q < NUM_QUARTERS; q++) begin
-        if (!quarter_busy[q]) return q;
-      end
-    end else begin
-      for (int q = 0; q < NUM_QUARTERS; q += 4) begin
-        if (!quarter_busy[q] && !quarter_busy[q + 1] && !quarter_busy[q + 2]
-            && !quarter_busy[q + 3]) return q;
-      end
-    end
-    return -1;
-  endfunction
-
-  function automatic int find_ctx();
-    int free [$];
-    for (int x = 0; x < NUM_CTX; x++) begin
-      if (!ctx_table[x].busy) free.push_back(x);
-    end
-    if (free.size() == 0) return -1;
-    return free[$urandom_range(free.size() - 1)];
-  endfunction
-
-  function automatic int find_slot();
-    for (int s = 0; s < STAGE_SLOTS; s++) begin
-      if (!slot_busy[s]) return s;
-    end
-    return -1;
-  endfunction
-
   // Expected writes of a job, by key in sequence order
   task automatic expect_job(int x, int j);
     int n;
@@ -772,13 +719,13 @@ module um_seq_evd_tb;
     if (rst_n && wb_data.valid && wb_data.kind == STEP_COMPUTE) begin
       int x;
       x = int'(wb_data.ctx);
-      if (!ctx_table[x].busy) begin
+      if (!space.busy[x]) begin
         fail($sformatf("compute write for idle context %0d", x));
       end else begin
         for (int b = 0; b < NUM_BANKS; b++) begin
           int element;
           if (wb_data.value[b].re || wb_data.value[b].im) begin
-            element = element_of(x, b, int'(wb_data.value[b].word));
+            element = space.element_of(x, b, int'(wb_data.value[b].word));
             if (element < 0) begin
               fail($sformatf("ctx %0d: V write outside the matrix, bank %0d word %0d", x, b,
                              wb_data.value[b].word));
@@ -788,7 +735,7 @@ module um_seq_evd_tb;
             end
           end
           if (u_ctx.wr_re_q[MEM_L][b] || u_ctx.wr_im_q[MEM_L][b]) begin
-            element = element_of(x, b, int'(u_ctx.wr_word_q[MEM_L][b]));
+            element = space.element_of(x, b, int'(u_ctx.wr_word_q[MEM_L][b]));
             if (element < 0) begin
               fail($sformatf("ctx %0d: L write outside the matrix, bank %0d", x, b));
             end else begin
@@ -864,7 +811,7 @@ module um_seq_evd_tb;
         x = int'(dec_req.ctx);
         j = ctx_table[x].job;
         d = ctx_table[x].requested;
-        if (!ctx_table[x].busy || dec_req.mode != MODE_EVD || dec_req.point != DEC_WINDOW
+        if (!space.busy[x] || dec_req.mode != MODE_EVD || dec_req.point != DEC_WINDOW
             || int'(dec_req.order) != ctx_table[x].order) begin
           fail($sformatf("request of context %0d: mode %0d point %0d order %0d", x, dec_req.mode,
                          dec_req.point, dec_req.order));
@@ -880,7 +827,7 @@ module um_seq_evd_tb;
       // Answer from the model once the marked step has written back
       sent = 1'b0;
       for (int x = 0; x < NUM_CTX; x++) begin
-        if (ctx_table[x].busy && ctx_table[x].answer_wait > 0) begin
+        if (space.busy[x] && ctx_table[x].answer_wait > 0) begin
           ctx_table[x].answer_wait--;
           if (ctx_table[x].answer_wait == 0 && model_answers) begin
             logic [63:0] item;
@@ -914,7 +861,7 @@ module um_seq_evd_tb;
         x = int'(evd_rsp.ctx);
         j = ctx_table[x].job;
         d = ctx_table[x].answered;
-        if (!ctx_table[x].busy || d >= decision_pos[j].size()) begin
+        if (!space.busy[x] || d >= decision_pos[j].size()) begin
           fail($sformatf("answer for context %0d without a decision", x));
         end else begin
           item = cases[decision_pos[j][d]];
@@ -933,10 +880,7 @@ module um_seq_evd_tb;
   end
 
   task automatic release_context(int x);
-    ctx_table[x].busy = 1'b0;
-    for (int q = 0; q < ((ctx_table[x].order <= 4) ? 1 : 4); q++) begin
-      quarter_busy[ctx_table[x].quarter + q] = 1'b0;
-    end
+    space.release_ctx(x);
     busy_now--;
   endtask
 
@@ -949,26 +893,16 @@ module um_seq_evd_tb;
       um_cpx_t [NUM_BANKS-1:0] data;
       slot = int'(load_req.slot);
       j = int'(load_req.step);
-      x = slot_ctx[slot];
-      if (!slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
+      x = space.slot_ctx[slot];
+      if (!space.slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
       for (int b = 0; b < NUM_BANKS; b++) begin
-        int row;
-        int col;
-        int order;
-        order = ctx_table[x].order;
-        if (order <= 4) begin
-          row = b >> 2;
-          col = b & 3;
-        end else begin
-          row = 2 * j + (b >> 3);
-          col = ((b & 7) - row) & 7;
-        end
-        data[b] = (row < order && col < order) ? job_in[ctx_table[x].job][row * order + col]
-                                               : '0;
+        int element;
+        element = space.load_element(x, j, b);
+        data[b] = (element >= 0) ? job_in[ctx_table[x].job][element] : '0;
       end
       load_schedule[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = data;
       load_scheduled[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = 1'b1;
-      if (load_req.last) slot_busy[slot] = 1'b0;
+      if (load_req.last) space.slot_busy[slot] = 1'b0;
     end
     load_data <= load_scheduled[(cycle + 1) % SCHEDULE] ? load_schedule[(cycle + 1) % SCHEDULE]
                                                         : 'x;
@@ -977,7 +911,7 @@ module um_seq_evd_tb;
     if (ctx_free_valid) begin
       int x;
       x = int'(ctx_free);
-      if (!ctx_table[x].busy || ctx_table[x].free_seen) fail($sformatf("free of idle context %0d", x));
+      if (!space.busy[x] || ctx_table[x].free_seen) fail($sformatf("free of idle context %0d", x));
       ctx_table[x].free_seen = 1'b1;
       if (ctx_table[x].stored) release_context(x);
     end
@@ -985,9 +919,9 @@ module um_seq_evd_tb;
     if (start_valid && start_ready) begin
       int x;
       x = int'(start.ctx);
-      ctx_table[x].busy = 1'b1;
-      slot_busy[int'(start.slot)] = 1'b1;
-      slot_ctx[int'(start.slot)] = x;
+      space.claim(x, ctx_table[x].order, ctx_table[x].quarter);
+      space.slot_busy[int'(start.slot)] = 1'b1;
+      space.slot_ctx[int'(start.slot)] = x;
       jobs_started++;
       busy_now++;
       if (busy_now > busy_peak) busy_peak = busy_now;
@@ -998,9 +932,9 @@ module um_seq_evd_tb;
       int quarter;
       int slot;
       j = stream[0];
-      x = find_ctx();
-      quarter = find_quarter(job_order[j]);
-      slot = find_slot();
+      x = space.find_ctx();
+      quarter = space.find_quarter(job_order[j]);
+      slot = space.find_slot();
       if (x >= 0 && quarter >= 0 && slot >= 0 && $urandom_range(99) < 80) begin
         void'(stream.pop_front());
         ctx_table[x].job = j;
@@ -1019,7 +953,6 @@ module um_seq_evd_tb;
         ctx_table[x].reduction_steps = 0;
         ctx_table[x].started = cycle;
         expect_job(x, j);
-        for (int q = 0; q < ((job_order[j] <= 4) ? 1 : 4); q++) quarter_busy[quarter + q] = 1'b1;
         start_valid <= 1'b1;
         start <= '0;
         start.ctx <= CTX_W'(x);
@@ -1052,7 +985,7 @@ module um_seq_evd_tb;
       x = int'(resv.ctx);
       j = ctx_table[x].job;
       last_item = cases[job_end[j] - 1];
-      if (!ctx_table[x].busy || ctx_table[x].resv_done) fail($sformatf("bad reservation for %0d", x));
+      if (!space.busy[x] || ctx_table[x].resv_done) fail($sformatf("bad reservation for %0d", x));
       if (resv.mode != MODE_EVD || int'(resv.order) != ctx_table[x].order || resv.perm !== '0
           || resv.flags !== (last_item[15:8] | last_item[23:16])
           || int'(resv.iterations) != int'(last_item[7:0])) begin
@@ -1164,9 +1097,7 @@ module um_seq_evd_tb;
 
     // Jobs through the sequencer, the context memory and the PEs
     glob_cfg.defl_shift = 6'(18);
-    for (int x = 0; x < NUM_CTX; x++) ctx_table[x].busy = 1'b0;
-    for (int q = 0; q < NUM_QUARTERS; q++) quarter_busy[q] = 1'b0;
-    for (int s = 0; s < STAGE_SLOTS; s++) slot_busy[s] = 1'b0;
+    space.clear();
     for (int s = 0; s < SCHEDULE; s++) load_scheduled[s] = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;

@@ -1,0 +1,106 @@
+// Sequencer testbench support
+
+package um_seq_tb_pkg;
+
+  import um_pkg::*;
+
+  // Contexts, quarters and staging slots that a bench load unit hands out
+  class um_seq_tb_space;
+    bit busy[NUM_CTX];
+    int order[NUM_CTX];
+    int quarter[NUM_CTX];
+    bit quarter_busy[NUM_QUARTERS];
+    bit slot_busy[STAGE_SLOTS];
+    int slot_ctx[STAGE_SLOTS];
+
+    function new();
+      clear();
+    endfunction
+
+    // Free everything, as after a reset
+    function void clear();
+      foreach (busy[x]) busy[x] = 1'b0;
+      foreach (quarter_busy[q]) quarter_busy[q] = 1'b0;
+      foreach (slot_busy[s]) slot_busy[s] = 1'b0;
+    endfunction
+
+    function int quarters(int size);
+      return (size <= 4) ? 1 : 4;
+    endfunction
+
+    // Free context, drawn at random
+    function int find_ctx();
+      int free[$];
+      foreach (busy[x]) begin
+        if (!busy[x]) free.push_back(x);
+      end
+      if (free.size() == 0) return -1;
+      return free[$urandom_range(free.size() - 1)];
+    endfunction
+
+    // First free quarter, or four aligned ones for an order above 4
+    function int find_quarter(int size);
+      for (int q = 0; q < NUM_QUARTERS; q += quarters(size)) begin
+        bit taken;
+        taken = 1'b0;
+        for (int i = 0; i < quarters(size); i++) taken |= quarter_busy[q+i];
+        if (!taken) return q;
+      end
+      return -1;
+    endfunction
+
+    // First free staging slot other than one that is being handed out
+    function int find_slot(int except = -1);
+      foreach (slot_busy[s]) begin
+        if (!slot_busy[s] && s != except) return s;
+      end
+      return -1;
+    endfunction
+
+    // Take a context and its quarters for a job of the given order
+    function void claim(int x, int size, int first);
+      busy[x] = 1'b1;
+      order[x] = size;
+      quarter[x] = first;
+      for (int i = 0; i < quarters(size); i++) quarter_busy[first+i] = 1'b1;
+    endfunction
+
+    function void release_ctx(int x);
+      busy[x] = 1'b0;
+      for (int i = 0; i < quarters(order[x]); i++) quarter_busy[quarter[x]+i] = 1'b0;
+    endfunction
+
+    // Element (8 row + column) of a bank word in a context, or -1 outside it
+    function int element_of(int x, int bank, int word);
+      int row;
+      int col;
+      if (order[x] <= 4) begin
+        if (word != quarter[x]) return -1;
+        row = bank >> 2;
+        col = bank & 3;
+      end else begin
+        if ((word >> 2) != (quarter[x] >> 2)) return -1;
+        row = 2 * (word & 3) + (bank >> 3);
+        col = ((bank & 7) - row) & 7;
+      end
+      if (row >= order[x] || col >= order[x]) return -1;
+      return row * 8 + col;
+    endfunction
+
+    // Input element (row order + column) that a load step writes to a bank, or -1
+    function int load_element(int x, int step, int bank);
+      int row;
+      int col;
+      if (order[x] <= 4) begin
+        row = bank >> 2;
+        col = bank & 3;
+      end else begin
+        row = 2 * step + (bank >> 3);
+        col = ((bank & 7) - row) & 7;
+      end
+      if (row >= order[x] || col >= order[x]) return -1;
+      return row * order[x] + col;
+    endfunction
+  endclass
+
+endpackage
