@@ -201,6 +201,7 @@ module um_seq
   logic                               resv_valid_q;
   um_ctx_id_t                         resv_ctx_q;
   um_store_resv_t                     resv_q;
+  logic                               resv_found;
   logic                               resv_pick_valid;
   um_ctx_id_t                         resv_pick;
   um_ctx_id_t                         resv_rr_q;
@@ -417,18 +418,23 @@ module um_seq
   );
 
   // Reservation and release picks
+  // The reservation pick leaves out the abort levels, and a pick whose ring
+  // is aborting is dropped in its cycle instead, which keeps the abort inputs
+  // off the pick and the reservation fields. The dropped context drains from
+  // the next cycle on.
   always_comb begin
     ctx_vec_t           waiting;
     ctx_vec_t           freeing;
     logic     [CTX_W:0] pick;
     logic               held;
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      waiting[x] = (phase_q[x] == PH_RESV) && !abort_now[x];
+      waiting[x] = (phase_q[x] == PH_RESV);
       freeing[x] = (phase_q[x] == PH_FREE);
     end
     pick = rr_pick(waiting, resv_rr_q);
-    resv_pick_valid = pick[CTX_W] && !resv_valid_q;
+    resv_found = pick[CTX_W] && !resv_valid_q;
     resv_pick = pick[CTX_W-1:0];
+    resv_pick_valid = resv_found && !ring_aborting_i[job_q[resv_pick].ring];
     pick = rr_pick(freeing, free_rr_q);
     free_pick_valid = pick[CTX_W];
     free_pick = pick[CTX_W-1:0];
@@ -897,7 +903,7 @@ module um_seq
   end
 
   always_ff @(posedge clk_i) begin
-    if (resv_pick_valid) begin
+    if (resv_found) begin
       resv_ctx_q <= resv_pick;
       resv_q.ctx <= resv_pick;
       resv_q.job <= job_q[resv_pick].job;
