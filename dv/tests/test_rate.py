@@ -54,6 +54,22 @@ def record_cycle(state, k):
     raise BenchError(f"no record burst carried record {k}")
 
 
+def window_slope(state, first, last):
+    """Least-squares cycles per record over the B handshakes of records first to last.
+
+    A record burst carries up to eight records, so the B of either end record
+    can move by a whole burst. The fit over every record of the window moves
+    far less and is logged beside the specified figure, which it does not
+    replace.
+    """
+    records = range(first, last + 1)
+    cycles = [record_cycle(state, k) for k in records]
+    mean_k = sum(records) / len(records)
+    mean_c = sum(cycles) / len(cycles)
+    spread = sum((k - mean_k) ** 2 for k in records)
+    return sum((k - mean_k) * (c - mean_c) for k, c in zip(records, cycles)) / spread
+
+
 def descriptor_cycle(state, k):
     """Last beat of the descriptor burst that brought descriptor k."""
     first = 0
@@ -94,10 +110,11 @@ async def test_qrd4_rate(dut):
     from_doorbell = (last - state.doorbell_cycle) / BATCH
     sustained = (record_cycle(state, WINDOW_LAST) - record_cycle(state, WINDOW_FIRST)) / \
         (WINDOW_LAST - WINDOW_FIRST)
+    fitted = window_slope(state, WINDOW_FIRST, WINDOW_LAST)
     bench.log.info("4x4 QRD, binary32 Q and R, latency %d: %.2f cycles per matrix from record "
-                   "%d to record %d, %.2f from the doorbell to the last record, target %d",
-                   MEMORY_LATENCY, sustained, WINDOW_FIRST, WINDOW_LAST, from_doorbell,
-                   TARGET_QRD4_CYCLES)
+                   "%d to record %d (%.2f fitted over every record between), %.2f from the "
+                   "doorbell to the last record, target %d", MEMORY_LATENCY, sustained,
+                   WINDOW_FIRST, WINDOW_LAST, fitted, from_doorbell, TARGET_QRD4_CYCLES)
     if sustained > TARGET_QRD4_CYCLES:
         raise BenchError(f"4x4 QRD rate {sustained:.2f} cycles per matrix, target "
                          f"{TARGET_QRD4_CYCLES}")
