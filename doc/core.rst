@@ -60,7 +60,10 @@ groups into PE controls and bank reads do not fit in one cycle:
 1. Select. One ready context is picked round robin. Its pending bits are set
    and a compact record of the step (the flight record) enters the flight
    line. The context picked in the previous cycle is masked, because its
-   ready bit was computed before that pick.
+   ready bit was computed before that pick. The grant is kept one-hot, and
+   each context sets its pending bits and its in-flight count from its own
+   packed step under its own grant bit, so no multiplexer of packed steps
+   lies between the arbiter and the context table.
 2. Describe. Every group of the step is described lane by lane (see Group
    descriptions below), and the PE controls and operand sources of its
    lanes are registered, group by group.
@@ -98,7 +101,8 @@ packed steps of a context:
      - The banks, PEs, elements and scalar entries of each group are found
        through the column map.
    * - Fit
-     - The groups are taken in order while they fit.
+     - The groups are taken in order while they fit (``fit_groups`` of
+       ``um_seq_gen_pkg``, see Packing).
    * - Hand-over
      - The packed step and the generator state after it are written to the
        context table.
@@ -227,7 +231,10 @@ groups, and stops at the first group that does not fit. A group fits when:
 A bank is used by a group when the group reads or writes it, so two groups
 never meet on a read port or a write port. A direction bank is used once per
 step, for a replay or for a stored word, and a group touches every direction
-entry it replays or stores. Every figure is computed at run
+entry it replays or stores. In the present EVD sequence a group that meets an
+earlier group of its step on a direction bank or entry also meets it on an
+element, another bank or the PE count, so the direction rule never decides
+a fit alone. It is kept for any other sequence. Every figure is computed at run
 time from the groups as mapped through the column map, for every order from
 2 to 8. The PE sums and bank masks of the fit are prefixes over the four
 candidates, because groups are taken without gaps.
@@ -342,7 +349,11 @@ above. A description holds 16 value lanes, 16 basis lanes, one cleared
 element and one direction write. Value lane p runs on value PE vbase + p
 and basis lane p on basis PE bbase + p, where vbase and bbase are the PE
 bases that the packer gave the group. The valid lanes of a description must
-start at lane 0 and leave no gap.
+start at lane 0 and leave no gap. Every lane is written at a fixed position,
+and the row, column or entry that it works on is computed from the lane
+number and the group's k, s and t, so no lane position depends on the group.
+The PE counts of ``desc_use`` are sums of the lane valid bits, added as a
+balanced tree.
 
 .. list-table:: Value lane ``um_lane_t``
    :header-rows: 1
@@ -456,7 +467,10 @@ draining context arrives in the cycle of its last write at the earliest. A conte
 still in its load phase finishes its load steps first, so that the last load
 request always reaches the staging buffer. A context whose reservation has
 been presented is stored normally, because ``resv_valid`` cannot be
-withdrawn.
+withdrawn. The reservation pick does not look at ``ring_aborting``, so that
+the abort input stays off the pick and the reservation fields. A pick whose
+ring is aborting in that cycle presents nothing, and the context drains
+instead.
 
 Decisions
 ~~~~~~~~~
@@ -1272,8 +1286,12 @@ the store unit builds P from the map.
        with ring 2 aborting for one cycle whenever one of its contexts waits
        for a decision, at most every 150 cycles
    * - Reset
-     - The mixed set again, with a reset after 300 cycles, a start presented
-       during the reset and the whole set run after it
+     - The mixed set as QRD, with a reset of five cycles after 300 cycles, a
+       start presented during the reset and the whole set run after it
+   * - One-cycle reset
+     - The same, with a reset of one cycle that starts in the cycle after a
+       final compute step is selected, so that the hold and commit stages
+       carry a live step into it
    * - Memory paths
      - Directed steps on a second context memory with echo PEs: load, store,
        scalar and direction-store writes and reads, stored replay, P and
@@ -1316,5 +1334,12 @@ scalar entry or direction entry is used twice, the PE bases are the prefix
 sums, the touched elements and entries are those of the groups, and the
 step stops only at a group that does not fit. The testbench prints how
 many steps a direction bank or entry alone stopped. With the EVD sequences
-of this release the count is zero, so that rule of the fit is not
-exercised.
+of this release the count is zero.
+
+The fit itself (``fit_groups``) is therefore also checked on 20,000 sets of
+four random candidates, against the testbench's own rule: the number of
+groups taken, the PE bases and the touched elements and entries. The
+candidates are sparse, so that some sets meet only on a direction bank and
+some only on a direction entry, and the phase fails unless both kinds of
+stop occur. An entry that two candidates share while their banks differ
+cannot come from a real group and is made up for this check.
