@@ -513,9 +513,17 @@ rewritten once ``SQ_CONS`` has passed it.
 
 The block publishes a record only while the completion ring has space, that
 is, while ``CQ_PROD + count - CQ_CONS`` (modulo 2^16) is at most
-``cq_size``. A ring whose completion ring is full stalls its own record
-writes and, through its job-table entries, its own fetching, never another
-ring.
+``cq_size``. It also fetches a descriptor only when the record of that job
+has a free slot (see Completion-ring room), so a ring whose completion ring
+is full stalls its own fetching, never another ring.
+
+The occupancy of a completion ring is ``(CQ_PROD - CQ_CONS) mod 2^16`` and
+never exceeds ``cq_size`` while you advance ``CQ_CONS`` only over published
+records. A ``CQ_CONS`` value that puts the occupancy above ``cq_size`` is an
+index error. An old value written after a re-enable has cleared the indices
+is the usual cause. The block then treats the completion ring as full, and
+the write counts in ``CNT_INDEX_ERROR`` (see Completion-ring room and
+Counters).
 
 Fetch arbitration and quotas
 ----------------------------
@@ -542,7 +550,8 @@ shared entries, even when they are free. Leave ``QUOTA`` at 0 on every ring
 for a fully shared table.
 
 A ring is eligible when it is enabled, not in its error state, not
-aborting, has descriptors to fetch, and may take an entry.
+aborting, has descriptors to fetch, and may take an entry under both the
+rule above and the completion-ring rule below.
 
 Arbitration is deficit round robin over the rings, counted in descriptors.
 Each ring has a credit. A ring may be granted a burst only while its credit
@@ -557,11 +566,13 @@ credit is either eligible or waiting for its own descriptor reads or internal
 queues. A round is therefore not ended because the rings with credit wait
 for their descriptor reads to return, and no round starts while no ring is
 eligible. A ring that waits only for a job-table entry (its quota, or the
-shared entries) keeps its credit but does not hold back a round for the
-others, so a ring whose completion ring is full never stalls another ring.
+shared entries) or only for completion-ring room keeps its credit but does
+not hold back a round for the others, so a ring whose completion ring is full
+never stalls another ring.
 
-While every ring has descriptors to fetch, and either every ring has
-``QUOTA`` 0 or no ring waits for a job-table entry, ring r receives the share
+While every ring has descriptors to fetch, no ring waits for completion-ring
+room, and either every ring has ``QUOTA`` 0 or no ring waits for a job-table
+entry, ring r receives the share
 w_r / W of the descriptors fetched, where W is the sum of the four weights, 0
 counting as 1. Over any interval within such a period, let D_r be the
 descriptors of ring r, counted as the beats of its read bursts (ID 16 + r)
@@ -573,7 +584,10 @@ A ring with weight 0 is served like a ring with weight 1. The bound follows
 from the credit range (-7 to 8w + 7) and allows for the bursts that are
 granted but not yet sent on the read address channel at either end of the
 interval. Shares are not kept while rings wait for job-table entries under
-different quotas, because such a ring does not hold back the others.
+different quotas, or while a ring waits for completion-ring room, because
+such a ring does not hold back the others. A ring whose completion ring is
+small or whose records are consumed slowly can therefore fetch far less than
+its share, and the other rings take the rest.
 
 A descriptor burst of ring r fetches at most the minimum of:
 
@@ -581,10 +595,76 @@ A descriptor burst of ring r fetches at most the minimum of:
 - ``SQ_PROD - SQ_CONS``;
 - the slots up to the submission ring's wrap;
 - the slots up to the next 4 KB boundary;
-- the entries the ring may take.
+- the entries the ring may take;
+- the completion slots not yet promised, ``cq_size - (f_r - CQ_CONS) mod
+  2^16`` (see Completion-ring room).
 
 The block can fetch fewer while its internal queues are full. ``SQ_CONS``
 moves past a descriptor when its beat has arrived, and never before.
+
+Completion-ring room
+~~~~~~~~~~~~~~~~~~~~
+
+Every job that a ring takes an entry for already has a free slot in the
+ring's completion ring, so every held job can publish its record whatever it
+ends with (done, rejected, aborted or failed). Let f_r be the index of the
+next descriptor that ring r fetches, that is ``SQ_CONS`` plus the
+descriptors of granted bursts whose beats have not arrived. In addition to
+the quota rule, ring r may take an entry for descriptor f_r only when
+
+  (f_r + 1 - ``CQ_CONS``) mod 2^16 <= ``cq_size``
+
+and the occupancy ``(CQ_PROD - CQ_CONS) mod 2^16`` is at most ``cq_size``.
+Record i is written to slot i mod ``cq_size``, so the first condition says
+that this slot has been consumed. Put another way, the jobs of ring r whose
+records are not yet published never outnumber the free slots,
+``cq_size - (CQ_PROD - CQ_CONS) mod 2^16``. An entry whose record has been
+published no longer counts, although the job table frees it a few cycles
+later. A ring whose completion ring is full therefore holds no entry once
+its jobs have ended, and it takes no shared entry that another ring could
+use.
+
+The job queue sees a new ``CQ_CONS`` in the second cycle after its commit
+cycle and sizes the bursts that it grants from the sixth cycle on with it.
+A descriptor burst granted before then, and a record burst assembled before
+then, can still be sent with the value before. While you advance
+``CQ_CONS`` only over published records,
+an older value is never ahead of the register, so the rule holds at the
+ports: a descriptor read burst of ring r (ID 16 + r) that covers descriptors
+a to a + j - 1 meets (a + j - ``CQ_CONS``) mod 2^16 <= ``cq_size`` with the
+value ``CQ_CONS`` holds at its AR handshake.
+
+The following cases follow from the rule.
+
+- A completion ring smaller than a descriptor burst (``cq_size`` 2 or 4)
+  limits each burst of its ring to the free slots, so with 2 records the
+  ring fetches at most 2 descriptors and then waits for ``CQ_CONS`` to move.
+- A ring that is disabled while it waits for room takes no further entry.
+  Its fetched jobs complete with records as usual, because each has its
+  slot, and it loses its credit when the next round starts.
+- A ring that is aborted while it waits for room completes every held job
+  (as ``ST_ABORTED`` or with its decided status) and writes the records into
+  the slots already free. The abort ends without any write of ``CQ_CONS``.
+- A ``CQ_CONS`` write that puts the occupancy above ``cq_size`` (an index
+  error) counts as no free slot. The ring takes no entry, and its record
+  bursts wait for space, until you write a value in range. It therefore
+  stalls only itself. The entries it already holds stay held until then,
+  and an abort of the ring ends only then. With every quota 0, those entries
+  are missing from the shared entries, so give such a ring a quota if you
+  need to bound them. The write counts once in ``CNT_INDEX_ERROR``.
+
+Because a job holds its completion slot from the grant of its descriptor
+burst until software consumes its record, the completion ring limits how
+many jobs of a ring are in flight. At the memory latency of the rate targets
+(Memory latency and rate targets), a 4x4 QRD job holds its entry for 750 to
+900 cycles from grant to publication, so a ring needs 63 to 75 jobs in
+flight to complete one every 12 cycles. A ring reaches that rate when
+``cq_size`` less the consumer backlog (records published and not yet
+consumed) stays at 75 or more, for example a 256-record completion ring
+with a backlog under 128, or a 128-record one with a backlog of at most 53.
+A 32-record completion ring holds a ring to 32 jobs in flight, which is no
+faster than about 23 cycles per matrix (750 / 32) however fast the consumer
+is.
 
 Quota and weight changes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -852,6 +932,16 @@ counter k.
    * - 14
      - ``CNT_REFUSED``
      - Refused register writes (enable, quota, locked registers, size 0)
+   * - 15
+     - ``CNT_INDEX_ERROR``
+     - ``CQ_CONS`` writes that put a completion ring's occupancy above its
+       size
+
+A write of ``CQ_CONS`` counts once in ``CNT_INDEX_ERROR`` when
+``(CQ_PROD - CQ_CONS) mod 2^16`` exceeds ``cq_size`` in the cycle after its
+commit cycle. A write that leaves the occupancy in range does not count, even
+after an index error, and neither does the clearing of ``CQ_CONS`` by an
+enable.
 
 A job is counted exactly once, at the latest when its job-table entry is
 freed, including jobs that end without a record in the error state. The
@@ -977,7 +1067,7 @@ Global registers
      - Sum of the four ``QUOTA`` values
    * - 0x040
      - ``CNT_CLEAR``
-     - 14:1
+     - 15:1
      - ``CLEAR``
      - W1S
      - 0
@@ -1003,6 +1093,13 @@ Global registers
      - RO
      - 0
      - Counter 14
+   * - 0x0BC
+     - ``CNT_INDEX_ERROR``
+     - 31:0
+     - ``COUNT``
+     - RO
+     - 0
+     - Counter 15
 
 A change of ``TOL`` applies to tests made after the commit cycle. Whether a
 job in flight sees the old or the new value is free.
@@ -1322,6 +1419,10 @@ beat per cycle otherwise. The testbench measures:
   handshake of the ``SQ_PROD`` write to the B handshake of the record burst
   that completes the batch, divided by 64, at most 250. A batch of 546 jobs
   must complete in at most 136,500 cycles by the same measure.
+
+Each batch runs on one ring with a completion ring of at least 128 records
+(256 for 4x4 QRD), and the testbench consumes records as it sees them
+published, so that completion-ring room does not limit the rate.
 
 This build meets both GMD targets. ``make test`` measures 243.6 cycles per
 matrix over 64 jobs (``tests/test_gmd.test_gmd8_rate``), and the 546-job

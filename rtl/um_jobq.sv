@@ -164,6 +164,8 @@ module um_jobq
       .ring_start_i    (ring_start_i),
       .sq_size_i       (sq_size_q),
       .sq_mask_i       (sq_mask_q),
+      .cq_size_i       (cq_size_q),
+      .cq_prod_i       (cq_prod),
       .quota_change_i  (quota_change),
       .ring_gate_i     (ring_gate),
       .held_i          (held),
@@ -463,6 +465,41 @@ module um_jobq
       occupied_q <= occupied;
     end
   end
+
+`ifndef SYNTHESIS
+  // Flag a CQ_CONS or CQ_SIZE change other than software consuming published
+  // records, until the ring starts again. Only such a change can leave a ring
+  // with more fetched jobs than completion slots.
+  logic         [NUM_RINGS-1:0] cq_moved_back_q;
+  um_ring_idx_t [NUM_RINGS-1:0] cq_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_moved_back_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        um_ring_idx_t consumed;
+        um_ring_idx_t published;
+        consumed  = ring_cfg_i[r].cq_cons - cfg_q[r].cq_cons;
+        published = cq_prod[r] - cfg_q[r].cq_cons;
+        if (ring_start_i[r]) begin
+          cq_moved_back_q[r] <= 1'b0;
+        end else if ((consumed > published)
+                     || (ring_cfg_i[r].cq_log2_size != cfg_q[r].cq_log2_size)) begin
+          cq_moved_back_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check that every fetched job of a ring has a completion slot
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_cq_room_assert
+    assign cq_ahead[r] = sq_cons_q[r] + RING_IDX_W'(reserved[r]) - cfg_q[r].cq_cons;
+
+    `UM_ASSERT(jobs_within_cq_room,
+               !cq_moved_back_q[r] |-> ((RING_IDX_W + 1)'(cq_ahead[r]) <= cq_size_q[r]))
+  end
+`endif
 
   // Check order queues, publication and quotas. The quota of a cycle is the second
   // QUOTA register, and a ring above a lowered quota may only shrink.

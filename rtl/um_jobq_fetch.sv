@@ -15,6 +15,8 @@ module um_jobq_fetch
     input logic         [NUM_RINGS-1:0] ring_start_i,
     input logic         [ RING_IDX_W:0] sq_size_i     [NUM_RINGS],
     input logic         [ RING_IDX_W:0] sq_mask_i     [NUM_RINGS],
+    input logic         [ RING_IDX_W:0] cq_size_i     [NUM_RINGS],
+    input um_ring_idx_t [NUM_RINGS-1:0] cq_prod_i,
     input logic                         quota_change_i,
     input logic         [NUM_RINGS-1:0] ring_gate_i,
     input logic         [   HELD_W-1:0] held_i        [NUM_RINGS],
@@ -76,6 +78,10 @@ module um_jobq_fetch
   logic         [NUM_RINGS-1:0] capped2_q;
   logic         [NUM_RINGS-1:0] capped3_q;
   logic         [NUM_RINGS-1:0] entry_block_q;
+  um_ring_idx_t                 cq_ahead_q    [NUM_RINGS];
+  um_ring_idx_t                 cq_occ_q      [NUM_RINGS];
+  count_t                       cq_room_q     [NUM_RINGS];
+  logic         [NUM_RINGS-1:0] cq_block_q;
   count_t                       part_q        [NUM_RINGS];
   um_addr_t                     addr2_q       [NUM_RINGS];
   held_t                        occ2_q        [NUM_RINGS];
@@ -114,6 +120,9 @@ module um_jobq_fetch
         addr3_q[r] <= '0;
         size_q[r] <= '0;
         addr4_q[r] <= '0;
+        cq_ahead_q[r] <= '0;
+        cq_occ_q[r] <= '0;
+        cq_room_q[r] <= '0;
       end
       backlog1_q <= '0;
       backlog2_q <= '0;
@@ -122,6 +131,7 @@ module um_jobq_fetch
       capped2_q <= '0;
       capped3_q <= '0;
       entry_block_q <= '0;
+      cq_block_q <= '0;
       free_shared_q <= '0;
       total_free_q <= '0;
     end else begin
@@ -143,6 +153,8 @@ module um_jobq_fetch
         low_q[r] <= ring_cfg_i[r].sq_base[11:5] + slot[6:0];
         dq_used_q[r] <= (DQ_W + 1)'(dq_count_i[r]) + (DQ_W + 1)'(unresolved_q[r]);
         addr1_q[r] <= ring_cfg_i[r].sq_base + (AXI_ADDR_W'(slot) << 5);
+        cq_ahead_q[r] <= sq_fetch_q[r] - ring_cfg_i[r].cq_cons;
+        cq_occ_q[r] <= cq_prod_i[r] - ring_cfg_i[r].cq_cons;
       end
 
       // Stage 2: quota terms and the per-ring bound
@@ -168,6 +180,24 @@ module um_jobq_fetch
         backlog2_q[r] <= backlog1_q[r];
       end
 
+      // Stage 2: completion slots not yet promised to a fetched descriptor. An
+      // occupancy above the ring size comes from a stale CQ_CONS and counts as full.
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic [SIZE_W-1:0] cq_size;
+        logic [SIZE_W-1:0] cq_room;
+        logic              stale;
+        cq_size = cq_size_i[r];
+        cq_room = cq_size - SIZE_W'(cq_ahead_q[r]);
+        stale   = (SIZE_W'(cq_occ_q[r]) > cq_size) || (SIZE_W'(cq_ahead_q[r]) > cq_size);
+        if (stale) begin
+          cq_room_q[r] <= '0;
+        end else if (cq_room > SIZE_W'(DESC_BURST_MAX)) begin
+          cq_room_q[r] <= count_t'(DESC_BURST_MAX);
+        end else begin
+          cq_room_q[r] <= count_t'(cq_room);
+        end
+      end
+
       // Stage 3: shared and total free entries
       begin
         logic [SUM_W-1:0] sum_over;
@@ -184,7 +214,8 @@ module um_jobq_fetch
                         : HELD_W'(SUM_W'(JOB_ENTRIES) - sum_occ);
         for (int r = 0; r < NUM_RINGS; r++) begin
           own3_q[r] <= own2_q[r];
-          part3_q[r] <= part_q[r];
+          part3_q[r] <= (cq_room_q[r] < part_q[r]) ? cq_room_q[r] : part_q[r];
+          cq_block_q[r] <= (cq_room_q[r] == '0);
           addr3_q[r] <= addr2_q[r];
           capped3_q[r] <= capped2_q[r];
           backlog3_q[r] <= backlog2_q[r];
@@ -202,7 +233,7 @@ module um_jobq_fetch
         size_q[r] <= size;
         addr4_q[r] <= addr3_q[r];
         backlog_q[r] <= backlog3_q[r];
-        entry_block_q[r] <= (avail == '0);
+        entry_block_q[r] <= (avail == '0) || cq_block_q[r];
       end
     end
   end
@@ -221,7 +252,8 @@ module um_jobq_fetch
       eligible[r] = (size_q[r] != '0) && ring_gate_i[r]
                     && (outstanding_q[r] < OUT_W'(DESC_OUTSTANDING));
       credited[r] = (credit_q[r] > 0);
-      // A ring short of entries waits on its own jobs, which may take without bound
+      // A ring short of entries or completion slots waits on its own jobs or on
+      // software, which may take without bound
       waiting[r] = credited[r] && ring_gate_i[r] && backlog_q[r] && !eligible[r]
                    && !entry_block_q[r];
     end

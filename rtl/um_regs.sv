@@ -73,6 +73,7 @@ module um_regs
   // Rings
   logic         [     NUM_RINGS-1:0]                      ring_wr_valid;
   logic         [     NUM_RINGS-1:0]                      ring_refused;
+  logic         [     NUM_RINGS-1:0]                      ring_index_error;
   logic         [     NUM_RINGS-1:0]                      ring_busy;
   um_reg_data_t [     NUM_RINGS-1:0]                      ring_rd_data;
   logic         [   QUOTA_SUM_W-1:0]                      quota_sum;
@@ -185,6 +186,7 @@ module um_regs
         .start_o       (ring_start_o[ring]),
         .abort_o       (ring_abort_o[ring]),
         .refused_o     (ring_refused[ring]),
+        .index_error_o (ring_index_error[ring]),
         .irq_o         (irq_o[ring])
     );
   end
@@ -219,15 +221,19 @@ module um_regs
   assign glob_cfg_o.defl_shift = defl_shift_q;
   assign glob_cfg_o.rank_shift = rank_shift_q;
 
-  // Collect counter events
-  always_comb begin
-    count_inc = '0;
-    for (int unsigned index = CNT_FIRST; index <= CNT_STATUS_LAST; index++) begin
-      count_inc[index] = REC_ERROR_INC_W'(cpl_event_valid_i &&
-                                          (cpl_event_i.status == um_status_e'(index)));
+  // Collect counter events and register them ahead of the adders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_inc <= '0;
+    end else begin
+      for (int unsigned index = CNT_FIRST; index <= CNT_STATUS_LAST; index++) begin
+        count_inc[index] <= REC_ERROR_INC_W'(cpl_event_valid_i &&
+                                             (cpl_event_i.status == um_status_e'(index)));
+      end
+      count_inc[CNT_REC_ERROR] <= REC_ERROR_INC_W'($countones(rec_error_i));
+      count_inc[CNT_REFUSED] <= REC_ERROR_INC_W'(|ring_refused);
+      count_inc[CNT_INDEX_ERROR] <= REC_ERROR_INC_W'($countones(ring_index_error));
     end
-    count_inc[CNT_REC_ERROR] = REC_ERROR_INC_W'($countones(rec_error_i));
-    count_inc[CNT_REFUSED]   = REC_ERROR_INC_W'(|ring_refused);
   end
 
   // Apply a clear before the increment of the same cycle, so no event is lost

@@ -70,7 +70,8 @@ package um_regs_pkg;
   localparam int unsigned CNT_STATUS_LAST = 12;
   localparam int unsigned CNT_REC_ERROR = 13;
   localparam int unsigned CNT_REFUSED = 14;
-  localparam int unsigned CNT_LAST = CNT_REFUSED;
+  localparam int unsigned CNT_INDEX_ERROR = 15;
+  localparam int unsigned CNT_LAST = CNT_INDEX_ERROR;
   localparam int unsigned CNT_W = 32;
 
   // Address fields

@@ -25,6 +25,7 @@ module um_regs_ring
 
     // Events
     output logic refused_o,
+    output logic index_error_o,
     output logic irq_o
 );
 
@@ -51,6 +52,8 @@ module um_regs_ring
   logic                              start_q;
   logic                              abort_q;
   logic                              refused_q;
+  logic                              cq_cons_written_q;
+  logic                              index_error_q;
 
   // Interrupts and coalescing
   um_int_t                           int_status_q;
@@ -274,6 +277,23 @@ module um_regs_ring
       end
     end
   end
+
+  // Check the occupancy in the cycle after each CQ_CONS write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_cons_written_q <= 1'b0;
+      index_error_q <= 1'b0;
+    end else begin
+      um_ring_idx_t                occupancy;
+      logic         [RING_IDX_W:0] cq_size;
+      occupancy = status_i.cq_prod - cq_cons_q;
+      cq_size   = (RING_IDX_W + 1)'(1) << cq_log2_size_q;
+      cq_cons_written_q <= write_cq_cons;
+      index_error_q <= cq_cons_written_q && ((RING_IDX_W + 1)'(occupancy) > cq_size);
+    end
+  end
+
+  assign index_error_o = index_error_q;
 
   // Update enable, start and abort
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -48,6 +48,7 @@
 #define UM_CNT_STATUS_LAST       12u
 #define UM_CNT_REC_ERROR         13u
 #define UM_CNT_REFUSED           14u
+#define UM_CNT_INDEX_ERROR       15u
 #define UM_CNT_CLEAR_BIT(k)      (1u << (k))
 
 /* Ring registers */

@@ -154,6 +154,10 @@ module um_jobq_tb;
   bit          error_d2     [RINGS];
   bit          error_d3     [RINGS];
   int unsigned index_check_hold;
+  bit          cq_stale    [RINGS];
+  longint      cq_stale_cycle [RINGS];
+  int unsigned room_grants [RINGS];
+  int unsigned max_burst   [RINGS];
 
   // Traffic knobs
   int unsigned desc_ready_pct;
@@ -331,6 +335,21 @@ module um_jobq_tb;
     if ((addr % 4096) + 32 * n > 4096) fail($sformatf("ring %0d burst crosses 4 KB", r));
     if (error_state[r] && cycle > error_cycle[r] + 8) begin
       fail($sformatf("ring %0d fetches in its error state", r));
+    end
+    if (n > max_burst[r]) max_burst[r] = n;
+
+    // Every fetched job needs a free completion slot, except for bursts sized just
+    // before a stale CQ_CONS reached the unit
+    if (cq_stale[r]) begin
+      if (cycle > cq_stale_cycle[r] + 8) begin
+        fail($sformatf("ring %0d fetches %0d descriptors with a stale CQ_CONS", r, n));
+      end
+    end else if (16'(fetched[r] + n - ring_cfg[r].cq_cons) > 16'(1 << ring_cfg[r].cq_log2_size)) begin
+      fail($sformatf("ring %0d fetches up to index %0d with CQ_CONS %0d and %0d slots", r,
+                     fetched[r] + n, ring_cfg[r].cq_cons, 1 << ring_cfg[r].cq_log2_size));
+    end else if (16'(fetched[r] + n - ring_cfg[r].cq_cons)
+                 == 16'(1 << ring_cfg[r].cq_log2_size)) begin
+      room_grants[r]++;
     end
     ready = cycle + 2 + $urandom_range(desc_latency);
     if (beat_queue[r].size() != 0 && beat_queue[r][$].ready >= ready) begin
@@ -558,7 +577,12 @@ module um_jobq_tb;
     end
     if (slot + n > size) fail($sformatf("ring %0d record burst crosses the wrap", r));
     if ((addr % 4096) + 16 * n > 4096) fail($sformatf("ring %0d record burst crosses 4 KB", r));
-    if (16'(recorded[r] + n - ring_cfg[r].cq_cons) > size) begin
+    // A burst assembled just before a stale CQ_CONS reached the unit may still come
+    if (cq_stale[r]) begin
+      if (cycle > cq_stale_cycle[r] + 16) begin
+        fail($sformatf("ring %0d record burst with a stale CQ_CONS", r));
+      end
+    end else if (16'(recorded[r] + n - ring_cfg[r].cq_cons) > size) begin
       fail($sformatf("ring %0d record burst overruns the completion ring", r));
     end
     for (int unsigned k = 0; k < n; k++) begin
@@ -840,6 +864,9 @@ module um_jobq_tb;
     aborted[r] = 1'b0;
     to_submit[r] = 0;
     inject_rec_error[r] = 0;
+    cq_stale[r] = 1'b0;
+    room_grants[r] = 0;
+    max_burst[r] = 0;
   endtask
 
   task automatic configure_ring(int unsigned r, int unsigned sq_log2, int unsigned cq_log2,
@@ -1177,6 +1204,146 @@ module um_jobq_tb;
     for (int r = 0; r < RINGS; r++) if (r != 1) check_ring(r);
   endtask
 
+  // Wait until a ring with descriptors left has filled its completion ring and ended
+  // every job
+  task automatic wait_room_idle(int unsigned r);
+    int unsigned quiet;
+    longint      start;
+    quiet = 0;
+    start = cycle;
+    while (quiet < IDLE_CYCLES) begin
+      @(negedge clk_i);
+      if (!ring_status[r].busy && ring_jobs_in_flight(r) == 0 && rec_open(r) == 0
+          && beat_queue[r].size() == 0
+          && 16'(published[r] - ring_cfg[r].cq_cons) == 16'(1 << ring_cfg[r].cq_log2_size)) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+      if (cycle - start > WATCHDOG_CYCLES) begin
+        $fatal(1, "um_jobq_tb: ring %0d never came to rest with a full completion ring", r);
+      end
+    end
+  endtask
+
+  // Stop consuming ring 0 while the other rings run, every quota 0
+  task automatic full_ring_shared();
+    set_knobs(20);
+    submit_pct = 100;
+    fin_latency = 200;
+    for (int r = 0; r < RINGS; r++) begin
+      configure_ring(r, 7, (r == 0) ? 4 : 7, 40'h00_a000_0000 + 40'h10_0000 * r,
+                     40'h00_b000_0000 + 40'h10_0000 * r, 1, 0);
+      start_ring(r);
+    end
+    hold_cq[0] = 1'b1;
+    submit_all(400);
+    wait_idle(4'b1110);
+    wait_room_idle(0);
+    $display("um_jobq_tb: ring 0 stops with %0d of %0d records unconsumed and %0d entries, %0d bursts filled its room",
+             16'(published[0] - ring_cfg[0].cq_cons), 1 << ring_cfg[0].cq_log2_size, tb_held(0),
+             room_grants[0]);
+    if (tb_held(0) != 0) fail($sformatf("ring 0 holds %0d entries with a full completion ring",
+                                        tb_held(0)));
+    if (16'(published[0] - ring_cfg[0].cq_cons) != 16'(1 << ring_cfg[0].cq_log2_size)) begin
+      fail("ring 0 completion ring did not fill");
+    end
+    if (to_submit[0] == 0) fail("ring 0 ran out of descriptors before its completion ring filled");
+    for (int r = 1; r < RINGS; r++) begin
+      if (to_submit[r] != 0 || fetched[r] != submitted[r]) begin
+        fail($sformatf("ring %0d stalled behind ring 0", r));
+      end
+    end
+    hold_cq[0] = 1'b0;
+    wait_idle('1);
+  endtask
+
+  // Write an old CQ_CONS on ring 1 while the others run, then repair it
+  task automatic stale_cq_cons();
+    int unsigned grants_before;
+    set_knobs(20);
+    submit_pct = 100;
+    fin_latency = 100;
+    for (int r = 0; r < RINGS; r++) begin
+      configure_ring(r, 7, 6, 40'h00_c000_0000 + 40'h10_0000 * r,
+                     40'h00_d000_0000 + 40'h10_0000 * r, 1, 0);
+      start_ring(r);
+    end
+    submit_all(100000);
+    wait_cycles(800);
+    @(negedge clk_i);
+    hold_cq[1] = 1'b1;
+    ring_cfg[1].cq_cons = ring_status[1].cq_prod + 16'h0100;
+    cq_stale[1] = 1'b1;
+    cq_stale_cycle[1] = cycle;
+    grants_before = grants[1];
+    wait_cycles(3000);
+    $display("um_jobq_tb: ring 1 took %0d bursts after the stale CQ_CONS, %0d jobs in flight, others fetched %0d %0d %0d",
+             grants[1] - grants_before, 16'(fetched[1] - published[1]), fetched[0], fetched[2],
+             fetched[3]);
+    for (int r = 0; r < RINGS; r++) if (r != 1) to_submit[r] = 0;
+    wait_idle(4'b1101);
+    @(negedge clk_i);
+    cq_stale[1] = 1'b0;
+    ring_cfg[1].cq_cons = ring_status[1].cq_prod;
+    hold_cq[1] = 1'b0;
+    to_submit[1] = 0;
+    wait_idle('1);
+  endtask
+
+  // Rings of 2 and 4 records against bursts of up to eight descriptors
+  task automatic small_completion_rings();
+    set_knobs(10);
+    submit_pct = 100;
+    fin_latency = 40;
+    rec_latency = 10;
+    configure_ring(0, 5, 1, 40'h00_e000_0000, 40'h00_e800_0000, 1, 0);
+    configure_ring(1, 5, 2, 40'h00_e100_0000, 40'h00_e900_0000, 2, 0);
+    configure_ring(2, 5, 5, 40'h00_e200_0000, 40'h00_ea00_0000, 1, 0);
+    configure_ring(3, 5, 1, 40'h00_e300_0000, 40'h00_eb00_0000, 1, 4);
+    for (int r = 0; r < RINGS; r++) start_ring(r);
+    submit_all(150);
+    wait_idle('1);
+    $display("um_jobq_tb: largest bursts %0d %0d %0d %0d with completion rings of 2, 4, 32 and 2",
+             max_burst[0], max_burst[1], max_burst[2], max_burst[3]);
+    if (max_burst[0] > 2 || max_burst[1] > 4 || max_burst[3] > 2) fail("burst beyond the room");
+    if (max_burst[2] < 8) fail("ring 2 never fetched a full burst");
+  endtask
+
+  // Disable ring 0 and abort ring 1 while both wait for completion-ring room
+  task automatic leave_while_waiting();
+    longint start;
+    set_knobs(20);
+    submit_pct = 100;
+    fin_latency = 150;
+    for (int r = 0; r < RINGS; r++) begin
+      configure_ring(r, 7, (r < 2) ? 3 : 7, 40'h00_f000_0000 + 40'h10_0000 * r,
+                     40'h00_f800_0000 + 40'h10_0000 * r, 1, 0);
+      start_ring(r);
+    end
+    hold_cq[0] = 1'b1;
+    hold_cq[1] = 1'b1;
+    submit_all(300);
+    wait_cycles(100);
+    abort_ring(1);
+    @(negedge clk_i);
+    ring_cfg[0].enable = 1'b0;
+    enabled[0] = 1'b0;
+    start = cycle;
+    wait_idle('1);
+    $display("um_jobq_tb: rings 0 and 1 idle %0d cycles after disable and abort, %0d and %0d records unconsumed",
+             cycle - start, 16'(published[0] - ring_cfg[0].cq_cons),
+             16'(published[1] - ring_cfg[1].cq_cons));
+    for (int r = 0; r < 2; r++) begin
+      if (tb_held(r) != 0) fail($sformatf("ring %0d still holds %0d entries", r, tb_held(r)));
+      if (ring_aborting[r]) fail($sformatf("ring %0d still aborting", r));
+    end
+    if (consumed[1] == 0 || consumed[0] == 0) fail("a ring fetched nothing before it stopped");
+    hold_cq[0] = 1'b0;
+    hold_cq[1] = 1'b0;
+    wait_idle('1);
+  endtask
+
   // Entries a ring holds as seen at the ports: requested descriptors less freed entries
   function automatic int unsigned tb_held(int unsigned r);
     int unsigned pending;
@@ -1385,6 +1552,22 @@ module um_jobq_tb;
     bad_desc_pct = 50;
     submit_all(150);
     wait_idle('1);
+    end_phase();
+
+    begin_phase("full completion ring with shared entries");
+    full_ring_shared();
+    end_phase();
+
+    begin_phase("stale completion consumer index");
+    stale_cq_cons();
+    end_phase();
+
+    begin_phase("completion rings smaller than a burst");
+    small_completion_rings();
+    end_phase();
+
+    begin_phase("disable and abort while waiting for room");
+    leave_while_waiting();
     end_phase();
 
     $display("um_jobq_tb: %0d jobs dispatched, %0d records, %0d failed record bursts, up to %0d outcomes in one cycle",

@@ -426,6 +426,43 @@ module um_regs_tb;
     expect_reg(REG_CNT_BASE + 4 * 7, 1);
   endtask
 
+  task automatic test_index_error;
+    $display("um_regs_tb: completion consumer index errors");
+
+    // The CQ_CONS of 5 written before any record was published counted once
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 1);
+    write(REG_CNT_CLEAR, 32'h0000_8000);
+    write(ring_reg(1, RING_CQ_SIZE), 4);
+    write(ring_reg(1, RING_CTRL), 1);
+    ring_status[1].cq_prod = 16'd40;
+
+    // Consuming published records is no error, up to the producer index
+    write(ring_reg(1, RING_CQ_CONS), 30);
+    write(ring_reg(1, RING_CQ_CONS), 40);
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 0);
+
+    // An old index left from before a re-enable, then one past the producer index
+    write(ring_reg(1, RING_CQ_CONS), 32'h0100);
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 1);
+    write(ring_reg(1, RING_CQ_CONS), 41);
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 2);
+
+    // An occupancy of exactly the ring size is full, not an error
+    write(ring_reg(1, RING_CQ_CONS), 24);
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 2);
+    write(ring_reg(1, RING_CQ_CONS), 23);
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 3);
+    expect_reg(ring_reg(1, RING_CQ_CONS), 23);
+
+    // Repairing the index clears nothing, and CNT_CLEAR bit 15 clears the count
+    write(ring_reg(1, RING_CQ_CONS), 40);
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 3);
+    write(REG_CNT_CLEAR, 32'h0000_8000);
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 0);
+    expect_reg(REG_CNT_BASE + 4 * CNT_REFUSED, 6);
+    write(ring_reg(1, RING_CTRL), 0);
+  endtask
+
   task automatic test_coalescing;
     int unsigned start;
     $display("um_regs_tb: interrupt coalescing by count and timer");
@@ -501,6 +538,7 @@ module um_regs_tb;
     test_quota();
     test_enable();
     test_error();
+    test_index_error();
     test_coalescing();
 
     if (errors == 0) begin
