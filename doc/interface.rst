@@ -628,11 +628,11 @@ The job queue sees a new ``CQ_CONS`` in the second cycle after its commit
 cycle and sizes the bursts that it grants from the sixth cycle on with it.
 A descriptor burst granted before then, and a record burst assembled before
 then, can still be sent with the value before. While you advance
-``CQ_CONS`` only over published records,
-an older value is never ahead of the register, so the rule holds at the
-ports: a descriptor read burst of ring r (ID 16 + r) that covers descriptors
-a to a + j - 1 meets (a + j - ``CQ_CONS``) mod 2^16 <= ``cq_size`` with the
-value ``CQ_CONS`` holds at its AR handshake.
+``CQ_CONS`` only over published records, an older value is never ahead of
+the register, so the rule holds at the ports: a descriptor read burst of
+ring r (ID 16 + r) that covers descriptors a to a + j - 1 meets
+(a + j - ``CQ_CONS``) mod 2^16 <= ``cq_size`` with the value ``CQ_CONS``
+holds at its AR handshake.
 
 The following cases follow from the rule.
 

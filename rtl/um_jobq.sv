@@ -274,7 +274,7 @@ module um_jobq
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      dispatch_ready[r] = dq_head_valid[r] && !aborting_q[r] && !ring_abort_i[r];
+      dispatch_ready[r] = dq_head_valid[r] && !aborting_q[r];
     end
     dispatch_any  = |dispatch_ready;
     dispatch_pick = dispatch_rr_q;
@@ -285,7 +285,10 @@ module um_jobq
     end
   end
 
-  assign dispatch_load = dispatch_any && (!job_valid_q || job_ready_i);
+  // Hold the pick of a ring whose abort arrives in this cycle. The port term comes
+  // last, because the round robin and the queue read behind it fill the cycle.
+  assign dispatch_load = dispatch_any && (!job_valid_q || job_ready_i)
+                         && !ring_abort_i[dispatch_pick];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -23,7 +23,7 @@ module um_jobq_check
 );
 
   localparam int unsigned SIZE_W = 11;
-  localparam int unsigned END_W = AXI_ADDR_W + 1;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - SIZE_W;
 
   typedef logic [SIZE_W-1:0] size_t;
 
@@ -93,27 +93,29 @@ module um_jobq_check
 
   // Reserved descriptor bits are ignored and the tag is stored by the caller
   /* verilator lint_off UNUSEDSIGNAL */
-  um_desc_t               desc;
+  um_desc_t   desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   in_wide;
-  logic                   gmd;
-  size_t                  in_size;
-  size_t                  out_size;
+  logic       in_wide;
+  logic       gmd;
+  size_t      in_size;
+  size_t      out_size;
 
   // Register the descriptor and its checks
-  logic                   valid_q;
-  um_ring_t               ring_q;
-  um_job_id_t             job_q;
-  logic                   parity_q;
-  logic                   error_q;
-  logic                   last_q;
-  um_job_t                job_data_q;
-  logic                   bad_mode_q;
-  logic                   bad_order_q;
-  logic                   bad_iter_q;
-  logic                   misaligned_q;
-  logic       [END_W-1:0] in_end_q;
-  logic       [END_W-1:0] out_end_q;
+  logic       valid_q;
+  um_ring_t   ring_q;
+  um_job_id_t job_q;
+  logic       parity_q;
+  logic       error_q;
+  logic       last_q;
+  um_job_t    job_data_q;
+  logic       bad_mode_q;
+  logic       bad_order_q;
+  logic       bad_iter_q;
+  logic       misaligned_q;
+  logic       in_carry_q;
+  size_t      in_end_low_q;
+  logic       out_carry_q;
+  size_t      out_end_low_q;
 
   assign desc = um_desc_t'(beat_i.data);
   assign in_wide = (desc.in_fmt == 2'(IN_B32));
@@ -153,20 +155,69 @@ module um_jobq_check
       bad_iter_q <= (desc.mode == 4'(MODE_EVD))
                     && ((desc.iter_cap == '0) || (desc.iter_cap > 7'(ITER_CAP_MAX)));
       misaligned_q <= (desc.in_addr[4:0] != '0) || (desc.out_addr[4:0] != '0);
-      in_end_q <= END_W'(desc.in_addr) + END_W'(in_size);
-      out_end_q <= END_W'(desc.out_addr) + END_W'(out_size);
+      {in_carry_q, in_end_low_q} <= (SIZE_W + 1)'(desc.in_addr[SIZE_W-1:0])
+                                    + (SIZE_W + 1)'(in_size);
+      {out_carry_q, out_end_low_q} <= (SIZE_W + 1)'(desc.out_addr[SIZE_W-1:0])
+                                      + (SIZE_W + 1)'(out_size);
     end
   end
 
+  // Keep the upper limit bits less one per ring. The window is locked while its
+  // ring is enabled or busy, so this register is settled before any beat arrives.
+  logic [HIGH_W-1:0] limit_high_less_q[NUM_RINGS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        limit_high_less_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        limit_high_less_q[r] <= ring_cfg_i[r].win_limit[AXI_ADDR_W-1:SIZE_W] - 1'b1;
+      end
+    end
+  end
+
+  // Compare a range end with the limit from its upper address bits, the carry out of
+  // the lower sum and the lower sum, so that no long carry follows the beat
+  function automatic logic end_beyond(logic [HIGH_W-1:0] high, logic carry, size_t low,
+                                      logic [HIGH_W-1:0] limit_high,
+                                      logic [HIGH_W-1:0] limit_high_less, size_t limit_low);
+    if (carry) begin
+      return (high >= limit_high) || ((high == limit_high_less) && (low > limit_low));
+    end
+    return (high > limit_high) || ((high == limit_high) && (low > limit_low));
+  endfunction
+
   // Compare against the window of the ring
-  um_addr_t win_base;
-  um_addr_t win_limit;
-  logic     outside;
+  um_addr_t              win_base;
+  um_addr_t              win_limit;
+  logic     [HIGH_W-1:0] win_limit_high_less;
+  logic                  in_beyond;
+  logic                  out_beyond;
+  logic                  outside;
 
   assign win_base = ring_cfg_i[ring_q].win_base;
   assign win_limit = ring_cfg_i[ring_q].win_limit;
-  assign outside = (job_data_q.in_addr < win_base) || (in_end_q > END_W'(win_limit))
-                   || (job_data_q.out_addr < win_base) || (out_end_q > END_W'(win_limit));
+  assign win_limit_high_less = limit_high_less_q[ring_q];
+  assign in_beyond = end_beyond(
+      job_data_q.in_addr[AXI_ADDR_W-1:SIZE_W],
+      in_carry_q,
+      in_end_low_q,
+      win_limit[AXI_ADDR_W-1:SIZE_W],
+      win_limit_high_less,
+      win_limit[SIZE_W-1:0]
+  );
+  assign out_beyond = end_beyond(
+      job_data_q.out_addr[AXI_ADDR_W-1:SIZE_W],
+      out_carry_q,
+      out_end_low_q,
+      win_limit[AXI_ADDR_W-1:SIZE_W],
+      win_limit_high_less,
+      win_limit[SIZE_W-1:0]
+  );
+  assign outside = (job_data_q.in_addr < win_base) || in_beyond || (job_data_q.out_addr < win_base)
+                   || out_beyond;
 
   // Pick the first failing check
   always_comb begin

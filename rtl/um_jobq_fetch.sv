@@ -58,9 +58,28 @@ module um_jobq_fetch
 
   // Fetch pointers and reservations
   um_ring_idx_t [NUM_RINGS-1:0] sq_fetch_q;
-  held_t                        reserved_q    [NUM_RINGS];
-  logic         [    OUT_W-1:0] outstanding_q [NUM_RINGS];
-  logic         [     DQ_W-1:0] unresolved_q  [NUM_RINGS];
+  held_t                        reserved_q   [NUM_RINGS];
+  logic         [    OUT_W-1:0] outstanding_q[NUM_RINGS];
+  logic         [     DQ_W-1:0] unresolved_q [NUM_RINGS];
+
+  // Keep the upper base bits plus one, so that the slot offset needs no long carry.
+  // The base is locked while its ring is enabled or busy, so this is settled in use.
+  localparam int unsigned LOW_W = 20;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
+
+  logic [HIGH_W-1:0] base_high_next_q[NUM_RINGS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        base_high_next_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        base_high_next_q[r] <= ring_cfg_i[r].sq_base[AXI_ADDR_W-1:LOW_W] + 1'b1;
+      end
+    end
+  end
 
   // Sizing pipeline
   held_t                        occ_q         [NUM_RINGS];
@@ -99,6 +118,7 @@ module um_jobq_fetch
   um_desc_req_t                 req_q;
   um_ring_t                     cur_q;
   credit_t                      credit_q      [NUM_RINGS];
+  logic         [NUM_RINGS-1:0] credited_q;
   logic                         load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,6 +161,7 @@ module um_jobq_fetch
         logic         [SIZE_W-1:0] slot;
         logic         [SIZE_W-1:0] wrap;
         um_ring_idx_t              pending;
+        logic         [   LOW_W:0] addr_low;
         size = sq_size_i[r];
         slot = SIZE_W'(sq_fetch_q[r]) & sq_mask_i[r];
         wrap = size - slot;
@@ -152,7 +173,11 @@ module um_jobq_fetch
         wrap_q[r] <= (wrap > SIZE_W'(DESC_BURST_MAX)) ? count_t'(DESC_BURST_MAX) : count_t'(wrap);
         low_q[r] <= ring_cfg_i[r].sq_base[11:5] + slot[6:0];
         dq_used_q[r] <= (DQ_W + 1)'(dq_count_i[r]) + (DQ_W + 1)'(unresolved_q[r]);
-        addr1_q[r] <= ring_cfg_i[r].sq_base + (AXI_ADDR_W'(slot) << 5);
+        addr_low = (LOW_W + 1)'(ring_cfg_i[r].sq_base[LOW_W-1:0]) + ((LOW_W + 1)'(slot) << 5);
+        addr1_q[r] <= {
+          addr_low[LOW_W] ? base_high_next_q[r] : ring_cfg_i[r].sq_base[AXI_ADDR_W-1:LOW_W],
+          addr_low[LOW_W-1:0]
+        };
         cq_ahead_q[r] <= sq_fetch_q[r] - ring_cfg_i[r].cq_cons;
         cq_occ_q[r] <= cq_prod_i[r] - ring_cfg_i[r].cq_cons;
       end
@@ -251,7 +276,7 @@ module um_jobq_fetch
     for (int r = 0; r < NUM_RINGS; r++) begin
       eligible[r] = (size_q[r] != '0) && ring_gate_i[r]
                     && (outstanding_q[r] < OUT_W'(DESC_OUTSTANDING));
-      credited[r] = (credit_q[r] > 0);
+      credited[r] = credited_q[r];
       // A ring short of entries or completion slots waits on its own jobs or on
       // software, which may take without bound
       waiting[r] = credited[r] && ring_gate_i[r] && backlog_q[r] && !eligible[r]
@@ -276,6 +301,9 @@ module um_jobq_fetch
   credit_t [NUM_RINGS-1:0] credit_round;
   credit_t [NUM_RINGS-1:0] credit_kept_spent;
   credit_t [NUM_RINGS-1:0] credit_round_spent;
+  logic    [NUM_RINGS-1:0] round_positive;
+  logic    [NUM_RINGS-1:0] kept_spent_positive;
+  logic    [NUM_RINGS-1:0] round_spent_positive;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -291,8 +319,11 @@ module um_jobq_fetch
       end else begin
         credit_round[r] = credit_t'(grown);
       end
-      credit_kept_spent[r]  = credit_kept[r] - credit_t'({1'b0, size_q[r]});
+      credit_kept_spent[r] = credit_kept[r] - credit_t'({1'b0, size_q[r]});
       credit_round_spent[r] = credit_round[r] - credit_t'({1'b0, size_q[r]});
+      round_positive[r] = (credit_round[r] > 0);
+      kept_spent_positive[r] = (credit_kept_spent[r] > 0);
+      round_spent_positive[r] = (credit_round_spent[r] > 0);
     end
   end
 
@@ -301,20 +332,35 @@ module um_jobq_fetch
       for (int r = 0; r < NUM_RINGS; r++) begin
         credit_q[r] <= '0;
       end
+      credited_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         logic granted;
         granted = load && (pick == um_ring_t'(r));
         if (ring_start_i[r]) begin
-          credit_q[r] <= '0;
+          credit_q[r]   <= '0;
+          credited_q[r] <= 1'b0;
         end else begin
+          // Keep the sign test of each outcome in a flag, off the grant path
           unique case ({
             refill, granted
           })
-            2'b11:   credit_q[r] <= credit_round_spent[r];
-            2'b10:   credit_q[r] <= credit_round[r];
-            2'b01:   credit_q[r] <= credit_kept_spent[r];
-            default: credit_q[r] <= credit_kept[r];
+            2'b11: begin
+              credit_q[r]   <= credit_round_spent[r];
+              credited_q[r] <= round_spent_positive[r];
+            end
+            2'b10: begin
+              credit_q[r]   <= credit_round[r];
+              credited_q[r] <= round_positive[r];
+            end
+            2'b01: begin
+              credit_q[r]   <= credit_kept_spent[r];
+              credited_q[r] <= kept_spent_positive[r];
+            end
+            default: begin
+              credit_q[r]   <= credit_kept[r];
+              credited_q[r] <= credited_q[r];
+            end
           endcase
         end
       end
@@ -432,6 +478,7 @@ module um_jobq_fetch
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_credit_assert
     `UM_ASSERT(credit_range, (credit_q[r] >= -CREDIT_CARRY) && (credit_q[r] <= CREDIT_MAX))
+    `UM_ASSERT(credited_flag, credited_q[r] == (credit_q[r] > 0))
   end
 
 endmodule

@@ -190,6 +190,25 @@ module um_jobq_rec
   count_t [NUM_RINGS-1:0] wrap_q;
   count_t [NUM_RINGS-1:0] room_q;
 
+  // Keep the upper base bits plus one, so that the slot offset needs no long carry.
+  // The base is locked while its ring is enabled or busy, so this is settled in use.
+  localparam int unsigned LOW_W = 20;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
+
+  logic [HIGH_W-1:0] base_high_next_q[NUM_RINGS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        base_high_next_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        base_high_next_q[r] <= ring_cfg_i[r].cq_base[AXI_ADDR_W-1:LOW_W] + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       space_q <= '0;
@@ -205,6 +224,7 @@ module um_jobq_rec
         logic [SIZE_W-1:0] wrap;
         logic [       7:0] low;
         logic [       8:0] room;
+        logic [   LOW_W:0] addr_low;
         size  = cq_size_i[r];
         used  = SIZE_W'(issue_ptr_q[r] - ring_cfg_i[r].cq_cons);
         slot  = SIZE_W'(issue_ptr_q[r]) & cq_mask_i[r];
@@ -215,7 +235,11 @@ module um_jobq_rec
         space_q[r] <= (space > SIZE_W'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(space);
         wrap_q[r]  <= (wrap > SIZE_W'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(wrap);
         room_q[r]  <= (room > 9'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(room);
-        addr_q[r]  <= ring_cfg_i[r].cq_base + (AXI_ADDR_W'(slot) << 4);
+        addr_low = (LOW_W + 1)'(ring_cfg_i[r].cq_base[LOW_W-1:0]) + ((LOW_W + 1)'(slot) << 4);
+        addr_q[r] <= {
+          addr_low[LOW_W] ? base_high_next_q[r] : ring_cfg_i[r].cq_base[AXI_ADDR_W-1:LOW_W],
+          addr_low[LOW_W-1:0]
+        };
       end
     end
   end
@@ -261,7 +285,9 @@ module um_jobq_rec
   assign take = (state_q == A_COLLECT) && p1_valid_q && !stop_q && !error_q[cur_q]
                 && used_i[oq_job] && done_i[oq_job];
   assign miss = (state_q == A_COLLECT) && p1_valid_q && !stop_q && !take;
-  assign issue = (state_q == A_COLLECT) && !stop_q && !miss && !error_q[cur_q]
+  // Issue without waiting for this cycle's miss, which comes late from the order queue
+  // and the table. A read issued in the miss cycle finds stop_q set and is dropped.
+  assign issue = (state_q == A_COLLECT) && !stop_q && !error_q[cur_q]
                  && (issued_q < cur_limit_q) && (next_pos_q != sq_cons_i[cur_q]);
   assign collect_end = (state_q == A_COLLECT) && !issue && (!p1_valid_q || stop_q || miss)
                        && !take && !p2_valid_q;

@@ -33,6 +33,10 @@ module um_regs_ring
 
   localparam int unsigned BASE_LO_W = 32 - BASE_ALIGN_BITS;
 
+  // CQ_PROD moves by one record burst a cycle at most, so the records published in a
+  // cycle fit in a few bits
+  localparam int unsigned STEP_W = $clog2(2 * REC_BURST_MAX);
+
   // Configuration
   logic         [     BASE_LO_W-1:0] sq_base_lo_q;
   logic         [     ADDR_HI_W-1:0] sq_base_hi_q;
@@ -68,57 +72,60 @@ module um_regs_ring
 
   // Register view by word offset
   localparam int unsigned VIEW_WORDS = 32;
-  um_reg_data_t                      view               [VIEW_WORDS];
+  um_reg_data_t                           view               [VIEW_WORDS];
 
   // Write decode
-  um_reg_data_t                      data;
-  um_reg_data_t                      mask;
-  um_reg_data_t                      write_value;
-  logic                              locked;
-  logic                              write_sq_base_lo;
-  logic                              write_sq_base_hi;
-  logic                              write_sq_size;
-  logic                              write_sq_prod;
-  logic                              write_cq_base_lo;
-  logic                              write_cq_base_hi;
-  logic                              write_cq_size;
-  logic                              write_cq_cons;
-  logic                              write_win_base_lo;
-  logic                              write_win_base_hi;
-  logic                              write_win_limit_lo;
-  logic                              write_win_limit_hi;
-  logic                              write_weight;
-  logic                              write_quota;
-  logic                              write_ctrl;
-  logic                              write_status;
-  logic                              write_int_status;
-  logic                              write_int_enable;
-  logic                              write_coal_count;
-  logic                              write_coal_timer;
-  logic                              write_config;
-  logic                              lock_refused;
-  logic                              size_refused;
-  logic                              quota_refused;
-  logic                              enable_refused;
+  um_reg_data_t                           data;
+  um_reg_data_t                           mask;
+  um_reg_data_t                           write_value;
+  logic                                   locked;
+  logic                                   write_sq_base_lo;
+  logic                                   write_sq_base_hi;
+  logic                                   write_sq_size;
+  logic                                   write_sq_prod;
+  logic                                   write_cq_base_lo;
+  logic                                   write_cq_base_hi;
+  logic                                   write_cq_size;
+  logic                                   write_cq_cons;
+  logic                                   write_win_base_lo;
+  logic                                   write_win_base_hi;
+  logic                                   write_win_limit_lo;
+  logic                                   write_win_limit_hi;
+  logic                                   write_weight;
+  logic                                   write_quota;
+  logic                                   write_ctrl;
+  logic                                   write_status;
+  logic                                   write_int_status;
+  logic                                   write_int_enable;
+  logic                                   write_coal_count;
+  logic                                   write_coal_timer;
+  logic                                   write_config;
+  logic                                   lock_refused;
+  logic                                   size_refused;
+  logic                                   quota_refused;
+  logic                                   enable_refused;
 
   // Control
-  logic                              ring_busy;
-  logic                              abort_request;
-  logic                              enable_value;
-  logic                              enable_request;
-  logic                              enable_accept;
-  logic                              disable_request;
+  logic                                   ring_busy;
+  logic                                   abort_request;
+  logic                                   enable_value;
+  logic                                   enable_request;
+  logic                                   enable_accept;
+  logic                                   disable_request;
 
   // Coalescing
-  um_ring_idx_t                      published;
-  logic         [  COAL_PENDING_W:0] pending_sum;
-  logic         [COAL_PENDING_W-1:0] pending_next;
-  logic                              count_hit;
-  logic                              timer_hit;
-  logic                              cpl_event;
-  logic                              abort_done;
-  um_int_t                           int_set;
-  um_int_t                           int_clear;
+  um_ring_idx_t                           published;
+  logic         [             STEP_W-1:0] step;
+  logic         [               STEP_W:0] pending_low;
+  logic         [COAL_PENDING_W-STEP_W:0] pending_high_next;
+  logic         [       COAL_PENDING_W:0] pending_sum;
+  logic         [     COAL_PENDING_W-1:0] pending_next;
+  logic                                   count_hit;
+  logic                                   timer_hit;
+  logic                                   cpl_event;
+  logic                                   abort_done;
+  um_int_t                                int_set;
+  um_int_t                                int_clear;
 
   // Merge strobed bytes into the current value
   assign mask = strb_mask(wr_strb_i);
@@ -328,7 +335,21 @@ module um_regs_ring
 
   // Count records published this cycle
   assign published = start_q ? '0 : status_i.cq_prod - cq_prod_seen_q;
-  assign pending_sum = {1'b0, pending_q} + (COAL_PENDING_W + 1)'(published);
+  assign step = start_q ? '0 : status_i.cq_prod[STEP_W-1:0] - cq_prod_seen_q[STEP_W-1:0];
+
+  // Add the step to the low pending bits and select the upper bits, incremented ahead
+  // from the register, by the carry. A full add after the port misses the clock.
+  assign pending_low = {1'b0, pending_q[STEP_W-1:0]} + {1'b0, step};
+  assign pending_high_next = (COAL_PENDING_W - STEP_W + 1)'(pending_q[COAL_PENDING_W-1:STEP_W])
+                             + 1'b1;
+
+  always_comb begin
+    if (pending_low[STEP_W]) begin
+      pending_sum = {pending_high_next, pending_low[STEP_W-1:0]};
+    end else begin
+      pending_sum = {1'b0, pending_q[COAL_PENDING_W-1:STEP_W], pending_low[STEP_W-1:0]};
+    end
+  end
   assign pending_next = pending_sum[COAL_PENDING_W] ? '1 : pending_sum[COAL_PENDING_W-1:0];
 
   // Check both coalescing paths
@@ -349,7 +370,7 @@ module um_regs_ring
     end else begin
       cq_prod_seen_q <= status_i.cq_prod;
       if (cpl_event) begin
-        pending_q <= COAL_PENDING_W'(published);
+        pending_q <= COAL_PENDING_W'(step);
         elapsed_q <= '0;
       end else begin
         pending_q <= pending_next;
@@ -471,6 +492,7 @@ module um_regs_ring
   `UM_ASSERT(StartWithEnable, start_o |-> enable_q && !cfg_o.enable)
   `UM_ASSERT(NoStartAndAbort, !(start_o && abort_o))
   `UM_ASSERT(SizeNonZero, sq_log2_size_q != '0 && cq_log2_size_q != '0)
+  `UM_ASSERT(PublishedFitsStep, published == um_ring_idx_t'(step))
   `UM_ASSERT(IrqFollowsStatus, irq_o == $past(|(int_status_q & int_enable_q)))
 
   `UM_COVER(EnableRefused, enable_refused)

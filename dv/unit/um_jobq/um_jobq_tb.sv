@@ -1231,12 +1231,14 @@ module um_jobq_tb;
     set_knobs(20);
     submit_pct = 100;
     fin_latency = 200;
+
+    // Stop the consumer before the start, so that no old CQ_PROD is written back
+    hold_cq[0] = 1'b1;
     for (int r = 0; r < RINGS; r++) begin
       configure_ring(r, 7, (r == 0) ? 4 : 7, 40'h00_a000_0000 + 40'h10_0000 * r,
                      40'h00_b000_0000 + 40'h10_0000 * r, 1, 0);
       start_ring(r);
     end
-    hold_cq[0] = 1'b1;
     submit_all(400);
     wait_idle(4'b1110);
     wait_room_idle(0);
@@ -1316,15 +1318,25 @@ module um_jobq_tb;
     set_knobs(20);
     submit_pct = 100;
     fin_latency = 150;
+    hold_cq[0] = 1'b1;
+    hold_cq[1] = 1'b1;
     for (int r = 0; r < RINGS; r++) begin
       configure_ring(r, 7, (r < 2) ? 3 : 7, 40'h00_f000_0000 + 40'h10_0000 * r,
                      40'h00_f800_0000 + 40'h10_0000 * r, 1, 0);
       start_ring(r);
     end
-    hold_cq[0] = 1'b1;
-    hold_cq[1] = 1'b1;
     submit_all(300);
-    wait_cycles(100);
+    start = cycle;
+    while (16'(fetched[0] - ring_cfg[0].cq_cons) != 16'd8
+           || 16'(fetched[1] - ring_cfg[1].cq_cons) != 16'd8) begin
+      @(negedge clk_i);
+      if (cycle - start > WATCHDOG_CYCLES) begin
+        $fatal(1, "um_jobq_tb: rings 0 and 1 never filled their completion rings (%0d %0d %0d %0d %0d %0d)",
+               fetched[0], ring_cfg[0].cq_cons, submitted[0], fetched[1], ring_cfg[1].cq_cons,
+               submitted[1]);
+      end
+    end
+    wait_cycles($urandom_range(200));
     abort_ring(1);
     @(negedge clk_i);
     ring_cfg[0].enable = 1'b0;
@@ -1338,7 +1350,6 @@ module um_jobq_tb;
       if (tb_held(r) != 0) fail($sformatf("ring %0d still holds %0d entries", r, tb_held(r)));
       if (ring_aborting[r]) fail($sformatf("ring %0d still aborting", r));
     end
-    if (consumed[1] == 0 || consumed[0] == 0) fail("a ring fetched nothing before it stopped");
     hold_cq[0] = 1'b0;
     hold_cq[1] = 1'b0;
     wait_idle('1);

@@ -434,7 +434,7 @@ module um_regs_tb;
     write(REG_CNT_CLEAR, 32'h0000_8000);
     write(ring_reg(1, RING_CQ_SIZE), 4);
     write(ring_reg(1, RING_CTRL), 1);
-    ring_status[1].cq_prod = 16'd40;
+    repeat (5) publish(1, 8);
 
     // Consuming published records is no error, up to the producer index
     write(ring_reg(1, RING_CQ_CONS), 30);
