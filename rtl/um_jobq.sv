@@ -231,7 +231,10 @@ module um_jobq
     end
   end
 
-  // Queue checked jobs per ring
+  // Queue checked jobs per ring. The slot after the tail is written for every result
+  // of the ring, and only a valid job moves the tail, so that the late status
+  // steers no write enable of the queue.
+  logic    [NUM_RINGS-1:0] dq_write;
   logic    [NUM_RINGS-1:0] dq_push;
   logic    [NUM_RINGS-1:0] dq_commit;
   logic    [NUM_RINGS-1:0] dq_rollback;
@@ -243,6 +246,7 @@ module um_jobq
     logic here;
 
     assign here = result_valid && (result_ring == um_ring_t'(r));
+    assign dq_write[r] = here;
     assign dq_push[r] = here && (result_status == ST_OK);
     assign dq_commit[r] = here && result_last && !burst_failed;
     assign dq_rollback[r] = here && result_last && burst_failed;
@@ -252,6 +256,7 @@ module um_jobq
     ) u_dispq (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .write_i     (dq_write[r]),
         .push_i      (dq_push[r]),
         .push_job_i  (result_job_data),
         .commit_i    (dq_commit[r]),

@@ -10,6 +10,7 @@ module um_jobq_dispq
     input logic clk_i,
     input logic rst_ni,
 
+    input logic    write_i,
     input logic    push_i,
     input um_job_t push_job_i,
     input logic    commit_i,
@@ -70,7 +71,7 @@ module um_jobq_dispq
       .rd_en_i  (read),
       .rd_addr_i(rd_ptr_q[IDX_W-1:0]),
       .rd_data_o(rd_data),
-      .wr_en_i  (push_i),
+      .wr_en_i  (write_i),
       .wr_addr_i(wr_ptr_q[IDX_W-1:0]),
       .wr_data_i(push_job_i)
   );
@@ -79,7 +80,8 @@ module um_jobq_dispq
   assign head_o = rd_data;
   assign count_o = COUNT_W'(wr_ptr_q - rd_ptr_q) + COUNT_W'(head_valid_q);
 
-  `UM_ASSERT(dispq_no_overflow, push_i |-> (count_o < COUNT_W'(DEPTH)))
+  `UM_ASSERT(dispq_no_overflow, write_i |-> (count_o < COUNT_W'(DEPTH)))
+  `UM_ASSERT(dispq_push_written, push_i |-> write_i)
   `UM_ASSERT(dispq_pop_valid, pop_i |-> head_valid_q)
   `UM_ASSERT(dispq_commit_xor_rollback, !(commit_i && rollback_i))
 

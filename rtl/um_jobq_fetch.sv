@@ -97,6 +97,8 @@ module um_jobq_fetch
   logic         [NUM_RINGS-1:0] capped2_q;
   logic         [NUM_RINGS-1:0] capped3_q;
   logic         [NUM_RINGS-1:0] entry_block_q;
+  logic         [NUM_RINGS-1:0] sized_q;
+  logic         [NUM_RINGS-1:0] open_reads_q;
   um_ring_idx_t                 cq_ahead_q    [NUM_RINGS];
   um_ring_idx_t                 cq_occ_q      [NUM_RINGS];
   count_t                       cq_room_q     [NUM_RINGS];
@@ -151,6 +153,7 @@ module um_jobq_fetch
       capped2_q <= '0;
       capped3_q <= '0;
       entry_block_q <= '0;
+      sized_q <= '0;
       cq_block_q <= '0;
       free_shared_q <= '0;
       total_free_q <= '0;
@@ -256,6 +259,7 @@ module um_jobq_fetch
         size = part3_q[r];
         if (avail < HELD_W'(size)) size = count_t'(avail);
         size_q[r] <= size;
+        sized_q[r] <= (size != '0);
         addr4_q[r] <= addr3_q[r];
         backlog_q[r] <= backlog3_q[r];
         entry_block_q[r] <= (avail == '0) || cq_block_q[r];
@@ -274,8 +278,7 @@ module um_jobq_fetch
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      eligible[r] = (size_q[r] != '0) && ring_gate_i[r]
-                    && (outstanding_q[r] < OUT_W'(DESC_OUTSTANDING));
+      eligible[r] = sized_q[r] && ring_gate_i[r] && open_reads_q[r];
       credited[r] = credited_q[r];
       // A ring short of entries or completion slots waits on its own jobs or on
       // software, which may take without bound
@@ -398,9 +401,12 @@ module um_jobq_fetch
   held_t        [NUM_RINGS-1:0] reserved_grant_beat;
   held_t        [NUM_RINGS-1:0] reserved_beat;
   logic         [     DQ_W-1:0] unresolved_grant    [NUM_RINGS];
+  logic         [    OUT_W-1:0] outstanding_next    [NUM_RINGS];
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
+      outstanding_next[r] = outstanding_q[r] + OUT_W'(load && (pick == um_ring_t'(r)))
+                            - OUT_W'(beat_valid_i && (beat_ring_i == um_ring_t'(r)) && beat_last_i);
       fetch_next[r] = sq_fetch_q[r] + RING_IDX_W'(size_q[r]);
       reserved_grant[r] = reserved_q[r] + HELD_W'(size_q[r]);
       reserved_grant_beat[r] = reserved_q[r] + HELD_W'(size_q[r]) - 1'b1;
@@ -415,6 +421,7 @@ module um_jobq_fetch
       for (int r = 0; r < NUM_RINGS; r++) begin
         reserved_q[r] <= '0;
         outstanding_q[r] <= '0;
+        open_reads_q[r] <= 1'b1;
         unresolved_q[r] <= '0;
       end
     end else begin
@@ -438,7 +445,8 @@ module um_jobq_fetch
           2'b01:   reserved_q[r] <= reserved_beat[r];
           default: reserved_q[r] <= reserved_q[r];
         endcase
-        outstanding_q[r] <= outstanding_q[r] + OUT_W'(granted) - OUT_W'(arrived && beat_last_i);
+        outstanding_q[r] <= outstanding_next[r];
+        open_reads_q[r]  <= (outstanding_next[r] < OUT_W'(DESC_OUTSTANDING));
         if (granted) begin
           unresolved_q[r] <= unresolved_grant[r] - DQ_W'(resolved);
         end else begin
@@ -479,6 +487,8 @@ module um_jobq_fetch
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_credit_assert
     `UM_ASSERT(credit_range, (credit_q[r] >= -CREDIT_CARRY) && (credit_q[r] <= CREDIT_MAX))
     `UM_ASSERT(credited_flag, credited_q[r] == (credit_q[r] > 0))
+    `UM_ASSERT(sized_flag, sized_q[r] == (size_q[r] != '0))
+    `UM_ASSERT(open_reads_flag, open_reads_q[r] == (outstanding_q[r] < OUT_W'(DESC_OUTSTANDING)))
   end
 
 endmodule
