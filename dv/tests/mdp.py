@@ -397,6 +397,8 @@ class RingState:
         self.bursts = []
         self.abort_cycle = None
         self.stopped = False
+        self.fetched = 0
+        self.cq_cons_writes = []
         self.issued = []
         self.record_bursts = []
         self.written_records = set()
@@ -455,6 +457,7 @@ class Bench:
         self.past_low = collections.Counter()
         self.past_high = collections.Counter()
         self.check_quotas = False
+        self.check_room = False
         self.latest_output = {}
         self.past_reads = set()
         self.past_writes = set()
@@ -767,6 +770,7 @@ class Bench:
         if count:
             state.cq_cons = (state.cq_cons + count) & INDEX_MASK
             await self.rwrite(r, CQ_CONS, state.cq_cons)
+            state.cq_cons_writes.append((self.last_axil_b(), state.cq_cons))
         return count
 
     def check_record_memory(self, r, k):
@@ -869,6 +873,22 @@ class Bench:
             raise BenchError(f"ring {r}: descriptor fetch in cycle {burst.cycle} after the abort")
         if state.error_cycle is not None and burst.cycle > state.error_cycle + 2:
             raise BenchError(f"ring {r}: descriptor fetch after the ring entered its error state")
+        state.fetched += burst.beats
+        if self.check_room:
+            self._room_rule(state, burst)
+
+    def _room_rule(self, state, burst):
+        """Descriptors of the pass never pass the completion ring's room as software freed it.
+
+        The latest CQ_CONS that the bench wrote is at least the value the block used for the
+        grant, so the check can only be looser than the rule.
+        """
+        ahead = (state.fetched - state.cq_cons) & INDEX_MASK
+        self.cover.high("descriptors_ahead_of_cq_cons", ahead)
+        if not state.model.room_allows(state.fetched, state.cq_cons):
+            raise BenchError(f"ring {state.r}: descriptor burst of {burst.beats} in cycle "
+                             f"{burst.cycle} brings {state.fetched} descriptors with CQ_CONS "
+                             f"{state.cq_cons} and {state.config.cq_size} records")
 
     def on_read_done(self, burst):
         r = self.ring_of_id(burst.id)
@@ -936,6 +956,31 @@ class Bench:
         return {r: 0 if state.model.error_index is not None else
                 max(0, len(state.model.jobs) - state.published)
                 for r, state in self.rings.items()}
+
+    def least_room(self, r, first, last, delay=40):
+        """Fewest completion slots left to fetch into, for ring r over cycles [first, last].
+
+        The room is taken at every descriptor AR and at every CQ_CONS write, because a ring
+        that waits for room stays waiting until software frees a slot. Each uses the CQ_CONS
+        written at least delay cycles before, the oldest value the block may have used for a
+        grant. Only a ring with descriptors left to fetch can wait, so others count as the
+        ring's size.
+        """
+        state = self.rings[r]
+        size = state.config.cq_size
+        writes = [(0, 0)] + state.cq_cons_writes
+        ars = [(b.cycle, b.beats) for b in state.bursts]
+        events = sorted([cycle for cycle, _ in ars] + [cycle for cycle, _ in writes[1:]])
+        least = size
+        for cycle in events:
+            if not first <= cycle <= last:
+                continue
+            fetched = sum(beats for when, beats in ars if when <= cycle)
+            if fetched >= state.written:
+                continue
+            seen = max(value for when, value in writes if when <= cycle - delay or when == 0)
+            least = min(least, seen + size - fetched)
+        return least
 
     def _quota_rule(self):
         held = self.held()

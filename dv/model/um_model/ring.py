@@ -169,6 +169,31 @@ class RingModel:
 
     # Completion side
 
+    def completion_room(self, cq_prod, cq_cons):
+        """Free completion-ring slots as the job queue counts them, and an index error.
+
+        An occupancy above the ring's size is a stale or wrong CQ_CONS: it counts as no
+        free slot and as an index error.
+        """
+        used = (cq_prod - cq_cons) & INDEX_MASK
+        if used > self.config.cq_size:
+            return 0, True
+        return self.config.cq_size - used, False
+
+    def may_take(self, held, cq_prod, cq_cons):
+        """Whether a ring that holds held entries may take one more."""
+        free, _ = self.completion_room(cq_prod, cq_cons)
+        return held < free
+
+    def room_allows(self, fetched, cq_cons):
+        """Whether fetched descriptors of a pass fit the completion ring behind cq_cons.
+
+        A ring takes entries only while it holds fewer than the free slots, so every
+        descriptor granted so far is either published (below CQ_PROD) or held, and the
+        count never passes cq_cons + cq_size.
+        """
+        return (fetched - cq_cons) & INDEX_MASK <= self.config.cq_size
+
     def record_address(self, k):
         return self.config.cq_base + (k % self.config.cq_size) * job.RECORD_BYTES
 
