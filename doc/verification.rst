@@ -85,6 +85,11 @@ Checks made in every test
    * - Quota rule
      - Where a test sets it, the entries that the ports show each ring
        holding, with the quotas, never sum to more than 128
+   * - Completion-ring room
+     - Where a test sets it, the descriptors that a ring has fetched in its
+       pass never exceed the last ``CQ_CONS`` the bench wrote plus the
+       completion ring's size, so a ring never holds more jobs than it has
+       free record slots. A stale ``CQ_CONS`` allows no fetch at all.
 
 Running the tests
 -----------------
@@ -551,18 +556,24 @@ Rings (``test_rings``)
      - What it checks
      - Covers
    * - ``test_weights``
-     - Four rings with quota 0 and 800, 600, 600 and 1,000 jobs that
+     - Four rings with quota 0 and 600, 600, 600 and 1,200 jobs that
        validation rejects for their order, so that only descriptors and
        records move, with 2 cycles of memory latency. The weights start at
-       0, 1, 5 and 15 and are written to 15, 0, 3 and 7 once 800 descriptors
+       0, 1, 5 and 15 and are written to 1, 0, 1 and 2 once 800 descriptors
        have been fetched. Before the first ``WEIGHT`` write, and from 360
        descriptors after the last one until the first ring has fetched its
        last descriptor, the descriptor beats of each ring must stay within
        16 w + 112 of its share w / W over every interval, with weight 0
-       counting as 1. The test also runs plain round robin over the same
-       backlogs and windows, prints its drift, and fails if it would stay
-       within the bound in either window.
-     - Weighted arbitration, weight 0, ``WEIGHT`` writes under traffic
+       counting as 1. The bound holds only while no ring waits for
+       completion-ring room, so the test fails if any ring came within 8
+       slots of its room while backlogged. Two other arbiters run over
+       windows of the same size: plain round robin, and deficit round robin
+       that gives a ring of weight 0 no credit. The test fails unless each
+       of them breaks the bound in at least one phase (plain round robin in
+       the first, the other in the second, where weight 0 is a fifth of the
+       share).
+     - Weighted arbitration, weight 0, ``WEIGHT`` writes under traffic,
+       share bound and completion-ring room
    * - ``test_mixed_rings``
      - Four rings with different weights and quotas, mixed orders and
        formats, long jobs ahead of short ones so that outputs are written out
@@ -687,6 +698,29 @@ Flow control (``test_flow``)
        4,000 cycles once storing begins, then write address and data stalled
        together; no deadlock, every output bit-exact
      - R17
+   * - ``test_full_cq_shared_table``
+     - Every quota 0. Ring 0 has 160 2x2 jobs behind a completion ring of 4
+       records that is filled and not consumed, while rings 1 to 3 run 30
+       mixed QRD, sorted-QRD, EVD and GMD jobs each (orders 2 to 5). Rings 1
+       to 3 complete every job while ring 0 fetches at most 4 descriptors
+       and publishes 4 records. Ring 0 is then consumed and completes all
+       160 in order. The completion-ring room check is on.
+     - Completion-ring room with a shared table
+   * - ``test_stale_cq_cons``
+     - Ring 0 runs 24 jobs, is disabled and enabled again (indices cleared),
+       and then gets ``CQ_CONS`` 0x0100 with 16 new jobs, while rings 1 to 3
+       run 20 mixed jobs each. Rings 1 to 3 complete everything, ring 0
+       fetches nothing and is not busy, and the index-error counter counts
+       the stale write. After ``CQ_CONS`` is written with 0, ring 0
+       completes its jobs in order.
+     - Stale ``CQ_CONS``, index error
+   * - ``test_small_cq_rate``
+     - 128 4x4 QRD jobs with binary32 output on one ring with a completion
+       ring of 32 records, at 100 cycles of memory latency, consumed every
+       few cycles. The time between the records of jobs 32 and 96, divided
+       by 64, must be at least the 23 cycles per matrix that the room rule
+       allows a ring of 32 records.
+     - Rate limit of a small completion ring
 
 Reset (``test_reset``)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -711,6 +745,14 @@ Reset (``test_reset``)
        reset together; quiet outputs, accesses in the first cycle after
        reset, reset values, then traffic on four rings again
      - R2
+   * - ``test_one_cycle_reset``
+     - ``rst_ni`` asserted 0.1 ns after a rising edge and released just
+       after the next one, so that exactly one rising edge sees it low,
+       while a write burst is half sent and reads are outstanding. A read
+       and a write queued during the reset must be accepted in the first
+       cycle after it, then reset values, then 40 jobs on four rings (160
+       with ``UM_LONG=1``) checked bit-exact.
+     - Reset of one cycle, R2
 
 Rate (``test_rate``)
 ~~~~~~~~~~~~~~~~~~~~
@@ -748,13 +790,16 @@ Host side (``test_host``)
      - Covers
    * - ``test_wrr_shares``
      - Four rings with weights 1, 2, 3 and 4 and quota 0, backlogged with
-       200, 320, 440 and 560 2x2 QRD jobs from one doorbell each. From the
-       doorbells until the first ring has fetched its last descriptor, the
-       descriptor beats of each ring must stay within 16 w + 80 of its
-       share w / 10 of all descriptor beats, over every interval. Prints
-       each ring's share of the records published in the same period,
-       after the first 64
-     - Weighted arbitration
+       200, 320, 440 and 560 2x2 QRD jobs from one doorbell each, and
+       completion rings of 1,024 records. From the doorbells until the first
+       ring has fetched its last descriptor, the descriptor beats of each
+       ring must stay within 16 w + 112 of its share w / 10 of all
+       descriptor beats, over every interval. The bound holds only while no
+       ring waits for completion-ring room, so the test also fails if a ring
+       came within 8 slots of its room in that period. Prints each ring's
+       share of the records published in the same period, after the first
+       64
+     - Weighted arbitration, share bound and completion-ring room
    * - ``test_quota_under_traffic``
      - Four rings with quota 32 each and 140 4x4 and 8x8 QRD jobs each.
        Every 500 cycles a ``QUOTA`` write lowers or raises one ring,
@@ -768,6 +813,57 @@ Host side (``test_host``)
        exceed 128 in total, and a ring with quota 0 must leave the sum of
        max(held, quota) over the rings at or below 128
      - Quotas, R4
+
+Random regression (``test_random``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test runs one seed in two phases. Every seed draws the memory (read
+and write latency of 2, 20, 60 or 100 cycles, answers in order or out of
+order across IDs with a further delay of up to 0, 8, 32 or 64 cycles) and,
+for each phase, four rings: submission and completion rings of 2 to 128
+entries, weights 0 to 15, quotas that are all 0 or random up to 48 with a
+sum of at most 128, and some rings at high addresses. Jobs draw their mode,
+order (small orders more often), input and output format, shift, iteration
+cap (1 to 64, at most 6 for EVD of order 6 to 8 outside ``UM_LONG=1``) and
+reserved descriptor bits at random, and some areas cross a 4 KB boundary.
+About a third of them are special: a zero row, column or matrix, rank
+deficiency, NaN or infinity, asymmetry of 2^-8 to 2^-16 of the largest part
+(EVD), a bad order, mode, format or iteration cap, a misaligned address, a
+buffer outside the window, or SLVERR or DECERR on one beat of the input read
+or the output write. Expected values come from the model.
+
+Each phase draws its own events: backpressure of 0 to 0.5 on the memory
+port or on both ports, changed three times, completion rings left
+unconsumed for 300 to 1,500 cycles, an abort of one ring (enabled again
+once ``ABORTING`` and ``BUSY`` fall), a one-shot SLVERR or DECERR on a
+record burst of one ring (error state, checked and enabled again once
+idle), and a one-shot error on a descriptor slot. The first phase ends
+with a reset of one to three rising edges, asserted at a random point of a
+cycle once part of its records are out (waiting up to 2,000 cycles for a
+burst in flight), and with a read and a write in the first cycle after it.
+Records and outputs published before the reset are checked at that point.
+The second phase runs new rings and jobs to the end, and every check of the
+bench is made, the completion-ring room and quota rules included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_seed_1101``, ``test_seed_1102``, ``test_seed_1103``
+     - One seed each, 6 jobs per ring before the reset and 5 after it (24
+       and 20 with ``UM_LONG=1``). The three seeds share the 28 pairs of
+       mode and order between them, each pair running as a plain job after
+       the reset, so that every mode of every order completes.
+     - Invariants of the requirements under random traffic, R1 to R5
+   * - ``test_long_seed_2101`` to ``test_long_seed_2104``
+     - Four more seeds, each with all 28 pairs after the reset, run only
+       with ``UM_LONG=1`` and skipped otherwise
+     - The same, longer
+
+A seed that fails is kept as a directed test under its own name, and is
+listed in ``dv/known_issues.txt`` while the fault is open.
 
 Memory order (every module)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -849,6 +945,18 @@ The bench prints its cover points at the end of each test.
      - Output bursts issued while the write data channel was stalled
    * - ``worst_recon_log2``, ``worst_unitarity_log2``
      - Largest factor errors, as powers of two
+   * - ``descriptors_ahead_of_cq_cons``
+     - Most descriptors fetched past the last ``CQ_CONS`` written, where the
+       room check is on
+   * - ``random_kind_KIND``, ``random_mode_M_order_N``
+     - Jobs drawn by the random regression, by special kind and by mode
+       and order, before and after the reset
+   * - ``random_abort``, ``random_record_error``, ``random_cq_held``
+     - Ring aborts, record errors recovered by a re-enable, and steps in
+       which a completion ring was left unconsumed
+   * - ``random_reset_in_traffic``, ``random_reads_at_reset``,
+       ``random_writes_at_reset``
+     - A reset with jobs not yet complete, and the bursts outstanding then
    * - ``sqrd_first_pivot_C``
      - Sorted-QRD jobs whose first pivot is original column C
    * - ``sqrd_perm_moved_nN``
@@ -1017,9 +1125,6 @@ Checks not yet run
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
-- ``test_weights`` cannot tell weighted round robin from an arbiter that
-  gives weight 0 no credit at all, because such an arbiter also stays
-  within the bound in both windows of the test.
 - The synthesized netlist has not been run against these tests.
 - ``make coverage`` (below) fails on this release, because two cover
   properties are not hit and 24 plan points are recorded by their tests

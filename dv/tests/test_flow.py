@@ -3,13 +3,31 @@
 import cocotb
 import numpy as np
 
-from mdp import CQ_PROD, NUM_RINGS, SCALE, SQ_CONS, Bench, BenchError, gaussian, job
+from mdp import (CNT_STATUS, CQ_CONS, CQ_PROD, NUM_RINGS, SCALE, SQ_CONS, STATUS, STATUS_BUSY,
+                 Bench, BenchError, gaussian, job)
 
 RATE_SLACK = 1.15
 FULL = (0, 1)
 OTHERS = (2, 3)
 QUOTA = 32
 STALL = 4_000 * SCALE
+
+# Counter of completion indices out of range
+CNT_INDEX_ERROR = CNT_STATUS(15)
+
+# Completion-ring room
+ROOM_HOLD_JOBS = 160
+ROOM_BATCH = 30 * SCALE
+MIXED_MODES = (job.MODE_QRD, job.MODE_SQRD, job.MODE_EVD, job.MODE_GMD)
+STALE_CQ_CONS = 0x0100
+
+# 4x4 QRD behind a completion ring of 32 records at the rate tests' memory latency
+SMALL_CQ_LOG2 = 5
+SMALL_CQ_BATCH = 128
+SMALL_CQ_FIRST = 32
+SMALL_CQ_LAST = 96
+SMALL_CQ_LIMIT = 23
+MEMORY_LATENCY = 100
 
 
 def batch_cycles(bench, rings, first_record):
@@ -127,3 +145,147 @@ async def test_store_stall(dut):
     await bench.finish()
     if len(started) < 3:
         bench.log.warning("cover: fewer than three jobs began storing during the stall")
+
+
+def add_mixed(bench, rng, rings, count, orders=range(2, 6)):
+    """QRD, sorted-QRD, EVD and GMD jobs of random order and format."""
+    orders = list(orders)
+    for r in rings:
+        for _ in range(count):
+            n = int(rng.choice(orders))
+            mode = int(rng.choice(MIXED_MODES))
+            matrix = gaussian(rng, n)
+            if mode == job.MODE_EVD:
+                matrix = matrix @ matrix.conj().T / n
+                matrix = (matrix + matrix.conj().T) / 2
+            bench.add_job(r, matrix, int(rng.integers(3)), int(rng.integers(2)), mode=mode,
+                          iter_cap=int(rng.integers(1, 65)), shift_sel=int(rng.integers(2)))
+
+
+@cocotb.test()
+async def test_full_cq_shared_table(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
+    rng = np.random.default_rng(74)
+
+    # Every quota 0, and ring 0 with more jobs than the table behind 4 records
+    bench.define_ring(0, sq_log2=8, cq_log2=2)
+    for r in (1, 2, 3):
+        bench.define_ring(r, sq_log2=7, cq_log2=7, weight=r)
+    for _ in range(ROOM_HOLD_JOBS):
+        bench.add_job(0, gaussian(rng, 2), job.IN_B16, job.OUT_B16)
+    bench.check_quotas = True
+    bench.check_room = True
+    await bench.start_rings()
+    state = bench.rings[0]
+
+    # Fill ring 0's completion ring and consume nothing
+    await bench.push(0)
+    await bench.wait_until(lambda: state.published >= 4, 200_000, "completion ring 0 full")
+    await bench.clocks(2_000)
+    bench.log.info("ring 0 full with %d records, %d descriptors fetched", state.published,
+                   state.fetched)
+
+    # Run a long mixed batch on rings 1 to 3 beside it
+    add_mixed(bench, rng, (1, 2, 3), ROOM_BATCH)
+    await bench.drain([1, 2, 3], cycles=1_500_000, interval=50)
+    fetched = await bench.rread(0, SQ_CONS)
+    published = await bench.rread(0, CQ_PROD)
+    bench.log.info("rings 1 to 3 completed %d jobs while ring 0 fetched %d descriptors and "
+                   "published %d records", 3 * ROOM_BATCH, fetched, published)
+    if published != 4:
+        raise BenchError(f"ring 0 published {published} records into 4 slots")
+    if fetched > 4:
+        raise BenchError(f"ring 0 fetched {fetched} descriptors with no free completion slot")
+
+    # Consume ring 0 and let it finish in order
+    await bench.drain(cycles=1_500_000, interval=50)
+    await bench.finish()
+    if state.published != ROOM_HOLD_JOBS:
+        raise BenchError(f"ring 0 published {state.published} of {ROOM_HOLD_JOBS} records")
+
+
+@cocotb.test()
+async def test_stale_cq_cons(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
+    rng = np.random.default_rng(75)
+    bench.define_ring(0, sq_log2=6, cq_log2=4)
+    for r in (1, 2, 3):
+        bench.define_ring(r, sq_log2=6, cq_log2=5)
+    bench.check_quotas = True
+    bench.check_room = True
+    await bench.start_rings()
+
+    # Run a first pass on ring 0, then disable it and enable it again, which clears the indices
+    state = bench.rings[0]
+    for _ in range(24):
+        bench.add_job(0, gaussian(rng, 3), job.IN_B32, job.OUT_B16)
+    await bench.drain([0], interval=50)
+    old = state.cq_cons
+    await bench.disable(0)
+    await bench.wait_status(0, STATUS_BUSY, 0, what="ring 0 idle")
+    await bench.enable(0)
+    errors_before = await bench.read(CNT_INDEX_ERROR)
+
+    # Write an old CQ_CONS, so that CQ_PROD - CQ_CONS wraps past the ring's size
+    await bench.rwrite(0, CQ_CONS, STALE_CQ_CONS)
+    state.cq_cons = STALE_CQ_CONS
+    bench.log.info("ring 0: CQ_CONS %d after a pass that ended at %d", STALE_CQ_CONS, old)
+    for _ in range(16):
+        bench.add_job(0, gaussian(rng, 2))
+    await bench.push(0)
+
+    # Run the other rings, which must not stall
+    add_mixed(bench, rng, (1, 2, 3), 20 * SCALE)
+    await bench.drain([1, 2, 3], cycles=1_500_000, interval=50)
+    fetched = await bench.rread(0, SQ_CONS)
+    busy = await bench.rread(0, STATUS) & STATUS_BUSY
+    errors = await bench.read(CNT_INDEX_ERROR) - errors_before
+    bench.log.info("ring 0 with a stale CQ_CONS: %d descriptors fetched, busy %d, %d index "
+                   "errors counted", fetched, bool(busy), errors)
+    if fetched or busy:
+        raise BenchError(f"ring 0 fetched {fetched} descriptors with CQ_PROD - CQ_CONS past "
+                         f"its size")
+    if errors < 1:
+        raise BenchError("the stale CQ_CONS was not counted as an index error")
+
+    # Write the right value and let ring 0 run
+    await bench.rwrite(0, CQ_CONS, 0)
+    state.cq_cons = 0
+    await bench.drain(cycles=1_500_000, interval=50)
+    await bench.finish()
+
+
+def record_cycle(state, k):
+    """B handshake of the record burst that carries record k."""
+    for burst in state.record_bursts:
+        if burst.first <= k < burst.first + burst.count:
+            return burst.b_cycle
+    raise BenchError(f"no record burst carried record {k}")
+
+
+@cocotb.test()
+async def test_small_cq_rate(dut):
+    bench = Bench(dut, read_latency=MEMORY_LATENCY, write_latency=MEMORY_LATENCY,
+                  watchdog=2_000_000)
+    bench.mem.spread = 0
+    rng = np.random.default_rng(76)
+    bench.define_ring(0, sq_log2=8, cq_log2=SMALL_CQ_LOG2)
+    for _ in range(SMALL_CQ_BATCH):
+        bench.add_job(0, gaussian(rng, 4), job.IN_B32, job.OUT_B32)
+    bench.check_room = True
+    await bench.start_rings()
+
+    # Consume every few cycles, so that only the room rule holds the ring back
+    await bench.drain(cycles=1_000_000, interval=10)
+    await bench.finish()
+    state = bench.rings[0]
+    per_matrix = (record_cycle(state, SMALL_CQ_LAST) - record_cycle(state, SMALL_CQ_FIRST)) / (
+        SMALL_CQ_LAST - SMALL_CQ_FIRST)
+    size = state.config.cq_size
+    bench.log.info("4x4 QRD behind %d completion slots: %.2f cycles per matrix over records %d "
+                   "to %d, at most %d descriptors ahead of CQ_CONS", size, per_matrix,
+                   SMALL_CQ_FIRST, SMALL_CQ_LAST,
+                   bench.cover.maxima.get("descriptors_ahead_of_cq_cons", 0))
+    if per_matrix < SMALL_CQ_LIMIT:
+        raise BenchError(f"{per_matrix:.2f} cycles per matrix behind {size} completion slots, "
+                         f"faster than the {SMALL_CQ_LIMIT} that the room rule allows")

@@ -15,6 +15,7 @@ WEIGHTS = (1, 2, 3, 4)
 WRR_JOBS_PER_WEIGHT = 120
 WRR_EXTRA_JOBS = 80
 WRR_WARMUP = 64
+DESC_BURST = 8
 
 # Quota writes under traffic: ring, new value
 QUOTA_START = (32, 32, 32, 32)
@@ -127,7 +128,14 @@ async def test_wrr_shares(dut):
             published[r] += count
     completed = sum(published.values())
 
+    # The share is promised only while no ring waits for completion-ring room
     failures = []
+    for r in bench.rings:
+        room = bench.least_room(r, start, end)
+        bench.log.info("ring %d: at least %d completion slots free to fetch into", r, room)
+        if room < DESC_BURST:
+            failures.append(f"ring {r} came within {room} slots of its completion-ring room "
+                            f"while backlogged, so the share bound does not apply")
     for r, weight in enumerate(WEIGHTS):
         bound = 16 * max(weight, 1) + 112
         spread = high[r] - low[r]

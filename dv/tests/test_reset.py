@@ -160,3 +160,37 @@ async def test_reset_mid_traffic(dut):
         await bench.setup_ring(r)
     await bench.drain(cycles=2_000_000)
     await bench.finish()
+
+
+@cocotb.test()
+async def test_one_cycle_reset(dut):
+    bench = Bench(dut, read_latency=50, write_latency=50, watchdog=3_000_000)
+    resets = []
+    cocotb.start_soon(watch_reset(bench, resets))
+    add_traffic(bench, 83, 24)
+    await bench.start_rings()
+    for r in range(NUM_RINGS):
+        await bench.push(r)
+
+    # Pulse rst_ni low over exactly one rising edge while bursts are in flight
+    monitor = bench.monitor
+    await bench.wait_until(lambda: monitor.w_beats and monitor.reads_out > 0, 100_000,
+                           "write burst in progress with reads outstanding")
+    bench.log.info("one-cycle reset in cycle %d with %d reads and %d writes outstanding",
+                   bench.cycle, monitor.reads_out, monitor.writes_out)
+    before = len(resets)
+    await bench.env.reset_at(0.1)
+    bench.after_reset()
+    accesses = await access_after_reset(bench)
+    await bench.env.release_reset()
+    await check_accesses(bench, *accesses)
+    if len(resets) - before != 1:
+        raise BenchError(f"{len(resets) - before} rising edges seen in reset, expected one")
+    await check_after_reset(bench)
+
+    # Run traffic again from a clean ring state
+    add_traffic(bench, 84, 10 * SCALE)
+    for r in range(NUM_RINGS):
+        await bench.setup_ring(r)
+    await bench.drain(cycles=2_000_000)
+    await bench.finish()

@@ -8,9 +8,11 @@ from mdp import NUM_RINGS, SCALE, WEIGHT, Bench, BenchError, RingSetup, gaussian
 FORMATS = [(i, o) for i in (job.IN_B16, job.IN_B32, job.IN_FIXED)
            for o in (job.OUT_B16, job.OUT_B32)]
 
-# Weights before and after a change under traffic, and the descriptors of each ring
-WEIGHT_PHASES = ((0, 1, 5, 15), (15, 0, 3, 7))
-WEIGHT_BACKLOG = (800, 600, 600, 1000)
+# Weights before and after a change under traffic, and the descriptors of each ring. The
+# first phase tells plain round robin apart, and the second, with weight 0 on a quarter of
+# the share, an arbiter that gives weight 0 no credit.
+WEIGHT_PHASES = ((0, 1, 5, 15), (1, 0, 1, 2))
+WEIGHT_BACKLOG = (600, 600, 600, 1200)
 FIRST_PHASE = 800
 # Descriptors left out after the change, because the round in progress keeps its credit
 SETTLE = 360
@@ -93,6 +95,30 @@ def round_robin(backlog):
     return bursts
 
 
+def deficit_round_robin(weights, count, zero_credit=False):
+    """Bursts of the interface's arbiter over full backlogs, for count descriptors.
+
+    With zero_credit a ring of weight 0 gains no credit, instead of the credit of weight 1.
+    """
+    credit = [0] * NUM_RINGS
+    bursts = []
+    fetched = 0
+    while fetched < count:
+        for r, weight in enumerate(weights):
+            gain = weight if zero_credit else max(weight, 1)
+            credit[r] = min(credit[r] + 8 * gain, 8 * gain + 7)
+        granted = True
+        while granted and fetched < count:
+            granted = False
+            for r in range(NUM_RINGS):
+                if credit[r] > 0 and fetched < count:
+                    credit[r] -= DESC_BURST
+                    fetched += DESC_BURST
+                    bursts.append((r, DESC_BURST))
+                    granted = True
+    return bursts
+
+
 def window(bursts, first, count):
     """The bursts that carry descriptors first to first + count - 1 of a run."""
     chosen = []
@@ -143,26 +169,32 @@ def plan_wrap(bench):
     mixed_jobs(bench, 1, rng, 70, orders=(2, 4, 5))
 
 
-def phase_report(bench, name, weights, measured, plain):
-    """Log a phase and return its failures and whether plain round robin breaks the bound."""
+def phase_report(bench, name, weights, measured, others):
+    """Log a phase and return its failures and which other arbiters break the bound.
+
+    others maps the name of another arbiter to its bursts over the same window.
+    """
     fetched, total, share, spread = drift(measured, weights)
-    plain_fetched, plain_total, _, plain_spread = drift(plain, weights)
     failures = []
-    plain_breaks = False
-    bench.log.info("%s, weights %s: %d descriptors, plain round robin over the same backlogs "
-                   "%d", name, weights, total, plain_total)
+    breaks = set()
+    bench.log.info("%s, weights %s: %d descriptors", name, weights, total)
     for r, weight in enumerate(weights):
         bound = share_bound(weight)
-        plain_breaks |= plain_spread[r] > bound
         bench.log.info("  ring %d weight %2d: %4d descriptors (%.3f, share %.3f), drift %5.1f "
-                       "of %d allowed; plain round robin %4d, drift %5.1f%s", r, weight,
-                       fetched[r], fetched[r] / total if total else 0, share[r], spread[r],
-                       bound, plain_fetched[r], plain_spread[r],
-                       " (breaks the bound)" if plain_spread[r] > bound else "")
+                       "of %d allowed", r, weight, fetched[r], fetched[r] / total if total else 0,
+                       share[r], spread[r], bound)
         if spread[r] > bound:
             failures.append(f"{name}: ring {r} weight {weight} drifts {spread[r]:.1f} from the "
                             f"share {share[r]:.3f}, at most {bound} ({fetched[r]} of {total})")
-    return failures, plain_breaks
+    for other, bursts in others.items():
+        other_fetched, _, _, other_spread = drift(bursts, weights)
+        over = [r for r, weight in enumerate(weights) if other_spread[r] > share_bound(weight)]
+        if over:
+            breaks.add(other)
+        bench.log.info("  %s: descriptors %s, drifts %s%s", other, other_fetched,
+                       [round(value, 1) for value in other_spread],
+                       f", breaks the bound on rings {over}" if over else "")
+    return failures, breaks
 
 
 @cocotb.test()
@@ -216,18 +248,32 @@ async def test_weights(dut):
         raise BenchError(f"a ring ran out of descriptors in cycle {end}, before the rounds "
                          f"after the WEIGHT writes settled")
 
-    # Run plain round robin over the same backlogs and the same windows
+    # The share is promised only while no ring waits for completion-ring room
+    for r in bench.rings:
+        room = bench.least_room(r, start, end)
+        bench.log.info("ring %d: at least %d completion slots free to fetch into", r, room)
+        if room < DESC_BURST:
+            raise BenchError(f"ring {r} came within {room} slots of its completion-ring room "
+                             f"while backlogged, so the share bound does not apply")
+
+    # Run plain round robin over the same backlogs and the same windows, and an arbiter that
+    # gives weight 0 no credit
     plain = round_robin(WEIGHT_BACKLOG)
-    failures, breaks_first = phase_report(
+    first_count = sum(beats for _, beats in first)
+    second_count = sum(beats for _, beats in second)
+    failures, breaks = phase_report(
         bench, "before the change", WEIGHT_PHASES[0], first,
-        window(plain, 0, sum(beats for _, beats in first)))
-    more, breaks_second = phase_report(
+        {"plain round robin": window(plain, 0, first_count),
+         "no credit for weight 0": deficit_round_robin(WEIGHT_PHASES[0], first_count, True)})
+    more, more_breaks = phase_report(
         bench, "after the change", WEIGHT_PHASES[1], second,
-        window(plain, second_start, sum(beats for _, beats in second)))
+        {"plain round robin": window(plain, second_start, second_count),
+         "no credit for weight 0": deficit_round_robin(WEIGHT_PHASES[1], second_count, True)})
     failures += more
-    if not breaks_first or not breaks_second:
-        failures.append("plain round robin stays within the bound in a phase, so the windows "
-                        "cannot tell it from weighted round robin")
+    for other in ("plain round robin", "no credit for weight 0"):
+        if other not in breaks | more_breaks:
+            failures.append(f"{other} stays within the bound in both phases, so the windows "
+                            f"cannot tell it from the interface's arbiter")
     if failures:
         raise BenchError("; ".join(failures))
 
