@@ -339,6 +339,21 @@ def test_ring_abort_and_errors():
     assert model.jobs == [] and model.pending() == 0
 
 
+def test_completion_room():
+    print("ring: completion-ring room, stale CQ_CONS")
+    model = make_ring(Memory(), sq_log2=3, cq_log2=3)
+    assert model.completion_room(0, 0) == (8, False)
+    assert model.completion_room(5, 2) == (5, False)
+    assert model.completion_room(10, 2) == (0, False)
+    assert model.completion_room(0, 0x0100) == (0, True)
+    assert model.completion_room(0xFFFE, 0xFFFC) == (6, False)
+    assert model.completion_room(2, 0xFFFE) == (4, False)
+    assert model.may_take(3, 5, 2) and not model.may_take(5, 5, 2)
+    assert not model.may_take(0, 0, 0x0100)
+    assert model.room_allows(8, 0) and not model.room_allows(9, 0)
+    assert model.room_allows(0x10004, 0xFFFD) and not model.room_allows(0, 0x0100)
+
+
 class OneShotError(Memory):
     """Memory whose reads of one range fail from the given call on."""
 
