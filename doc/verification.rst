@@ -839,8 +839,8 @@ once ``ABORTING`` and ``BUSY`` fall), a one-shot SLVERR or DECERR on a
 record burst of one ring (error state, checked and enabled again once
 idle), and a one-shot error on a descriptor slot. The first phase ends
 with a reset of one to three rising edges, asserted at a random point of a
-cycle once part of its records are out (waiting up to 2,000 cycles for a
-burst in flight), and with a read and a write in the first cycle after it.
+cycle once part of its records are out (waiting up to 2,000 cycles for
+reads and writes in flight, and for either after 1,000), and with a read and a write in the first cycle after it.
 Records and outputs published before the reset are checked at that point.
 The second phase runs new rings and jobs to the end, and every check of the
 bench is made, the completion-ring room and quota rules included.
@@ -855,11 +855,13 @@ bench is made, the completion-ring room and quota rules included.
      - One seed each, 6 jobs per ring before the reset and 5 after it (24
        and 20 with ``UM_LONG=1``). The three seeds share the 28 pairs of
        mode and order between them, each pair running as a plain job after
-       the reset, so that every mode of every order completes.
+       the reset, so that every mode of every order completes, and share
+       the 14 special kinds in the same way, one job of each (order 2 to
+       4).
      - Invariants of the requirements under random traffic, R1 to R5
    * - ``test_long_seed_2101`` to ``test_long_seed_2104``
-     - Four more seeds, each with all 28 pairs after the reset, run only
-       with ``UM_LONG=1`` and skipped otherwise
+     - Four more seeds, each with all 28 pairs and all 14 special kinds
+       after the reset, run only with ``UM_LONG=1`` and skipped otherwise
      - The same, longer
 
 A seed that fails is kept as a directed test under its own name, and is

@@ -109,6 +109,14 @@ def matrix_for(rng, kind, mode, n):
     return matrix
 
 
+def chosen_kinds(seed):
+    """Special kinds that a seed runs after its reset, shared out like the pairs."""
+    kinds = sorted(kind for kind in KINDS if kind != "plain")
+    if seed in SEEDS:
+        return kinds[SEEDS.index(seed)::len(SEEDS)]
+    return kinds
+
+
 def chosen_pairs(seed):
     """(mode, order) pairs that a seed runs as plain jobs after its reset.
 
@@ -158,10 +166,14 @@ class RandomRun:
 
     # Jobs
 
-    def add_jobs(self, count, chosen=()):
-        """Plain jobs of the chosen (mode, order) pairs, dealt over the rings, then random ones."""
+    def add_jobs(self, count, chosen=(), kinds=()):
+        """Plain jobs of the chosen (mode, order) pairs and one job of each chosen kind, dealt
+        over the rings, then random ones."""
         for index, (mode, n) in enumerate(chosen):
             self.add_job(index % NUM_RINGS, "plain", mode, n)
+        for index, kind in enumerate(kinds):
+            self.add_job((index + len(chosen)) % NUM_RINGS, kind, int(self.rng.choice(MODES)),
+                         int(self.rng.integers(2, 5)))
         for r in range(NUM_RINGS):
             for _ in range(count):
                 self.add_job(r)
@@ -268,13 +280,13 @@ class RandomRun:
         events.pressure = sorted((int(rng.integers(0, length)),
                                   float(rng.choice((0.0, 0.1, 0.3, 0.5))),
                                   bool(rng.random() < 0.3)) for _ in range(3))
-        if rng.random() < 0.6:
+        if rng.random() < 0.7:
             events.abort = (int(rng.integers(NUM_RINGS)), int(rng.integers(length // 4, length)))
         if rng.random() < 0.6:
             ring = int(rng.integers(NUM_RINGS))
             if events.abort is None or events.abort[0] != ring:
                 events.record_error = (ring, int(rng.integers(length // 4, length)))
-        if rng.random() < 0.5:
+        if rng.random() < 0.7:
             events.desc_error = (int(rng.integers(NUM_RINGS)), int(rng.integers(0, length)))
         if reset:
             events.reset = int(rng.integers(length // 4, length))
@@ -442,10 +454,12 @@ async def reset_in_traffic(bench, run):
     rng = run.rng
     bench.check_outputs()
 
-    # Wait for bursts in flight, for a while
+    # Wait a while for reads and writes in flight, and take either alone after half of it
     monitor = bench.monitor
-    for _ in range(RESET_WAIT):
-        if monitor.reads_out or monitor.writes_out:
+    for wait in range(RESET_WAIT):
+        if monitor.reads_out and monitor.writes_out:
+            break
+        if wait >= RESET_WAIT // 2 and (monitor.reads_out or monitor.writes_out):
             break
         await bench.clocks(1)
     edges = int(rng.integers(1, 4))
@@ -494,7 +508,7 @@ async def run_seed(dut, seed):
 
     # Run new rings after the reset to the end
     run.define_rings()
-    run.add_jobs(JOBS_AFTER, chosen_pairs(seed))
+    run.add_jobs(JOBS_AFTER, chosen_pairs(seed), chosen_kinds(seed))
     await setup_rings(bench)
     events = run.draw_events(3_000 * SCALE)
     phase = Phase(run, events, interval=int(run.rng.integers(20, 120)))
