@@ -170,17 +170,21 @@ def plan_accuracy(bench):
 def accuracy_misses(bench, count):
     """Require the bounds on at least 99% of the matrices and print every miss."""
     misses = []
+    worst = [0.0, 0.0]
     for r, state in bench.rings.items():
         for k, outcome in state.outcomes.items():
             value, left = job.decode_region(outcome.region, 0, 8, job.OUT_B32)
             reference = job.words_to_numpy(outcome.words, outcome.scale)
             recon = np.linalg.norm(left @ value - reference) / np.linalg.norm(reference)
             unitarity = np.max(np.abs(left.conj().T @ left - np.eye(8)))
+            worst = [max(worst[0], recon), max(worst[1], unitarity)]
             if recon > ACCURACY_BOUND or unitarity > ACCURACY_BOUND:
                 misses.append((r, k, recon, unitarity))
                 bench.log.info("miss: ring %d job %d reconstruction 2^%.2f unitarity 2^%.2f",
                                r, k, math.log2(recon), math.log2(unitarity))
-    bench.log.info("accuracy: %d of %d matrices within 2^-12", count - len(misses), count)
+    bench.log.info("accuracy: %d of %d matrices within 2^-12, worst reconstruction 2^%.2f, "
+                   "worst unitarity 2^%.2f", count - len(misses), count,
+                   math.log2(worst[0] or 2.0 ** -99), math.log2(worst[1] or 2.0 ** -99))
     if len(misses) > count // 100:
         raise BenchError(f"{len(misses)} of {count} matrices miss the 2^-12 bounds")
 
