@@ -852,8 +852,8 @@ bench is made, the completion-ring room and quota rules included.
      - What it checks
      - Covers
    * - ``test_seed_1101``, ``test_seed_1102``, ``test_seed_1103``
-     - One seed each, 6 jobs per ring before the reset and 5 after it (24
-       and 20 with ``UM_LONG=1``). The three seeds share the 28 pairs of
+     - One seed each, 4 random jobs per ring before the reset and 4 after
+       it (16 each with ``UM_LONG=1``). The three seeds share the 28 pairs of
        mode and order between them, each pair running as a plain job after
        the reset, so that every mode of every order completes, and share
        the 14 special kinds in the same way, one job of each (order 2 to

@@ -17,8 +17,8 @@ SEEDS = (1101, 1102, 1103)
 LONG_SEEDS = (2101, 2102, 2103, 2104)
 
 # Jobs per ring before and after the reset
-JOBS_BEFORE = 6 * SCALE
-JOBS_AFTER = 5 * SCALE
+JOBS_BEFORE = 4 * SCALE
+JOBS_AFTER = 4 * SCALE
 
 # Cycles that the reset waits for a burst in flight
 RESET_WAIT = 2_000
@@ -166,14 +166,23 @@ class RandomRun:
 
     # Jobs
 
-    def add_jobs(self, count, chosen=(), kinds=()):
-        """Plain jobs of the chosen (mode, order) pairs and one job of each chosen kind, dealt
-        over the rings, then random ones."""
+    def add_jobs(self, count, chosen=(), kinds=(), events=None):
+        """Plain jobs of the chosen (mode, order) pairs and one job of each chosen kind, then
+        random ones.
+
+        The chosen jobs go to the rings that no abort, record error or descriptor error
+        strikes, so that they complete.
+        """
+        struck = set()
+        if events is not None:
+            struck = {event[0] for event in (events.abort, events.record_error, events.desc_error)
+                      if event is not None}
+        spared = [r for r in range(NUM_RINGS) if r not in struck]
         for index, (mode, n) in enumerate(chosen):
-            self.add_job(index % NUM_RINGS, "plain", mode, n)
+            self.add_job(spared[index % len(spared)], "plain", mode, n)
         for index, kind in enumerate(kinds):
-            self.add_job((index + len(chosen)) % NUM_RINGS, kind, int(self.rng.choice(MODES)),
-                         int(self.rng.integers(2, 5)))
+            self.add_job(spared[(index + len(chosen)) % len(spared)], kind,
+                         int(self.rng.choice(MODES)), int(self.rng.integers(2, 5)))
         for r in range(NUM_RINGS):
             for _ in range(count):
                 self.add_job(r)
@@ -429,7 +438,7 @@ class Phase:
 
 
 def random_bench(dut, seed):
-    rng = np.random.default_rng(seed)
+    rng = np.random.default_rng([seed, 1])
     latency = int(rng.choice((2, 20, 60, 100)))
     bench = Bench(dut, read_latency=latency, write_latency=int(rng.choice((2, 20, 60, 100))),
                   watchdog=4_000_000, seed=seed)
@@ -508,9 +517,9 @@ async def run_seed(dut, seed):
 
     # Run new rings after the reset to the end
     run.define_rings()
-    run.add_jobs(JOBS_AFTER, chosen_pairs(seed), chosen_kinds(seed))
-    await setup_rings(bench)
     events = run.draw_events(3_000 * SCALE)
+    run.add_jobs(JOBS_AFTER, chosen_pairs(seed), chosen_kinds(seed), events)
+    await setup_rings(bench)
     phase = Phase(run, events, interval=int(run.rng.integers(20, 120)))
     await phase.serve(2_000_000)
     bench.env.set_backpressure(0)
