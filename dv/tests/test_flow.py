@@ -3,17 +3,14 @@
 import cocotb
 import numpy as np
 
-from mdp import (CNT_STATUS, CQ_CONS, CQ_PROD, NUM_RINGS, SCALE, SQ_CONS, STATUS, STATUS_BUSY,
-                 Bench, BenchError, gaussian, job)
+from mdp import (CNT_INDEX_ERROR, CQ_CONS, CQ_PROD, NUM_RINGS, SCALE, SQ_CONS, STATUS,
+                 STATUS_BUSY, Bench, BenchError, gaussian, job)
 
 RATE_SLACK = 1.15
 FULL = (0, 1)
 OTHERS = (2, 3)
 QUOTA = 32
 STALL = 4_000 * SCALE
-
-# Counter of completion indices out of range
-CNT_INDEX_ERROR = CNT_STATUS(15)
 
 # Completion-ring room
 ROOM_HOLD_JOBS = 160
@@ -196,6 +193,8 @@ async def test_full_cq_shared_table(dut):
         raise BenchError(f"ring 0 published {published} records into 4 slots")
     if fetched > 4:
         raise BenchError(f"ring 0 fetched {fetched} descriptors with no free completion slot")
+    if await bench.rread(0, STATUS) & STATUS_BUSY:
+        raise BenchError("ring 0 still holds a job-table entry with its completion ring full")
 
     # Consume ring 0 and let it finish in order
     await bench.drain(cycles=1_500_000, interval=50)
@@ -245,14 +244,18 @@ async def test_stale_cq_cons(dut):
     if fetched or busy:
         raise BenchError(f"ring 0 fetched {fetched} descriptors with CQ_PROD - CQ_CONS past "
                          f"its size")
-    if errors < 1:
-        raise BenchError("the stale CQ_CONS was not counted as an index error")
+    if errors != 1:
+        raise BenchError(f"the stale CQ_CONS counted {errors} times as an index error, "
+                         f"expected once")
 
-    # Write the right value and let ring 0 run
+    # Write the right value and let ring 0 run, which counts no further index error
     await bench.rwrite(0, CQ_CONS, 0)
     state.cq_cons = 0
     await bench.drain(cycles=1_500_000, interval=50)
     await bench.finish()
+    errors = await bench.read(CNT_INDEX_ERROR) - errors_before
+    if errors != 1:
+        raise BenchError(f"{errors} index errors counted after CQ_CONS was put right, expected 1")
 
 
 def record_cycle(state, k):
