@@ -702,24 +702,24 @@ Flow control (``test_flow``)
      - Every quota 0. Ring 0 has 160 2x2 jobs behind a completion ring of 4
        records that is filled and not consumed, while rings 1 to 3 run 30
        mixed QRD, sorted-QRD, EVD and GMD jobs each (orders 2 to 5). Rings 1
-       to 3 complete every job while ring 0 fetches at most 4 descriptors
-       and publishes 4 records. Ring 0 is then consumed and completes all
+       to 3 complete every job while ring 0 fetches at most 4 descriptors,
+       publishes 4 records and then holds no job-table entry (``BUSY`` 0). Ring 0 is then consumed and completes all
        160 in order. The completion-ring room check is on.
      - Completion-ring room with a shared table
    * - ``test_stale_cq_cons``
      - Ring 0 runs 24 jobs, is disabled and enabled again (indices cleared),
        and then gets ``CQ_CONS`` 0x0100 with 16 new jobs, while rings 1 to 3
        run 20 mixed jobs each. Rings 1 to 3 complete everything, ring 0
-       fetches nothing and is not busy, and the index-error counter counts
-       the stale write. After ``CQ_CONS`` is written with 0, ring 0
-       completes its jobs in order.
+       fetches nothing and is not busy, and ``CNT_INDEX_ERROR`` counts the
+       stale write exactly once. After ``CQ_CONS`` is written with 0, ring 0
+       completes its jobs in order and the counter does not move again.
      - Stale ``CQ_CONS``, index error
    * - ``test_small_cq_rate``
      - 128 4x4 QRD jobs with binary32 output on one ring with a completion
        ring of 32 records, at 100 cycles of memory latency, consumed every
        few cycles. The time between the records of jobs 32 and 96, divided
-       by 64, must be at least the 23 cycles per matrix that the room rule
-       allows a ring of 32 records.
+       by 64, must be at least the 23 cycles per matrix that the interface
+       states for a completion ring of 32 records.
      - Rate limit of a small completion ring
 
 Reset (``test_reset``)
