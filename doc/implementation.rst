@@ -813,6 +813,153 @@ of ``um_mdp``. They are 15,552 bits of the right-basis memory of
 table. The registers of ``um_mdp`` will grow again as EVD, GMD and sorted
 QRD are built.
 
+Register-file macros
+--------------------
+
+The context banks, the staging buffer and the store buffer are built of
+the platform's 1R1W register files, 128 macros in all (see Register-file
+macros in ``doc/core.rst``). Their pins and timing come from the
+platform's LEF and Liberty files, ``fakeregfile_64x64`` and
+``fakeregfile_32x46`` in ``lef/`` and ``lib/NLDM/`` of the ASAP7
+platform.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - ``fakeregfile_64x64``
+     - ``fakeregfile_32x46``
+   * - Words and bits
+     - 64 x 64
+     - 32 x 46
+   * - Size (LEF) and area (Liberty)
+     - 8.36 x 28.0 um, 229.3 um²
+     - 6.08 x 16.8 um, 82.4 um²
+   * - Read port
+     - ``rclk``, ``ren_in``, ``raddr_in[5:0]``, ``rdata_out[63:0]``
+     - ``rclk``, ``ren_in``, ``raddr_in[4:0]``, ``rdata_out[45:0]``
+   * - Write port
+     - ``wclk``, ``wen_in``, ``waddr_in[5:0]``, ``wdata_in[63:0]``,
+       ``wmask_in[63:0]``
+     - ``wclk``, ``wen_in``, ``waddr_in[4:0]``, ``wdata_in[45:0]``,
+       ``wmask_in[45:0]``
+   * - Clock to ``rdata_out``
+     - 218 ps at every slew and load
+     - 218 ps at every slew and load
+   * - Setup and hold of every other input
+     - 50 ps and 50 ps
+     - 50 ps and 50 ps
+   * - Input pin load
+     - 5 fF
+     - 5 fF
+   * - Minimum clock period
+     - 157 ps
+     - 157 ps
+
+The Liberty files launch the read data at the rising edge of ``rclk``, so a
+read returns its word in the next cycle. They give no function for
+``ren_in``, ``wen_in`` or ``wmask_in``. The RAM wrapper drives all three
+active high, a mask bit of one writing its bit, as the platform's
+behavioural view of ``fakeregfile_32x46`` takes both enables. That view
+ignores the mask, and the view of ``fakeregfile_64x64`` has other ports
+than its LEF and Liberty, so neither view is used. The project's own models
+in ``dv/macros/`` stand in for the macros in simulation. Each Liberty file
+is in nanoseconds and picofarads, which synthesis converts, and the macro
+libraries are read last because the first library sets the units. The
+platform has one Liberty file a macro, and ``syn/config.mk`` gives the same
+file to the slow and the fast corner. Its 50 ps hold time then also holds
+at the fast corner, where layout must meet it on every macro input.
+
+Before and after
+~~~~~~~~~~~~~~~~
+
+Each unit was synthesized with::
+
+   make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit> SYNTH_THREADS=2
+   make synth-macro-paths TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit>
+
+on a copy of commit ``d6f60f5``, with every array in flops, and on a copy
+of commit ``d548fff``, with the macros. The estimate is synthesis's own
+(``FLOW-040``), and the written-netlist slack is the worst endpoint of the
+netlist timed as written. The last column is the worst path that starts at
+a macro's ``rdata_out``, from ``make synth-macro-paths``.
+
+.. list-table:: ``make synth`` of the units with the arrays in flops and in macros
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Registers
+     - Area (um²)
+     - Estimate (ps)
+     - Written netlist (ps)
+     - Macro read data (ps)
+   * - ``um_ctx``, flops
+     - 1,012,350
+     - 217,317
+     - 147,866.1
+     - +3
+     - -462.8
+     - (none)
+   * - ``um_ctx``, 48 macros
+     - 408,955
+     - 48,837
+     - 69,298.1
+     - +2
+     - -18.4
+     - +1,025.0
+   * - ``um_ld``, flops
+     - 286,590
+     - 77,164
+     - 43,162.1
+     - +2
+     - -116.4
+     - (none)
+   * - ``um_ld``, 16 macros
+     - 69,775
+     - 15,902
+     - 14,631.4
+     - +1
+     - -1,500.9
+     - +577.2
+   * - ``um_st``, flops
+     - 221,924
+     - 60,102
+     - 33,454.8
+     - +2
+     - +54.3
+     - (none)
+   * - ``um_st``, 64 macros
+     - 69,960
+     - 16,084
+     - 15,759.7
+     - +30
+     - -101,806.3
+     - +1,126.8
+
+The macros take 11,007.6 um² of ``um_ctx``, 3,669.2 um² of ``um_ld`` and
+5,274.4 um² of ``um_st``. Synthesis did not relax the clock in any run.
+
+The read paths meet the clock with 577 ps or more to spare. In
+``um_ctx`` the read data reaches the PE operand registers through the
+operand crossbar in 653 ps, 218 ps of it in the macro, so the operand stage
+and the context turn T of 34 cycles are unchanged.
+
+The worst written-netlist endpoints of ``um_ld`` and ``um_st`` are macro
+inputs on wide nets that this timing leaves unbuffered, and each macro pin
+loads 5 fF, several times a cell input. In ``um_ld`` the write enable of a
+staging bank drives the 58 mask pins and the enable of its macro, and the
+worst path reaches a write address gated by it. In ``um_st`` the enable of
+the V and L pools drives the write masks of all 16 banks, 1,728 pins, from
+one register. Synthesis's estimate buffers these nets and meets the clock,
+and layout must do the same. A staging word has one part, so its mask could
+be tied high and the enable alone could gate the write, which would take 58
+pins off each of those nets. That change was not made.
+
+The worst endpoint of ``um_ctx`` is an input-port path into the scalar write
+data, which does not pass a macro. Before the change it was a port path into
+a read register of the scalar file.
+
 Layout
 ------
 
