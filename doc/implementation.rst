@@ -879,7 +879,8 @@ Each unit was synthesized with::
    make synth-macro-paths TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit>
 
 on a copy of commit ``d6f60f5``, with every array in flops, and on a copy
-of commit ``d548fff``, with the macros. The estimate is synthesis's own
+of commit ``d548fff``, with the macros, to which the second target was
+copied from commit ``dde0386``. The estimate is synthesis's own
 (``FLOW-040``), and the written-netlist slack is the worst endpoint of the
 netlist timed as written. The last column is the worst path that starts at
 a macro's ``rdata_out``, from ``make synth-macro-paths``.
