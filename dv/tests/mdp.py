@@ -154,18 +154,25 @@ class Coverage:
     def __init__(self):
         self.points = collections.Counter()
         self.maxima = {}
+        self.log = None
 
+    # Print a point that a test records after the report at once, so that the log holds it
     def hit(self, name, count=1):
         self.points[name] += count
+        if self.log:
+            self.log.info("cover %-32s %d", name, count)
 
     def high(self, name, value):
         self.maxima[name] = max(self.maxima.get(name, value), value)
+        if self.log:
+            self.log.info("cover %-32s max %d", name, value)
 
     def report(self, log):
         for name in sorted(self.points):
             log.info("cover %-32s %d", name, self.points[name])
         for name in sorted(self.maxima):
             log.info("cover %-32s max %d", name, self.maxima[name])
+        self.log = log
 
 
 class Monitor:
