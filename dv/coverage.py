@@ -204,11 +204,18 @@ def main():
     parser.add_argument("--out", default="build/coverage", help="folder for the build and counters")
     parser.add_argument("--report-only", action="store_true",
                         help="report the counters of the last run without running")
+    parser.add_argument("--modules", default="",
+                        help="comma-separated test modules to run, keeping the counters of the others")
+    parser.add_argument("--reuse-build", action="store_true",
+                        help="run against the last build instead of building again")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
     out = root / args.out
     modules = sorted((root / "dv" / "tests").glob("test_*.py"))
+    if args.modules:
+        chosen = set(args.modules.split(","))
+        modules = [module for module in modules if module.stem in chosen]
     if not modules:
         print("coverage: no top-level tests in dv/tests")
         return 1
@@ -222,6 +229,11 @@ def main():
         failed = json.loads(summary_path.read_text()).get("failed", [])
     else:
         failed = run_tests(root, out, modules, args)
+        if args.modules and (out / "summary.json").exists():
+            # Keep the failures of the modules not run this time
+            earlier = json.loads((out / "summary.json").read_text()).get("failed", [])
+            failed = sorted(set(failed) | {entry for entry in earlier
+                                           if entry.split(":")[0] not in chosen})
     data_files = sorted(out.glob("test_*/*.dat"))
     if not data_files:
         print("coverage: the runs wrote no coverage data")
@@ -341,12 +353,15 @@ def run_tests(root, out, modules, args):
     ports = out / "ports.vlt"
     ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n')
     sources = read_filelist(root, args.filelist)
-    print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
-    start = time.monotonic()
-    CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
-                          hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
-                          build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
-    print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
+    if args.reuse_build and (out / "sim").is_dir():
+        print(f"coverage: reusing the build in {out / 'sim'}", flush=True)
+    else:
+        print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
+        start = time.monotonic()
+        CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
+                              hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
+                              build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
+        print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
 
     # The runner passes sys.path on to the simulator
     sys.path[:0] = [str(root / "dv"), str(root / "dv" / "tests")]
