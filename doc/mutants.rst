@@ -201,8 +201,9 @@ with seed 1:
   jobs).
 * ``run.py M37 M38`` with the proof of M38 as it now stands.
 
-Of the 33 rows, 28 are killed, 3 are proved equivalent (M19, M26 and M38)
-and 2 are survivors with a waiver (M09 and M37). 17 rows are control logic by the
+Of the 33 rows, 28 are killed, 4 are proved equivalent (M19, M26, M37 and
+M38) and 1 is a survivor with a waiver (M09). M37 was rerun with its new
+proof (``run.py M37``, 350 s with the baseline). 17 rows are control logic by the
 rule above (M01 to M15 of the first draw as far as they remain, M31, M32,
 M33, M36, M38 and M40) and 16 are not.
 
@@ -389,7 +390,7 @@ M33, M36, M38 and M40) and 16 are not.
      - ``um_pe_hexp.sv:38``
      - ge-to-gt
      - ``unit/um_pe/test_pe``
-     - survived, waived
+     - equivalent (SymbiYosys miter)
    * - M38
      - um_gmd
      - ``um_gmd.sv:50``
@@ -453,12 +454,18 @@ M09 (``um_seq``), waived
    context was not read again. M09 survives ``unit/um_seq`` and
    ``unit/um_seq_evd``.
 
-M37 (``um_pe_hexp``), waived
+M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the
-   small path. The exact path then has a quotient of 0 and passes the
-   magnitude through unchanged, and the small path shifts by 0 and drops
-   its rounding bit, so ``rest_o`` and ``ref_o`` are the same for both
-   signs. This was found by reading ``um_pe_hexp`` and is not proved. A
-   SymbiYosys miter of the unit (k-induction, depth 8) did not finish
-   within 600 s and is not kept. No test of ``unit/um_pe/test_pe`` kills
-   the mutant.
+   small path. The two versions differ only in the comparison that sets
+   ``exact``, and that comparison gives the same value for every other
+   exponent. ``um_pe_hexp`` is a pipeline without feedback, in which each
+   output is formed from one input five cycles earlier (and ``active_i``),
+   so only outputs formed from an exponent of 123 can differ.
+   ``equiv/M37.sby`` feeds both versions with inputs of exponent 123 and
+   proves by k-induction (depth 7) that ``rest_o`` and ``ref_o`` agree once
+   the pipeline is filled. It takes about 15 s. A miter of the whole PE did
+   not finish within 600 s, and one of ``um_pe_hexp`` over every exponent
+   was stopped after about five minutes without an answer, because the
+   solver then has to show two copies of the product tree equal.
+   The miter was checked to fail on a gate copy with a changed rounding bit
+   of the small path.

@@ -227,6 +227,8 @@ def main():
                         help="file names under rtl/ never drawn")
     parser.add_argument("--units", nargs="*", default=None,
                         help="draw only from these units (default: every unit)")
+    parser.add_argument("--files", nargs="*", default=None,
+                        help="draw only from these file names under rtl/ (default: every file)")
     parser.add_argument("--append", action="store_true",
                         help="add rows to an existing table")
     parser.add_argument("--work", default="build/mutants")
@@ -246,7 +248,8 @@ def main():
     if args.exclude is None:
         args.exclude = settings.get("exclude", [])
     print(f"draw: seed {args.seed}, {args.count} rows, excluding {' '.join(args.exclude) or 'nothing'}"
-          f", units {' '.join(args.units) if args.units else 'all'}")
+          f", units {' '.join(args.units) if args.units else 'all'}"
+          f", files {' '.join(args.files) if args.files else 'all'}")
 
     table_path = root / args.table
     rows = read_table(table_path)
@@ -258,7 +261,8 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in rows}
     candidates = [c for c in candidate_lines(root / "rtl", set(args.exclude))
                   if (str(c[1].relative_to(root)), c[2]) not in taken
-                  and (not args.units or c[0] in args.units)]
+                  and (not args.units or c[0] in args.units)
+                  and (not args.files or c[1].name in args.files)]
     control = [c for c in candidates if c[4]]
     datapath = [c for c in candidates if not c[4]]
     print(f"draw: {len(candidates)} candidate lines, {len(control)} in control logic")
