@@ -6,11 +6,14 @@ import collections
 import concurrent.futures
 import json
 import re
+import shutil
 import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
+
+import run_tests
 
 TOP_MODULE = "um_mdp"
 # Verilator takes the carry-save tree's level array for a combinational loop,
@@ -233,7 +236,7 @@ def main():
             # Keep the failures of the modules not run this time
             earlier = json.loads((out / "summary.json").read_text()).get("failed", [])
             failed = sorted(set(failed) | {entry for entry in earlier
-                                           if entry.split(":")[0] not in chosen})
+                                           if entry.split(":")[0].split(".")[0] not in chosen})
     data_files = sorted(out.glob("test_*/*.dat"))
     if not data_files:
         print("coverage: the runs wrote no coverage data")
@@ -372,22 +375,50 @@ def run_tests(root, out, modules, args):
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
 
-    # Run the test modules side by side, each with its own runner and counters
+    # Drop the counters of earlier runs of these modules
+    for module in modules:
+        for stale in list(out.glob(f"{module.stem}")) + list(out.glob(f"{module.stem}.*")):
+            shutil.rmtree(stale)
+    if not args.modules:
+        for stale in out.glob("test_*"):
+            shutil.rmtree(stale)
+
+    # List every test, each run in its own simulation so that long modules spread out
+    runs = []
+    for module in modules:
+        names = run_tests.TEST_PATTERN.findall(module.read_text())
+        if not names:
+            runs.append((module.stem, None))
+        runs += [(module.stem, name) for name in names]
+
+    # Start the longest of the last run first, then the ones never timed
+    times_path = out / "times.json"
+    times = json.loads(times_path.read_text()) if times_path.exists() else {}
+    runs.sort(key=lambda run: -times.get(run_name(*run), 1e9))
+
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_module, get_runner, out, module, args.seed, known): module
-                   for module in modules}
+        futures = [pool.submit(run_one, get_runner, out, module, test, args.seed, known)
+                   for module, test in runs]
         for future in concurrent.futures.as_completed(futures):
-            failed += future.result()
+            name, seconds, problems = future.result()
+            times[name] = round(seconds)
+            failed += problems
+    times_path.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
     return sorted(failed)
 
 
-def run_module(get_runner, out, module, seed, known):
-    test_dir = out / module.stem
+def run_name(module, test):
+    return f"{module}.{test}" if test else module
+
+
+def run_one(get_runner, out, module, test, seed, known):
+    name = run_name(module, test)
+    test_dir = out / name
     test_dir.mkdir(parents=True, exist_ok=True)
     for stale in list(test_dir.glob("*.dat")) + list(test_dir.glob("results.xml")):
         stale.unlink()
-    print(f"coverage: running {module.stem}", flush=True)
+    print(f"coverage: running {name}", flush=True)
     start = time.monotonic()
     failed = []
 
@@ -395,29 +426,31 @@ def run_module(get_runner, out, module, seed, known):
     results = test_dir / "results.xml"
     try:
         get_runner("verilator").test(
-            hdl_toplevel=TOP_MODULE, hdl_toplevel_lang="verilog", test_module=module.stem,
+            hdl_toplevel=TOP_MODULE, hdl_toplevel_lang="verilog", test_module=module,
+            test_filter=f"^{test}$" if test else None,
             test_dir=str(test_dir), build_dir=str(out / "sim"), seed=int(seed),
             results_xml=str(results), log_file=str(test_dir / "sim.log"))
     except (Exception, SystemExit) as error:
-        failed.append(f"{module.stem}: simulation ended abnormally ({error})")
+        failed.append(f"{name}: simulation ended abnormally ({error})")
 
     cases = []
     if results.exists():
         cases = list(ElementTree.parse(results).iter("testcase"))
     bad = [case.get("name") for case in cases
            if (case.find("failure") is not None or case.find("error") is not None)
-           and f"tests/{module.stem}.{case.get('name')}" not in known]
+           and f"tests/{module}.{case.get('name')}" not in known]
     listed = [case.get("name") for case in cases
-              if f"tests/{module.stem}.{case.get('name')}" in known]
+              if f"tests/{module}.{case.get('name')}" in known]
     if listed:
-        print(f"coverage: known issues in {module.stem}: {', '.join(listed)}", flush=True)
+        print(f"coverage: known issues in {module}: {', '.join(listed)}", flush=True)
     if not cases or bad:
-        failed.append(f"{module.stem}: {', '.join(bad) or 'no results'}")
+        failed.append(f"{name}: {', '.join(bad) or 'no results'}")
     if not list(test_dir.glob("*.dat")):
-        failed.append(f"{module.stem}: no coverage data")
+        failed.append(f"{name}: no coverage data")
+    seconds = time.monotonic() - start
     verdict = "failed" if failed else "passed"
-    print(f"coverage: {module.stem} {verdict} in {time.monotonic() - start:.0f} s", flush=True)
-    return failed
+    print(f"coverage: {name} {verdict} in {seconds:.0f} s", flush=True)
+    return name, seconds, failed
 
 
 if __name__ == "__main__":
