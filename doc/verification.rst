@@ -1063,8 +1063,22 @@ excluded.
 
 Two limits of Verilator 5.052 shape the figures. It writes no point for a
 function declared in a package, so the functions of the ``*_pkg.sv`` files
-(about 1,800 lines, most of them the sequencer's step generators) are not
-in the table. It also counts zero for a branch arm or case item of a
+(about 1,800 lines, most of them the sequencer's step generators in
+``um_step_pkg.sv`` and ``um_seq_*_pkg.sv``) are not in the table and are
+unmeasured. These tests check what the generators produce:
+
+- ``unit/um_seq`` compares the group sequence of its QRD, sorted-QRD and
+  GMD contexts (GMD of orders 2, 4 and 8) with the reference model, and its ``um_seq_expand_direct``
+  compares both halves of the step expansion with one written lane by lane
+  from the group descriptions;
+- ``unit/um_seq_evd`` runs the EVD sequence through the sequencer, the
+  context memory, ``um_evd`` and both PE arrays against the model;
+- ``unit/um_seq_pack`` checks the step packer;
+- the top-level tests of each mode (``test_qrd``, ``test_sqrd``,
+  ``test_gmd`` and ``test_evd``) compare every output region byte for byte
+  with the bit-exact model.
+
+Line coverage of the generators themselves is therefore not known. It also counts zero for a branch arm or case item of a
 function that ends in ``return``, even when that arm runs. A small example
 in which every arm of such functions ran showed both. These arms stay in
 the figures as misses.
