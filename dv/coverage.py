@@ -24,7 +24,7 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--assert", "-Wno-UNOPTFL
 UNITS = ["um_regs", "um_jobq", "um_alloc", "um_ld", "um_st", "um_ctx", "um_pe", "um_seq",
          "um_evd", "um_gmd"]
 UNIT_OF_FILE = {"um_pev": "um_pe", "um_peb": "um_pe", "um_fifo": "shared",
-                "um_ram_1r1w": "shared", "um_mdp": "top"}
+                "um_ram_1r1w": "shared", "um_ram_1r1w_mask": "shared", "um_mdp": "top"}
 
 # Points left out of the figures, each with its reason: file name, a regular
 # expression on the point's source line, and the reason.
@@ -355,7 +355,7 @@ def run_tests(root, out, modules, args):
     out.mkdir(parents=True, exist_ok=True)
     ports = out / "ports.vlt"
     ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n')
-    sources = read_filelist(root, args.filelist)
+    sources = read_filelist(root, "dv/macros/macros.f") + read_filelist(root, args.filelist)
     if args.reuse_build and (out / "sim").is_dir():
         print(f"coverage: reusing the build in {out / 'sim'}", flush=True)
     else:
