@@ -184,6 +184,19 @@ M32 to M35 to ``unit/um_seq_evd``. M03 stays on
 run was stopped after about 4 minutes without a result. M09 moved to
 ``unit/um_seq_evd``, which it survives as it survives ``unit/um_seq``.
 
+The memories were then moved into register-file macros. The lines of M01
+and M30 (``um_ld_stage.sv``) and M03 (``um_st_buf.sv``) moved, so their rows
+now point to lines 69, 71 and 154, and all three were run again and killed.
+``um_ctx`` had no row and the issue, write and pack stages of ``um_seq`` had
+few, so two more draws with seed 3722 were written to the table before any
+of their rows ran: M42 to M45 with ``--units um_ctx`` on the rebuilt
+context memory, and M46 to M51 with ``--files um_seq_issue.sv
+um_seq_write.sv um_seq_pack.sv``. The second draw found no line of
+``um_seq_pack.sv``. The rows of ``um_ctx`` name ``unit/um_seq``, whose
+testbench holds the context memory. M44 sits on the last line of a
+function header, which the draw took for code because the line holds no
+keyword of a declaration. It stays in the table as drawn.
+
 Results
 -------
 

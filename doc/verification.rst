@@ -1021,11 +1021,10 @@ Checks not yet run
   gives weight 0 no credit at all, because such an arbiter also stays
   within the bound in both windows of the test.
 - The synthesized netlist has not been run against these tests.
-- ``make coverage`` (below) fails on this release, because two cover
-  properties are not hit and 24 plan points are recorded by their tests
-  after the bench has printed its report. The tests of ``test_errors``,
-  ``test_sqrd`` and ``test_evd`` must print the report again after their
-  last cover point.
+- ``make coverage`` has not been run in full on this release. The figures
+  below are those of the design before the register-file macros, and the
+  two cover properties and 24 plan points that that run missed were checked
+  again by the tests that reach them (see Coverage).
 - Reset of one clock domain alone does not apply, because the block has one
   clock and one reset.
 
@@ -1086,11 +1085,13 @@ the figures as misses.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The last run covered the design of this release, with EVD, GMD of every
+The last full run of ``make coverage`` covered the design before the
+memories were moved into register-file macros, with EVD, GMD of every
 order, ``SCALE`` and ``CROTZ`` in the PEs and the staged issue pipeline.
 Of its 62 tests, 61 passed and ``test_gmd8_slot`` skipped itself without
 ``UM_LONG=1``. The build took 17 minutes and the tests 10 minutes, three
-simulations at a time on a shared machine.
+simulations at a time on a shared machine. The macro change (``um_ctx``,
+the staging buffer and the store buffer) has not been measured.
 
 .. list-table:: Line and branch coverage from ``make coverage``
    :header-rows: 1
@@ -1138,9 +1139,9 @@ simulations at a time on a shared machine.
      - 4,754 of 4,821 (98.6%)
      - 1,198 of 1,222 (98.0%)
 
-Line and branch coverage meet the goal. ``make coverage`` still fails,
-on two cover properties of the RTL and on 24 plan points that were not
-reported (see below).
+Line and branch coverage met the goal. That run failed on two cover
+properties of the RTL and on 24 plan points that were not reported (see
+below).
 
 Misses
 ~~~~~~
@@ -1206,14 +1207,36 @@ The remaining 18 lines and 15 arms are logic that no test reaches.
 Cover points reached
 ~~~~~~~~~~~~~~~~~~~~
 
-Six of the eight cover properties of the RTL were hit: ``WriteSameCycle``
-(4,133 times), ``WriteAddressFirst`` (13), ``WriteDataFirst`` (22),
-``EnableRefused`` (2), ``QuotaRefused`` (6) and ``TimerEvent`` (1).
-``ClearMeetsIncrement`` (``um_regs``) and ``ClearMeetsCause``
-(``um_regs_ring``) were never hit, because no test clears a counter or a
-cause in the cycle in which it counts.
+The last full run hit six of the eight cover properties of the RTL:
+``WriteSameCycle`` (4,133 times), ``WriteAddressFirst`` (13),
+``WriteDataFirst`` (22), ``EnableRefused`` (2), ``QuotaRefused`` (6) and
+``TimerEvent`` (1). ``ClearMeetsIncrement`` (``um_regs``) and
+``ClearMeetsCause`` (``um_regs_ring``) were never hit, because no test
+cleared a counter or a cause in the cycle in which it counts. It also
+missed 24 plan points, because ``test_errors``, ``test_sqrd`` and
+``test_evd`` record them after ``bench.finish()`` has printed the report:
+``contexts_in_flight_at_read_error``, the sorted-QRD permutation and
+special-input points, and some of the EVD points.
 
-Every burst, boundary, error and status point of the table was reported,
+``test_counters`` now moves a ``CNT_CLEAR`` write and an ``INT_STATUS``
+write-one-to-clear over the counted event of a rejected job, one cycle at a
+time by bisection, until two clears one cycle apart fall on either side of
+it. It checks that the outcome falls once from 1 to 0 as the clear moves
+later, so the clear in the event cycle keeps the event. The bench now
+prints a point recorded after its report at once. On this release the
+coverage model (built from the design before the macros) ran these tests
+of ``dv/coverage.py --reuse-build --modules``: both tests of
+``test_counters``, ``test_errors.test_read_error_in_flight``,
+``test_sqrd.test_orders_and_formats`` and ``test_ties_zeros_and_rank``, and
+``test_evd.test_orders_and_formats``, ``test_special_inputs`` and
+``test_iteration_cap``. All eight passed. ``ClearMeetsIncrement`` and
+``ClearMeetsCause`` were hit once each, and all 24 points were reported,
+``contexts_in_flight_at_read_error`` with a largest value of 37. The other
+tests were not run in that model, so this run gives no line or branch
+figures.
+
+In the last full run, every burst, boundary, error and status point of the
+table was reported,
 ``status_ST_NOT_HERMITIAN`` included (10 records). So were
 ``sqrd_first_pivot_0`` to ``sqrd_first_pivot_7``, the five ``sqrd_abort``
 points, ``evd_rayleigh``, ``evd_wilkinson``, ``evd_iter_cap``,

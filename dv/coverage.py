@@ -13,7 +13,7 @@ import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-import run_tests
+from run_tests import TEST_PATTERN
 
 TOP_MODULE = "um_mdp"
 # Verilator takes the carry-save tree's level array for a combinational loop,
@@ -208,7 +208,8 @@ def main():
     parser.add_argument("--report-only", action="store_true",
                         help="report the counters of the last run without running")
     parser.add_argument("--modules", default="",
-                        help="comma-separated test modules to run, keeping the counters of the others")
+                        help="comma-separated test modules or MODULE.TEST names to run, keeping "
+                             "the counters of the others")
     parser.add_argument("--reuse-build", action="store_true",
                         help="run against the last build instead of building again")
     args = parser.parse_args()
@@ -217,7 +218,7 @@ def main():
     out = root / args.out
     modules = sorted((root / "dv" / "tests").glob("test_*.py"))
     if args.modules:
-        chosen = set(args.modules.split(","))
+        chosen = {name.split(".")[0] for name in args.modules.split(",")}
         modules = [module for module in modules if module.stem in chosen]
     if not modules:
         print("coverage: no top-level tests in dv/tests")
@@ -375,21 +376,22 @@ def run_tests(root, out, modules, args):
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
 
-    # Drop the counters of earlier runs of these modules
-    for module in modules:
-        for stale in list(out.glob(f"{module.stem}")) + list(out.glob(f"{module.stem}.*")):
-            shutil.rmtree(stale)
-    if not args.modules:
-        for stale in out.glob("test_*"):
-            shutil.rmtree(stale)
-
     # List every test, each run in its own simulation so that long modules spread out
+    picked = set(args.modules.split(",")) if args.modules else set()
     runs = []
     for module in modules:
-        names = run_tests.TEST_PATTERN.findall(module.read_text())
+        names = TEST_PATTERN.findall(module.read_text())
         if not names:
             runs.append((module.stem, None))
-        runs += [(module.stem, name) for name in names]
+        runs += [(module.stem, name) for name in names
+                 if not picked or module.stem in picked or f"{module.stem}.{name}" in picked]
+
+    # Drop the counters of earlier runs of these tests, and of every test on a full run
+    stale = out.glob("test_*") if not args.modules else \
+        [out / module.stem for module in modules] + [out / run_name(*run) for run in runs]
+    for path in stale:
+        if path.is_dir():
+            shutil.rmtree(path)
 
     # Start the longest of the last run first, then the ones never timed
     times_path = out / "times.json"
@@ -427,7 +429,7 @@ def run_one(get_runner, out, module, test, seed, known):
     try:
         get_runner("verilator").test(
             hdl_toplevel=TOP_MODULE, hdl_toplevel_lang="verilog", test_module=module,
-            test_filter=f"^{test}$" if test else None,
+            test_filter=rf"^{re.escape(module)}\.{re.escape(test)}$" if test else None,
             test_dir=str(test_dir), build_dir=str(out / "sim"), seed=int(seed),
             results_xml=str(results), log_file=str(test_dir / "sim.log"))
     except (Exception, SystemExit) as error:
