@@ -459,13 +459,46 @@ M38 (``um_gmd``)
    900 s.
 
 M09 (``um_seq``), waived
-   The mutant holds ``commit_valid_q`` at 1 through reset. Its waiver in
-   ``dv/mutants/waivers.txt`` gives the reason, which was written for the
-   sequencer before its issue and write halves were restructured. On this
-   RTL only the commit registers were read again: they still load from the
-   select stage without a reset. The effect of the extra commit on an idle
-   context was not read again. M09 survives ``unit/um_seq`` and
-   ``unit/um_seq_evd``.
+   The mutant holds ``commit_valid_q`` at 1 through reset. It was waived as
+   equivalent for resets of three cycles or more. It is not equivalent: a
+   reset of one cycle in traffic lets the extra commit change an idle
+   context, and the assertion ``seq_idle_until_start`` fires. The top-level
+   ``test_reset.test_one_cycle_reset`` killed it in 105 s when run against a
+   mutated copy with that test taken from the branch that adds it, and the
+   one-cycle reset added to ``unit/um_seq`` is reported to kill it too.
+   Neither test is in this tree yet, so the row still names
+   ``unit/um_seq_evd``, which it survives, and keeps its waiver until one of
+   them is merged.
+
+M43 (``um_ctx``), survivor
+   The mutant enables the scalar-file reads without ``step_valid_i``. The
+   issue stage keeps its last step in ``issue_o`` while no step is valid, so
+   the mutant reads the scalar file again at the last step's addresses. The
+   PE inputs take scalar data only in the cycle after a valid step's read,
+   so the extra reads look harmless. That was not checked against every
+   user of the held read data of ``um_ram_1r1w``, and no proof was tried. M43 survives ``unit/um_seq``, and ``um_ctx`` is not
+   in ``dv/mutants/enabled.txt`` until it has a test or a proof.
+
+M44 (``um_ctx``), waived
+   The mutant widens the ``scalars`` argument of ``pick_operand`` by two
+   entries. The caller's eight entries fill the low ones, and the function
+   indexes the array with three bits, which cannot reach the added entries.
+   An eqy proof of the PE input registers, cut out of ``um_ctx`` as for
+   M38, did not finish: as one partition it was stopped after 15 minutes,
+   and split into 3,520 partitions it took about 9 s a partition. The
+   waiver in ``dv/mutants/waivers.txt`` gives the reason.
+
+M45 (``um_ctx``)
+   The mutant resets ``wb_decide_q`` to 1. It drives only
+   ``wb_data_o.decide``, which the deciding units sample only together with
+   ``wb_data_o.valid``, and ``valid`` resets to 0. ``equiv/M45.sby`` (miter
+   ``ctx_wb_miter.sv``) starts both versions of ``um_ctx`` in reset and
+   proves by k-induction (depth 4) that ``wb_o`` and ``wb_data_o.valid``
+   agree, and ``wb_data_o.decide`` whenever ``valid`` is set. The other
+   write-back fields come from registers without a reset, from which the
+   proof would start the two copies at different values, so they are not
+   compared. The miter was checked to fail when ``decide`` is compared
+   without ``valid``.
 
 M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the
