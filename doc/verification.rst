@@ -1067,9 +1067,9 @@ function declared in a package, so the functions of the ``*_pkg.sv`` files
 unmeasured. These tests check what the generators produce:
 
 - ``unit/um_seq`` compares the group sequence of its QRD, sorted-QRD and
-  GMD contexts (GMD of orders 2, 4 and 8) with the reference model, and its ``um_seq_expand_direct``
-  compares both halves of the step expansion with one written lane by lane
-  from the group descriptions;
+  GMD contexts (GMD of orders 2, 4 and 8) with the reference model, and its
+  ``um_seq_expand_direct`` compares both halves of the step expansion with
+  one written lane by lane from the group descriptions;
 - ``unit/um_seq_evd`` runs the EVD sequence through the sequencer, the
   context memory, ``um_evd`` and both PE arrays against the model;
 - ``unit/um_seq_pack`` checks the step packer;
