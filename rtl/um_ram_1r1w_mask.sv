@@ -51,8 +51,14 @@ module um_ram_1r1w_mask #(
     logic [         5:0] wr_addr;
 
     // Widen each part's enable to its bits
-    for (genvar p = 0; p < PARTS; p++) begin : g_mask
-      assign wr_mask[p*PART_W+:PART_W] = {PART_W{wr_en_i[p]}};
+    // A word of one part is written whole, so its mask is tied high and the
+    // enable alone gates the write, which keeps the mask pins off that net.
+    if (PARTS == 1) begin : g_whole
+      assign wr_mask = '1;
+    end else begin : g_parts
+      for (genvar p = 0; p < PARTS; p++) begin : g_mask
+        assign wr_mask[p*PART_W+:PART_W] = {PART_W{wr_en_i[p]}};
+      end
     end
 
     assign wr_padded   = PADDED_W'(wr_data_i);
@@ -94,8 +100,14 @@ module um_ram_1r1w_mask #(
     logic [         4:0] wr_addr;
 
     // Widen each part's enable to its bits
-    for (genvar p = 0; p < PARTS; p++) begin : g_mask
-      assign wr_mask[p*PART_W+:PART_W] = {PART_W{wr_en_i[p]}};
+    // A word of one part is written whole, so its mask is tied high and the
+    // enable alone gates the write, which keeps the mask pins off that net.
+    if (PARTS == 1) begin : g_whole
+      assign wr_mask = '1;
+    end else begin : g_parts
+      for (genvar p = 0; p < PARTS; p++) begin : g_mask
+        assign wr_mask[p*PART_W+:PART_W] = {PART_W{wr_en_i[p]}};
+      end
     end
 
     assign wr_padded   = PADDED_W'(wr_data_i);
