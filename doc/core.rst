@@ -50,9 +50,9 @@ keeps it in flops otherwise. An array goes to a macro shape when it holds at
 least 2,048 bits, fills at least half of the macro's words, and fills at
 least three quarters of the bits of the macros placed side by side for its
 width. A wrapper word can be split into equal parts, each with its own write
-enable, which the wrapper turns into the macro's per-bit write mask. The
-choice is made at elaboration from the shape alone, so no unit names a
-macro.
+enable, which the wrapper turns into the macro's per-bit write mask. A word
+of one part is written whole, with the mask tied high. The choice is made at
+elaboration from the shape alone, so no unit names a macro.
 
 .. list-table::
    :header-rows: 1

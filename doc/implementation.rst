@@ -878,12 +878,14 @@ Each unit was synthesized with::
    make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit> SYNTH_THREADS=2
    make synth-macro-paths TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit>
 
-on a copy of commit ``d6f60f5``, with every array in flops, and on a copy
-of commit ``d548fff``, with the macros, to which the second target was
-copied from commit ``dde0386``. The estimate is synthesis's own
-(``FLOW-040``), and the written-netlist slack is the worst endpoint of the
-netlist timed as written. The last column is the worst path that starts at
-a macro's ``rdata_out``, from ``make synth-macro-paths``.
+on a copy of commit ``d6f60f5``, with every array in flops, and on a copy of
+commit ``d548fff``, with the macros, to which the second target was copied
+from commit ``dde0386``. ``um_ld`` was built once more from commit
+``28eff83``, in which a word of one part has its write mask tied high. The
+estimate is synthesis's own (``FLOW-040``), and the written-netlist slack is
+the worst endpoint of the netlist timed as written. The last column is the
+worst path that starts at a macro's ``rdata_out``, from ``make
+synth-macro-paths``.
 
 .. list-table:: ``make synth`` of the units with the arrays in flops and in macros
    :header-rows: 1
@@ -923,6 +925,13 @@ a macro's ``rdata_out``, from ``make synth-macro-paths``.
      - +1
      - -1,500.9
      - +577.2
+   * - ``um_ld``, 16 macros, mask tied high
+     - 69,561
+     - 15,899
+     - 14,607.5
+     - +18
+     - -169.9
+     - +534.8
    * - ``um_st``, flops
      - 221,924
      - 60,102
@@ -941,21 +950,27 @@ a macro's ``rdata_out``, from ``make synth-macro-paths``.
 The macros take 11,007.6 um² of ``um_ctx``, 3,669.2 um² of ``um_ld`` and
 5,274.4 um² of ``um_st``. Synthesis did not relax the clock in any run.
 
-The read paths meet the clock with 577 ps or more to spare. In
-``um_ctx`` the read data reaches the PE operand registers through the
-operand crossbar in 653 ps, 218 ps of it in the macro, so the operand stage
-and the context turn T of 34 cycles are unchanged.
+The read paths meet the clock with 534 ps or more to spare. In ``um_ctx``
+the read data reaches the PE operand registers through the operand crossbar
+in 653 ps, 218 ps of it in the macro, so the operand stage and the context
+turn T of 34 cycles are unchanged.
 
-The worst written-netlist endpoints of ``um_ld`` and ``um_st`` are macro
-inputs on wide nets that this timing leaves unbuffered, and each macro pin
-loads 5 fF, several times a cell input. In ``um_ld`` the write enable of a
-staging bank drives the 58 mask pins and the enable of its macro, and the
-worst path reaches a write address gated by it. In ``um_st`` the enable of
-the V and L pools drives the write masks of all 16 banks, 1,728 pins, from
-one register. Synthesis's estimate buffers these nets and meets the clock,
-and layout must do the same. A staging word has one part, so its mask could
-be tied high and the enable alone could gate the write, which would take 58
-pins off each of those nets. That change was not made.
+In the written netlist each macro pin loads 5 fF, several times a cell
+input, and wide nets are left unbuffered. In the first build of ``um_ld``
+the write enable of a staging bank drove the 58 mask pins and the enable of
+its macro, and the worst path, at -1,500.9 ps, reached a write address gated
+by it. A staging word has one part, so the wrapper now ties its mask high
+and the enable alone gates the write. The worst path into a staging macro
+then has +852.3 ps, and the worst endpoint of ``um_ld`` is an input-port
+path of the read engine (``desc_req_valid_i`` to ``u_rd.cur_rest_q``),
+which does not pass a macro.
+
+In ``um_st`` the enable of the V and L pools drives the write masks of all
+16 banks, 1,728 pins, from one register, and the written netlist misses at
+those pins by 101.8 ns. Synthesis's estimate buffers this net and meets the
+clock (+30 ps), and layout must buffer it too. The word of a store bank has
+three parts and the P pool is written only for some jobs, so the wrapper
+keeps these masks.
 
 The worst endpoint of ``um_ctx`` is an input-port path into the scalar write
 data, which does not pass a macro. Before the change it was a port path into
