@@ -291,12 +291,13 @@ results, whatever the operation and whether it leads or follows in lockstep.
 A lockstep rotation, value or basis, runs ``PE_LOCK_LAG`` = 1 cycle behind its
 direction source and takes each direction bit from the register in which the
 source stored it, so every stage holds at most one select and one 26-bit add.
-A value PE's micro-rotation forms the sum and the difference of each lane side
-by side, and its direction only picks one of them. To keep ``L_PE`` fixed, the
-value PE has a rotation chain of 21 stages. The operations that do not lag run
-micro-rotation i in chain stage i and hold in the last stage. The lagging ones
-(lockstep ``CROT`` and ``CROTZ``, ``HLOG``, ``HGM`` and ``HEXP``) hold in chain
-stage 0 and run micro-rotation i in chain stage i + 1.
+Every micro-rotation, in value and basis PEs alike, forms the sum and the
+difference of each lane side by side, and its direction only picks one of them.
+To keep ``L_PE`` fixed, the value PE has a rotation chain of 21 stages. The
+operations that do not lag run micro-rotation i in chain stage i and hold in
+the last stage. The lagging ones (lockstep ``CROT`` and ``CROTZ``, ``HLOG``,
+``HGM`` and ``HEXP``) hold in chain stage 0 and run micro-rotation i in chain
+stage i + 1.
 The hyperbolic operations lag because the exponential's range reduction
 ends in stage 4. A basis PE always runs at the lag.
 

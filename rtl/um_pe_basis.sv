@@ -201,9 +201,13 @@ module um_pe_basis
 
     assign lock_sel_o[i] = ctrl[S].dir_pe;
 
+    // Form the sum and the difference of each lane
+    // The lockstep bit comes through the source select of the whole array,
+    // so it only picks one of the two.
     um_pe_rot_stage #(
         .CIRC_SHIFT(i),
-        .ANGLE_W   (1)
+        .ANGLE_W   (1),
+        .BOTH_SUMS (1'b1)
     ) u_stage (
         .clk_i        (clk_i),
         .x_i          (rot_x[i]),
@@ -228,16 +232,17 @@ module um_pe_basis
 
   // Compensate gain and normalize
   // A zero pass multiplies by one. The coefficient registers of the two
-  // lanes are kept apart, since each bit gates a partial-product row.
+  // lanes and of each half row are kept apart, since each bit gates a
+  // partial-product row.
   localparam int unsigned POST = LOCK_ROT_STAGE + CORDIC_ITERS;
 
-  logic [24:0] coef_x_q;
-  logic [24:0] coef_y_q;
+  logic [1:0][24:0] coef_x_q;
+  logic [1:0][24:0] coef_y_q;
 
   (* keep *)
   always_ff @(posedge clk_i) begin
-    coef_x_q <= ctrl[POST-1].pass ? 25'(1) << 24 : CORDIC_KINV;
-    coef_y_q <= ctrl[POST-1].pass ? 25'(1) << 24 : CORDIC_KINV;
+    coef_x_q <= {2{ctrl[POST-1].pass ? 25'(1) << 24 : CORDIC_KINV}};
+    coef_y_q <= {2{ctrl[POST-1].pass ? 25'(1) << 24 : CORDIC_KINV}};
   end
 
   um_flt_t result_x;

@@ -51,26 +51,33 @@ module um_pe_hexp
     end
   end
 
+  // Find the shift of the small magnitude
+  // The shift is registered with the operand, so the shifter next stage has
+  // no subtract ahead of it.
+  logic [7:0] down;
+
+  assign down = EXP_EXACT - x_i.exponent;
+
   logic [WIDE_W-1:0] magnitude_q1;
   logic [ SIG_W-1:0] sig_q1;
-  logic [       7:0] exponent_q1;
+  logic [       4:0] down_q1;
+  logic              small_zero_q1;
   logic              sign_q1;
   logic              exact_q1;
 
   always_ff @(posedge clk_i) begin
-    magnitude_q1 <= magnitude;
-    sig_q1       <= sig;
-    exponent_q1  <= x_i.exponent;
-    sign_q1      <= x_i.sign;
-    exact_q1     <= exact;
+    magnitude_q1  <= magnitude;
+    sig_q1        <= sig;
+    down_q1       <= down[4:0];
+    small_zero_q1 <= exact || down >= 8'(SMALL_W);
+    sign_q1       <= x_i.sign;
+    exact_q1      <= exact;
   end
 
   // Shift the small magnitude
-  logic [        7:0] down;
   logic [SMALL_W-1:0] small_mag;
 
-  assign down = EXP_EXACT - exponent_q1;
-  assign small_mag = (exact_q1 || down >= 8'(SMALL_W)) ? '0 : ({sig_q1, 1'b0} >> down);
+  assign small_mag = small_zero_q1 ? '0 : ({sig_q1, 1'b0} >> down_q1);
 
   // Compress rows of |Z| x INVLN2 and add the low half
   // Ties round up for positive Z and down in magnitude for negative Z.

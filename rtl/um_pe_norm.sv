@@ -46,47 +46,74 @@ module um_pe_norm
   end
 
   // Shift leading one to top
+  // The exponent is formed for both outcomes of the rounding carry, and so
+  // are its range checks, so the last stage only picks.
   logic        [WIDTH-1:0] shifted_q2;
-  logic signed [     11:0] exp_q2;
+  logic        [      7:0] exp_q2;
+  logic        [      7:0] exp_up_q2;
+  logic signed [     11:0] exp_next;
+  logic        [      1:0] low_q2;
+  logic        [      1:0] high_q2;
   logic                    negative_q2;
   logic                    zero_q2;
   logic                    copy_q2;
 
+  assign exp_next = ref_q1 + 12'(COPY_COUNT) - 12'(count_q1);
+
   always_ff @(posedge clk_i) begin
     shifted_q2  <= magnitude_q1 << count_q1;
-    exp_q2      <= ref_q1 + 12'(COPY_COUNT) - 12'(count_q1);
+    exp_q2      <= exp_next[7:0];
+    exp_up_q2   <= exp_next[7:0] + 8'd1;
+    low_q2      <= {exp_next < 12'sd0, exp_next < 12'sd1};
+    high_q2     <= {exp_next > 12'sd254, exp_next > 12'sd255};
     negative_q2 <= negative_q1;
     zero_q2     <= zero_q1;
     copy_q2     <= copy_q1;
   end
 
   // Round, flush or saturate
-  logic        [FLT_FRAC_W-1:0] fraction;
-  logic                         guard;
-  logic                         sticky;
-  logic                         increment;
-  logic        [  FLT_FRAC_W:0] rounded;
-  logic signed [          11:0] exp_final;
+  // The increment of the fraction is split at the half word, the upper half
+  // formed for both carries, and the carry out of the fraction picks the
+  // exponent.
+  localparam int unsigned FRAC_HALF = FLT_FRAC_W / 2;
+
+  logic [          FLT_FRAC_W-1:0] fraction;
+  logic                            guard;
+  logic                            sticky;
+  logic                            increment;
+  logic                            carry;
+  logic                            low;
+  logic                            high;
+
+  (* keep *)logic [             FRAC_HALF:0] next_low;
+  (* keep *)logic [FLT_FRAC_W-FRAC_HALF-1:0] next_high;
+  logic [          FLT_FRAC_W-1:0] next_fraction;
 
   assign fraction = shifted_q2[LEAD-1-:FLT_FRAC_W];
   assign guard = shifted_q2[GUARD];
   assign sticky = shifted_q2[GUARD-1:0] != '0;
   assign increment = guard && (sticky || fraction[0]);
-  assign rounded = {1'b0, fraction} + (FLT_FRAC_W + 1)'(increment);
-  assign exp_final = exp_q2 + 12'(rounded[FLT_FRAC_W]);
+  assign next_low = {1'b0, fraction[FRAC_HALF-1:0]} + (FRAC_HALF + 1)'(1);
+  assign next_high = fraction[FLT_FRAC_W-1:FRAC_HALF] + (FLT_FRAC_W - FRAC_HALF)'(1);
+  assign next_fraction = {
+    next_low[FRAC_HALF] ? next_high : fraction[FLT_FRAC_W-1:FRAC_HALF], next_low[FRAC_HALF-1:0]
+  };
+  assign carry = increment && fraction == '1;
+  assign low = carry ? low_q2[1] : low_q2[0];
+  assign high = carry ? high_q2[1] : high_q2[0];
 
   always_ff @(posedge clk_i) begin
     if (copy_q2) begin
-      result_o <= '{sign: negative_q2, exponent: exp_q2[7:0], fraction: fraction};
-    end else if (zero_q2 || exp_final < 12'sd1) begin
+      result_o <= '{sign: negative_q2, exponent: exp_q2, fraction: fraction};
+    end else if (zero_q2 || low) begin
       result_o <= FLT_ZERO;
-    end else if (exp_final > 12'sd255) begin
+    end else if (high) begin
       result_o <= '{sign: negative_q2, exponent: '1, fraction: '1};
     end else begin
       result_o <= '{
           sign: negative_q2,
-          exponent: exp_final[7:0],
-          fraction: rounded[FLT_FRAC_W-1:0]
+          exponent: carry ? exp_up_q2 : exp_q2,
+          fraction: increment ? next_fraction : fraction
       };
     end
   end

@@ -6,16 +6,16 @@ module um_pe_post
     parameter int unsigned WIDTH = FIX_W,
     parameter bit          GAIN  = 1'b1
 ) (
-    input  logic                    clk_i,
-    input  logic signed [WIDTH-1:0] value_i,
-    input  logic signed [WIDTH-1:0] extra_i,
-    input  logic        [     24:0] coef_i,
-    input  logic                    sum_i,
-    input  logic signed [     11:0] ref_i,
-    input  logic                    zero_i,
-    input  logic                    copy_i,
-    input  logic                    copy_sign_i,
-    output um_flt_t                 result_o
+    input  logic                          clk_i,
+    input  logic signed [WIDTH-1:0]       value_i,
+    input  logic signed [WIDTH-1:0]       extra_i,
+    input  logic        [      1:0][24:0] coef_i,
+    input  logic                          sum_i,
+    input  logic signed [     11:0]       ref_i,
+    input  logic                          zero_i,
+    input  logic                          copy_i,
+    input  logic                          copy_sign_i,
+    output um_flt_t                       result_o
 );
 
   logic [WIDTH-1:0] magnitude;

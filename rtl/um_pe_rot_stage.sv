@@ -148,23 +148,37 @@ module um_pe_rot_stage
 
   // Add the angle step
   // The step constant is picked per half word by a one-hot select from a
-  // register. Both signed sums are formed in kept parts, as in the lanes, and
-  // the angle direction, which follows the sign of z, only picks one.
+  // register. Both signed sums are formed in kept parts and the angle
+  // direction, which follows the sign of z, only picks one.
   localparam int HYP_STEP = HYPERBOLIC ? HYP_ANGLE : CIRC_ANGLE;
   localparam int DOUBLE_STEP = HYPERBOLIC ? 2 * HYP_ANGLE : CIRC_ANGLE;
 
   logic [ANGLE_W-1:0] step;
   logic [ANGLE_W-1:0] next_z;
 
+  // Pick the step bits
+  // The select is one-hot, so a bit on which the three steps agree is a
+  // constant and takes no select. A stage whose steps agree on every bit
+  // reads no select at all.
+  logic unused_step_sel;
+
+  assign unused_step_sel = ^step_sel_i;
+
   for (genvar b = 0; b < ANGLE_W; b++) begin : g_step
     localparam int unsigned PART = (b < ANGLE_W / 2) ? 0 : 1;
 
-    assign step[b] = (step_sel_i[PART][0] && CIRC_ANGLE[b]) || (step_sel_i[PART][1] && HYP_STEP[b])
-                     || (step_sel_i[PART][2] && DOUBLE_STEP[b]);
+    if (CIRC_ANGLE[b] == HYP_STEP[b] && CIRC_ANGLE[b] == DOUBLE_STEP[b]) begin : g_fixed
+      assign step[b] = CIRC_ANGLE[b];
+    end else begin : g_picked
+      assign step[b] = (step_sel_i[PART][0] && CIRC_ANGLE[b])
+                       || (step_sel_i[PART][1] && HYP_STEP[b])
+                       || (step_sel_i[PART][2] && DOUBLE_STEP[b]);
+    end
   end
 
   if (ANGLE_W > 2) begin : g_angle_split
-    localparam int unsigned ANGLE_HALF = ANGLE_W / 2;
+    localparam int unsigned ANGLE_PARTS = 4;
+    localparam int unsigned ANGLE_PART_W = ANGLE_W / ANGLE_PARTS;
 
     logic [ANGLE_W-1:0] angle_b    [2];
     logic               angle_carry[2];
@@ -175,16 +189,41 @@ module um_pe_rot_stage
     assign angle_b[1]     = ~step;
     assign angle_carry[1] = 1'b1;
 
+    // Add in quarter-word parts
+    // Each part above the first is formed for both carries and picked by the
+    // carry of the part below, so no carry runs further than a quarter word
+    // and no part carry drives more than a quarter word of selects.
     for (genvar n = 0; n < 2; n++) begin : g_add
-      (* keep *) logic [ANGLE_HALF:0] low;
-      (* keep *) logic [ANGLE_W-ANGLE_HALF-1:0] high_0;
-      (* keep *) logic [ANGLE_W-ANGLE_HALF-1:0] high_1;
+      logic [ANGLE_PARTS:0] carry;
 
-      assign low = {1'b0, z_i[ANGLE_HALF-1:0]} + {1'b0, angle_b[n][ANGLE_HALF-1:0]}
-                   + (ANGLE_HALF + 1)'(angle_carry[n]);
-      assign high_0 = z_i[ANGLE_W-1:ANGLE_HALF] + angle_b[n][ANGLE_W-1:ANGLE_HALF];
-      assign high_1 = z_i[ANGLE_W-1:ANGLE_HALF] + angle_b[n][ANGLE_W-1:ANGLE_HALF] + 1'b1;
-      assign angle_sum[n] = {low[ANGLE_HALF] ? high_1 : high_0, low[ANGLE_HALF-1:0]};
+      assign carry[0] = angle_carry[n];
+
+      for (genvar p = 0; p < ANGLE_PARTS; p++) begin : g_part
+        localparam int unsigned LSB = p * ANGLE_PART_W;
+        localparam int unsigned PART_W = (p == ANGLE_PARTS - 1) ? ANGLE_W - LSB : ANGLE_PART_W;
+
+        if (p == 0) begin : g_first
+          (* keep *) logic [PART_W:0] first;
+
+          assign first = {1'b0, z_i[LSB+:PART_W]} + {1'b0, angle_b[n][LSB+:PART_W]}
+                         + (PART_W + 1)'(carry[0]);
+          assign angle_sum[n][LSB+:PART_W] = first[PART_W-1:0];
+          assign carry[p+1] = first[PART_W];
+        end else begin : g_next
+          (* keep *)logic [PART_W:0] plain;
+          (* keep *)logic [PART_W:0] carried;
+
+          assign plain = {1'b0, z_i[LSB+:PART_W]} + {1'b0, angle_b[n][LSB+:PART_W]};
+          assign carried = {1'b0, z_i[LSB+:PART_W]} + {1'b0, angle_b[n][LSB+:PART_W]}
+                           + (PART_W + 1)'(1);
+          assign angle_sum[n][LSB+:PART_W] = carry[p] ? carried[PART_W-1:0] : plain[PART_W-1:0];
+          assign carry[p+1] = carry[p] ? carried[PART_W] : plain[PART_W];
+        end
+      end
+
+      logic unused_carry;
+
+      assign unused_carry = carry[ANGLE_PARTS];
     end
 
     assign next_z = angle_dir_i ? angle_sum[0] : angle_sum[1];

@@ -770,16 +770,17 @@ module um_pe_value
   // Compensate gain and normalize
   localparam int unsigned POST = PE_ROT_STAGE + CHAIN;
 
-  logic        is_copy;
-  logic [24:0] coef_x_q;
-  logic [24:0] coef_y_q;
-  logic        sum_x_q;
+  logic             is_copy;
+  logic [1:0][24:0] coef_x_q;
+  logic [1:0][24:0] coef_y_q;
+  logic             sum_x_q;
 
   assign is_copy = ctrl[POST].op == PE_COPY;
 
   // Register the gain coefficients beside the last chain stage
   // The coefficient bits gate every partial-product row, so they leave a
-  // register of their own rather than a decoder.
+  // register of their own rather than a decoder, in one copy for each half
+  // row. Synthesis joins equal registers, so the copies are kept apart.
   function automatic logic [24:0] gain_coef(logic [2:0] kind);
     unique case (kind)
       KIND_CIRC:     return CORDIC_KINV;
@@ -791,10 +792,14 @@ module um_pe_value
     endcase
   endfunction
 
+  (* keep *)
   always_ff @(posedge clk_i) begin
-    coef_x_q <= gain_coef(rot_ctrl[CHAIN-1].kind_x);
-    coef_y_q <= gain_coef(rot_ctrl[CHAIN-1].kind_y);
-    sum_x_q  <= rot_ctrl[CHAIN-1].kind_x == KIND_SUM;
+    coef_x_q <= {2{gain_coef(rot_ctrl[CHAIN-1].kind_x)}};
+    coef_y_q <= {2{gain_coef(rot_ctrl[CHAIN-1].kind_y)}};
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_x_q <= rot_ctrl[CHAIN-1].kind_x == KIND_SUM;
   end
 
   um_flt_t result_x;

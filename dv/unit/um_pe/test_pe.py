@@ -950,6 +950,53 @@ async def test_exponent_extremes(dut):
 
 
 @cocotb.test()
+async def test_rounding_edges(dut):
+    """Results whose rounding carries into the exponent at both ends of its range."""
+    rng = random.Random(111)
+    names = ['CVEC', 'PRE', 'PRE', 'SCALE3', 'SCALE5', 'SCALE7', 'CROT', 'CROTZ', 'COPY']
+
+    # Build operands with fractions at or next to all ones
+    def near_full(r, exponent):
+        fraction = fp.FRAC_MASK - r.choice([0, 0, 1, 2, 3, 15, 255])
+        return fp.pack(r.getrandbits(1), exponent, fraction)
+
+    def edge_pair(r):
+        exponent = r.choice([1, 2, 3, 253, 254, 255])
+        x = near_full(r, exponent)
+        if r.random() < 0.5:
+            y = near_full(r, max(1, min(255, exponent + r.choice([-1, 0, 1]))))
+        else:
+            y = fp.pack(r.getrandbits(1), max(1, exponent - r.randrange(17, 26)), r.getrandbits(18))
+        return (x, y) if r.random() < 0.5 else (y, x)
+
+    steps = []
+    for _ in range(150):
+        vops = [None] * NUM_VPE
+        bops = [None] * NUM_BPE
+        for p in range(NUM_VPE):
+            vops[p] = make_vop(rng, names[p % len(names)])
+            vops[p].x, vops[p].y = edge_pair(rng)
+        for p in range(NUM_BPE):
+            x, y = edge_pair(rng)
+            bops[p] = BOp(x, y, lock=rng.random() < 0.5, src=0, dir=stored_word(rng),
+                          mirror=rng.random() < 0.5, zpass=rng.random() < 0.3)
+        steps.append(Step(vops, bops))
+
+    # Check that the set reaches both ends
+    words = []
+    for step in steps:
+        for result in step.v_expect:
+            words += [result.x, result.y]
+        for result in step.b_expect:
+            words += list(result)
+    saturated = sum(1 for w in words if fp.unpack(w)[1:] == (255, fp.FRAC_MASK))
+    lowest = sum(1 for w in words if fp.unpack(w)[1] == 1)
+    dut._log.info(f"rounding_edges: {saturated} saturated and {lowest} lowest-exponent results")
+    assert saturated > 0 and lowest > 0, "rounding_edges: the operands miss an end of the range"
+    await run_steps(dut, "rounding_edges", steps)
+
+
+@cocotb.test()
 async def test_reset_in_flight(dut):
     """A reset drops every operation in flight, and work resumes right after it."""
     rng = random.Random(110)
