@@ -54,46 +54,57 @@ module um_pe_angle
     end
   end
 
-  logic [T_W-1:0] shifted_q2;
-  logic           sign_q2;
-  logic           lower_q2;
+  // Fold the sign and pick the pi offset before the register
+  // The adder of the next stage then sees the operand and one-hot offset
+  // selects straight from registers, one copy for each half word.
+  logic quad;
+  logic lower;
+
+  assign quad  = shifted >= T_PI && shifted < T_WRAP_LIMIT;
+  assign lower = sign_q1 ? shifted <= T_HALF : shifted < T_HALF;
+
+  logic [T_W-1:0] operand_q2;
+  logic [    1:0] add_pi_q2;
+  logic [    1:0] sub_pi_q2;
 
   always_ff @(posedge clk_i) begin
-    shifted_q2 <= shifted;
-    sign_q2    <= sign_q1;
-    quad_o     <= shifted >= T_PI && shifted < T_WRAP_LIMIT;
-    lower_q2   <= sign_q1 ? shifted <= T_HALF : shifted < T_HALF;
+    operand_q2 <= sign_q1 ? ~shifted : shifted;
+    quad_o     <= quad;
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    add_pi_q2 <= {2{quad && lower == sign_q1}};
+    sub_pi_q2 <= {2{quad && lower != sign_q1}};
   end
 
   // Sign and fold by pi in one add
-  logic signed [T_W-1:0] fold;
-  logic        [T_W-1:0] offset;
-  logic        [T_W-1:0] sum;
+  // The offset is 1 + 2 PI, 1 - 2 PI or 1, the rounding half of the
+  // halving add and twice the fold, negated with the operand.
+  localparam logic [T_W-1:0] OFFSET_NONE = T_W'(1);
+  localparam logic [T_W-1:0] OFFSET_ADD = T_W'(1) + (T_PI << 1);
+  localparam logic [T_W-1:0] OFFSET_SUB = T_W'(1) - (T_PI << 1);
+  localparam int unsigned T_HALF_W = T_W / 2;
 
-  always_comb begin
-    if (!quad_o) begin
-      fold = '0;
-    end else if (lower_q2) begin
-      fold = -$signed(T_PI);
-    end else begin
-      fold = $signed(T_PI);
-    end
-    offset = sign_q2 ? T_W'(1 - 2 * fold) : T_W'(1 + 2 * fold);
+  logic [T_W-1:0] offset;
+  logic [T_W-1:0] sum;
+
+  for (genvar b = 0; b < T_W; b++) begin : g_offset
+    localparam int unsigned PART = (b < T_HALF_W) ? 0 : 1;
+
+    assign offset[b] = (add_pi_q2[PART] && OFFSET_ADD[b]) || (sub_pi_q2[PART] && OFFSET_SUB[b])
+                       || (!add_pi_q2[PART] && !sub_pi_q2[PART] && OFFSET_NONE[b]);
   end
 
   // Split the add at the half word in kept parts, the upper half formed for
   // both carries
-  localparam int unsigned T_HALF_W = T_W / 2;
-
-  logic [         T_W-1:0] operand;
   (* keep *)logic [      T_HALF_W:0] sum_low;
   (* keep *)logic [T_W-T_HALF_W-1:0] sum_high_0;
   (* keep *)logic [T_W-T_HALF_W-1:0] sum_high_1;
 
-  assign operand    = sign_q2 ? ~shifted_q2 : shifted_q2;
-  assign sum_low    = {1'b0, operand[T_HALF_W-1:0]} + {1'b0, offset[T_HALF_W-1:0]};
-  assign sum_high_0 = operand[T_W-1:T_HALF_W] + offset[T_W-1:T_HALF_W];
-  assign sum_high_1 = operand[T_W-1:T_HALF_W] + offset[T_W-1:T_HALF_W] + 1'b1;
+  assign sum_low    = {1'b0, operand_q2[T_HALF_W-1:0]} + {1'b0, offset[T_HALF_W-1:0]};
+  assign sum_high_0 = operand_q2[T_W-1:T_HALF_W] + offset[T_W-1:T_HALF_W];
+  assign sum_high_1 = operand_q2[T_W-1:T_HALF_W] + offset[T_W-1:T_HALF_W] + 1'b1;
   assign sum        = {sum_low[T_HALF_W] ? sum_high_1 : sum_high_0, sum_low[T_HALF_W-1:0]};
 
   // Drop halved-away bit

@@ -84,29 +84,45 @@ module um_pe_gain
     end
 
     // Find the carry out of the dropped low half
-    // The low half is added in two kept parts, the upper one for both
-    // carries, and only its carry is used.
-    localparam int unsigned LOW_PART = SCALE / 2;
+    // The low half is added in kept parts of a third each, every part above
+    // the first formed for both carries, and only the carries are used.
+    localparam int unsigned DROP_PARTS = 3;
+    localparam int unsigned DROP_W = SCALE / DROP_PARTS;
 
-    (* keep *) logic [LOW_PART:0] drop_lower;
-    (* keep *) logic [SCALE-LOW_PART:0] drop_upper_plain;
-    (* keep *) logic [SCALE-LOW_PART:0] drop_upper_carried;
+    logic [DROP_PARTS:0] drop;
+
+    assign drop[0] = 1'b0;
+
+    for (genvar p = 0; p < DROP_PARTS; p++) begin : g_drop
+      localparam int unsigned LSB = p * DROP_W;
+
+      if (p == 0) begin : g_first
+        (* keep *) logic [DROP_W:0] first;
+
+        assign first = {1'b0, prod_sum_q[LSB+:DROP_W]} + {1'b0, prod_carry_q[LSB+:DROP_W]};
+        assign drop[p+1] = first[DROP_W];
+
+        logic [DROP_W-1:0] unused_sum;
+
+        assign unused_sum = first[DROP_W-1:0];
+      end else begin : g_next
+        (* keep *)logic [DROP_W:0] plain;
+        (* keep *)logic [DROP_W:0] carried;
+
+        assign plain = {1'b0, prod_sum_q[LSB+:DROP_W]} + {1'b0, prod_carry_q[LSB+:DROP_W]};
+        assign carried = {1'b0, prod_sum_q[LSB+:DROP_W]} + {1'b0, prod_carry_q[LSB+:DROP_W]}
+                         + (DROP_W + 1)'(1);
+        assign drop[p+1] = drop[p] ? carried[DROP_W] : plain[DROP_W];
+
+        logic [DROP_W-1:0] unused_sum;
+
+        assign unused_sum = plain[DROP_W-1:0] ^ carried[DROP_W-1:0];
+      end
+    end
+
     logic drop_carry;
 
-    assign drop_lower = {1'b0, prod_sum_q[LOW_PART-1:0]} + {1'b0, prod_carry_q[LOW_PART-1:0]};
-    assign drop_upper_plain = {1'b0, prod_sum_q[SCALE-1:LOW_PART]}
-                              + {1'b0, prod_carry_q[SCALE-1:LOW_PART]};
-    assign drop_upper_carried = {1'b0, prod_sum_q[SCALE-1:LOW_PART]}
-                                + {1'b0, prod_carry_q[SCALE-1:LOW_PART]} + (SCALE - LOW_PART + 1)'(1);
-    assign drop_carry = drop_lower[LOW_PART] ? drop_upper_carried[SCALE-LOW_PART]
-                                             : drop_upper_plain[SCALE-LOW_PART];
-
-    logic [SCALE-1:0] unused_drop;
-
-    assign unused_drop = {
-      drop_lower[LOW_PART-1:0],
-      drop_upper_plain[SCALE-LOW_PART-1:0] ^ drop_upper_carried[SCALE-LOW_PART-1:0]
-    };
+    assign drop_carry = drop[DROP_PARTS];
 
     // Add the result half in two parts
     // Each part is formed for both carries in and complemented for a

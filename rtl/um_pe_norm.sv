@@ -29,20 +29,30 @@ module um_pe_norm
       .count_o(count)
   );
 
+  // Register the count twice
+  // The shifter and the exponent take separate copies of the count, since
+  // the shifter alone loads it heavily. The reference takes its constant
+  // offset here.
   logic        [  WIDTH-1:0] magnitude_q1;
   logic        [COUNT_W-1:0] count_q1;
+  logic        [COUNT_W-1:0] count_exp_q1;
   logic                      negative_q1;
-  logic signed [       11:0] ref_q1;
+  logic signed [       11:0] base_q1;
   logic                      zero_q1;
   logic                      copy_q1;
 
   always_ff @(posedge clk_i) begin
     magnitude_q1 <= magnitude_i;
-    count_q1     <= copy_i ? COUNT_W'(COPY_COUNT) : count;
     negative_q1  <= negative_i;
-    ref_q1       <= ref_i;
+    base_q1      <= ref_i + 12'(COPY_COUNT);
     zero_q1      <= zero_i || (!copy_i && magnitude_i == '0);
     copy_q1      <= copy_i;
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    count_q1     <= copy_i ? COUNT_W'(COPY_COUNT) : count;
+    count_exp_q1 <= copy_i ? COUNT_W'(COPY_COUNT) : count;
   end
 
   // Shift leading one to top
@@ -58,7 +68,7 @@ module um_pe_norm
   logic                    zero_q2;
   logic                    copy_q2;
 
-  assign exp_next = ref_q1 + 12'(COPY_COUNT) - 12'(count_q1);
+  assign exp_next = base_q1 - 12'(count_exp_q1);
 
   always_ff @(posedge clk_i) begin
     shifted_q2  <= magnitude_q1 << count_q1;
