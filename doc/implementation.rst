@@ -419,20 +419,21 @@ clock source.
      - ``step_valid_i`` to ``g_mem[1].u_mem.g_bank[10].u_re.rd_data_o[1]``
      - -257.3, 13
    * - ``um_pev``
-     - 524,129
-     - 98,204
-     - 74,732.6
-     - +16
-     - ``g_pe[2].u_pe.coef_x_q[5]`` to
-       ``g_pe[2].u_pe.u_post_x.u_gain.g_gain.prod_sum_q[24]``
-     - -240.4, 33
+     - 538,775
+     - 99,568
+     - 76,321.1
+     - +137
+     - ``g_pe[0].u_pe.u_hexp.magnitude_q1[11]`` to
+       ``g_pe[0].u_pe.u_hexp.low_carry_q2``
+     - -26.2, 26
    * - ``um_peb``
-     - 209,442
-     - 43,136
-     - 30,445.0
-     - +3
-     - ``vdir_i[295]`` to ``g_pe[11].u_pe.g_rot[1].u_stage.x_o[25]``
-     - -134.8, 32
+     - 287,550
+     - 46,240
+     - 38,784.5
+     - +187
+     - ``g_pe[14].u_pe.terms_q[18][11]`` to
+       ``g_pe[14].u_pe.g_rot[18].u_stage.y_o[24]``
+     - +55.0, 21
    * - ``um_st``
      - 221,924
      - 60,102
@@ -444,6 +445,126 @@ clock source.
 The units add up to 2.3 million cells and some 516,000 registers, against
 1.6 million cells and 373,368 registers for the whole design. The next
 section accounts for the difference.
+
+Processing elements
+-------------------
+
+Both PE arrays were synthesized alone before and after the retiming below,
+with::
+
+   make synth TOP_MODULE=um_pev TOP_FILELIST=rtl/um_pev.f BUILD=build/impl/um_pev SYNTH_THREADS=2
+   make synth TOP_MODULE=um_peb TOP_FILELIST=rtl/um_peb.f BUILD=build/impl/um_peb SYNTH_THREADS=2
+
+The "before" builds are of commit ``d6f60f5``. No stage was added, so
+``L_PE`` stays 30 cycles and T stays 34 cycles, and every result is
+unchanged bit for bit.
+
+.. list-table:: ``make synth`` on ``um_pev``
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 524,129
+     - 538,775
+   * - Registers
+     - 98,204
+     - 99,568
+   * - Area
+     - 74,732.6 um²
+     - 76,321.1 um²
+   * - Worst setup slack, synthesis estimate
+     - +16 ps, from ``g_pe[2].u_pe.coef_x_q[5]`` to
+       ``g_pe[2].u_pe.u_post_x.u_gain.g_gain.prod_sum_q[24]``
+     - +137 ps, from ``g_pe[0].u_pe.u_hexp.magnitude_q1[11]`` to
+       ``g_pe[0].u_pe.u_hexp.low_carry_q2``
+   * - Worst setup slack, written netlist
+     - -240.4 ps and 33 cells, on the same path
+     - -26.2 ps and 26 cells, from ``g_pe[0].u_pe.u_hexp.magnitude_q1[10]`` to
+       ``g_pe[0].u_pe.u_hexp.low_carry_q2``
+   * - Total negative slack, written netlist
+     - -55,746.8 ps
+     - -70.4 ps
+
+.. list-table:: ``make synth`` on ``um_peb``
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 231,383
+     - 287,550
+   * - Registers
+     - 45,264
+     - 46,240
+   * - Area
+     - 32,648.7 um²
+     - 38,784.5 um²
+   * - Worst setup slack, synthesis estimate
+     - +9 ps, from ``vdir_i[157]`` to ``g_pe[0].u_pe.g_rot[10].u_stage.y_o[25]``
+     - +187 ps, from ``g_pe[14].u_pe.terms_q[18][11]`` to
+       ``g_pe[14].u_pe.g_rot[18].u_stage.y_o[24]``
+   * - Worst setup slack, written netlist
+     - -327.0 ps and 25 cells, from ``vdir_i[113]`` to
+       ``g_pe[9].u_pe.g_rot[8].u_stage.x_o[25]``
+     - +55.0 ps and 21 cells, from ``g_pe[4].u_pe.terms_q[16][11]`` to
+       ``g_pe[4].u_pe.g_rot[16].u_stage.y_o[14]``
+   * - Total negative slack, written netlist
+     - -1,739,780.3 ps
+     - 0 ps
+
+``um_peb`` meets the clock in both figures. ``um_pev`` meets it by the
+estimate and misses it by 26.2 ps in the written netlist, on seven
+endpoints. One is the range reduction of the exponential, which forms the
+partial products of |Z| x INVLN2 and the carry out of their low 28 bits in
+one stage. The other six are the pi-offset selects of the ``CROTA`` angle
+(``u_angle.add_pi_q2`` and ``sub_pi_q2``, down to -19.2 ps and 21 cells from
+``u_angle.down_q1``), which follow the shifter and its two comparisons in
+one stage. Both are a few gates over. The fixes that are proposed, and not
+yet built, are to register the low halves of the exponential's product and
+form its high half for both carries in the next stage, and to compare the
+angle against pi and pi/2 from the exponent and significand ahead of the
+shifter. Neither needs another stage.
+
+A first round of these changes (commit ``420b560``, without the angle fold,
+the normalizer count copy and the eight-bit parts of the dropped half) gave
++16 ps by the estimate and -184.7 ps (22 cells, the ``CROTA`` angle fold,
+``g_pe[2].u_pe.u_angle.sign_q2`` to ``u_angle.angle_o[25]``) in the written
+netlist of ``um_pev``, and +181 ps and +3.6 ps (31 cells, the second gain
+stage) for ``um_peb``.
+
+Neither array was laid out, and ``um_mdp`` was not synthesized again. The
+``vdir_i`` paths of ``um_peb`` alone start at an input port with 30% of the
+period as input delay, where in ``um_mdp`` they start at registers of
+``um_pev``.
+
+The changes, stage by stage:
+
+- The first gain stage multiplies the signed fixed-point value by the
+  coefficient. Each partial-product row carries its sign bit inverted, and
+  one constant row holds the sign corrections of all rows, the rounding term
+  and, for a negative value, -2^24. No fold and no add sit ahead of the
+  carry-save tree. The second stage adds the two halves and complements the
+  result of a negative value, which gives the same magnitude as before. The
+  coefficient register has one copy for each half row, and the carry out of
+  the dropped low half is formed in kept parts of eight bits.
+- The normalizer forms the exponent, its increment and both range checks in
+  the shift stage, from a reference that takes its constant offset a stage
+  earlier and from a copy of the leading-zero count of its own, so the
+  rounding stage only picks them by the carry out of the fraction. The
+  fraction increment is split at the half word.
+- The angle operand of ``CROTA`` is negated and its pi offset chosen before
+  the register of its alignment stage, so its fold add starts from
+  registers.
+- The exponential registers its small-path shift amount in stage 0, so no
+  subtract sits ahead of that shifter.
+- A micro-rotation stage takes the bits on which its three angle steps agree
+  as constants, and adds the angle step in quarter-word parts.
+- The basis PE forms the sum and the difference of each lane, like the value
+  PE, so the lockstep bit that comes through the source select of the whole
+  array only picks one. This accounts for most of the growth of ``um_peb``.
 
 Removed registers
 -----------------
@@ -905,11 +1026,11 @@ Not run
   not parameters of ``um_mdp``.
 - The synthesized netlist was not simulated, neither in the top-level test
   nor from unknown values through reset.
-- The RTL changed while these runs were made. ``um_seq`` and ``um_pev``
-  were measured on the RTL of this release, with the staged expansion and
-  with ``SCALE`` and ``CROTZ``. ``um_peb``, which gained ``CROTZ``, and
+- The RTL changed while these runs were made. ``um_seq`` was measured on
+  the RTL of this release, with the staged expansion. ``um_pev`` and
+  ``um_peb`` were measured after the PE retiming (see Processing elements).
   ``um_jobq``, whose validation now accepts every mode and order, changed
-  after their runs and were not synthesized again. ``um_regs`` was
+  after its run and was not synthesized again. ``um_regs`` was
   synthesized again after the RTL was reformatted and gave an identical
   netlist. ``um_ld`` and ``um_ctx`` were measured on the RTL before its
   reformatting, and ``um_st`` and the whole design on the previous
@@ -961,8 +1082,12 @@ layout of those units was not run. The fixes are proposals for the owners.
        must not be selected again until its index is written back.
    * - P2, lockstep direction to the rotation stage of another PE
      - ``um_pev`` and ``um_peb``
-     - Known miss: the written netlist still shows negative slack.
-       ``um_mdp`` was not synthesized again. Both units built together
+     - Met by ``um_peb`` alone, and by ``um_pev`` alone apart from the two
+       paths named in Processing elements, after the retiming described
+       there. The basis PE now forms both lane sums, and the lockstep bit
+       only picks one. ``um_mdp`` was not synthesized again, so the path
+       from registers of ``um_pev`` into ``um_peb`` was not measured. The
+       earlier figures follow. Both units built together
        (``make synth TOP_MODULE=um_pe TOP_FILELIST=dv/unit/um_pe/dut.f``,
        which also times the written netlist) went from 0 to +8 ps by the
        estimate and from -395.6 to -256.2 ps in the written netlist. Their
@@ -1077,9 +1202,11 @@ layout of those units was not run. The fixes are proposals for the owners.
        of adding up the valid bits of its pipeline before each issue.
    * - P7, first gain stage and angle step of the value PE
      - ``um_pev``
-     - Known miss. ``um_pev`` alone, ``make synth TOP_MODULE=um_pev``, with
-       ``SCALE`` and ``CROTZ`` in place. The row of ``um_pev`` above is the
-       final run. On commit ``8584fc4``, before these changes, the run gave
+     - Fixed, see Processing elements: ``um_pev`` alone now gives +137 ps
+       by the estimate and -26.2 ps in the written netlist, on paths
+       outside the gain and the angle step. The earlier figures follow.
+       ``um_pev`` alone, ``make synth TOP_MODULE=um_pev``, with
+       ``SCALE`` and ``CROTZ`` in place. On commit ``8584fc4``, before these changes, the run gave
        the earlier figures again: +13 ps by the estimate, -204.6 ps (33
        cells, the angle add of P2) and a total of -106,961 ps in the written
        netlist. A first round of fixes gave +52 ps, -228.1 ps (14 cells,
@@ -1109,11 +1236,10 @@ layout of those units was not run. The fixes are proposals for the owners.
        resolved at issue, and both rounding increments are formed before
        the quadrant bit picks one. The exponential's remainder is zero for
        other operations and joins the chain by an OR. The angle step is
-       picked by a one-hot select from ``lane_q``. Proposed next: register
-       the inputs of the partial-product rows, that is the row K + 2^23 - 1
-       as a constant of the coefficient table beside ``coef_x_q`` (no adder
-       ahead of the tree), copies of the coefficient bits for each half row,
-       and copies of the sign bit of the last chain stage for the fold.
+       picked by a one-hot select from ``lane_q``. Then the gain took the
+       signed value with a constant correction row, so no fold or adder sits
+       ahead of its tree, with coefficient copies for each half row (see
+       Processing elements).
    * - P8, ``u_pack.gen2_group_q`` to ``u_pack.use_usage_q``
      - ``um_seq``
      - At risk. In the second build of ``um_seq`` alone (see Whole design)
