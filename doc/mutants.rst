@@ -108,7 +108,8 @@ Units in CI
 
 ``make mutants`` runs the rows of every unit whose own testbench passes:
 ``um_regs``, ``um_jobq``, ``um_alloc``, ``um_pe``, ``um_seq``, ``um_gmd``,
-``um_evd``, ``um_ld`` and ``um_st``. Every unit of the table is therefore in
+``um_evd``, ``um_ld`` and ``um_st``, and of ``um_ctx``, whose rows run in
+``unit/um_seq``. Every unit of the table is therefore in
 ``dv/mutants/enabled.txt``.
 
 The CI run time was not measured with the command of ``make mutants``. It
@@ -214,11 +215,22 @@ with seed 1:
   jobs).
 * ``run.py M37 M38`` with the proof of M38 as it now stands.
 
-Of the 33 rows, 28 are killed, 4 are proved equivalent (M19, M26, M37 and
-M38) and 1 is a survivor with a waiver (M09). M37 was rerun with its new
-proof (``run.py M37``, 350 s with the baseline). 17 rows are control logic by the
-rule above (M01 to M15 of the first draw as far as they remain, M31, M32,
-M33, M36, M38 and M40) and 16 are not.
+Later runs, after the macro change and the redraw:
+
+* ``run.py M37`` with its new proof (350 s with the baseline, one job).
+* ``run.py M42 M43 M44 M45 M01 M03 M30 --jobs 2`` (1,214 s), then
+  ``equiv.py M45`` and ``run.py M43 --test unit/um_seq_evd``.
+* ``run.py`` on M46 to M51 against ``unit/um_seq``, partly in two runs side
+  by side, at a load of about 40.
+* ``run.py M09 M12 M14 M15 M16 M18 M22 M23 --jobs 2`` after the sequencer,
+  job-queue and register changes moved their lines, with M09 on
+  ``tests/test_reset.test_one_cycle_reset``.
+
+Of the 43 rows, 34 are killed, 5 are proved equivalent (M19, M26, M37,
+M38 and M45) and 2 are survivors with a waiver (M43 and M44). M48
+survives, and its proof had not finished. The run of M51 had not finished. 22 rows are control logic by the rule above
+(M01 to M15 of the first draw as far as they remain, M31, M32, M33, M36,
+M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
 
 .. list-table::
    :header-rows: 1
@@ -232,7 +244,7 @@ M33, M36, M38 and M40) and 16 are not.
      - Result
    * - M01
      - um_ld
-     - ``um_ld_stage.sv:67``
+     - ``um_ld_stage.sv:69``
      - invert-if
      - ``unit/um_ld/test_ld``
      - killed
@@ -244,7 +256,7 @@ M33, M36, M38 and M40) and 16 are not.
      - killed
    * - M03
      - um_st
-     - ``um_st_buf.sv:165``
+     - ``um_st_buf.sv:154``
      - and-to-or
      - ``tests/test_qrd.test_special_inputs``
      - killed
@@ -262,10 +274,10 @@ M33, M36, M38 and M40) and 16 are not.
      - killed (assertion ``herm_result_checking``)
    * - M09
      - um_seq
-     - ``um_seq.sv:754``
+     - ``um_seq.sv:800``
      - flip-constant
-     - ``unit/um_seq_evd``
-     - survived, waived
+     - ``tests/test_reset.test_one_cycle_reset``
+     - killed (assertion ``seq_idle_until_start``)
    * - M10
      - um_alloc
      - ``um_alloc.sv:62``
@@ -280,31 +292,31 @@ M33, M36, M38 and M40) and 16 are not.
      - killed
    * - M12
      - um_regs
-     - ``um_regs_ring.sv:193``
+     - ``um_regs_ring.sv:203``
      - and-to-or
      - ``unit/um_regs``
      - killed
    * - M14
      - um_regs
-     - ``um_regs_ring.sv:215``
+     - ``um_regs_ring.sv:225``
      - invert-if
      - ``tests/test_regs.test_coalescing``
      - killed
    * - M15
      - um_jobq
-     - ``um_jobq.sv:245``
+     - ``um_jobq.sv:251``
      - and-to-or
      - ``unit/um_jobq``
      - killed
    * - M16
      - um_jobq
-     - ``um_jobq_fetch.sv:155``
+     - ``um_jobq_fetch.sv:195``
      - minus-to-plus
      - ``unit/um_jobq``
      - killed
    * - M18
      - um_regs
-     - ``um_regs_ring.sv:136``
+     - ``um_regs_ring.sv:146``
      - flip-constant
      - ``unit/um_regs``
      - killed
@@ -322,13 +334,13 @@ M33, M36, M38 and M40) and 16 are not.
      - killed
    * - M22
      - um_regs
-     - ``um_regs_ring.sv:154``
+     - ``um_regs_ring.sv:164``
      - flip-constant
      - ``tests/test_regs.test_read_write``
      - killed
    * - M23
      - um_regs
-     - ``um_regs_ring.sv:372``
+     - ``um_regs_ring.sv:413``
      - flip-constant
      - ``unit/um_regs``
      - killed
@@ -358,7 +370,7 @@ M33, M36, M38 and M40) and 16 are not.
      - killed
    * - M30
      - um_ld
-     - ``um_ld_stage.sv:69``
+     - ``um_ld_stage.sv:71``
      - minus-to-plus
      - ``unit/um_ld/test_ld``
      - killed
@@ -428,6 +440,66 @@ M33, M36, M38 and M40) and 16 are not.
      - flip-constant
      - ``unit/um_evd``
      - killed
+   * - M42
+     - um_ctx
+     - ``um_ctx.sv:278``
+     - and-to-or
+     - ``unit/um_seq``
+     - killed
+   * - M43
+     - um_ctx
+     - ``um_ctx.sv:130``
+     - and-to-or
+     - ``unit/um_seq``
+     - survived, waived
+   * - M44
+     - um_ctx
+     - ``um_ctx.sv:94``
+     - minus-to-plus
+     - ``unit/um_seq``
+     - survived, waived
+   * - M45
+     - um_ctx
+     - ``um_ctx.sv:325``
+     - flip-constant
+     - ``unit/um_seq``
+     - equivalent (SymbiYosys miter)
+   * - M46
+     - um_seq
+     - ``um_seq_write.sv:218``
+     - invert-if
+     - ``unit/um_seq``
+     - killed
+   * - M47
+     - um_seq
+     - ``um_seq_write.sv:271``
+     - invert-if
+     - ``unit/um_seq``
+     - killed
+   * - M48
+     - um_seq
+     - ``um_seq_issue.sv:251``
+     - minus-to-plus
+     - ``unit/um_seq``
+     - not run
+   * - M49
+     - um_seq
+     - ``um_seq_issue.sv:153``
+     - plus-to-minus
+     - ``unit/um_seq``
+     - killed
+   * - M50
+     - um_seq
+     - ``um_seq_issue.sv:227``
+     - flip-constant
+     - ``unit/um_seq``
+     - killed
+   * - M51
+     - um_seq
+     - ``um_seq_issue.sv:150``
+     - plus-to-minus
+     - ``unit/um_seq``
+     - not run
 
 Survivors
 ---------
@@ -458,26 +530,23 @@ M38 (``um_gmd``)
    whole unit, split into about 2,100 partitions, did not finish within
    900 s.
 
-M09 (``um_seq``), waived
+M09 (``um_seq``)
    The mutant holds ``commit_valid_q`` at 1 through reset. It was waived as
-   equivalent for resets of three cycles or more. It is not equivalent: a
-   reset of one cycle in traffic lets the extra commit change an idle
-   context, and the assertion ``seq_idle_until_start`` fires. The top-level
-   ``test_reset.test_one_cycle_reset`` killed it in 105 s when run against a
-   mutated copy with that test taken from the branch that adds it, and the
-   one-cycle reset added to ``unit/um_seq`` is reported to kill it too.
-   Neither test is in this tree yet, so the row still names
-   ``unit/um_seq_evd``, which it survives, and keeps its waiver until one of
-   them is merged.
+   equivalent for resets of three cycles or more, which every test then
+   gave. A reset of one cycle in traffic lets the extra commit change an
+   idle context, and the assertion ``seq_idle_until_start`` fires. The row
+   now names ``tests/test_reset.test_one_cycle_reset``, which killed it in
+   88 s, and its waiver is gone.
 
-M43 (``um_ctx``), survivor
+M43 (``um_ctx``), waived
    The mutant enables the scalar-file reads without ``step_valid_i``. The
    issue stage keeps its last step in ``issue_o`` while no step is valid, so
    the mutant reads the scalar file again at the last step's addresses. The
    PE inputs take scalar data only in the cycle after a valid step's read,
-   so the extra reads look harmless. That was not checked against every
-   user of the held read data of ``um_ram_1r1w``, and no proof was tried. M43 survives ``unit/um_seq``, and ``um_ctx`` is not
-   in ``dv/mutants/enabled.txt`` until it has a test or a proof.
+   so the extra reads look harmless. A step that relies on read data held
+   from an earlier step could see a word written in between, and that was
+   not ruled out, so the waiver says believed equivalent. No proof was
+   tried. M43 survives ``unit/um_seq`` and ``unit/um_seq_evd``.
 
 M44 (``um_ctx``), waived
    The mutant widens the ``scalars`` argument of ``pick_operand`` by two
