@@ -569,6 +569,16 @@ M45 (``um_ctx``)
    compared. The miter was checked to fail when ``decide`` is compared
    without ``valid``.
 
+M48 (``um_seq_issue``), survivor
+   The mutant selects ``head_q.layout.quarter[QUARTER_W+1:LANE_HI_W]``,
+   two bits past the top of the 6-bit field. The word it builds is
+   assigned to the 6-bit ``word`` field (``WORD_W`` and ``QUARTER_W`` are
+   both 6), so the two extra bits are cut off and the word is the same.
+   ``equiv/M48.eqy`` proves the issue stage equivalent as M19 does for the
+   normalizer. On this release that proof was started but had not finished
+   reading the design after 10 minutes at a load of about 40, so M48 counts
+   as a survivor until it passes.
+
 M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the
    small path. The two versions differ only in the comparison that sets
