@@ -226,9 +226,10 @@ Later runs, after the macro change and the redraw:
   job-queue and register changes moved their lines, with M09 on
   ``tests/test_reset.test_one_cycle_reset``.
 
-Of the 43 rows, 34 are killed, 5 are proved equivalent (M19, M26, M37,
+Of the 43 rows, 35 are killed, 5 are proved equivalent (M19, M26, M37,
 M38 and M45) and 2 are survivors with a waiver (M43 and M44). M48
-survives, and its proof had not finished. The run of M51 had not finished. 22 rows are control logic by the rule above
+survives, and its proof had not finished, so ``make mutants`` fails on it
+until the proof passes. 22 rows are control logic by the rule above
 (M01 to M15 of the first draw as far as they remain, M31, M32, M33, M36,
 M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
 
@@ -481,7 +482,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
      - ``um_seq_issue.sv:251``
      - minus-to-plus
      - ``unit/um_seq``
-     - not run
+     - survived, proof not finished
    * - M49
      - um_seq
      - ``um_seq_issue.sv:153``
@@ -499,7 +500,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
      - ``um_seq_issue.sv:150``
      - plus-to-minus
      - ``unit/um_seq``
-     - not run
+     - killed
 
 Survivors
 ---------
