@@ -221,7 +221,9 @@ Later runs, after the macro change and the redraw:
 * ``run.py M42 M43 M44 M45 M01 M03 M30 --jobs 2`` (1,214 s), then
   ``equiv.py M45`` and ``run.py M43 --test unit/um_seq_evd``.
 * ``run.py`` on M46 to M51 against ``unit/um_seq``, partly in two runs side
-  by side, at a load of about 40.
+  by side, at a load of about 40. Most of them ran on the sequencer before
+  its one-hot select change. Their lines did not move with it, and they
+  were not run again on it.
 * ``run.py M09 M12 M14 M15 M16 M18 M22 M23 --jobs 2`` after the sequencer,
   job-queue and register changes moved their lines, with M09 on
   ``tests/test_reset.test_one_cycle_reset``.
