@@ -578,9 +578,10 @@ M48 (``um_seq_issue``), survivor
    assigned to the 6-bit ``word`` field (``WORD_W`` and ``QUARTER_W`` are
    both 6), so the two extra bits are cut off and the word is the same.
    ``equiv/M48.eqy`` proves the issue stage equivalent as M19 does for the
-   normalizer. On this release that proof was started but had not finished
-   reading the design after 10 minutes at a load of about 40, so M48 counts
-   as a survivor until it passes.
+   normalizer. On this release that proof was stopped by its 800 s limit
+   while it partitioned the design, after reading both versions had taken
+   about 11 minutes at a load of about 40, so M48 counts as a survivor until
+   the proof passes.
 
 M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the
