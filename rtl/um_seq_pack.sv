@@ -127,7 +127,12 @@ module um_seq_pack
   // A GMD plan can reach a decision with no group before it. The step is
   // then empty and only carries the decide mark.
   always_comb begin
-    fit_gen = use_state_q[fit.count];
+    fit_gen = use_state_q[MAX_GROUPS];
+    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
+      if (fit.count == 3'(g)) begin
+        fit_gen = use_state_q[g];
+      end
+    end
     fit_packed = '0;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
       if (3'(g) < fit.count) begin
