@@ -81,7 +81,8 @@ Checks made in every test
    * - Counters
      - ``CNT_STATUS[1..12]`` and ``CNT_REC_ERROR`` equal the totals of the
        records (and of jobs ended without a record in the error state) while
-       ``GSTATUS.IDLE`` is 1
+       ``GSTATUS.IDLE`` is 1, and ``CNT_INDEX_ERROR`` equals the stale
+       ``CQ_CONS`` writes of the test
    * - Quota rule
      - Where a test sets it, the entries that the ports show each ring
        holding, with the quotas, never sum to more than 128
@@ -136,7 +137,7 @@ Registers (``test_regs``)
      - Register map, strobes
    * - ``test_read_only_and_unmapped``
      - Writes to read-only registers ignored with OKAY, SLVERR and read data 0
-       at 15 unmapped offsets, SLVERR for unaligned reads and writes with the
+       at 14 unmapped offsets, SLVERR for unaligned reads and writes with the
        write ignored
      - Register interface rules
    * - ``test_w1c_and_counters``
@@ -668,10 +669,13 @@ Abort (``test_abort``)
        output, the other ring loses nothing, re-enable
      - Abort, R1
    * - ``test_abort_reordering``
-     - Abort while a full completion ring holds finished jobs back;
-       ``ABORTING`` stays set until the records are out, jobs with a read
-       error, a NaN input or a bad order keep their status, stored jobs end
-       ``ST_OK``
+     - A capped 8x8 EVD job at the head of a ring with 16 records, and
+       behind it a read error, a NaN input, a bad order and five short jobs.
+       Once the short jobs have stored and the others are decided, with no
+       record out, the write address channel is held and the ring aborted.
+       ``ABORTING`` stays set for 1,000 cycles while no record can go out,
+       the head job ends ``ST_ABORTED``, the decided jobs keep their status
+       and the stored jobs end ``ST_OK``
      - R5, abort during reordering
    * - ``test_abort_error_state``
      - Abort of a ring in its error state with jobs in flight writes no

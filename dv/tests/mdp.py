@@ -455,6 +455,7 @@ class Bench:
         self.rng = np.random.default_rng(seed)
         self.statuses = collections.Counter()
         self.rec_errors = 0
+        self.index_errors = 0
         self.past_low = collections.Counter()
         self.past_high = collections.Counter()
         self.check_quotas = False
@@ -634,6 +635,7 @@ class Bench:
         self.monitor.writes = []
         self.statuses.clear()
         self.rec_errors = 0
+        self.index_errors = 0
         self.past_low.clear()
         self.past_high.clear()
         self.past_reads = set()
@@ -1388,6 +1390,9 @@ class Bench:
         value = await self.read(CNT_REC_ERROR)
         if value != self.rec_errors:
             raise BenchError(f"CNT_REC_ERROR reads {value}, expected {self.rec_errors}")
+        value = await self.read(CNT_INDEX_ERROR)
+        if value != self.index_errors:
+            raise BenchError(f"CNT_INDEX_ERROR reads {value}, expected {self.index_errors}")
         self.log.info("counters match: %s", {status_name(k): v for k, v in expected.items() if v})
 
     async def finish(self, numeric=True, counters=True):

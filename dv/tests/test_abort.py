@@ -78,43 +78,75 @@ async def test_abort_mid_traffic(dut):
     await bench.finish()
 
 
+def toeplitz_blocks():
+    """Two equal 4 x 4 tridiagonal Toeplitz blocks, which keep the Rayleigh shift to its cap."""
+    block = np.array([[2.0, 1, 0, 0], [1, 2, 1, 0], [0, 1, 2, 1], [0, 0, 1, 2]])
+    return np.kron(np.eye(2), block).astype(complex)
+
+
 def plan_reordering(bench):
     rng = np.random.default_rng(63)
-    bench.define_ring(2, sq_log2=5, cq_log2=1)
+    bench.define_ring(2, sq_log2=5, cq_log2=4)
+
+    # Put a long EVD job at the head, so that the jobs behind it finish and wait in order
+    bench.add_job(2, toeplitz_blocks(), mode=job.MODE_EVD, iter_cap=64, shift_sel=0)
     bench.add_job(2, gaussian(rng, 2))
-    bench.add_job(2, gaussian(rng, 2))
-    bench.add_job(2, gaussian(rng, 8))
     index = bench.add_job(2, gaussian(rng, 4))
     desc = bench.rings[2].specs[index].desc
     bench.read_fault(desc.in_addr, desc.in_addr + 32)
     bench.add_raw(2, b"\x00\x7c" * 64, job.IN_B16, 5)
     bench.add_job(2, gaussian(rng, 3), order=1)
-    for n in (2, 6, 3, 8, 2, 2):
+    for n in (2, 3, 2, 2):
         bench.add_job(2, gaussian(rng, n))
-    return {3: job.ST_READ_ERROR, 4: job.ST_NONFINITE, 5: job.ST_BAD_ORDER}
+    return {2: job.ST_READ_ERROR, 3: job.ST_NONFINITE, 4: job.ST_BAD_ORDER}, (1, 5, 6, 7, 8)
+
+
+def stored(bench, desc):
+    """Whether the output bursts of a job have had their B responses."""
+    bursts = [b for b in bench.monitor.writes if b.id < 16 and b.addr == desc.out_addr]
+    return bool(bursts) and all(b.b_cycle is not None for b in bursts)
+
+
+def read_done(bench, desc):
+    return any(b.id < 16 and b.addr == desc.in_addr and b.done_cycle is not None
+               for b in bench.monitor.reads)
 
 
 @cocotb.test()
 async def test_abort_reordering(dut):
     bench = Bench(dut, read_latency=40, write_latency=40, watchdog=1_000_000)
-    decided = plan_reordering(bench)
+    decided, short = plan_reordering(bench)
     await bench.start_rings()
     state = bench.rings[2]
+    specs = state.specs
     await bench.rwrite(2, INT_ENABLE, INT_ABORT_DONE)
     await bench.push(2)
 
-    # Hold the records back with a full completion ring, then abort
-    await bench.wait_until(lambda: state.published >= 2, 200_000, "completion ring full")
-    await bench.clocks(20_000)
+    # Wait until the jobs behind the head have stored or been decided
+    def settled():
+        return all(stored(bench, specs[k].desc) for k in short) and \
+            all(read_done(bench, specs[k].desc) for k in decided if k != 4)
+
+    await bench.wait_until(settled, 200_000, "jobs behind the head job finished")
+    await bench.clocks(200)
     status = await bench.rread(2, STATUS)
-    if not status & STATUS_BUSY:
-        raise BenchError("ring 2 not busy with its completion ring full")
+    head = specs[0].desc
+    if state.published or not status & STATUS_BUSY:
+        raise BenchError(f"ring 2 published {state.published} records (STATUS 0x{status:x}) "
+                         f"while its head job computes")
+    if any(b.id < 16 and b.addr == head.out_addr for b in bench.monitor.writes):
+        raise BenchError("the head job began storing before the abort, so nothing is reordered")
+
+    # Hold the write address channel so that no record goes out, then abort
+    write = bench.mem.write_if
+    write.aw_channel.pause = True
     await bench.abort(2)
-    await bench.clocks(100)
+    await bench.clocks(1_000)
     status = await bench.rread(2, STATUS)
     if not status & STATUS_ABORTING:
         raise BenchError(f"ring 2 finished its abort with records held back (STATUS 0x{status:x})")
     bench.cover.hit("abort_during_reordering")
+    write.aw_channel.pause = False
 
     # Release the records and keep every decided status
     await bench.drain([2], cycles=500_000, interval=20)
@@ -125,6 +157,13 @@ async def test_abort_reordering(dut):
         if seen != status:
             raise BenchError(f"ring 2 job {k}: {job.STATUS_NAMES[seen]} after the abort, "
                              f"decided {job.STATUS_NAMES[status]}")
+    for k in short:
+        if state.outcomes[k].status != job.ST_OK:
+            raise BenchError(f"ring 2 job {k} had stored before the abort and ended "
+                             f"{job.STATUS_NAMES[state.outcomes[k].status]}")
+    if state.outcomes[0].status != job.ST_ABORTED:
+        raise BenchError(f"the head job, computing at the abort, ended "
+                         f"{job.STATUS_NAMES[state.outcomes[0].status]}")
 
 
 @cocotb.test()

@@ -228,6 +228,7 @@ async def test_stale_cq_cons(dut):
     # Write an old CQ_CONS, so that CQ_PROD - CQ_CONS wraps past the ring's size
     await bench.rwrite(0, CQ_CONS, STALE_CQ_CONS)
     state.cq_cons = STALE_CQ_CONS
+    bench.index_errors += 1
     bench.log.info("ring 0: CQ_CONS %d after a pass that ended at %d", STALE_CQ_CONS, old)
     for _ in range(16):
         bench.add_job(0, gaussian(rng, 2))

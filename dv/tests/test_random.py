@@ -471,6 +471,8 @@ async def reset_in_traffic(bench, run):
         if wait >= RESET_WAIT // 2 and (monitor.reads_out or monitor.writes_out):
             break
         await bench.clocks(1)
+    # Leave the register port free, because the accesses after reset must start at once
+    bench.env.set_backpressure(0, memory=False)
     edges = int(rng.integers(1, 4))
     offset = round(float(rng.uniform(0.05, 0.95)) * bench.env.period_ns, 3)
     bench.log.info("cycle %d: reset for %d edges, %d reads and %d writes outstanding", bench.cycle,
