@@ -1112,11 +1112,40 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
 
 The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,696
 cycles against 136,500 on this release, in 40 minutes of simulation on a
-loaded machine. ``test_evd.test_accuracy_set`` with ``UM_LONG=1`` met both
-bounds on 300 of 300 covariances (worst reconstruction 2^-16.01, unitarity
-2^-16.16, eigenvalues within 2^-16.88 of the largest against ``eigh``). The
-other accuracy sets of 300 matrices and the rest of the suite were not run
-with ``UM_LONG=1`` on this release.
+loaded machine. The accuracy sets of 300 matrices were run at the top level with
+``UM_LONG=1``, each as its own simulation through ``dv/run_tests.py``, two
+at a time on a loaded machine. GMD and EVD ran on the design without the
+register-file macros and the completion-ring room rule, QRD and sorted QRD
+on the design with the macros and without the room rule. Neither change
+alters the arithmetic, and the factors are compared bit for bit with the
+model in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Within the bounds
+     - Worst errors
+     - Wall time
+   * - ``test_qrd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-17.48, unitarity 2^-16.80
+     - 878 s
+   * - ``test_gmd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-16.96, unitarity 2^-16.74, diagonal 2^-12.44
+       (relative, against the geometric mean of SciPy's singular values)
+     - 2,910 s
+   * - ``test_evd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-16.01, unitarity 2^-16.16, eigenvalues 2^-16.88 of
+       the largest against ``eigh``
+     - 3,226 s
+
+``test_sqrd.test_accuracy_set`` with ``UM_LONG=1`` had not finished when
+these figures were recorded. The rest of the suite was not run with
+``UM_LONG=1`` on this release, the four long seeds of ``test_random``
+included.
 
 Checks not yet run
 ------------------
@@ -1132,6 +1161,18 @@ Checks not yet run
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
 - The synthesized netlist has not been run against these tests.
+- The random regression keeps ``TOL``, ``COAL_COUNT`` and ``COAL_TIMER`` at
+  their reset values, writes no ``QUOTA`` or ``WEIGHT`` under traffic, and
+  fails no GMD re-read, because its read faults are set before the first
+  read. Jobs in flight at its reset are checked only through the bursts
+  they issued, and the CI seeds complete about 30 jobs each after the
+  reset.
+- The completion-ring room check takes the last ``CQ_CONS`` that the bench
+  wrote, which can be one consumer step newer than the register at the
+  descriptor's AR handshake, so it is looser than the interface's rule by
+  that step. The check that no ring waits for room in the share tests is
+  made at every descriptor AR and ``CQ_CONS`` write with a margin of one
+  burst, and fails the test rather than passing it when a ring comes near.
 - ``make coverage`` (below) fails on this release, because two cover
   properties are not hit and 24 plan points are recorded by their tests
   after the bench has printed its report. The tests of ``test_errors``,
