@@ -1112,7 +1112,16 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
 
 The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,696
 cycles against 136,500 on this release, in 40 minutes of simulation on a
-loaded machine. The accuracy sets of 300 matrices were run at the top level with
+loaded machine. The three CI seeds of ``test_random`` passed on the design with the
+completion-ring room rule, with the room and quota checks on, in 174 to 216
+s each (one simulation beside another on a loaded machine). Two earlier
+runs of the same seeds, with other job draws and the room check off on the
+design without the rule, passed as well. One run of seed 1103 failed in
+the bench itself, because backpressure on the register port delayed the
+accesses after the reset, and the bench now frees the port before it
+resets. No failure pointed at the design.
+
+The accuracy sets of 300 matrices were run at the top level with
 ``UM_LONG=1``, each as its own simulation through ``dv/run_tests.py``, two
 at a time on a loaded machine. GMD and EVD ran on the design without the
 register-file macros and the completion-ring room rule, QRD and sorted QRD
