@@ -1105,6 +1105,11 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
      - ``test_read_error_in_flight``
      - 31 to 37
      - 31 or more
+   * - 4x4 QRD behind a completion ring of 32 records, records 32 to 96
+       over 64
+     - ``test_small_cq_rate``
+     - 25.70 cycles per matrix
+     - at least 23 (the interface's limit for 32 records)
    * - Output bursts started while the write data channel was stalled
      - ``test_store_stall``
      - 3
