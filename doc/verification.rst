@@ -1145,6 +1145,10 @@ model in every run.
      - 300 of 300
      - reconstruction 2^-17.48, unitarity 2^-16.80
      - 878 s
+   * - ``test_sqrd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-17.55, unitarity 2^-17.00
+     - 1,469 s
    * - ``test_gmd.test_accuracy_set``
      - 300 of 300
      - reconstruction 2^-16.96, unitarity 2^-16.74, diagonal 2^-12.44
@@ -1156,10 +1160,8 @@ model in every run.
        the largest against ``eigh``
      - 3,226 s
 
-``test_sqrd.test_accuracy_set`` with ``UM_LONG=1`` had not finished when
-these figures were recorded. The rest of the suite was not run with
-``UM_LONG=1`` on this release, the four long seeds of ``test_random``
-included.
+The rest of the suite was not run with ``UM_LONG=1`` on this release, the
+four long seeds of ``test_random`` included.
 
 Checks not yet run
 ------------------
