@@ -81,7 +81,8 @@ Checks made in every test
    * - Counters
      - ``CNT_STATUS[1..12]`` and ``CNT_REC_ERROR`` equal the totals of the
        records (and of jobs ended without a record in the error state) while
-       ``GSTATUS.IDLE`` is 1
+       ``GSTATUS.IDLE`` is 1, and ``CNT_INDEX_ERROR`` equals the stale
+       ``CQ_CONS`` writes of the test
    * - Quota rule
      - Where a test sets it, the entries that the ports show each ring
        holding, with the quotas, never sum to more than 128
@@ -136,7 +137,7 @@ Registers (``test_regs``)
      - Register map, strobes
    * - ``test_read_only_and_unmapped``
      - Writes to read-only registers ignored with OKAY, SLVERR and read data 0
-       at 15 unmapped offsets, SLVERR for unaligned reads and writes with the
+       at 14 unmapped offsets, SLVERR for unaligned reads and writes with the
        write ignored
      - Register interface rules
    * - ``test_w1c_and_counters``
@@ -668,10 +669,13 @@ Abort (``test_abort``)
        output, the other ring loses nothing, re-enable
      - Abort, R1
    * - ``test_abort_reordering``
-     - Abort while a full completion ring holds finished jobs back;
-       ``ABORTING`` stays set until the records are out, jobs with a read
-       error, a NaN input or a bad order keep their status, stored jobs end
-       ``ST_OK``
+     - A capped 8x8 EVD job at the head of a ring with 16 records, and
+       behind it a read error, a NaN input, a bad order and five short jobs.
+       Once the short jobs have stored and the others are decided, with no
+       record out, the write address channel is held and the ring aborted.
+       ``ABORTING`` stays set for 1,000 cycles while no record can go out,
+       the head job ends ``ST_ABORTED``, the decided jobs keep their status
+       and the stored jobs end ``ST_OK``
      - R5, abort during reordering
    * - ``test_abort_error_state``
      - Abort of a ring in its error state with jobs in flight writes no
@@ -1101,6 +1105,11 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
      - ``test_read_error_in_flight``
      - 31 to 37
      - 31 or more
+   * - 4x4 QRD behind a completion ring of 32 records, records 32 to 96
+       over 64
+     - ``test_small_cq_rate``
+     - 25.70 cycles per matrix
+     - at least 23 (the interface's limit for 32 records)
    * - Output bursts started while the write data channel was stalled
      - ``test_store_stall``
      - 3
@@ -1108,11 +1117,51 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
 
 The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,696
 cycles against 136,500 on this release, in 40 minutes of simulation on a
-loaded machine. ``test_evd.test_accuracy_set`` with ``UM_LONG=1`` met both
-bounds on 300 of 300 covariances (worst reconstruction 2^-16.01, unitarity
-2^-16.16, eigenvalues within 2^-16.88 of the largest against ``eigh``). The
-other accuracy sets of 300 matrices and the rest of the suite were not run
-with ``UM_LONG=1`` on this release.
+loaded machine. The three CI seeds of ``test_random`` passed on the design with the
+completion-ring room rule, with the room and quota checks on, in 174 to 216
+s each (one simulation beside another on a loaded machine). Two earlier
+runs of the same seeds, with other job draws and the room check off on the
+design without the rule, passed as well. One run of seed 1103 failed in
+the bench itself, because backpressure on the register port delayed the
+accesses after the reset, and the bench now frees the port before it
+resets. No failure pointed at the design.
+
+The accuracy sets of 300 matrices were run at the top level with
+``UM_LONG=1``, each as its own simulation through ``dv/run_tests.py``, two
+at a time on a loaded machine. GMD and EVD ran on the design without the
+register-file macros and the completion-ring room rule, QRD and sorted QRD
+on the design with the macros and without the room rule. Neither change
+alters the arithmetic, and the factors are compared bit for bit with the
+model in every run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Within the bounds
+     - Worst errors
+     - Wall time
+   * - ``test_qrd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-17.48, unitarity 2^-16.80
+     - 878 s
+   * - ``test_sqrd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-17.55, unitarity 2^-17.00
+     - 1,469 s
+   * - ``test_gmd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-16.96, unitarity 2^-16.74, diagonal 2^-12.44
+       (relative, against the geometric mean of SciPy's singular values)
+     - 2,910 s
+   * - ``test_evd.test_accuracy_set``
+     - 300 of 300
+     - reconstruction 2^-16.01, unitarity 2^-16.16, eigenvalues 2^-16.88 of
+       the largest against ``eigh``
+     - 3,226 s
+
+The rest of the suite was not run with ``UM_LONG=1`` on this release, the
+four long seeds of ``test_random`` included.
 
 Checks not yet run
 ------------------
@@ -1128,6 +1177,18 @@ Checks not yet run
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
 - The synthesized netlist has not been run against these tests.
+- The random regression keeps ``TOL``, ``COAL_COUNT`` and ``COAL_TIMER`` at
+  their reset values, writes no ``QUOTA`` or ``WEIGHT`` under traffic, and
+  fails no GMD re-read, because its read faults are set before the first
+  read. Jobs in flight at its reset are checked only through the bursts
+  they issued, and the CI seeds complete about 30 jobs each after the
+  reset.
+- The completion-ring room check takes the last ``CQ_CONS`` that the bench
+  wrote, which can be one consumer step newer than the register at the
+  descriptor's AR handshake, so it is looser than the interface's rule by
+  that step. The check that no ring waits for room in the share tests is
+  made at every descriptor AR and ``CQ_CONS`` write with a margin of one
+  burst, and fails the test rather than passing it when a ring comes near.
 - ``make coverage`` has not been run in full on this release. The figures
   below are those of the design before the register-file macros, and the
   two cover properties and 24 plan points that that run missed were checked
