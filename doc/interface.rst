@@ -1374,9 +1374,10 @@ block, or two events meet.
      - Refused, ``ENABLE`` stays 0, ``REFUSED`` set, ``CNT_REFUSED`` + 1.
    * - W1C write in the same cycle as a new cause of that bit
      - The new cause wins and the bit stays 1.
-   * - Counter increment in the same cycle as its clear
-     - The clear applies first and the increment is kept, so the counter
-       reads 1 (or the number of increments of that cycle).
+   * - Counter event in the commit cycle of its clear
+     - The event is counted after the clear, so the counter reads 1 (or the
+       number of events of that cycle). An event one cycle or more before
+       the commit cycle is cleared.
    * - Record error in the same cycle as an enable write
      - The ring is busy, so the enable is refused.
    * - Read of a register in its commit cycle

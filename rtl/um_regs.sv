@@ -92,6 +92,7 @@ module um_regs
 
   // Counters
   logic         [CNT_LAST:CNT_FIRST][          CNT_W-1:0] count_q;
+  logic         [CNT_LAST:CNT_FIRST][REC_ERROR_INC_W-1:0] count_event;
   logic         [CNT_LAST:CNT_FIRST][REC_ERROR_INC_W-1:0] count_inc;
   logic         [CNT_LAST:CNT_FIRST]                      count_clear;
   logic         [CNT_LAST:CNT_FIRST]                      clear_meets_increment;
@@ -221,33 +222,41 @@ module um_regs
   assign glob_cfg_o.defl_shift = defl_shift_q;
   assign glob_cfg_o.rank_shift = rank_shift_q;
 
-  // Collect counter events and register them ahead of the adders
+  // Collect counter events
+  always_comb begin
+    count_event = '0;
+    for (int unsigned index = CNT_FIRST; index <= CNT_STATUS_LAST; index++) begin
+      count_event[index] = REC_ERROR_INC_W'(cpl_event_valid_i &&
+                                            (cpl_event_i.status == um_status_e'(index)));
+    end
+    count_event[CNT_REC_ERROR] = REC_ERROR_INC_W'($countones(rec_error_i));
+    count_event[CNT_REFUSED] = REC_ERROR_INC_W'(|ring_refused);
+    count_event[CNT_INDEX_ERROR] = REC_ERROR_INC_W'($countones(ring_index_error));
+  end
+
+  // Register events ahead of the adders
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_inc <= '0;
     end else begin
-      for (int unsigned index = CNT_FIRST; index <= CNT_STATUS_LAST; index++) begin
-        count_inc[index] <= REC_ERROR_INC_W'(cpl_event_valid_i &&
-                                             (cpl_event_i.status == um_status_e'(index)));
-      end
-      count_inc[CNT_REC_ERROR] <= REC_ERROR_INC_W'($countones(rec_error_i));
-      count_inc[CNT_REFUSED] <= REC_ERROR_INC_W'(|ring_refused);
-      count_inc[CNT_INDEX_ERROR] <= REC_ERROR_INC_W'($countones(ring_index_error));
+      count_inc <= count_event;
     end
   end
 
-  // Apply a clear before the increment of the same cycle, so no event is lost
+  // A clear also drops the increment waiting in count_inc, which belongs to the
+  // cycle before the commit. An event of the commit cycle is added a cycle later
+  // and is kept.
   for (genvar index = CNT_FIRST; index <= CNT_LAST; index++) begin : g_count
-    logic [CNT_W-1:0] base;
-    logic [  CNT_W:0] sum;
+    logic [CNT_W:0] sum;
 
     assign count_clear[index] = write_cnt_clear && wr_strb[index/8] && wr_data[index];
-    assign base = count_clear[index] ? '0 : count_q[index];
-    assign clear_meets_increment[index] = count_clear[index] && (count_inc[index] != '0);
-    assign sum = {1'b0, base} + (CNT_W + 1)'(count_inc[index]);
+    assign clear_meets_increment[index] = count_clear[index] && (count_event[index] != '0);
+    assign sum = {1'b0, count_q[index]} + (CNT_W + 1)'(count_inc[index]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        count_q[index] <= '0;
+      end else if (count_clear[index]) begin
         count_q[index] <= '0;
       end else begin
         count_q[index] <= sum[CNT_W] ? '1 : sum[CNT_W-1:0];

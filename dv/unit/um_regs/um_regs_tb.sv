@@ -8,6 +8,7 @@ module um_regs_tb;
 
   logic                            clk;
   logic                            rst_n;
+  int                              commit_seen;
   logic [AXIL_ADDR_W-1:0]          awaddr;
   logic                            awvalid;
   logic                            awready;
@@ -424,6 +425,52 @@ module um_regs_tb;
     expect_reg(REG_CNT_BASE + 4 * 5, 0);
     expect_reg(REG_CNT_BASE + 4 * 6, 1);
     expect_reg(REG_CNT_BASE + 4 * 7, 1);
+
+    // Clears with an event one cycle before the commit and in the commit cycle
+    begin
+      int commit;
+      clear_with_event(32'h0000_0100, ST_OK, -1);
+      commit = commit_seen;
+      $display("um_regs_tb: CNT_CLEAR commits at clock edge %0d of the write", commit);
+      expect_reg(REG_CNT_BASE + 4 * 8, 0);
+      for (int lead = 1; lead >= 0; lead--) begin
+        clear_with_event(32'h0000_0100, ST_READ_ERROR, commit - 2 - lead);
+        check($sformatf("clear commit seen with an event %0d cycles ahead", lead),
+              32'(commit_seen), 32'(commit));
+        expect_reg(REG_CNT_BASE + 4 * ST_READ_ERROR, (lead == 0) ? 1 : 0);
+      end
+    end
+  endtask
+
+  // Count clock edges from the start of a CNT_CLEAR write to its commit
+  task automatic watch_commit();
+    commit_seen = 0;
+    for (int edge_count = 1; edge_count < 64; edge_count++) begin
+      @(posedge clk);
+      if (dut.write_cnt_clear) begin
+        commit_seen = edge_count;
+        break;
+      end
+    end
+  endtask
+
+  // Drive the event from the falling edge that precedes clock edge event_edge + 2
+  task automatic clear_with_event(logic [31:0] mask, um_status_e status, int event_edge);
+    fork
+      write(REG_CNT_CLEAR, mask);
+      watch_commit();
+      begin
+        for (int edge_count = 0; edge_count <= event_edge; edge_count++) begin
+          @(negedge clk);
+        end
+        if (event_edge >= 0) begin
+          cpl_event_valid = 1'b1;
+          cpl_event.status = status;
+          @(negedge clk);
+          cpl_event_valid = 1'b0;
+        end
+      end
+    join
   endtask
 
   task automatic test_index_error;
