@@ -599,8 +599,12 @@ A descriptor burst of ring r fetches at most the minimum of:
 - the completion slots not yet promised, ``cq_size - (f_r - CQ_CONS) mod
   2^16`` (see Completion-ring room).
 
-The block can fetch fewer while its internal queues are full. ``SQ_CONS``
-moves past a descriptor when its beat has arrived, and never before.
+Each ring queues up to 32 checked descriptors for dispatch, counting the
+descriptors of its bursts still in flight. A burst is never shortened to fit
+this queue. When the queue cannot take the whole burst, the ring waits until
+it can, so a ring with a backlog is sent bursts of 8 unless one of the bounds
+above is lower. ``SQ_CONS`` moves past a descriptor when its beat has
+arrived, and never before.
 
 Completion-ring room
 ~~~~~~~~~~~~~~~~~~~~

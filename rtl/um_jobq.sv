@@ -2,7 +2,11 @@
 
 module um_jobq
   import um_pkg::*;
-(
+#(
+    parameter int unsigned TABLE_ENTRIES = JOB_ENTRIES,
+    parameter int unsigned DISPATCH_DEPTH = 32,
+    parameter int unsigned DESC_OUTSTANDING = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -46,70 +50,71 @@ module um_jobq
 
   `include "um_assert.svh"
 
-  localparam int unsigned DISPATCH_DEPTH = 16;
-  localparam int unsigned DESC_OUTSTANDING = 2;
   localparam int unsigned HELD_W = JOB_ID_W + 1;
   localparam int unsigned DQ_W = $clog2(DISPATCH_DEPTH + 1);
   localparam int unsigned OUT_W = $clog2(DESC_OUTSTANDING + 1);
   localparam int unsigned QUOTA_W = $bits(ring_cfg_i[0].quota);
 
   // Ring state
-  um_ring_idx_t [  NUM_RINGS-1:0] sq_cons_q;
-  logic         [  NUM_RINGS-1:0] parity_q;
-  logic         [  NUM_RINGS-1:0] burst_error_q;
-  logic         [  NUM_RINGS-1:0] aborting_q;
-  logic         [  NUM_RINGS-1:0] busy;
-  logic         [  NUM_RINGS-1:0] ring_gate;
-  logic         [  NUM_RINGS-1:0] ring_error;
-  logic         [  NUM_RINGS-1:0] rec_busy;
-  um_ring_idx_t [  NUM_RINGS-1:0] cq_prod;
-  um_ring_idx_t [  NUM_RINGS-1:0] error_index;
-  um_ring_idx_t [  NUM_RINGS-1:0] issue_ptr;
-  um_ring_idx_t [  NUM_RINGS-1:0] in_flight;
-  logic         [     HELD_W-1:0] held            [NUM_RINGS];
-  logic         [     HELD_W-1:0] reserved        [NUM_RINGS];
-  logic         [      OUT_W-1:0] outstanding     [NUM_RINGS];
-  logic         [       DQ_W-1:0] dq_count        [NUM_RINGS];
+  um_ring_idx_t [    NUM_RINGS-1:0] sq_cons_q;
+  logic         [    NUM_RINGS-1:0] parity_q;
+  logic         [    NUM_RINGS-1:0] burst_error_q;
+  logic         [    NUM_RINGS-1:0] aborting_q;
+  logic         [    NUM_RINGS-1:0] busy;
+  logic         [    NUM_RINGS-1:0] ring_gate;
+  logic         [    NUM_RINGS-1:0] ring_error;
+  logic         [    NUM_RINGS-1:0] rec_busy;
+  um_ring_idx_t [    NUM_RINGS-1:0] cq_prod;
+  um_ring_idx_t [    NUM_RINGS-1:0] error_index;
+  um_ring_idx_t [    NUM_RINGS-1:0] issue_ptr;
+  um_ring_idx_t [    NUM_RINGS-1:0] in_flight;
+  logic         [       HELD_W-1:0] held            [NUM_RINGS];
+  logic         [       HELD_W-1:0] reserved        [NUM_RINGS];
+  logic         [        OUT_W-1:0] outstanding     [NUM_RINGS];
+  logic         [         DQ_W-1:0] dq_count        [NUM_RINGS];
 
   // Job table access
-  um_job_id_t                     alloc_job;
-  logic                           alloc_free;
-  logic         [JOB_ENTRIES-1:0] used;
-  logic         [JOB_ENTRIES-1:0] done;
-  logic         [JOB_ENTRIES-1:0] in_burst;
-  um_job_id_t                     read_job;
-  um_status_e                     read_status;
-  um_flags_t                      read_flags;
-  um_perm_t                       read_perm;
-  um_iter_t                       read_iterations;
-  logic                           in_record_set;
-  um_job_id_t                     in_record_job;
-  logic         [JOB_ENTRIES-1:0] in_record_clear;
-  logic         [JOB_ENTRIES-1:0] retire_set;
+  um_job_id_t                       alloc_job;
+  logic                             alloc_free;
+  logic         [  JOB_ENTRIES-1:0] used;
+  logic         [  JOB_ENTRIES-1:0] done;
+  logic         [  JOB_ENTRIES-1:0] in_burst;
+  logic         [TABLE_ENTRIES-1:0] table_used;
+  logic         [TABLE_ENTRIES-1:0] table_done;
+  logic         [TABLE_ENTRIES-1:0] table_in_burst;
+  um_job_id_t                       read_job;
+  um_status_e                       read_status;
+  um_flags_t                        read_flags;
+  um_perm_t                         read_perm;
+  um_iter_t                         read_iterations;
+  logic                             in_record_set;
+  um_job_id_t                       in_record_job;
+  logic         [  JOB_ENTRIES-1:0] in_record_clear;
+  logic         [  JOB_ENTRIES-1:0] retire_set;
 
   // Check results
-  logic                           result_valid;
-  um_ring_t                       result_ring;
-  um_job_id_t                     result_job;
-  logic                           result_parity;
-  logic                           result_error;
-  logic                           result_last;
-  um_status_e                     result_status;
-  um_job_t                        result_job_data;
-  logic                           burst_failed;
-  logic                           commit_valid;
+  logic                             result_valid;
+  um_ring_t                         result_ring;
+  um_job_id_t                       result_job;
+  logic                             result_parity;
+  logic                             result_error;
+  logic                             result_last;
+  um_status_e                       result_status;
+  um_job_t                          result_job_data;
+  logic                             burst_failed;
+  logic                             commit_valid;
 
   // Register the ring configuration and decode the ring sizes, so that no port
   // reaches the fetch and record adders
-  um_ring_cfg_t [  NUM_RINGS-1:0] cfg_q;
-  um_ring_cfg_t [  NUM_RINGS-1:0] fetch_cfg;
-  logic         [   RING_IDX_W:0] sq_size_q       [NUM_RINGS];
-  logic         [   RING_IDX_W:0] sq_mask_q       [NUM_RINGS];
-  logic         [   RING_IDX_W:0] cq_size_q       [NUM_RINGS];
-  logic         [   RING_IDX_W:0] cq_mask_q       [NUM_RINGS];
-  logic         [    QUOTA_W-1:0] quota_q         [NUM_RINGS];
-  logic         [  NUM_RINGS-1:0] gate_q;
-  logic                           quota_change;
+  um_ring_cfg_t [    NUM_RINGS-1:0] cfg_q;
+  um_ring_cfg_t [    NUM_RINGS-1:0] fetch_cfg;
+  logic         [     RING_IDX_W:0] sq_size_q       [NUM_RINGS];
+  logic         [     RING_IDX_W:0] sq_mask_q       [NUM_RINGS];
+  logic         [     RING_IDX_W:0] cq_size_q       [NUM_RINGS];
+  logic         [     RING_IDX_W:0] cq_mask_q       [NUM_RINGS];
+  logic         [      QUOTA_W-1:0] quota_q         [NUM_RINGS];
+  logic         [    NUM_RINGS-1:0] gate_q;
+  logic                             quota_change;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,6 +160,7 @@ module um_jobq
   end
 
   um_jobq_fetch #(
+      .TABLE_ENTRIES   (TABLE_ENTRIES),
       .DISPATCH_DEPTH  (DISPATCH_DEPTH),
       .DESC_OUTSTANDING(DESC_OUTSTANDING)
   ) u_fetch (
@@ -335,7 +341,9 @@ module um_jobq
     end
   end
 
-  um_jobq_table u_table (
+  um_jobq_table #(
+      .ENTRIES(TABLE_ENTRIES)
+  ) u_table (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .alloc_valid_i    (desc_beat_valid_i),
@@ -366,15 +374,20 @@ module um_jobq
       .read_iterations_o(read_iterations),
       .in_record_set_i  (in_record_set),
       .in_record_job_i  (in_record_job),
-      .in_record_clear_i(in_record_clear),
-      .retire_set_i     (retire_set),
-      .used_o           (used),
-      .done_o           (done),
-      .in_burst_o       (in_burst),
+      .in_record_clear_i(in_record_clear[TABLE_ENTRIES-1:0]),
+      .retire_set_i     (retire_set[TABLE_ENTRIES-1:0]),
+      .used_o           (table_used),
+      .done_o           (table_done),
+      .in_burst_o       (table_in_burst),
       .held_o           (held),
       .cpl_event_valid_o(cpl_event_valid_o),
       .cpl_event_o      (cpl_event_o)
   );
+
+  // Widen the entry flags to job IDs
+  assign used = JOB_ENTRIES'(table_used);
+  assign done = JOB_ENTRIES'(table_done);
+  assign in_burst = JOB_ENTRIES'(table_in_burst);
 
   um_jobq_rec u_rec (
       .clk_i            (clk_i),
@@ -520,7 +533,7 @@ module um_jobq
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_assert
     `UM_ASSERT(order_queue_bound,
-               RING_IDX_W'(sq_cons_q[r] - issue_ptr[r]) <= RING_IDX_W'(JOB_ENTRIES))
+               RING_IDX_W'(sq_cons_q[r] - issue_ptr[r]) <= RING_IDX_W'(TABLE_ENTRIES))
     `UM_ASSERT(records_in_order,
                !ring_error[r] |-> (RING_IDX_W'(cq_prod[r] + in_flight[r]) == issue_ptr[r]))
     // Burst reports are registered once before they move CQ_PROD
@@ -552,7 +565,7 @@ module um_jobq
       used_count = '0;
       for (int r = 0; r < NUM_RINGS; r++) begin
         held_sum = held_sum + (HELD_W + 3)'(held[r]) + (HELD_W + 3)'(reserved[r]);
-        assert (RING_IDX_W'(sq_cons_q[r] - issue_ptr[r]) <= RING_IDX_W'(JOB_ENTRIES))
+        assert (RING_IDX_W'(sq_cons_q[r] - issue_ptr[r]) <= RING_IDX_W'(TABLE_ENTRIES))
         else $error("%m: order queue of ring %0d overflows", r);
         assert (ring_error[r] || (RING_IDX_W'(cq_prod[r] + in_flight[r]) == issue_ptr[r]))
         else $error("%m: ring %0d publishes out of order", r);
@@ -564,12 +577,12 @@ module um_jobq
                 || (occupied[r] <= occupied_q[r]))
         else $error("%m: ring %0d holds more than its quota", r);
       end
-      for (int e = 0; e < JOB_ENTRIES; e++) begin
+      for (int e = 0; e < TABLE_ENTRIES; e++) begin
         used_count = used_count + (HELD_W + 3)'(used[e]);
         assert (used[e] || (!done[e] && !in_burst[e]))
         else $error("%m: free entry %0d carries state", e);
       end
-      assert (held_sum <= (HELD_W + 3)'(JOB_ENTRIES))
+      assert (held_sum <= (HELD_W + 3)'(TABLE_ENTRIES))
       else $error("%m: entries over-committed");
       assert (used_count == (HELD_W + 3)'(held[0]) + (HELD_W + 3)'(held[1])
               + (HELD_W + 3)'(held[2]) + (HELD_W + 3)'(held[3]))

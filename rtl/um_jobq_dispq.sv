@@ -3,7 +3,7 @@
 module um_jobq_dispq
   import um_pkg::*;
 #(
-    parameter  int unsigned DEPTH   = 16,
+    parameter  int unsigned DEPTH   = 32,
     localparam int unsigned PTR_W   = $clog2(DEPTH) + 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (

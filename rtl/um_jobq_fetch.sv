@@ -3,7 +3,8 @@
 module um_jobq_fetch
   import um_pkg::*;
 #(
-    parameter int unsigned DISPATCH_DEPTH = 16,
+    parameter int unsigned TABLE_ENTRIES = JOB_ENTRIES,
+    parameter int unsigned DISPATCH_DEPTH = 32,
     parameter int unsigned DESC_OUTSTANDING = 2,
     localparam int unsigned HELD_W = JOB_ID_W + 1,
     localparam int unsigned DQ_W = $clog2(DISPATCH_DEPTH + 1),
@@ -198,7 +199,10 @@ module um_jobq_fetch
         part = pend_q[r];
         if (wrap_q[r] < part) part = wrap_q[r];
         if (room < 8'(part)) part = count_t'(room);
-        if (dq_room < (DQ_W + 1)'(part)) part = count_t'(dq_room);
+        // Wait for dispatch room rather than cut the burst. A burst cut short
+        // here can fall into step with the other outstanding fetch of its ring
+        // and halve the descriptor supply for good.
+        if (dq_room < (DQ_W + 1)'(part)) part = '0;
         over_q[r] <= (occ_q[r] > quota) ? occ_q[r] : quota;
         own2_q[r] <= (quota > occ_q[r]) ? quota - occ_q[r] : '0;
         capped2_q[r] <= (quota != '0);
@@ -236,10 +240,10 @@ module um_jobq_fetch
           sum_over = sum_over + SUM_W'(over_q[r]);
           sum_occ  = sum_occ + SUM_W'(occ2_q[r]);
         end
-        free_shared_q <= (sum_over >= SUM_W'(JOB_ENTRIES)) ? '0
-                         : HELD_W'(SUM_W'(JOB_ENTRIES) - sum_over);
-        total_free_q <= (sum_occ >= SUM_W'(JOB_ENTRIES)) ? '0
-                        : HELD_W'(SUM_W'(JOB_ENTRIES) - sum_occ);
+        free_shared_q <= (sum_over >= SUM_W'(TABLE_ENTRIES)) ? '0
+                         : HELD_W'(SUM_W'(TABLE_ENTRIES) - sum_over);
+        total_free_q <= (sum_occ >= SUM_W'(TABLE_ENTRIES)) ? '0
+                        : HELD_W'(SUM_W'(TABLE_ENTRIES) - sum_occ);
         for (int r = 0; r < NUM_RINGS; r++) begin
           own3_q[r] <= own2_q[r];
           part3_q[r] <= (cq_room_q[r] < part_q[r]) ? cq_room_q[r] : part_q[r];
@@ -477,7 +481,7 @@ module um_jobq_fetch
   `UM_ASSERT(
       desc_req_size,
       desc_req_valid_o |-> (desc_req_o.beats != '0) && (desc_req_o.beats <= 4'(DESC_BURST_MAX)))
-  `UM_ASSERT(desc_table_rule, load |-> (committed_after <= SUM_W'(JOB_ENTRIES)))
+  `UM_ASSERT(desc_table_rule, load |-> (committed_after <= SUM_W'(TABLE_ENTRIES)))
   `UM_ASSERT(
       desc_quota_cap,
       load && (ring_cfg_i[pick].quota != '0) |-> (SUM_W'(held_i[pick]) + SUM_W'(reserved_q[pick]) + SUM_W'(size_q[pick]) <= SUM_W'(ring_cfg_i[pick].quota)))

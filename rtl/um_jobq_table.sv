@@ -3,6 +3,7 @@
 module um_jobq_table
   import um_pkg::*;
 #(
+    parameter  int unsigned ENTRIES  = JOB_ENTRIES,
     localparam int unsigned HELD_W   = JOB_ID_W + 1,
     localparam int unsigned STATUS_W = 4
 ) (
@@ -36,22 +37,22 @@ module um_jobq_table
     input um_job_id_t  drain_job_i,
 
     // Record side
-    input  logic       [  NUM_RINGS-1:0] ring_error_i,
-    input  um_job_id_t                   read_job_i,
-    output um_status_e                   read_status_o,
-    output um_flags_t                    read_flags_o,
-    output um_perm_t                     read_perm_o,
-    output um_iter_t                     read_iterations_o,
-    input  logic                         in_record_set_i,
-    input  um_job_id_t                   in_record_job_i,
-    input  logic       [JOB_ENTRIES-1:0] in_record_clear_i,
-    input  logic       [JOB_ENTRIES-1:0] retire_set_i,
+    input  logic       [NUM_RINGS-1:0] ring_error_i,
+    input  um_job_id_t                 read_job_i,
+    output um_status_e                 read_status_o,
+    output um_flags_t                  read_flags_o,
+    output um_perm_t                   read_perm_o,
+    output um_iter_t                   read_iterations_o,
+    input  logic                       in_record_set_i,
+    input  um_job_id_t                 in_record_job_i,
+    input  logic       [  ENTRIES-1:0] in_record_clear_i,
+    input  logic       [  ENTRIES-1:0] retire_set_i,
 
     // Entry state
-    output logic [JOB_ENTRIES-1:0] used_o,
-    output logic [JOB_ENTRIES-1:0] done_o,
-    output logic [JOB_ENTRIES-1:0] in_burst_o,
-    output logic [     HELD_W-1:0] held_o    [NUM_RINGS],
+    output logic [ENTRIES-1:0] used_o,
+    output logic [ENTRIES-1:0] done_o,
+    output logic [ENTRIES-1:0] in_burst_o,
+    output logic [ HELD_W-1:0] held_o    [NUM_RINGS],
 
     // Completion events
     output logic          cpl_event_valid_o,
@@ -62,15 +63,19 @@ module um_jobq_table
 
   typedef logic [STATUS_W-1:0] status_t;
 
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = JOB_ENTRIES / GROUP;
+  localparam int unsigned GROUP = (ENTRIES < 8) ? ENTRIES : 8;
+  localparam int unsigned GROUPS = ENTRIES / GROUP;
+
+  if ((ENTRIES % GROUP) != 0 || ENTRIES > JOB_ENTRIES) begin : g_bad_entries
+    $error("um_jobq_table: %0d entries is no multiple of 8 or exceeds the job IDs", ENTRIES);
+  end
 
   // Pick the lowest set bit, first among groups of eight and then within the group
-  function automatic logic [JOB_ENTRIES-1:0] first_open(logic [JOB_ENTRIES-1:0] open);
-    logic [JOB_ENTRIES-1:0] pick;
-    logic [     GROUPS-1:0] group_open;
-    logic [     GROUPS-1:0] group_first;
-    logic                   seen;
+  function automatic logic [ENTRIES-1:0] first_open(logic [ENTRIES-1:0] open);
+    logic [ENTRIES-1:0] pick;
+    logic [ GROUPS-1:0] group_open;
+    logic [ GROUPS-1:0] group_first;
+    logic               seen;
     for (int g = 0; g < GROUPS; g++) begin
       group_open[g] = |open[g*GROUP+:GROUP];
     end
@@ -91,9 +96,9 @@ module um_jobq_table
   endfunction
 
   // Mark the entries above a one-hot pick, by groups of eight
-  function automatic logic [JOB_ENTRIES-1:0] above(logic [JOB_ENTRIES-1:0] pick);
-    logic [JOB_ENTRIES-1:0] rest;
-    logic                   seen;
+  function automatic logic [ENTRIES-1:0] above(logic [ENTRIES-1:0] pick);
+    logic [ENTRIES-1:0] rest;
+    logic               seen;
     seen = 1'b0;
     for (int g = 0; g < GROUPS; g++) begin
       logic inner_seen;
@@ -107,36 +112,36 @@ module um_jobq_table
     return rest;
   endfunction
 
-  logic       [JOB_ENTRIES-1:0] used_q;
-  logic       [JOB_ENTRIES-1:0] done_q;
-  logic       [JOB_ENTRIES-1:0] in_burst_q;
-  logic       [JOB_ENTRIES-1:0] in_record_q;
-  logic       [JOB_ENTRIES-1:0] retire_q;
-  logic       [JOB_ENTRIES-1:0] parity_q;
-  um_ring_t                     ring_q         [JOB_ENTRIES];
-  status_t                      status_q       [JOB_ENTRIES];
-  um_flags_t                    flags_q        [JOB_ENTRIES];
-  um_perm_t                     perm_q         [JOB_ENTRIES];
-  um_iter_t                     iter_q         [JOB_ENTRIES];
-  logic       [     HELD_W-1:0] held_q         [  NUM_RINGS];
-  logic       [JOB_ENTRIES-1:0] free_next;
-  logic       [JOB_ENTRIES-1:0] free_kept;
-  logic       [JOB_ENTRIES-1:0] free_taken;
-  um_job_id_t                   free_job;
-  logic                         free_any;
-  logic       [JOB_ENTRIES-1:0] free_next_q;
-  logic                         free_valid_q;
+  logic       [ENTRIES-1:0] used_q;
+  logic       [ENTRIES-1:0] done_q;
+  logic       [ENTRIES-1:0] in_burst_q;
+  logic       [ENTRIES-1:0] in_record_q;
+  logic       [ENTRIES-1:0] retire_q;
+  logic       [ENTRIES-1:0] parity_q;
+  um_ring_t                 ring_q         [  ENTRIES];
+  status_t                  status_q       [  ENTRIES];
+  um_flags_t                flags_q        [  ENTRIES];
+  um_perm_t                 perm_q         [  ENTRIES];
+  um_iter_t                 iter_q         [  ENTRIES];
+  logic       [ HELD_W-1:0] held_q         [NUM_RINGS];
+  logic       [ENTRIES-1:0] free_next;
+  logic       [ENTRIES-1:0] free_kept;
+  logic       [ENTRIES-1:0] free_taken;
+  um_job_id_t               free_job;
+  logic                     free_any;
+  logic       [ENTRIES-1:0] free_next_q;
+  logic                     free_valid_q;
 
   // Pick the next entry to retire, round robin from a pointer mask. The pick is
   // registered, and the entry is freed and reported in the cycle after it.
-  logic       [JOB_ENTRIES-1:0] retire_above;
-  logic       [JOB_ENTRIES-1:0] retire_from;
-  logic       [JOB_ENTRIES-1:0] retire_pick;
-  logic       [JOB_ENTRIES-1:0] retire_rest;
-  logic                         retire_any;
-  logic       [JOB_ENTRIES-1:0] retire_mask_q;
-  logic       [JOB_ENTRIES-1:0] retire_pick_q;
-  logic                         retire_valid_q;
+  logic       [ENTRIES-1:0] retire_above;
+  logic       [ENTRIES-1:0] retire_from;
+  logic       [ENTRIES-1:0] retire_pick;
+  logic       [ENTRIES-1:0] retire_rest;
+  logic                     retire_any;
+  logic       [ENTRIES-1:0] retire_mask_q;
+  logic       [ENTRIES-1:0] retire_pick_q;
+  logic                     retire_valid_q;
 
   always_comb begin
     retire_above = retire_q & retire_mask_q;
@@ -161,19 +166,19 @@ module um_jobq_table
   end
 
   // Decode the writers of each entry
-  logic [JOB_ENTRIES-1:0] alloc_hit;
-  logic [JOB_ENTRIES-1:0] result_hit;
-  logic [JOB_ENTRIES-1:0] commit_hit;
-  logic [JOB_ENTRIES-1:0] ld_hit;
-  logic [JOB_ENTRIES-1:0] seq_hit;
-  logic [JOB_ENTRIES-1:0] st_hit;
-  logic [JOB_ENTRIES-1:0] drain_hit;
-  logic [JOB_ENTRIES-1:0] record_hit;
-  logic [JOB_ENTRIES-1:0] error_hit;
-  logic [JOB_ENTRIES-1:0] free_hit;
+  logic [ENTRIES-1:0] alloc_hit;
+  logic [ENTRIES-1:0] result_hit;
+  logic [ENTRIES-1:0] commit_hit;
+  logic [ENTRIES-1:0] ld_hit;
+  logic [ENTRIES-1:0] seq_hit;
+  logic [ENTRIES-1:0] st_hit;
+  logic [ENTRIES-1:0] drain_hit;
+  logic [ENTRIES-1:0] record_hit;
+  logic [ENTRIES-1:0] error_hit;
+  logic [ENTRIES-1:0] free_hit;
 
   always_comb begin
-    for (int e = 0; e < JOB_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       alloc_hit[e] = alloc_valid_i && free_next_q[e];
       result_hit[e] = result_valid_i && (result_job_i == um_job_id_t'(e));
       commit_hit[e] = commit_valid_i && in_burst_q[e] && (ring_q[e] == commit_ring_i)
@@ -199,7 +204,7 @@ module um_jobq_table
       in_record_q <= '0;
       retire_q <= '0;
     end else begin
-      for (int e = 0; e < JOB_ENTRIES; e++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
         if (alloc_hit[e]) begin
           used_q[e] <= 1'b1;
           done_q[e] <= 1'b0;
@@ -241,7 +246,7 @@ module um_jobq_table
 
   // Store ring, status and outcome
   always_ff @(posedge clk_i) begin
-    for (int e = 0; e < JOB_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       if (alloc_hit[e]) begin
         ring_q[e]   <= alloc_ring_i;
         parity_q[e] <= alloc_parity_i;
@@ -281,7 +286,7 @@ module um_jobq_table
   always_comb begin
     free_ring   = '0;
     free_status = '0;
-    for (int e = 0; e < JOB_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       free_ring   = free_ring | (ring_q[e] & {RING_W{retire_pick_q[e]}});
       free_status = free_status | (status_q[e] & {STATUS_W{retire_pick_q[e]}});
     end
@@ -322,8 +327,8 @@ module um_jobq_table
   // An entry freed in this cycle is found from the next cycle on. The search runs
   // in groups of eight to keep the priority chains short.
   always_comb begin
-    logic [JOB_ENTRIES-1:0] open_kept;
-    logic [JOB_ENTRIES-1:0] open_taken;
+    logic [ENTRIES-1:0] open_kept;
+    logic [ENTRIES-1:0] open_taken;
     open_kept  = ~used_q;
     open_taken = ~used_q & ~free_next_q;
     free_kept  = first_open(open_kept);
@@ -345,7 +350,7 @@ module um_jobq_table
   // Encode the free entry for the order queue and the tag store
   always_comb begin
     free_job = '0;
-    for (int e = 0; e < JOB_ENTRIES; e++) begin
+    for (int e = 0; e < ENTRIES; e++) begin
       free_job = free_job | (um_job_id_t'(e) & {JOB_ID_W{free_next_q[e]}});
     end
   end
