@@ -139,6 +139,8 @@ module um_jobq_tb;
   bit          aborted     [RINGS];
   bit          enabled     [RINGS];
   bit          hold_cq     [RINGS];
+  bit          hold_head   [RINGS];
+  int unsigned head_index  [RINGS];
   int          to_submit   [RINGS];
   int unsigned inject_rec_error [RINGS];
   int unsigned expected_events [RINGS][NUM_STATUS];
@@ -497,6 +499,10 @@ module um_jobq_tb;
       chosen[p] = -1;
       ready_list.delete();
       foreach (flight[i]) begin
+        if (hold_head[flight[i].ring] && flight[i].index == head_index[flight[i].ring]
+            && !ring_aborting[flight[i].ring]) begin
+          continue;
+        end
         if (flight[i].port == p && flight[i].due <= cycle) ready_list.push_back(i);
       end
       // Hold outcomes back and release them together when a window is set
@@ -984,6 +990,22 @@ module um_jobq_tb;
     ring_start[r] = 1'b0;
   endtask
 
+  // Hold back the outcome of the oldest job of a ring in flight until the ring aborts
+  task automatic hold_ring_head(int unsigned r);
+    bit found;
+    found = 1'b0;
+    while (!found) begin
+      foreach (flight[i]) begin
+        if (flight[i].ring == r && (!found || flight[i].index < head_index[r])) begin
+          head_index[r] = flight[i].index;
+          found = 1'b1;
+        end
+      end
+      if (!found) wait_cycles(1);
+    end
+    hold_head[r] = 1'b1;
+  endtask
+
   task automatic abort_ring(int unsigned r);
     @(negedge clk_i);
     ring_abort[r] = 1'b1;
@@ -1042,6 +1064,7 @@ module um_jobq_tb;
       clear_ring_model(r);
       enabled[r] = 1'b0;
       hold_cq[r] = 1'b0;
+      hold_head[r] = 1'b0;
       for (int s = 0; s < NUM_STATUS; s++) begin
         expected_events[r][s] = 0;
         seen_events[r][s] = 0;
@@ -1443,16 +1466,26 @@ module um_jobq_tb;
     wait_cycles(20);
     job_ready_pct = 70;
     fin_window = 64;
-    hold_cq[2] = 1'b1;
+    hold_ring_head(2);
     wait_cycles(200);
     $display("um_jobq_tb: ring 0 aborts with %0d jobs in flight", ring_jobs_in_flight(0));
     abort_ring(0);
     wait_cycles(200);
-    $display("um_jobq_tb: ring 2 aborts with %0d jobs waiting to publish",
-             consumed[2] - published[2]);
+    begin
+      int unsigned behind;
+      behind = 0;
+      for (int unsigned i = head_index[2] + 1; i < consumed[2]; i++) begin
+        if (book[2][i].finished || (book[2][i].resolved && book[2][i].check_status != ST_OK)) begin
+          behind++;
+        end
+      end
+      $display("um_jobq_tb: ring 2 aborts with %0d jobs done behind job index %0d, %0d unpublished",
+               behind, head_index[2], consumed[2] - published[2]);
+      if (behind == 0) fail("ring 2 holds no finished job behind its head at the abort");
+    end
     abort_ring(2);
     wait_cycles(50);
-    hold_cq[2] = 1'b0;
+    hold_head[2] = 1'b0;
     wait_idle('1);
     end_phase();
 
