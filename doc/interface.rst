@@ -599,8 +599,12 @@ A descriptor burst of ring r fetches at most the minimum of:
 - the completion slots not yet promised, ``cq_size - (f_r - CQ_CONS) mod
   2^16`` (see Completion-ring room).
 
-The block can fetch fewer while its internal queues are full. ``SQ_CONS``
-moves past a descriptor when its beat has arrived, and never before.
+Each ring queues up to 32 checked descriptors for dispatch, counting the
+descriptors of its bursts still in flight. A burst is never shortened to fit
+this queue. When the queue cannot take the whole burst, the ring waits until
+it can, so a ring with a backlog is sent bursts of 8 unless one of the bounds
+above is lower. ``SQ_CONS`` moves past a descriptor when its beat has
+arrived, and never before.
 
 Completion-ring room
 ~~~~~~~~~~~~~~~~~~~~
@@ -1374,9 +1378,10 @@ block, or two events meet.
      - Refused, ``ENABLE`` stays 0, ``REFUSED`` set, ``CNT_REFUSED`` + 1.
    * - W1C write in the same cycle as a new cause of that bit
      - The new cause wins and the bit stays 1.
-   * - Counter increment in the same cycle as its clear
-     - The clear applies first and the increment is kept, so the counter
-       reads 1 (or the number of increments of that cycle).
+   * - Counter event in the commit cycle of its clear
+     - The event is counted after the clear, so the counter reads 1 (or the
+       number of events of that cycle). An event one cycle or more before
+       the commit cycle is cleared.
    * - Record error in the same cycle as an enable write
      - The ring is busy, so the enable is refused.
    * - Read of a register in its commit cycle
