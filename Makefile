@@ -97,22 +97,11 @@ mutants:
 coverage:
 	$(PYTHON) dv/coverage.py --seed $(SEED) --goal 90 --jobs $(JOBS)
 
-# Prove every formal job; none found is a failure
+# Run the proofs and cover checks, as many at once as there are cores
+FORMAL_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+
 formal:
-	@jobs="$(wildcard formal/*.sby)"; \
-	test -n "$$jobs" || { echo "formal: no formal/*.sby"; exit 1; }; \
-	mkdir -p $(BUILD)/formal; \
-	failed=0; \
-	for job in $$jobs; do \
-	  name=$$(basename $$job .sby); \
-	  echo "formal: $$name"; \
-	  if sby -f -d $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1; then \
-	    echo "formal: $$name passed"; \
-	  else \
-	    echo "formal: $$name FAILED (see $(BUILD)/formal/$$name.log)"; failed=1; \
-	  fi; \
-	done; \
-	exit $$failed
+	@bash formal/run.sh $(BUILD)/formal $(FORMAL_JOBS)
 
 # Synthesize, then time the written netlist and report both slacks
 synth: $(SDC_FILE)

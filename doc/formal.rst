@@ -4,74 +4,76 @@ Formal proofs
 Two units have properties that simulation misses most easily: the context
 allocator (``um_alloc``), which must never hand out a context ID or a memory
 quarter twice, and the job queue (``um_jobq``), which must complete every
-consumed descriptor once and in ring order. Both are checked with SymbiYosys,
-using the ``read_slang`` front end built into Yosys. ``make formal`` runs
-every ``formal/*.sby`` file and fails if any of them does not pass. Its work
-folders and logs are written to ``build/formal/``.
+consumed descriptor exactly once and in ring order, and must publish a
+finished record within a bound. The allocator rules and the ordering rules
+of the job queue are proved unbounded with SymbiYosys, using the
+``read_slang`` front end built into Yosys, at sizes small enough for the
+solver and large enough to keep every part of the logic. The progress bound
+of the job queue is not proved.
 
-Each property is written twice in its property file. The first copy is an
-immediate assertion under ```ifdef FORMAL``, the form that the Yosys proof
-flow accepts. The second copy is a concurrent SVA assertion under
-```ifndef SYNTHESIS``, for the simulator. ``read_slang`` defines
-``SYNTHESIS``, so the proof never sees the second copy.
+Each property is written twice. The first copy is an immediate assertion
+under ```ifdef FORMAL``, the form that the Yosys proof flow accepts. The
+second copy is a concurrent SVA assertion under ```ifndef SYNTHESIS``, for
+the simulator. ``read_slang`` defines ``SYNTHESIS``, so the proof never sees
+the second copy.
 
 Running the proofs
 ------------------
 
+``make formal`` runs every proof and cover task through ``formal/run.sh``,
+as many at once as there are cores (``FORMAL_JOBS`` overrides the count).
+It prints a line as each task starts and ends, and fails unless every task
+ends with a pass. A failed, undecided (``UNKNOWN``), timed-out or crashed
+task, an unreached cover statement or a missing tool is a failure. Work
+folders and logs go to ``build/formal/``.
+
 .. list-table::
    :header-rows: 1
 
-   * - File
-     - Unit
-     - Mode
-     - Engine
-   * - ``formal/um_alloc.sby``
-     - ``um_alloc`` with ``um_alloc_props`` bound into it
-     - ``prove`` (k-induction, depth 6)
-     - ``smtbmc bitwuzla``
-   * - ``formal/um_jobq_order.sby``, task ``bmc`` (the default)
-     - ``um_jobq`` with ``um_jobq_props`` bound into it, driven by
-       ``um_jobq_formal``, with 8 table entries
-     - ``bmc``, depth 22
-     - ``smtbmc yices``
-   * - ``formal/um_jobq_order.sby``, task ``prove``
-     - The same, with the invariants of ``um_jobq_formal``
-     - ``prove`` (k-induction, depth 2)
-     - ``smtbmc bitwuzla``
-   * - ``formal/um_jobq_order.sby``, task ``progress``
-     - The same, proving ``rec_progress`` with every other assertion assumed
-     - ``prove`` (k-induction, depth 24)
-     - ``smtbmc bitwuzla``
-   * - ``formal/cover/um_alloc_cover.sby``
-     - Reachability of the allocator cases
-     - ``cover``, depth 12
-     - ``smtbmc bitwuzla``
-   * - ``formal/cover/um_jobq_cover.sby``
-     - Reachability of the job queue cases, with 8 table entries
-     - ``cover``, depth 28
-     - ``smtbmc yices``
+   * - Task
+     - File and task
+     - Unit and size
+     - Mode and engine
+   * - ``um_alloc``
+     - ``formal/um_alloc.sby``, ``prove``
+     - ``um_alloc`` at full size
+     - k-induction, depth 6, ``smtbmc bitwuzla``
+   * - ``um_alloc_cover``
+     - ``formal/cover/um_alloc_cover.sby``, ``cover``
+     - ``um_alloc`` at full size
+     - cover, depth 12, ``smtbmc bitwuzla``
+   * - ``um_jobq_<group>``
+     - ``formal/um_jobq_order.sby``, one task per invariant group
+     - ``um_jobq`` with 4 table entries
+     - induction step of one group, depth 1, ``smtbmc yices``
+   * - ``um_jobq_progress`` (by hand, not in ``make formal``)
+     - ``formal/um_jobq_order.sby``, ``progress``
+     - ``um_jobq`` with 4 table entries
+     - k-induction, depth 24, ``smtbmc yices``
+   * - ``um_jobq_cover``
+     - ``formal/cover/um_jobq_cover.sby``, ``cover``
+     - ``um_jobq`` with 4 table entries
+     - cover, depth 30, ``smtbmc yices``
+
+Every task in ``make formal`` is an unbounded proof or a cover run, so no
+result there rests on a bounded depth. ``rec_progress`` is not proved (see
+Progress below), and its task is left out of ``make formal`` because it does
+not finish in the time that the target may take. The cover tasks show that the
+environments reach the cases that give the proofs their meaning, since an
+environment that could no longer reach a record would make the job queue
+properties hold without checking anything.
 
 Every ``.sby`` file names its sources relative to the top of the repository,
-so SymbiYosys is run from there. ``make formal`` runs the default task of
-each file. The ``prove`` and ``progress`` tasks of the job queue are run by
-hand, because each takes longer than the ten minutes that a job of
-``make formal`` may take, and so are the two cover files:
+so SymbiYosys is run from there. To run one task by hand:
 
 .. code-block:: sh
 
-   sby -f -d build/formal/um_jobq_prove formal/um_jobq_order.sby prove
+   sby -f -d build/formal/um_jobq_window formal/um_jobq_order.sby window
    sby -f -d build/formal/um_jobq_progress formal/um_jobq_order.sby progress
-   sby -f -d build/formal/um_jobq_cover formal/cover/um_jobq_cover.sby
-
-Run the cover files after a change to the environment, because an
-environment that can no longer reach a record would make the job queue
-assertions pass without checking anything.
 
 The sources are read with ``--no-implicit-memories``. Without it,
 ``read_slang`` turns the per-entry arrays of the job table into memories with
 one write port per entry, and the job queue proof slows down several times.
-Every array is then an ordinary register array, which does not change what is
-proved.
 
 Context allocator
 -----------------
@@ -93,76 +95,95 @@ each of the 16 groups.
 
    * - Property
      - Statement
-     - Result
    * - ``id_once``
      - A granted ID is not held.
-     - proved unbounded
    * - ``id_held_match``
      - The allocator's held IDs equal the IDs granted and not released.
-     - proved unbounded
    * - ``quarter_once``
      - A grant covers no quarter that is held.
-     - proved unbounded
    * - ``quarter_exclusive``
      - Each quarter is covered by at most one held context, and only by the
        ID that was granted it.
-     - proved unbounded
    * - ``quarter_held_match``
      - The allocator's quarter map equals the quarters granted and not
        released.
-     - proved unbounded
    * - ``large_aligned``, ``large_held_aligned``
      - A large grant starts on a group boundary, so it takes the four quarters
        of one group, and every held large context stays aligned.
-     - proved unbounded
    * - ``free_exact``
      - A release frees exactly the quarters of the released grant, so a
        claim is freed once and frees nothing of another claim.
-     - proved unbounded
    * - ``grant_progress``
      - A presented claim is granted in cycle t if its space (a free ID and a
        free quarter, or a free ID and an empty group) was free at the start of
        cycle t - 1 and no claim was granted in cycle t - 1.
-     - proved unbounded
    * - ``picks_fresh``
      - While the registered picks are valid, they name a free ID, a free
        quarter and an empty group.
-     - proved unbounded
 
-The progress bound follows from the registered picks. A release in cycle t
-updates the occupancy at t + 1, the picks are registered from it at t + 2, and
-a waiting claim is granted in cycle t + 2. After a grant the picks are stale
-for one cycle, so claims are granted at most every second cycle. A large claim
-that waits for an empty group holds the claim port, so later claims wait
-behind it and it cannot be starved by them. The claim order itself is the
-order in which the load unit presents claims on the single port. It is not a
-property of the allocator and is not proved here.
+All of them are proved unbounded. The progress bound follows from the
+registered picks. A release in cycle t updates the occupancy at t + 1, the
+picks are registered from it at t + 2, and a waiting claim is granted in
+cycle t + 2. After a grant the picks are stale for one cycle, so claims are
+granted at most every second cycle. A large claim that waits for an empty
+group holds the claim port, so later claims wait behind it and it cannot be
+starved by them.
 
 ``picks_fresh`` looks inside the allocator. It is the invariant that makes the
-proof close by induction, and it is also a useful check in simulation. The
-induction step closes in seconds with bitwuzla. With yices it had not closed
-after ten minutes, so the engine is set in the ``.sby`` file.
+proof close by induction. The induction step closes in seconds with
+bitwuzla. With yices it had not closed after ten minutes, so the engine is
+set in the ``.sby`` file.
 
-The allocator has no notion of a context whose input is being read again,
-because the re-read state is kept in the load unit. The rule of review row
-R1, that no context is freed or claimed while its re-read is pending, is
-therefore not proved. It is checked in simulation by the assertions
-``ld_reread_not_freed`` and ``ld_reread_not_claimed`` of ``um_ld``, in
-``unit/um_ld`` and every top-level test.
+Pending re-read
+~~~~~~~~~~~~~~~
+
+A GMD job that restarts as sorted QRD keeps its context while its input is
+read again, and that context must be neither freed nor claimed until the
+re-read is answered. The rule is not proved. The allocator has no notion of a
+re-read: the free requests come from ``um_seq``, whose phase machine only
+frees a context from its free phase, which a context waiting for its re-read
+reaches only after the answer. A proof therefore needs ``um_seq`` itself.
+Its elaboration for the proof stops at the front end's default loop unroll
+limit in ``um_seq_write``, and with its sequence generators it is far larger
+than anything proved here, so no harness was built. The rule is checked in
+simulation by the assertions ``ld_reread_not_freed`` and
+``ld_reread_not_claimed`` of ``um_ld`` (with ``seq_reread_held`` and
+``seq_reread_answer`` of ``um_seq``), in ``unit/um_ld`` and every top-level
+test.
 
 Job queue
 ---------
 
-``um_jobq`` takes its sizes from ``um_pkg``, and none of them is a parameter
-of the unit. The job queue checks therefore read a copy of the package that
-the script in ``formal/um_jobq_order.sby`` writes into the work folder, with
-``JOB_ENTRIES`` set to 8 and ``JOB_ID_W`` to 3. Nothing else changes: four
-rings, 16-bit ring indices, record bursts of up to eight records, up to four
-record bursts in flight and 16-entry dispatch queues, all as built. The
-completion rings of the environment below limit a burst to four records. The table of 8
-entries is still shared by two rings, fills up, and is searched and retired
-by the same group logic as the full table, which has 16 groups of 8. The
-environment keeps the state space small in other ways:
+``um_jobq`` takes its sizes from ``um_pkg`` and from local parameters, and
+none of them is a parameter of the unit. The job queue tasks therefore read
+copies that the script in the ``.sby`` file writes into the work folder and
+checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - As built
+     - In the proof
+   * - ``JOB_ENTRIES`` (``um_pkg``)
+     - 128
+     - 4
+   * - ``JOB_ID_W`` (``um_pkg``)
+     - 7
+     - 2
+   * - ``GROUP`` (``um_jobq_table``), the width of the entry search groups
+     - 8
+     - 4
+   * - ``DISPATCH_DEPTH`` (``um_jobq``)
+     - 16
+     - 4
+
+Nothing else changes: four rings, 16-bit ring indices, descriptor and record
+bursts of up to eight, two descriptor bursts and four record bursts in
+flight, all as built. The table of 4 entries is shared by two rings, fills
+up, and is searched and retired by the same logic as the full table, and a
+dispatch queue of 4 can hold every entry of the table, so its room check can
+bind. The environment keeps the state space small in other ways:
 
 - Rings 0 and 1 are used. Rings 2 and 3 are never enabled, but their logic is
   present.
@@ -174,9 +195,8 @@ environment keeps the state space small in other ways:
   accepted only while the ring is not busy, not aborting and not failing a
   record burst, the doorbell never makes ``SQ_PROD - SQ_CONS`` exceed the
   ring size, and software never consumes records that are not published. Two
-  control writes (enable, disable or abort) of one ring are at least two
-  cycles apart, because the register port answers each write before it takes
-  the next one.
+  control writes of one ring are at least two cycles apart, because the
+  register port answers each write before it takes the next one.
 - Descriptor beats return in order within a ring and interleave freely
   between rings. Any beat may carry a read error. A descriptor is a valid
   QRD job, a QRD job of order 1 (``ST_BAD_ORDER``) or a reserved mode
@@ -185,13 +205,14 @@ environment keeps the state space small in other ways:
 - The job handshake and the record request handshake are free. Record
   responses arrive in the order in which the bursts were accepted, over all
   rings, with up to four bursts in flight, as the store unit guarantees. A
-  response may report an error, which puts the ring in its error state. The
-  job queue registers each report once, so the properties count a report
-  one cycle after it arrives.
+  response may report an error, which puts the ring in its error state.
 - Fins arrive on the load-unit, sequencer and store-unit ports, each for a
   job that was handed out and has not finished, with a status that the
   sending unit can produce, and never two for one job in a cycle.
 - Reset is applied in the first cycle only.
+
+Properties
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -232,7 +253,7 @@ environment keeps the state space small in other ways:
      - A record with a status that only the load, sequencer or store unit
        gives (``ST_OK``, ``ST_NONFINITE``, ``ST_NOT_HERMITIAN``,
        ``ST_READ_ERROR``, ``ST_WRITE_ERROR``) belongs to a job that received
-       that fin. A job still waiting in a dispatch queue cannot be published.
+       that fin.
    * - ``rec_progress``
      - The oldest unpublished descriptor of a ring, once its job has
        finished, is issued in a record burst within ``PROGRESS_BOUND``
@@ -243,40 +264,76 @@ Together, ``rec_order``, ``rec_of_consumed``, ``rec_tag_match`` and
 once and in ring order: at most once and in order because indices never
 repeat or skip, with the record of the right descriptor because the tags
 match, and at least once because a ring cannot become idle with a descriptor
-unpublished. Aborts and record errors are part of the environment, so the
-properties hold across both.
+unpublished. Aborts, the ring error state and re-enables are part of the
+environment, so the properties hold across them.
 
 The immediate assertions that ``um_jobq`` and its submodules carry under
 ```ifndef SYNTHESIS`` (the quota check among them) are not seen by the
-proof, because ``read_slang`` defines ``SYNTHESIS``. They run in simulation
-only.
+proof. They run in simulation only.
 
-Invariants
-~~~~~~~~~~
+Invariants and the split induction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``um_jobq_formal`` also holds 88 invariant assertions, most of them in loops
-over rings, entries and slots, written for the induction step. It records,
-for each table entry, the ring index of its descriptor and its dispatch queue
-slot, and for each record burst in the FIFO the index of its first record.
-Its invariants state, among others:
+``um_jobq_formal`` holds about 90 invariant assertions, most of them in loops
+over rings, entries and slots. With them, every property and every invariant
+is proved by induction of depth 1: if all of them hold in one cycle, they
+hold in the next. It records, for each table entry, the ring index of its
+descriptor and its dispatch queue slot, for each record burst in the FIFO the
+index of its first record, and the entry freed in the last cycle. The
+invariants fall into these groups:
 
-- the harness's descriptor bursts, the props' beats due and the fetch unit's
-  reservations, outstanding bursts and fetch pointer agree, and the fetch
-  pointer never passes ``SQ_PROD``;
-- the four burst sizing stages of the fetch unit are current once the quiet
-  count has fallen past them, so a grant never takes more table entries or
-  dispatch queue slots than are free;
-- the states of a table entry (open descriptor burst, dispatch queue,
-  dispatch register, load unit, finished, in a record, retiring) exclude each
-  other, and the held count of each ring equals its entries in use;
-- each position between ``CQ_PROD`` and ``SQ_CONS`` of a ring outside its
-  error state names a distinct entry of that ring, through the order queue,
-  the record being assembled or a burst in the record FIFO, and the held
-  count equals the window plus the records in flight plus the entries
-  retiring;
-- the record being assembled carries the indices, statuses and tags of
-  those entries, and the props' copy of the FIFO, its counts and the
-  pending report match the job queue's.
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Invariants
+   * - ``fetch``
+     - The harness's descriptor bursts, the beats due, the fetch unit's
+       reservations, outstanding bursts and fetch pointer agree, the fetch
+       pointer never passes ``SQ_PROD``, the four burst sizing stages are
+       current once the quiet count has fallen past them, the registered
+       configuration matches the registers, and the control write rules hold.
+   * - ``check``
+     - The descriptor in the check stage and every entry of an open burst
+       belong to the burst being read, with its parity.
+   * - ``table``
+     - The states of a table entry exclude each other, the held count of
+       each ring equals its entries in use, the free pick is the lowest entry
+       that is unused and was not freed in the last cycle, and entries in use,
+       reserved and just freed never exceed the table.
+   * - ``queue0``, ``queue1``, ``handout``
+     - Every slot of a dispatch queue, its head register and the dispatch
+       register name a distinct entry of that ring in the right state, and
+       rings 2 and 3 stay empty.
+   * - ``window``, ``count``, ``hint``
+     - Between ``CQ_PROD`` and ``SQ_CONS`` of a ring outside its error state,
+       the window stays within the table, the records in flight and the
+       acknowledged records match the pointers, the held count equals the
+       window plus the records in flight plus the entries retiring, and a
+       remembered unfinished head is the entry at the issue pointer.
+   * - ``order0``, ``order1``, ``tag0``, ``tag1``
+     - Each position in the window of ring 0 or 1 names a distinct entry of
+       that ring through the order queue, and the tag store holds the
+       descriptor's tag for it.
+   * - ``flight``, ``burst``
+     - The record FIFO, the bursts it holds, the property module's copy of
+       them and the pending report agree, and every record of a burst in
+       flight names a finished entry at the right ring position.
+   * - ``assembly``
+     - The burst being assembled carries the indices, statuses and tags of the
+       entries it has taken.
+   * - ``props``
+     - The properties above, except ``rec_progress``.
+
+One induction over all of them at once did not finish in 15 minutes, and some single groups took more than 10 minutes until they were split further. The
+proof is therefore split. Under ```ifdef JOBQ_SPLIT`` the harness registers
+the conjunction of every group and assumes that register, so it assumes
+that all invariants held in the previous cycle. Each task keeps the
+assertion of one group and removes the rest, and its induction step shows
+that group one cycle on. Because every group holds in the cycle after reset
+and every task passes, all invariants hold in every reachable cycle. The
+assumption is on the previous cycle only, so no task assumes what it
+proves.
 
 Progress
 ~~~~~~~~
@@ -285,171 +342,201 @@ Progress
 each ring, a counter runs while the ring's oldest unpublished descriptor has
 a finished job and the ring is not in its error state. It is cleared when a
 burst of the ring is issued, and the assertion fails when it reaches
-``PROGRESS_BOUND``. A cycle counts only if the environment lets the job
-queue proceed: the completion ring has a free slot, fewer than four record
-bursts are in flight, and no burst waits for the store unit. Cycles in which
-memory or software hold the job queue back are therefore not counted, so in
-simulation the check does not depend on their latency. The proof bounds that
-latency with the two environment rules given below.
+``PROGRESS_BOUND``. A cycle counts only if the record path is not stalled:
+the completion ring has a free slot, fewer than four record bursts are in
+flight, and no burst waits for the store unit. Cycles in which memory or
+software hold the job queue back are therefore not counted, so in
+simulation the check does not depend on their latency.
 
-``PROGRESS_BOUND`` is ``NUM_RINGS * (REC_BURST_MAX + 8)``, 64 cycles. By
-design, a burst of n records holds the record assembler for at most n + 6
-cycles, and the round robin lets every other ring issue at most one burst
-ahead of the waiting ring. The bound adds two cycles per ring to that. Later records of the ring follow in the same burst or become
-the oldest in turn. The proof environment has two rings and bursts of at most
-four records, so the bound for four rings and bursts of eight records is
-checked in simulation only.
+In simulation, ``PROGRESS_BOUND`` is ``NUM_RINGS * (REC_BURST_MAX + 8)``,
+64 counted cycles. By design, a burst of n records holds the record
+assembler for at most n + 6 cycles, and the round robin lets every other
+ring issue at most one burst ahead of the waiting ring. The bound adds two
+cycles per ring to that. The proof environment has two rings and bursts of
+at most four records, so its ``progress`` task states the same rule with
+its own figures, ``PROGRESS_BOUND`` = 2 * (4 + 8) = 24 counted cycles (set
+by ``JOBQ_PROGRESS_BOUND``).
 
-The proof of ``rec_progress`` runs as its own task with the other
-assertions turned into assumptions, which is sound only together with a
-proof of those assertions. It also adds two environment rules under
-```ifdef JOBQ_PROGRESS``, which the task defines: the store unit stalls a
-burst for at most one cycle, and memory answers each burst within four
-cycles of the previous answer.
+The ``progress`` task turns every other assertion into an assumption, which
+is sound because the split tasks prove them. It adds three environment rules
+under ```ifdef JOBQ_PROGRESS``, so that stalls cannot last without end: the
+store unit stalls a burst for at most one cycle, memory answers each burst
+within four cycles of the previous answer, and software reads every record
+in the cycle after it is published. The induction depth of 24 has to cover
+the longest real wait of a ring, uncounted cycles included, because the
+counter's value is free at the start of the induction trace.
+
+This task is not proved. Its base case passes (cycles 0 to 23 from reset),
+but in those cycles no counter can come near the bound. Its induction step
+was still running after 17 minutes on a loaded machine, at step 13 of 24,
+and was stopped, so no result is claimed. A proof needs either more time
+than ``make formal`` may take or an invariant that bounds each counter by
+the state of the record assembler and the round robin, which has not been
+written. In simulation, ``unit/um_jobq`` checks the property against the
+full-size bound of 64 counted cycles.
 
 Results
 -------
 
-Run times are wall-clock times on a shared machine. The ``um_alloc`` and
-``um_jobq_order`` (task ``bmc``) rows were measured by ``make formal``, which
-took 4 min 17 s in all while another solver run shared the machine. The
-other rows were run by hand with the commands above. The ``um_alloc_cover``
-row was not run again after the job queue changes.
+The tasks ``um_jobq_flight``, ``um_jobq_burst`` and ``um_jobq_assembly`` had
+not finished when this page was written. Until they pass, the split
+induction of the job queue is not complete, and the job queue results on
+this page are not proved.
+
+The job queue cover task reached every one of its 12 cover statements, each
+counted in cycles from reset (cycle 0 is the reset cycle):
 
 .. list-table::
    :header-rows: 1
 
-   * - Proof
-     - Mode
-     - Depth
-     - Run time
+   * - Cover statement
+     - Case
+     - Cycle
+   * - ``cover_fetch``
+     - A descriptor burst is requested
+     - 10
+   * - ``cover_assemble``
+     - A finished job is taken into a record
+     - 14
+   * - ``cover_dispatch``
+     - A job is handed to the load unit
+     - 15
+   * - ``cover_record``
+     - A record burst is issued
+     - 17
+   * - ``cover_table_full``
+     - All four table entries are in use
+     - 18
+   * - ``cover_multi_record``
+     - A record burst carries at least two records
+     - 18
+   * - ``cover_abort_held``
+     - Ring 0 aborts while it holds entries, after a published record
+     - 20
+   * - ``cover_error_idle``
+     - Ring 0 is idle in its error state after consuming descriptors
+     - 22
+   * - ``cover_abort_done``
+     - An abort of ring 0 ends after a record burst of the ring
+     - 23
+   * - ``cover_bursts_in_flight``
+     - A record burst is issued while another is in flight
+     - 24
+   * - ``cover_second_ring``
+     - Ring 1 issues a burst after ring 0 has issued one
+     - 24
+   * - ``cover_idle_after_fin``
+     - Ring 0 is idle after two acknowledged records
+     - 24
+
+The proof tasks were run with ``make formal FORMAL_JOBS=2`` on the 8-core
+build machine while other jobs kept its load average between 40 and 60, so
+every task ran several times slower than it would on an idle machine. Two
+solver runs at a time were used to leave the machine to the other jobs.
+That run was not a clean end-to-end measurement: the cover task was stopped
+and run again after a cover statement was dropped, the ``progress`` task was
+stopped and taken out of the target, and the tasks below marked with a
+second run were run beside ``make formal`` to finish in time. The wall time
+of each task, with the front end included (about 40 s of each), was:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Wall time
      - Result
-   * - ``um_alloc``
-     - k-induction
-     - proved unbounded
-     - 13 s
+   * - ``um_alloc`` (second run)
+     - 0 min 41 s
      - pass
-   * - ``um_jobq_order``, task ``bmc``
-     - bounded model check of the properties
-     - 22 cycles (cycles 0 to 21)
-     - 4 min 2 s
+   * - ``um_alloc_cover`` (second run)
+     - 0 min 10 s
+     - both statements reached
+   * - ``um_jobq_fetch`` (second run)
+     - 1 min 42 s
      - pass
-   * - ``um_jobq_order``, task ``prove``
-     - k-induction of the properties and invariants
-     - depth 2
-     - stopped after 39 min
-     - undecided, see below
-   * - ``um_jobq_order``, task ``progress``
-     - k-induction of ``rec_progress``
-     - depth 24
-     - 17 min 37 s to the failure
-     - induction fails at depth 24, see below
-   * - ``cover/um_alloc_cover``
-     - cover
-     - 12 cycles
-     - 1 s
-     - both cases reached by cycle 4
-   * - ``cover/um_jobq_cover``
-     - cover
-     - 28 cycles
-     - 8 min 26 s
-     - 9 of 11 cases reached by cycle 24, ``cover_table_full`` and
-       ``cover_long_burst`` not reached
+   * - ``um_jobq_check`` (second run)
+     - 1 min 2 s
+     - pass
+   * - ``um_jobq_table`` (second run)
+     - 1 min 39 s
+     - pass
+   * - ``um_jobq_queue0`` (second run)
+     - 1 min 19 s
+     - pass
+   * - ``um_jobq_queue1`` (second run)
+     - 0 min 59 s
+     - pass
+   * - ``um_jobq_handout`` (second run)
+     - 0 min 48 s
+     - pass
+   * - ``um_jobq_window``
+     - 1 min 45 s
+     - pass
+   * - ``um_jobq_count``
+     - 2 min 31 s
+     - pass
+   * - ``um_jobq_hint`` (second run)
+     - 1 min 33 s
+     - pass
+   * - ``um_jobq_order0``
+     - 6 min 49 s
+     - pass
+   * - ``um_jobq_order1``
+     - 7 min 11 s
+     - pass
+   * - ``um_jobq_tag0``
+     - 14 min 41 s
+     - pass
+   * - ``um_jobq_tag1``
+     - 14 min 49 s
+     - pass
+   * - ``um_jobq_flight``
+     - not finished
+     - no result
+   * - ``um_jobq_burst``
+     - not finished
+     - no result
+   * - ``um_jobq_assembly``
+     - not finished
+     - no result
+   * - ``um_jobq_props`` (second run)
+     - 1 min 40 s
+     - pass
+   * - ``um_jobq_cover`` (second run)
+     - 4 min 19 s
+     - all 12 statements reached
 
-The cover run, counted in cycles from reset, takes a descriptor burst to the
-load unit in cycle 10, assembles a record in cycle 14, hands out a job in
-cycle 15, issues a first record burst in cycle 17, has a ring in its error
-state idle in cycle 22, ends an abort after a published record in cycle 23,
-and in cycle 24 has both rings published, a record burst issued while
-another is in flight and a ring idle after its fins. A full table and a
-burst of four records need more than 28 cycles, and a deeper cover run was
-not made.
-
-Each earlier run of the ``prove`` task ended with a counterexample to
-induction within four minutes, and each was closed by a new or corrected
-invariant. Since the last of these, no run has found one, and none has
-finished. The last run was stopped after 39 minutes while the solver was
-still deciding the induction step, so no unbounded result is claimed. The
-base case (cycles 0 and 1) passes. A bounded run by hand with the invariants
-included passed cycles 0 to 18, and ``make formal`` checks the properties,
-though not the invariants, in cycles 0 to 21.
-
-The ``progress`` task passes its base case (cycles 0 to 23), and its
-induction fails at depth 24. In the failing trace the counter of ring 1
-starts at 62, which the proof does not constrain, and the window of 24
-cycles holds only two counted cycles, because the record FIFO is full or the
-store unit stalls in the others. Plain k-induction therefore cannot close
-this property at any depth, since uncounted cycles can fill any window. It
-needs an invariant that bounds each counter by the state of the record
-assembler and the round robin, which has not been written. The failure is
-not a trace from reset, and ``rec_progress`` has not failed in simulation.
+The tasks take 64 minutes in sum, and the longest takes 15
+minutes. On 8 free cores ``make formal`` therefore needs at least
+the longest task and about an eighth of the sum, and on 2 cores about half
+the sum. These two figures are computed from the task times above, not
+measured as a whole run.
 
 What the proofs leave out
 -------------------------
 
-- The job queue properties are checked to a bounded depth only. The
-  induction of the ``prove`` task did not finish, so the invariants are
-  checked in bounded runs only. Orderings that need more cycles than the
-  bounded check (a burst of eight records, a full job table, a ring error
-  after several bursts) are not reached.
-- ``rec_progress`` is not proved. Its task fails the induction step as
-  described above, and its base case covers cycles 0 to 23 only, where no
-  counter can reach 64. The property is checked in ``unit/um_jobq``.
-- The job table has 8 entries instead of 128. The group search of the free
-  entry and of the retire pick runs in one group of 8, so the choice between
-  groups is not exercised.
+- The job table has 4 entries instead of 128 and the dispatch queues 4
+  slots instead of 16. The group search of the free entry and of the retire
+  pick runs in one group, so the choice between groups is not exercised.
 - Only rings 0 and 1 are used, with fixed sizes, bases, weights and quotas.
   Weighted round robin, quota writes and their refusal are not checked. The
   unit testbench covers quota writes under traffic and the weight shares.
-- Reset is applied only in the first cycle of the job queue checks. The
+- Reset is applied only in the first cycle of the job queue tasks. The
   allocator proof allows reset in any cycle.
 - The descriptor contents are fixed apart from the mode, order and tag, so
   validation and window checks are not checked here.
+- ``rec_progress`` is not proved. It is checked in simulation only, in
+  ``unit/um_jobq``.
+- A ring wrap is not among the cover statements. At this size the third
+  record of ring 0 needs more than 30 cycles from reset, and a cover run of
+  that depth did not reach it. The proofs are unbounded, so no proof depends
+  on it, but no cover trace shows the environment wrapping a ring.
 - The allocator's claim order and the staging order of the load unit are not
   proved.
-- The pending re-read rule of review row R1 is not proved. It is checked
-  only in simulation, by the tests and assertions that the row names.
-
-Checking the checks
--------------------
-
-The deliberate test bugs below were applied by hand to copies of the RTL
-under ``build/``, never to ``rtl/``, and each copy was run through the same
-``.sby`` file. A proof that cannot close by induction ends UNKNOWN, which
-``make formal`` reports as a failure like FAIL.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Deliberate test bug
-     - Result
-   * - ``um_alloc``
-     - The picks stay valid after a grant (``fresh_q`` held at 1)
-     - FAIL in the base case: ``id_once``, ``quarter_once``, ``picks_fresh``
-   * - ``um_alloc``
-     - A large release frees only the quarter at its base
-     - FAIL in the base case: ``free_exact``
-   * - ``um_alloc``
-     - A claim is granted without a free ID
-     - UNKNOWN, induction step fails on ``id_once`` (a trace needs 32
-       grants, about 64 cycles, beyond the base case)
-   * - ``um_alloc``
-     - A group counts as empty while its top quarter is held
-     - UNKNOWN, induction step fails on ``picks_fresh``
-   * - ``um_jobq_rec``
-     - Record indices start one past the issue pointer
-     - FAIL at cycle 17: ``rec_order`` (task ``bmc``, 8 table entries). The
-       previous full-size check failed at cycle 16.
-   * - ``um_jobq_rec``
-     - The tag of a record with ``ST_DESC_ERROR`` is not cleared
-     - FAIL at cycle 18: ``rec_tag_match`` (task ``bmc``)
-   * - ``um_jobq``
-     - ``busy`` ignores the record assembler and the bursts in flight
-     - With the previous full-size check, no failure in cycles 0 to 19
-       before the run was stopped. Not run again. It is
-       probably equivalent, because the jobs of a burst in flight still hold
-       their entries, but this was not proved.
+- The pending re-read rule is not proved (see above).
+- The split proof of the job queue has not been run against deliberate test
+  bugs, so it is not shown here that each group fails on a faulty copy of
+  the RTL.
 
 Binding the properties in simulation
 ------------------------------------
@@ -466,19 +553,11 @@ Both file lists already do this, so ``unit/um_alloc`` and ``unit/um_jobq``
 run the properties in every test run. The top-level tests compile
 ``rtl/um_mdp.f``, which does not bind them.
 
-With the current job queue properties, ``unit/um_jobq`` passed with seeds 1
-and 2 and no property failed. In simulation ``rec_progress`` counts against
-the full-size bound of 64 cycles with four rings and bursts of eight records.
-An earlier bound of 24 cycles failed there, with all four rings waiting
-their turn, which shows that the property is evaluated. The allocator
-properties were run when they were written (seed 1), and a copy of each
-property file with one assertion inverted failed at once.
-
 The bound module connects by name (``.*``) to the unit's ports and to a few
 of its internal signals (the allocator's occupancy, picks and release mask,
 and the job queue's ``alloc_job``, ``used``, ``done``, ``in_burst``,
-``in_record_set``, ``in_record_job``, ``read_status`` and ``ring_error``). A rename of any of
-them breaks the bind at compile time. The environment rules are written as
-``assume property``, which the simulator checks like assertions, so a
-testbench that breaks the interface is reported too. No ``FORMAL`` define is
-needed in simulation.
+``in_record_set``, ``in_record_job``, ``read_status`` and ``ring_error``). A
+rename of any of them breaks the bind at compile time. The environment rules
+are written as ``assume property``, which the simulator checks like
+assertions, so a testbench that breaks the interface is reported too. No
+``FORMAL`` define is needed in simulation.

@@ -1,3 +1,6 @@
+[tasks]
+prove
+
 [options]
 mode prove
 depth 6

@@ -1,5 +1,12 @@
 // Job queue proof environment
 
+// Check an invariant and add it to its group
+`define JOBQ_INV(holds, condition) \
+  begin \
+    assert (condition); \
+    holds = holds && (condition); \
+  end
+
 module um_jobq_formal
   import um_pkg::*;
 (
@@ -328,7 +335,14 @@ module um_jobq_formal
   // Invariants for the induction step
 
   localparam int unsigned FIFO_DEPTH = 4;
+`ifdef JOBQ_DISPATCH_DEPTH
+  localparam int unsigned DQ_DEPTH = `JOBQ_DISPATCH_DEPTH;
+`else
   localparam int unsigned DQ_DEPTH = 16;
+`endif
+  localparam int unsigned DQ_IDX_W = $clog2(DQ_DEPTH);
+  localparam int unsigned DQ_PTR_W = DQ_IDX_W + 1;
+  localparam int unsigned BURST_W = RING_W + 4 + REC_BURST_MAX * JOB_ID_W;
 
   typedef enum logic [1:0] {
     A_IDLE,
@@ -360,7 +374,7 @@ module um_jobq_formal
   logic         [            1:0] fifo_rd;
   logic         [            1:0] fifo_wr;
   logic         [            2:0] fifo_count;
-  logic         [           29:0] fifo_data    [FIFO_DEPTH];
+  logic         [    BURST_W-1:0] fifo_data    [FIFO_DEPTH];
 
   assign used = u_jobq.u_table.used_q;
   assign done = u_jobq.u_table.done_q;
@@ -393,9 +407,9 @@ module um_jobq_formal
   end
 
   // Dispatch queue pointers per ring
-  logic     [4:0] dq_wr_ptr    [NUM_RINGS];
-  logic     [4:0] dq_commit_ptr[NUM_RINGS];
-  logic     [4:0] dq_rd_ptr    [NUM_RINGS];
+  logic     [DQ_PTR_W-1:0] dq_wr_ptr    [NUM_RINGS];
+  logic     [DQ_PTR_W-1:0] dq_commit_ptr[NUM_RINGS];
+  logic     [DQ_PTR_W-1:0] dq_rd_ptr    [NUM_RINGS];
   logic           dq_head_valid[NUM_RINGS];
   um_job_t        dq_head      [NUM_RINGS];
   um_job_t        dq_mem       [NUM_RINGS] [DQ_DEPTH];
@@ -425,9 +439,20 @@ module um_jobq_formal
     assign oq_mem[a] = u_jobq.u_rec.u_order.g_flops.mem_q[a];
   end
 
+  // Record the entry freed in the last cycle
+  logic [JOB_ENTRIES-1:0] freed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q <= '0;
+    end else begin
+      freed_q <= u_jobq.u_table.retire_valid_q ? retire_pick : '0;
+    end
+  end
+
   // Record the ring index of each entry's descriptor and its dispatch queue slot
   um_ring_idx_t       entry_pos_q [JOB_ENTRIES];
-  logic         [4:0] entry_slot_q[JOB_ENTRIES];
+  logic         [DQ_PTR_W-1:0] entry_slot_q[JOB_ENTRIES];
   um_ring_idx_t       burst_pos_q [ FIFO_DEPTH];
 
   always_ff @(posedge clk_i) begin
@@ -452,8 +477,8 @@ module um_jobq_formal
   always_comb begin
     for (int i = 0; i < FIFO_DEPTH; i++) begin
       burst_slot[i]  = fifo_rd + 2'(i);
-      burst_ring[i]  = fifo_data[burst_slot[i]][29:28];
-      burst_count[i] = fifo_data[burst_slot[i]][27:24];
+      burst_ring[i]  = fifo_data[burst_slot[i]][BURST_W-1-:RING_W];
+      burst_count[i] = fifo_data[burst_slot[i]][BURST_W-RING_W-1-:4];
     end
   end
 
@@ -470,8 +495,25 @@ module um_jobq_formal
     end
   end
 
+  // Invariant groups, each true while reset is low
+  logic ok_fetch;
+  logic ok_check;
+  logic ok_table;
+  logic ok_queue [NUM_RINGS];
+  logic ok_handout;
+  logic ok_window;
+  logic ok_count;
+  logic ok_hint;
+  logic ok_order [NUM_RINGS];
+  logic ok_tag [NUM_RINGS];
+  logic ok_flight;
+  logic ok_burst;
+  logic ok_assembly;
+  logic ok_props;
+
   // Check the descriptor side of each ring
   always_comb begin
+    ok_fetch = 1'b1;
     if (rst_ni) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         logic         request;
@@ -483,23 +525,23 @@ module um_jobq_formal
         reserved = 8'(u_jobq.u_fetch.reserved_q[r]);
         submitted = sq_prod_q[r] - sq_cons[r];
 
-        assert (bursts_q[r] <= 2'd2);
-        assert ((bursts_q[r] == 2'd0) == (head_left_q[r] == 4'd0));
-        assert (head_left_q[r] <= 4'd8);
-        assert ((bursts_q[r] != 2'd2) || ((next_len_q[r] != 4'd0) && (next_len_q[r] <= 4'd8)));
-        assert (u_jobq.u_jobq_props.beats_due_q[r] == due);
-        assert ((u_jobq.u_fetch.outstanding_q[r] == 2'(bursts_q[r]) + 2'(request))
-                && (u_jobq.u_fetch.outstanding_q[r] <= 2'd2));
-        assert (reserved == 8'(due) + (request ? 8'(u_jobq.u_fetch.req_q.beats) : 8'd0));
-        assert (u_jobq.u_fetch.sq_fetch_q[r] == sq_cons[r] + RING_IDX_W'(reserved));
+        `JOBQ_INV(ok_fetch, (bursts_q[r] <= 2'd2));
+        `JOBQ_INV(ok_fetch, ((bursts_q[r] == 2'd0) == (head_left_q[r] == 4'd0)));
+        `JOBQ_INV(ok_fetch, (head_left_q[r] <= 4'd8));
+        `JOBQ_INV(ok_fetch, ((bursts_q[r] != 2'd2) || ((next_len_q[r] != 4'd0) && (next_len_q[r] <= 4'd8))));
+        `JOBQ_INV(ok_fetch, (u_jobq.u_jobq_props.beats_due_q[r] == due));
+        `JOBQ_INV(ok_fetch, ((u_jobq.u_fetch.outstanding_q[r] == 2'(bursts_q[r]) + 2'(request))
+                && (u_jobq.u_fetch.outstanding_q[r] <= 2'd2)));
+        `JOBQ_INV(ok_fetch, (reserved == 8'(due) + (request ? 8'(u_jobq.u_fetch.req_q.beats) : 8'd0)));
+        `JOBQ_INV(ok_fetch, (u_jobq.u_fetch.sq_fetch_q[r] == sq_cons[r] + RING_IDX_W'(reserved)));
         // An accepted enable clears SQ_PROD a cycle ahead of the start pulse
-        assert (start_q[r] || (((RING_IDX_W + 1)'(submitted) <= ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]))
-                               && (RING_IDX_W'(reserved) <= submitted)));
-        assert (!start_q[r] || ((sq_prod_q[r] == '0) && (cq_cons_q[r] == '0)));
-        assert (u_jobq.u_jobq_props.consumed_q[r] == sq_cons[r]);
+        `JOBQ_INV(ok_fetch, (start_q[r] || (((RING_IDX_W + 1)'(submitted) <= ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]))
+                               && (RING_IDX_W'(reserved) <= submitted))));
+        `JOBQ_INV(ok_fetch, (!start_q[r] || ((sq_prod_q[r] == '0) && (cq_cons_q[r] == '0))));
+        `JOBQ_INV(ok_fetch, (u_jobq.u_jobq_props.consumed_q[r] == sq_cons[r]));
 
         // Registered configuration, one cycle after reset
-        assert (!configured_q || (u_jobq.cfg_q[r].sq_base == ring_cfg[r].sq_base)
+        `JOBQ_INV(ok_fetch, (!configured_q || (u_jobq.cfg_q[r].sq_base == ring_cfg[r].sq_base)
                 && (u_jobq.cfg_q[r].sq_log2_size == ring_cfg[r].sq_log2_size)
                 && (u_jobq.cfg_q[r].cq_base == ring_cfg[r].cq_base)
                 && (u_jobq.cfg_q[r].cq_log2_size == ring_cfg[r].cq_log2_size)
@@ -510,26 +552,27 @@ module um_jobq_formal
                 && (u_jobq.sq_size_q[r] == ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]))
                 && (u_jobq.sq_mask_q[r] == ((RING_IDX_W + 1)'(1) << SQ_LOG2[r]) - 1'b1)
                 && (u_jobq.cq_size_q[r] == ((RING_IDX_W + 1)'(1) << CQ_LOG2[r]))
-                && (u_jobq.cq_mask_q[r] == ((RING_IDX_W + 1)'(1) << CQ_LOG2[r]) - 1'b1));
-        assert (!settled_q || (u_jobq.quota_q[r] == ring_cfg[r].quota));
-        assert ((u_jobq.u_rec.space_q[r] <= 4'd8) && (u_jobq.u_rec.wrap_q[r] <= 4'd8)
-                && (u_jobq.u_rec.room_q[r] <= 4'd8));
+                && (u_jobq.cq_mask_q[r] == ((RING_IDX_W + 1)'(1) << CQ_LOG2[r]) - 1'b1)));
+        `JOBQ_INV(ok_fetch, (!settled_q || (u_jobq.quota_q[r] == ring_cfg[r].quota)));
+        `JOBQ_INV(ok_fetch, ((u_jobq.u_rec.space_q[r] <= 4'd8) && (u_jobq.u_rec.wrap_q[r] <= 4'd8)
+                && (u_jobq.u_rec.room_q[r] <= 4'd8)));
 
         // Control writes
-        assert (!abort_q[r] || !enable_q[r]);
-        assert (!ring_aborting[r] || (!enable_q[r] && !u_jobq.gate_q[r] && !start_q[r]));
-        assert (!start_q[r] || (enable_q[r] && !u_jobq.gate_q[r] && !u_jobq.busy[r]));
-        assert (!u_jobq.gate_q[r] || enable_q[r] || control_q[r] || ring_error[r]);
+        `JOBQ_INV(ok_fetch, (!abort_q[r] || !enable_q[r]));
+        `JOBQ_INV(ok_fetch, (!ring_aborting[r] || (!enable_q[r] && !u_jobq.gate_q[r] && !start_q[r])));
+        `JOBQ_INV(ok_fetch, (!start_q[r] || (enable_q[r] && !u_jobq.gate_q[r] && !u_jobq.busy[r])));
+        `JOBQ_INV(ok_fetch, (!u_jobq.gate_q[r] || enable_q[r] || control_q[r] || ring_error[r]));
+        `JOBQ_INV(ok_fetch, (!rec_error[r] || ring_error[r]));
         if (r >= ACTIVE_RINGS) begin
-          assert (!enable_q[r] && !start_q[r] && !abort_q[r] && !u_jobq.gate_q[r]
+          `JOBQ_INV(ok_fetch, (!enable_q[r] && !start_q[r] && !abort_q[r] && !u_jobq.gate_q[r]
                   && !ring_aborting[r] && !ring_error[r] && (issue_ptr[r] == sq_cons[r])
                   && (u_jobq.u_rec.in_flight_q[r] == '0) && (reserved == '0)
                   && (cq_prod[r] == issue_ptr[r]) && (u_jobq.u_jobq_props.acked_q[r] == issue_ptr[r])
-                  && !(u_jobq.u_fetch.req_valid_q && (u_jobq.u_fetch.req_q.ring == um_ring_t'(r))));
+                  && !(u_jobq.u_fetch.req_valid_q && (u_jobq.u_fetch.req_q.ring == um_ring_t'(r)))));
         end
       end
-      assert (!u_jobq.u_fetch.req_valid_q
-              || ((u_jobq.u_fetch.req_q.beats != 4'd0) && (u_jobq.u_fetch.req_q.beats <= 4'd8)));
+      `JOBQ_INV(ok_fetch, (!u_jobq.u_fetch.req_valid_q
+              || ((u_jobq.u_fetch.req_q.beats != 4'd0) && (u_jobq.u_fetch.req_q.beats <= 4'd8))));
 
       // Follow the burst sizing stages. A grant, start or quota change sets the quiet
       // count to four, so a stage is current once the count has fallen past it.
@@ -541,38 +584,38 @@ module um_jobq_formal
         for (int r = 0; r < NUM_RINGS; r++) begin
           occupied = occupied + 8'(u_jobq.u_table.held_q[r]) + 8'(u_jobq.u_fetch.reserved_q[r]);
         end
-        assert (quiet <= 3'd4);
-        assert ((quiet > 3'd1) || (8'(u_jobq.u_fetch.total_free_q) + occupied <= 8'(JOB_ENTRIES)));
+        `JOBQ_INV(ok_fetch, (quiet <= 3'd4));
+        `JOBQ_INV(ok_fetch, ((quiet > 3'd1) || (8'(u_jobq.u_fetch.total_free_q) + occupied <= 8'(JOB_ENTRIES))));
         for (int r = 0; r < NUM_RINGS; r++) begin
           logic   [7:0] ring_occupied;
           um_ring_idx_t pending;
           ring_occupied = 8'(u_jobq.u_table.held_q[r]) + 8'(u_jobq.u_fetch.reserved_q[r]);
           pending = sq_prod_q[r] - u_jobq.u_fetch.sq_fetch_q[r];
-          assert ((u_jobq.u_fetch.pend_q[r] <= 4'd8) && (u_jobq.u_fetch.part_q[r] <= 4'd8)
-                  && (u_jobq.u_fetch.part3_q[r] <= 4'd8) && (u_jobq.u_fetch.size_q[r] <= 4'd8));
-          assert ((quiet > 3'd3) || (8'(u_jobq.u_fetch.occ_q[r]) >= ring_occupied));
-          assert ((quiet > 3'd2) || (8'(u_jobq.u_fetch.occ2_q[r]) >= ring_occupied));
-          assert ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + occupied <= 8'(JOB_ENTRIES)));
+          `JOBQ_INV(ok_fetch, ((u_jobq.u_fetch.pend_q[r] <= 4'd8) && (u_jobq.u_fetch.part_q[r] <= 4'd8)
+                  && (u_jobq.u_fetch.part3_q[r] <= 4'd8) && (u_jobq.u_fetch.size_q[r] <= 4'd8)));
+          `JOBQ_INV(ok_fetch, ((quiet > 3'd3) || (8'(u_jobq.u_fetch.occ_q[r]) >= ring_occupied)));
+          `JOBQ_INV(ok_fetch, ((quiet > 3'd2) || (8'(u_jobq.u_fetch.occ2_q[r]) >= ring_occupied)));
+          `JOBQ_INV(ok_fetch, ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + occupied <= 8'(JOB_ENTRIES))));
 
           // Dispatch queue room, granted descriptors included
           begin
             logic [7:0] queued;
             queued = 8'(u_jobq.dq_count[r]) + 8'(u_jobq.u_fetch.unresolved_q[r]);
-            assert (8'(u_jobq.u_fetch.unresolved_q[r])
+            `JOBQ_INV(ok_fetch, (8'(u_jobq.u_fetch.unresolved_q[r])
                     == 8'(u_jobq.u_fetch.reserved_q[r])
-                       + 8'(u_jobq.u_check.valid_q && (u_jobq.u_check.ring_q == um_ring_t'(r))));
-            assert (queued <= 8'(DQ_DEPTH));
-            assert ((quiet > 3'd3) || (8'(u_jobq.u_fetch.dq_used_q[r]) >= queued));
-            assert ((quiet > 3'd2) || (8'(u_jobq.u_fetch.part_q[r]) + queued <= 8'(DQ_DEPTH)));
-            assert ((quiet > 3'd1) || (8'(u_jobq.u_fetch.part3_q[r]) + queued <= 8'(DQ_DEPTH)));
-            assert ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + queued <= 8'(DQ_DEPTH)));
+                       + 8'(u_jobq.u_check.valid_q && (u_jobq.u_check.ring_q == um_ring_t'(r)))));
+            `JOBQ_INV(ok_fetch, (queued <= 8'(DQ_DEPTH)));
+            `JOBQ_INV(ok_fetch, ((quiet > 3'd3) || (8'(u_jobq.u_fetch.dq_used_q[r]) >= queued)));
+            `JOBQ_INV(ok_fetch, ((quiet > 3'd2) || (8'(u_jobq.u_fetch.part_q[r]) + queued <= 8'(DQ_DEPTH))));
+            `JOBQ_INV(ok_fetch, ((quiet > 3'd1) || (8'(u_jobq.u_fetch.part3_q[r]) + queued <= 8'(DQ_DEPTH))));
+            `JOBQ_INV(ok_fetch, ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + queued <= 8'(DQ_DEPTH))));
           end
           if (!start_q[r]) begin
-            assert (RING_IDX_W'(u_jobq.cfg_q[r].sq_prod - u_jobq.u_fetch.sq_fetch_q[r]) <= pending);
-            assert ((quiet > 3'd3) || (RING_IDX_W'(u_jobq.u_fetch.pend_q[r]) <= pending));
-            assert ((quiet > 3'd2) || (RING_IDX_W'(u_jobq.u_fetch.part_q[r]) <= pending));
-            assert ((quiet > 3'd1) || (RING_IDX_W'(u_jobq.u_fetch.part3_q[r]) <= pending));
-            assert ((quiet != 3'd0) || (RING_IDX_W'(u_jobq.u_fetch.size_q[r]) <= pending));
+            `JOBQ_INV(ok_fetch, (RING_IDX_W'(u_jobq.cfg_q[r].sq_prod - u_jobq.u_fetch.sq_fetch_q[r]) <= pending));
+            `JOBQ_INV(ok_fetch, ((quiet > 3'd3) || (RING_IDX_W'(u_jobq.u_fetch.pend_q[r]) <= pending)));
+            `JOBQ_INV(ok_fetch, ((quiet > 3'd2) || (RING_IDX_W'(u_jobq.u_fetch.part_q[r]) <= pending)));
+            `JOBQ_INV(ok_fetch, ((quiet > 3'd1) || (RING_IDX_W'(u_jobq.u_fetch.part3_q[r]) <= pending)));
+            `JOBQ_INV(ok_fetch, ((quiet != 3'd0) || (RING_IDX_W'(u_jobq.u_fetch.size_q[r]) <= pending)));
           end
         end
       end
@@ -581,19 +624,20 @@ module um_jobq_formal
 
   // Check the descriptor check stage and open bursts
   always_comb begin
+    ok_check = 1'b1;
     if (rst_ni) begin
       if (u_jobq.u_check.valid_q) begin
         um_job_id_t e;
         um_ring_t   r;
         e = u_jobq.u_check.job_q;
         r = u_jobq.u_check.ring_q;
-        assert (used[e] && in_burst[e] && (entry_ring[e] == r) && (entry_status[e] == ST_OK)
+        `JOBQ_INV(ok_check, (used[e] && in_burst[e] && (entry_ring[e] == r) && (entry_status[e] == ST_OK)
                 && (entry_parity[e] == u_jobq.u_check.parity_q)
                 && (u_jobq.u_check.job_data_q.job == e)
-                && (entry_pos_q[e] == sq_cons[r] - 1'b1) && (32'(r) < ACTIVE_RINGS));
-        assert (u_jobq.u_check.parity_q
-                == (u_jobq.u_check.last_q ? !u_jobq.parity_q[r] : u_jobq.parity_q[r]));
-        assert (u_jobq.u_check.last_q || (bursts_q[r] != 2'd0));
+                && (entry_pos_q[e] == sq_cons[r] - 1'b1) && (32'(r) < ACTIVE_RINGS)));
+        `JOBQ_INV(ok_check, (u_jobq.u_check.parity_q
+                == (u_jobq.u_check.last_q ? !u_jobq.parity_q[r] : u_jobq.parity_q[r])));
+        `JOBQ_INV(ok_check, (u_jobq.u_check.last_q || (bursts_q[r] != 2'd0)));
       end
       for (int e = 0; e < JOB_ENTRIES; e++) begin
         um_ring_t r;
@@ -601,8 +645,8 @@ module um_jobq_formal
         r = entry_ring[e];
         closing = u_jobq.u_check.valid_q && (u_jobq.u_check.ring_q == r) && u_jobq.u_check.last_q;
         if (in_burst[e]) begin
-          assert (entry_parity[e] == (closing ? !u_jobq.parity_q[r] : u_jobq.parity_q[r]));
-          assert (closing || (bursts_q[r] != 2'd0));
+          `JOBQ_INV(ok_check, (entry_parity[e] == (closing ? !u_jobq.parity_q[r] : u_jobq.parity_q[r])));
+          `JOBQ_INV(ok_check, (closing || (bursts_q[r] != 2'd0)));
         end
       end
     end
@@ -610,34 +654,45 @@ module um_jobq_formal
 
   // Check the job table
   always_comb begin
+    ok_table = 1'b1;
     if (rst_ni) begin
       logic [7:0] held_total;
-      held_total = '0;
+      logic [JOB_ENTRIES-1:0] available;
+      available = ~used & ~freed_q;
       for (int e = 0; e < JOB_ENTRIES; e++) begin
         logic        unit_status;
         um_status_e  status;
         status = entry_status[e];
         unit_status = (status == ST_OK) || (status == ST_NONFINITE) || (status == ST_NOT_HERMITIAN)
                       || (status == ST_READ_ERROR) || (status == ST_WRITE_ERROR);
-        assert (used[e] || (!done[e] && !in_burst[e] && !in_record[e] && !retire[e]
-                            && !retire_pick[e] && !job_out[e]));
-        assert (!used[e] || (32'(entry_ring[e]) < ACTIVE_RINGS));
-        assert (!in_burst[e] || (!done[e] && !in_record[e] && !retire[e] && !retire_pick[e]
-                                 && ((status == ST_OK) || !unit_status)));
-        assert (!in_record[e] || done[e]);
-        assert (!(retire[e] || retire_pick[e])
-                || (done[e] && (in_record[e] || ring_error[entry_ring[e]])));
-        assert (!job_out[e] || (!done[e] && !in_burst[e] && (status == ST_OK)
-                                && (entry_ring[e] == u_jobq.u_jobq_props.job_ring_q[e])));
-        assert (!(fin_seen[e] && used[e])
-                || (done[e] && (status == u_jobq.u_jobq_props.fin_status_q[e])));
-        assert (!fin_seen[e] || used[e] || !free_next[e]);
-        assert (!(used[e] && done[e] && !fin_seen[e]) || !unit_status);
+        `JOBQ_INV(ok_table, (used[e] || (!done[e] && !in_burst[e] && !in_record[e] && !retire[e]
+                            && !retire_pick[e] && !job_out[e])));
+        `JOBQ_INV(ok_table, (!used[e] || (32'(entry_ring[e]) < ACTIVE_RINGS)));
+        `JOBQ_INV(ok_table, (!in_burst[e] || (!done[e] && !in_record[e] && !retire[e] && !retire_pick[e]
+                                 && ((status == ST_OK) || !unit_status))));
+        `JOBQ_INV(ok_table, (!in_record[e] || done[e]));
+        `JOBQ_INV(ok_table, (!(retire[e] || retire_pick[e])
+                || (done[e] && (in_record[e] || ring_error[entry_ring[e]]))));
+        `JOBQ_INV(ok_table, (!job_out[e] || (!done[e] && !in_burst[e] && (status == ST_OK)
+                                && (entry_ring[e] == u_jobq.u_jobq_props.job_ring_q[e]))));
+        `JOBQ_INV(ok_table, (!(fin_seen[e] && used[e])
+                || (done[e] && (status == u_jobq.u_jobq_props.fin_status_q[e]))));
+        `JOBQ_INV(ok_table, (!fin_seen[e] || used[e] || !free_next[e]));
+        `JOBQ_INV(ok_table, (!(used[e] && done[e] && !fin_seen[e]) || !unit_status));
       end
-      assert (((retire_pick & (retire_pick - 1'b1)) == '0) && (u_jobq.u_table.retire_valid_q == (retire_pick != '0))
-              && ((retire & retire_pick) == '0));
-      assert (((free_next & (free_next - 1'b1)) == '0) && ((free_next & used) == '0)
-              && (u_jobq.u_table.free_valid_q == (free_next != '0)));
+      `JOBQ_INV(ok_table, (((retire_pick & (retire_pick - 1'b1)) == '0) && (u_jobq.u_table.retire_valid_q == (retire_pick != '0))
+              && ((retire & retire_pick) == '0)));
+      `JOBQ_INV(ok_table, (((free_next & (free_next - 1'b1)) == '0) && ((free_next & used) == '0)
+              && (u_jobq.u_table.free_valid_q == (free_next != '0))));
+      // The free pick is the lowest entry that is unused and was not freed in the last
+      // cycle, because the search reads the used bits before the release. It is first
+      // made in the cycle after reset.
+      `JOBQ_INV(ok_table, (((freed_q & used) == '0) && ((freed_q & (freed_q - 1'b1)) == '0)
+              && (!configured_q || (free_next == (available & (~available + 1'b1))))));
+      held_total = 8'(freed_q != '0);
+      `JOBQ_INV(ok_table, (configured_q || ((used == '0) && (free_next == '0) && !u_jobq.u_fetch.req_valid_q
+                               && !u_jobq.u_check.valid_q && (bursts_q[0] == '0)
+                               && (bursts_q[1] == '0))));
       for (int r = 0; r < NUM_RINGS; r++) begin
         logic [7:0] count;
         logic [7:0] out_count;
@@ -647,61 +702,63 @@ module um_jobq_formal
           count = count + 8'(used[e] && (entry_ring[e] == um_ring_t'(r)));
           out_count = out_count + 8'(job_out[e] && (u_jobq.u_jobq_props.job_ring_q[e] == um_ring_t'(r)));
         end
-        assert (8'(u_jobq.u_table.held_q[r]) == count);
-        assert (8'(u_jobq.u_jobq_props.jobs_out_q[r]) == out_count);
+        `JOBQ_INV(ok_table, (8'(u_jobq.u_table.held_q[r]) == count));
+        `JOBQ_INV(ok_table, (8'(u_jobq.u_jobq_props.jobs_out_q[r]) == out_count));
         held_total = held_total + count + 8'(u_jobq.u_fetch.reserved_q[r]);
       end
-      assert (held_total <= 8'(JOB_ENTRIES));
+      `JOBQ_INV(ok_table, (held_total <= 8'(JOB_ENTRIES)));
     end
   end
 
   // Check the dispatch queues and the dispatch register
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_dq_check
     always_comb begin
+      ok_queue[r] = 1'b1;
       if (rst_ni) begin
-        logic [4:0] filled;
-        logic [4:0] committed;
+        logic [DQ_PTR_W-1:0] filled;
+        logic [DQ_PTR_W-1:0] committed;
         filled = dq_wr_ptr[r] - dq_rd_ptr[r];
         committed = dq_commit_ptr[r] - dq_rd_ptr[r];
-        assert ((filled <= 5'(DQ_DEPTH)) && (committed <= filled)
-                && (u_jobq.dq_count[r] == filled + 5'(dq_head_valid[r])));
+        `JOBQ_INV(ok_queue[r], ((filled <= DQ_PTR_W'(DQ_DEPTH)) && (committed <= filled)
+                && (DQ_PTR_W'(u_jobq.dq_count[r]) == filled + DQ_PTR_W'(dq_head_valid[r]))));
         if (r >= ACTIVE_RINGS) begin
-          assert ((filled == '0) && !dq_head_valid[r]);
+          `JOBQ_INV(ok_queue[r], ((filled == '0) && !dq_head_valid[r]));
         end
         for (int i = 0; i < ((r < ACTIVE_RINGS) ? DQ_DEPTH : 0); i++) begin
-          logic       [4:0] slot;
+          logic       [DQ_PTR_W-1:0] slot;
           um_job_id_t       e;
-          slot = dq_rd_ptr[r] + 5'(i);
-          e = dq_mem[r][slot[3:0]].job;
-          if (5'(i) < committed) begin
-            assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && !done[e] && !in_burst[e]
+          slot = dq_rd_ptr[r] + DQ_PTR_W'(i);
+          e = dq_mem[r][slot[DQ_IDX_W-1:0]].job;
+          if (DQ_PTR_W'(i) < committed) begin
+            `JOBQ_INV(ok_queue[r], (used[e] && (entry_ring[e] == um_ring_t'(r)) && !done[e] && !in_burst[e]
                     && (entry_status[e] == ST_OK) && !job_out[e] && (entry_slot_q[e] == slot)
                     && !(u_jobq.job_valid_q && (u_jobq.job_q.job == e))
-                    && !(dq_head_valid[r] && (dq_head[r].job == e)));
-          end else if (5'(i) < filled) begin
-            assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && in_burst[e]
+                    && !(dq_head_valid[r] && (dq_head[r].job == e))));
+          end else if (DQ_PTR_W'(i) < filled) begin
+            `JOBQ_INV(ok_queue[r], (used[e] && (entry_ring[e] == um_ring_t'(r)) && in_burst[e]
                     && (entry_status[e] == ST_OK) && (entry_slot_q[e] == slot)
-                    && !(u_jobq.u_check.valid_q && (u_jobq.u_check.job_q == e)));
+                    && !(u_jobq.u_check.valid_q && (u_jobq.u_check.job_q == e))));
           end
         end
         if (dq_head_valid[r]) begin
           um_job_id_t e;
           e = dq_head[r].job;
-          assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && !done[e] && !in_burst[e]
+          `JOBQ_INV(ok_queue[r], (used[e] && (entry_ring[e] == um_ring_t'(r)) && !done[e] && !in_burst[e]
                   && (entry_status[e] == ST_OK) && !job_out[e]
                   && (entry_slot_q[e] == dq_rd_ptr[r] - 1'b1)
-                  && !(u_jobq.job_valid_q && (u_jobq.job_q.job == e)));
+                  && !(u_jobq.job_valid_q && (u_jobq.job_q.job == e))));
         end
       end
     end
   end
 
   always_comb begin
+    ok_handout = 1'b1;
     if (rst_ni && u_jobq.job_valid_q) begin
       um_job_id_t e;
       e = u_jobq.job_q.job;
-      assert (used[e] && (entry_ring[e] == u_jobq.job_q.ring) && !done[e] && !in_burst[e]
-              && (entry_status[e] == ST_OK) && !job_out[e]);
+      `JOBQ_INV(ok_handout, (used[e] && (entry_ring[e] == u_jobq.job_q.ring) && !done[e] && !in_burst[e]
+              && (entry_status[e] == ST_OK) && !job_out[e]));
     end
   end
 
@@ -723,27 +780,34 @@ module um_jobq_formal
   end
 
   always_comb begin
+    ok_window = 1'b1;
+    ok_count = 1'b1;
+    ok_hint = 1'b1;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ok_order[r] = 1'b1;
+      ok_tag[r] = 1'b1;
+    end
     if (rst_ni) begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         um_ring_idx_t window;
         window = sq_cons[r] - issue_ptr[r];
-        assert (u_jobq.u_jobq_props.issued_q[r] == issue_ptr[r]);
+        `JOBQ_INV(ok_window, (u_jobq.u_jobq_props.issued_q[r] == issue_ptr[r]));
         // The window stays bounded in the error state, where beats still arrive for
         // the reserved entries but no record is issued
-        assert ((RING_IDX_W + 1)'(window) + (RING_IDX_W + 1)'(u_jobq.u_fetch.reserved_q[r]) <= (RING_IDX_W + 1)'(JOB_ENTRIES));
+        `JOBQ_INV(ok_window, ((RING_IDX_W + 1)'(window) + (RING_IDX_W + 1)'(u_jobq.u_fetch.reserved_q[r]) <= (RING_IDX_W + 1)'(JOB_ENTRIES)));
         if ((r < ACTIVE_RINGS) && !ring_error[r]) begin
-          assert (window <= RING_IDX_W'(JOB_ENTRIES));
-          assert (RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]) == issue_ptr[r] - cq_prod[r]);
-          assert (u_jobq.u_jobq_props.acked_q[r] == cq_prod[r]);
+          `JOBQ_INV(ok_window, (window <= RING_IDX_W'(JOB_ENTRIES)));
+          `JOBQ_INV(ok_window, (RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]) == issue_ptr[r] - cq_prod[r]));
+          `JOBQ_INV(ok_window, (u_jobq.u_jobq_props.acked_q[r] == cq_prod[r]));
           // Count every held entry once, in the window, in flight or retiring, so that no
           // step needs a counting argument over the order queue
-          assert (RING_IDX_W'(u_jobq.u_table.held_q[r])
-                  == window + RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]) + RING_IDX_W'(retiring[r]));
+          `JOBQ_INV(ok_count, (RING_IDX_W'(u_jobq.u_table.held_q[r])
+                  == window + RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]) + RING_IDX_W'(retiring[r])));
           if (u_jobq.u_rec.hint_valid_q[r]) begin
-            assert ((window != '0)
+            `JOBQ_INV(ok_hint, ((window != '0)
                     && (!assembling[r] || ((asm_state == A_COLLECT) && u_jobq.u_rec.stop_q
                                            && (asm_taken == '0)))
-                    && (u_jobq.u_rec.hint_job_q[r] == oq_mem[{um_ring_t'(r), issue_ptr[r][JOB_ID_W-1:0]}]));
+                    && (u_jobq.u_rec.hint_job_q[r] == oq_mem[{um_ring_t'(r), issue_ptr[r][JOB_ID_W-1:0]}])));
           end
           for (int k = 0; k < JOB_ENTRIES; k++) begin
             um_ring_idx_t position;
@@ -751,11 +815,11 @@ module um_jobq_formal
             position = issue_ptr[r] + RING_IDX_W'(k);
             e = oq_mem[{um_ring_t'(r), position[JOB_ID_W-1:0]}];
             if (RING_IDX_W'(k) < window) begin
-              assert (used[e] && (entry_ring[e] == um_ring_t'(r)) && (entry_pos_q[e] == position)
+              `JOBQ_INV(ok_order[r], (used[e] && (entry_ring[e] == um_ring_t'(r)) && (entry_pos_q[e] == position)
                       && !retire[e] && !retire_pick[e]
-                      && (in_record[e] == (assembling[r] && (4'(k) < asm_taken))));
-              assert ((u_jobq.u_jobq_props.desc_job_q[r][position[JOB_ID_W-1:0]] == e)
-                      && (tag_mem[e] == u_jobq.u_jobq_props.desc_tag_q[r][position[JOB_ID_W-1:0]]));
+                      && (in_record[e] == (assembling[r] && (4'(k) < asm_taken)))));
+              `JOBQ_INV(ok_tag[r], ((u_jobq.u_jobq_props.desc_job_q[r][position[JOB_ID_W-1:0]] == e)
+                      && (tag_mem[e] == u_jobq.u_jobq_props.desc_tag_q[r][position[JOB_ID_W-1:0]])));
             end
           end
         end
@@ -765,6 +829,8 @@ module um_jobq_formal
 
   // Check the record bursts in flight
   always_comb begin
+    ok_flight = 1'b1;
+    ok_burst = 1'b1;
     if (rst_ni) begin
       um_ring_idx_t       next_pos  [NUM_RINGS];
       logic         [5:0] records   [NUM_RINGS];
@@ -778,21 +844,21 @@ module um_jobq_formal
         records[r] = '0;
         unreported[r] = '0;
       end
-      assert ((fifo_count <= 3'(FIFO_DEPTH)) && (fifo_wr == fifo_rd + 2'(fifo_count))
-              && (!reported || (fifo_count != '0)));
-      assert (u_jobq.u_jobq_props.flight_q == flight);
+      `JOBQ_INV(ok_flight, ((fifo_count <= 3'(FIFO_DEPTH)) && (fifo_wr == fifo_rd + 2'(fifo_count))
+              && (!reported || (fifo_count != '0))));
+      `JOBQ_INV(ok_flight, (u_jobq.u_jobq_props.flight_q == flight));
       for (int i = 0; i < FIFO_DEPTH; i++) begin
         if (3'(i) < fifo_count) begin
           um_ring_t r;
           r = burst_ring[i];
-          assert ((burst_count[i] != '0) && (burst_count[i] <= 4'(REC_BURST_MAX))
-                  && (32'(r) < ACTIVE_RINGS) && (burst_pos_q[burst_slot[i]] == next_pos[r]));
+          `JOBQ_INV(ok_flight, ((burst_count[i] != '0) && (burst_count[i] <= 4'(REC_BURST_MAX))
+                  && (32'(r) < ACTIVE_RINGS) && (burst_pos_q[burst_slot[i]] == next_pos[r])));
           for (int k = 0; k < REC_BURST_MAX; k++) begin
             um_job_id_t e;
-            e = fifo_data[burst_slot[i]][3*k+:3];
+            e = fifo_data[burst_slot[i]][JOB_ID_W*k+:JOB_ID_W];
             if (4'(k) < burst_count[i]) begin
-              assert (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
-                      && !retire_pick[e] && (entry_pos_q[e] == next_pos[r] + RING_IDX_W'(k)));
+              `JOBQ_INV(ok_burst, (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
+                      && !retire_pick[e] && (entry_pos_q[e] == next_pos[r] + RING_IDX_W'(k))));
             end
           end
           next_pos[r] = next_pos[r] + RING_IDX_W'(burst_count[i]);
@@ -801,28 +867,29 @@ module um_jobq_formal
             unreported[r] = unreported[r] + 1'b1;
           end
           if ((3'(i) >= 3'(reported)) && (3'(i) < fifo_count)) begin
-            assert ((u_jobq.u_jobq_props.flight_ring_q[i-32'(reported)] == r)
-                    && (u_jobq.u_jobq_props.flight_count_q[i-32'(reported)] == burst_count[i]));
+            `JOBQ_INV(ok_flight, ((u_jobq.u_jobq_props.flight_ring_q[i-32'(reported)] == r)
+                    && (u_jobq.u_jobq_props.flight_count_q[i-32'(reported)] == burst_count[i])));
           end
         end
       end
       for (int r = 0; r < NUM_RINGS; r++) begin
-        assert (u_jobq.u_rec.in_flight_q[r] == 6'(records[r]));
-        assert (3'(u_jobq.u_jobq_props.bursts_q[r]) == unreported[r]);
+        `JOBQ_INV(ok_flight, (u_jobq.u_rec.in_flight_q[r] == 6'(records[r])));
+        `JOBQ_INV(ok_flight, (3'(u_jobq.u_jobq_props.bursts_q[r]) == unreported[r]));
       end
       if (reported) begin
-        assert ((u_jobq.u_rec.done_q.ring == burst_ring[0])
+        `JOBQ_INV(ok_flight, ((u_jobq.u_rec.done_q.ring == burst_ring[0])
                 && (u_jobq.u_jobq_props.ack_q == (NUM_RINGS'(1) << burst_ring[0]))
                 && (u_jobq.u_jobq_props.ack_error_q == u_jobq.u_rec.done_q.error)
-                && (u_jobq.u_jobq_props.ack_count_q == burst_count[0]));
+                && (u_jobq.u_jobq_props.ack_count_q == burst_count[0])));
       end else begin
-        assert (u_jobq.u_jobq_props.ack_q == '0);
+        `JOBQ_INV(ok_flight, (u_jobq.u_jobq_props.ack_q == '0));
       end
     end
   end
 
   // Check the burst being assembled
   always_comb begin
+    ok_assembly = 1'b1;
     if (rst_ni) begin
       um_ring_t     r;
       um_ring_idx_t window;
@@ -831,53 +898,128 @@ module um_jobq_formal
       window = sq_cons[r] - issue_ptr[r];
       issued = u_jobq.u_rec.issued_q;
       if (asm_state != A_COLLECT) begin
-        assert (!u_jobq.u_rec.p1_valid_q && !u_jobq.u_rec.p2_valid_q);
+        `JOBQ_INV(ok_assembly, (!u_jobq.u_rec.p1_valid_q && !u_jobq.u_rec.p2_valid_q));
       end
       if ((asm_state == A_COLLECT) || (asm_state == A_REQ)) begin
-        assert ((fifo_count < 3'(FIFO_DEPTH)) && (32'(r) < ACTIVE_RINGS)
+        `JOBQ_INV(ok_assembly, ((fifo_count < 3'(FIFO_DEPTH)) && (32'(r) < ACTIVE_RINGS)
                 && (u_jobq.u_rec.cur_limit_q <= 4'(REC_BURST_MAX))
                 && (asm_taken <= u_jobq.u_rec.cur_limit_q)
-                && (RING_IDX_W'(asm_taken) <= window));
+                && (RING_IDX_W'(asm_taken) <= window)));
         for (int k = 0; k < REC_BURST_MAX; k++) begin
           um_job_id_t e;
           e = u_jobq.u_rec.list_q[k];
           if (4'(k) < asm_taken) begin
-            assert (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
-                    && !retire_pick[e] && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(k)));
+            `JOBQ_INV(ok_assembly, (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
+                    && !retire_pick[e] && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(k))));
             if (!(u_jobq.u_rec.p2_valid_q && (4'(k) == asm_taken - 1'b1))) begin
               um_ring_idx_t position;
               position = issue_ptr[r] + RING_IDX_W'(k);
-              assert ((u_jobq.u_rec.records_q[k].index == position)
+              `JOBQ_INV(ok_assembly, ((u_jobq.u_rec.records_q[k].index == position)
                       && (u_jobq.u_rec.records_q[k].status == entry_status[e])
                       && (u_jobq.u_rec.records_q[k].tag
                           == ((entry_status[e] == ST_DESC_ERROR) ? 32'd0
-                              : u_jobq.u_jobq_props.desc_tag_q[r][position[JOB_ID_W-1:0]])));
+                              : u_jobq.u_jobq_props.desc_tag_q[r][position[JOB_ID_W-1:0]]))));
             end
           end
         end
       end
       if (asm_state == A_REQ) begin
-        assert (asm_taken != '0);
+        `JOBQ_INV(ok_assembly, (asm_taken != '0));
       end
       if ((asm_state == A_COLLECT) && !ring_error[r]) begin
-        assert ((u_jobq.u_rec.next_pos_q == issue_ptr[r] + RING_IDX_W'(issued))
+        `JOBQ_INV(ok_assembly, ((u_jobq.u_rec.next_pos_q == issue_ptr[r] + RING_IDX_W'(issued))
                 && (issued <= u_jobq.u_rec.cur_limit_q) && (RING_IDX_W'(issued) <= window)
                 && (u_jobq.u_rec.stop_q
                     ? ((issued == asm_taken + 1'b1) && !u_jobq.u_rec.p1_valid_q)
-                    : (issued == asm_taken + 4'(u_jobq.u_rec.p1_valid_q))));
+                    : (issued == asm_taken + 4'(u_jobq.u_rec.p1_valid_q)))));
         if (u_jobq.u_rec.p1_valid_q) begin
           um_job_id_t e;
           e = u_jobq.u_rec.oq_job;
-          assert (used[e] && (entry_ring[e] == r) && !in_record[e]
-                  && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(asm_taken)));
+          `JOBQ_INV(ok_assembly, (used[e] && (entry_ring[e] == r) && !in_record[e]
+                  && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(asm_taken))));
         end
         if (u_jobq.u_rec.p2_valid_q) begin
-          assert ((asm_taken != '0) && (4'(u_jobq.u_rec.p2_slot_q) == asm_taken - 1'b1)
+          `JOBQ_INV(ok_assembly, ((asm_taken != '0) && (4'(u_jobq.u_rec.p2_slot_q) == asm_taken - 1'b1)
                   && (u_jobq.u_rec.p2_status_q
                       == entry_status[u_jobq.u_rec.list_q[u_jobq.u_rec.p2_slot_q]])
-                  && (u_jobq.u_rec.tag_data == tag_mem[u_jobq.u_rec.list_q[u_jobq.u_rec.p2_slot_q]]));
+                  && (u_jobq.u_rec.tag_data == tag_mem[u_jobq.u_rec.list_q[u_jobq.u_rec.p2_slot_q]])));
         end
       end
+    end
+  end
+
+  // Collect the properties of the job queue
+  always_comb begin
+    logic rec_take;
+    rec_take = rec_req_valid && rec_req_ready_i;
+    ok_props = !rst_ni
+               || ((!rec_take || (u_jobq.u_jobq_props.rec_in_order && u_jobq.u_jobq_props.rec_consumed
+                                  && u_jobq.u_jobq_props.rec_tagged
+                                  && (u_jobq.u_jobq_props.flight_q < 3'(FIFO_DEPTH))))
+                   && (&u_jobq.u_jobq_props.idle_complete) && (&u_jobq.u_jobq_props.abort_clean)
+                   && (&u_jobq.u_jobq_props.counts_match) && u_jobq.u_jobq_props.fin_live
+                   && !(job_valid && job_ready_i && job_out[job.job])
+                   && u_jobq.u_jobq_props.record_finished && u_jobq.u_jobq_props.record_status
+                   && u_jobq.u_jobq_props.record_source);
+  end
+
+  // Check each group as one assertion, the form the split proof reads
+  logic invariants;
+
+  always_comb begin
+    invariants = ok_fetch && ok_check && ok_table && ok_handout && ok_window && ok_count
+                 && ok_hint && ok_flight && ok_burst && ok_assembly && ok_props;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      invariants = invariants && ok_queue[r] && ok_order[r] && ok_tag[r];
+    end
+    if (rst_ni) begin
+      holds_fetch : assert (ok_fetch);
+      holds_check : assert (ok_check);
+      holds_table : assert (ok_table);
+      holds_queue0 : assert (ok_queue[0]);
+      holds_queue1 : assert (ok_queue[1]);
+      holds_handout : assert (ok_queue[2] && ok_queue[3] && ok_handout && ok_order[2] && ok_order[3]
+                              && ok_tag[2] && ok_tag[3]);
+      holds_window : assert (ok_window);
+      holds_count : assert (ok_count);
+      holds_hint : assert (ok_hint);
+      holds_order0 : assert (ok_order[0]);
+      holds_order1 : assert (ok_order[1]);
+      holds_tag0 : assert (ok_tag[0]);
+      holds_tag1 : assert (ok_tag[1]);
+      holds_flight : assert (ok_flight);
+      holds_burst : assert (ok_burst);
+      holds_assembly : assert (ok_assembly);
+      holds_props : assert (ok_props);
+    end
+  end
+
+`ifdef JOBQ_SPLIT
+  // Assume every group in the last cycle. A task that keeps the assertions of one
+  // group then proves that group one cycle on, and the tasks of all groups together
+  // make the full induction step.
+  logic invariants_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      invariants_q <= 1'b1;
+    end else begin
+      invariants_q <= invariants;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assume (invariants_q);
+    end
+  end
+`endif
+
+  // Reach an abort with jobs held
+  always_comb begin
+    if (rst_ni) begin
+      cover_abort_held : cover (ring_aborting[0] && (u_jobq.u_table.held_q[0] != '0)
+                                && (cq_prod[0] != '0));
     end
   end
 
@@ -908,6 +1050,14 @@ module um_jobq_formal
       end
       if (answer_q == 3'(ANSWER_MAX)) begin
         assume (rec_done_valid_i || (u_jobq.u_jobq_props.flight_q == '0));
+      end
+
+      // Software reads every record in the cycle after it is published
+      for (int r = 0; r < ACTIVE_RINGS; r++) begin
+        if (!start_q[r] && (cq_cons_q[r] != ring_status[r].cq_prod)) begin
+          assume (consume_i[r]
+                  && (RING_IDX_W'(consume_add_i[r]) == ring_status[r].cq_prod - cq_cons_q[r]));
+        end
       end
     end
   end

@@ -1,30 +1,58 @@
 [tasks]
-bmc default
-prove
+fetch
+check
+table
+queue0
+queue1
+handout
+window
+count
+hint
+order0
+order1
+tag0
+tag1
+flight
+burst
+assembly
+props
 progress
 
 [options]
-bmc: mode bmc
-bmc: depth 22
-prove: mode prove
-prove: depth 2
-progress: mode prove
+mode prove
+~progress: depth 1
 progress: depth 24
 
 [engines]
-bmc: smtbmc yices
-prove: smtbmc bitwuzla
-progress: smtbmc bitwuzla
+smtbmc yices
 
 [script]
-! sed -e 's/JOB_ENTRIES = 128;/JOB_ENTRIES = 8;/' -e 's/JOB_ID_W = 7;/JOB_ID_W = 3;/' um_pkg.sv > um_pkg_proof.sv
-! grep -q 'JOB_ENTRIES = 8;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 3;' um_pkg_proof.sv
-~progress: read_slang --no-implicit-memories -D FORMAL um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
-progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_PROGRESS um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+! sed -e 's/JOB_ENTRIES = 128;/JOB_ENTRIES = 4;/' -e 's/JOB_ID_W = 7;/JOB_ID_W = 2;/' um_pkg.sv > um_pkg_proof.sv
+! sed -e 's/GROUP = 8;/GROUP = 4;/' um_jobq_table.sv > um_jobq_table_proof.sv
+! sed -e 's/DISPATCH_DEPTH = 16;/DISPATCH_DEPTH = 4;/' um_jobq.sv > um_jobq_proof.sv
+! grep -q 'JOB_ENTRIES = 4;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 2;' um_pkg_proof.sv && grep -q 'GROUP = 4;' um_jobq_table_proof.sv && grep -q 'DISPATCH_DEPTH = 4;' um_jobq_proof.sv
+~progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table_proof.sv um_jobq_proof.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_PROGRESS -D JOBQ_PROGRESS_BOUND=24 -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table_proof.sv um_jobq_proof.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
 prep -top um_jobq_formal
 ~progress: chformal -remove c:*rec_progress*
 progress: chformal -assert2assume c:* c:*rec_progress* %d
-bmc: chformal -remove -assert c:* c:*u_jobq_props* %d
+fetch: chformal -remove -assert c:* c:*holds_fetch %d
+check: chformal -remove -assert c:* c:*holds_check %d
+table: chformal -remove -assert c:* c:*holds_table %d
+queue0: chformal -remove -assert c:* c:*holds_queue0 %d
+queue1: chformal -remove -assert c:* c:*holds_queue1 %d
+handout: chformal -remove -assert c:* c:*holds_handout %d
+window: chformal -remove -assert c:* c:*holds_window %d
+count: chformal -remove -assert c:* c:*holds_count %d
+hint: chformal -remove -assert c:* c:*holds_hint %d
+order0: chformal -remove -assert c:* c:*holds_order0 %d
+order1: chformal -remove -assert c:* c:*holds_order1 %d
+tag0: chformal -remove -assert c:* c:*holds_tag0 %d
+tag1: chformal -remove -assert c:* c:*holds_tag1 %d
+flight: chformal -remove -assert c:* c:*holds_flight %d
+burst: chformal -remove -assert c:* c:*holds_burst %d
+assembly: chformal -remove -assert c:* c:*holds_assembly %d
+props: chformal -remove -assert c:* c:*holds_props %d
 
 [files]
 rtl/um_pkg.sv

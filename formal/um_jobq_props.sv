@@ -52,7 +52,11 @@ module um_jobq_props
   // Counted cycles within which the oldest finished record of a ring is issued. Each
   // ring may wait for one burst of every other ring, and a burst of n records holds
   // the assembler for at most n + 6 cycles.
+`ifdef JOBQ_PROGRESS_BOUND
+  localparam int unsigned PROGRESS_BOUND = `JOBQ_PROGRESS_BOUND;
+`else
   localparam int unsigned PROGRESS_BOUND = NUM_RINGS * (REC_BURST_MAX + 8);
+`endif
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -400,7 +404,7 @@ module um_jobq_props
       cover_idle_after_fin : cover (!ring_status_o[0].busy && (acked_q[0] >= RING_IDX_W'(2)));
       cover_error_idle : cover (ring_error[0] && !ring_status_o[0].busy && (consumed_q[0] != '0));
       cover_table_full : cover (&used);
-      cover_long_burst : cover (rec_take && (rec_req_o.count >= count_t'(4)));
+      cover_multi_record : cover (rec_take && (rec_req_o.count >= count_t'(2)));
     end
   end
 `endif

@@ -1,3 +1,6 @@
+[tasks]
+cover
+
 [options]
 mode cover
 depth 12
