@@ -41,6 +41,79 @@ in direction bank k mod 4 at word 4x + (k >> 2). A step reads and writes at
 most one word per bank. Sorted QRD keeps the norm of original column c in
 scalar entry c and uses P as scratch space.
 
+Register-file macros
+~~~~~~~~~~~~~~~~~~~~
+
+The masked RAM wrapper ``um_ram_1r1w_mask`` places an array in the
+platform's 1R1W register-file macros when its shape fits one of them, and
+keeps it in flops otherwise. An array goes to a macro shape when it holds at
+least 2,048 bits, fills at least half of the macro's words, and fills at
+least three quarters of the bits of the macros placed side by side for its
+width. A wrapper word can be split into equal parts, each with its own write
+enable, which the wrapper turns into the macro's per-bit write mask. A word
+of one part is written whole, with the mask tied high. The choice is made at
+elaboration from the shape alone, so no unit names a macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Wrapper shape
+     - Macros
+   * - V, L and P banks (``um_ctx_mem``)
+     - 64 words of 54 bits, one a bank, in two parts: real (bits 26:0) and
+       imaginary (bits 53:27)
+     - 48 ``fakeregfile_64x64``
+   * - Staging buffer (``um_ld_stage``)
+     - 64 words of 58 bits, one a bank, word 4 slot + step
+     - 16 ``fakeregfile_64x64``
+   * - Store buffer (``um_st_buf``)
+     - 16 words of 162 bits, one a bank, in three parts: the V, L and P
+       pools
+     - 64 ``fakeregfile_32x46``, four side by side a bank
+
+The scalar file, the direction store, the job queue's tables and the copies
+kept by the deciding units use the plain wrapper ``um_ram_1r1w``, which is
+always built of flops and holds its read data until the next read. Some of
+its users rely on that, and a macro gives no data after a cycle without a
+read, so only the three arrays above use the masked wrapper. The store
+buffer's pools share a word because they are written together at one row and
+read one at a time, and a 16-word bank fills half of the smallest macro.
+
+A macro returns the word in the cycle after the read address, as the flop
+banks did, so the step timing below is unchanged. Its read data is
+undefined after a cycle without a read and for a word that the same edge
+writes. The wrapper asserts in simulation that no macro word is read and
+written in one cycle. The macros have no reset, and each array keeps what it
+reads before a write away from results:
+
+- Context memory. A load step writes every word of its context's quarters
+  in V, L and P, the zeros outside the matrix included, and its pending bits
+  hold back every other step of the context until the last load step has
+  written. Compute and store steps read only their own context's words, so
+  no word is read before it is written. ``um_ctx`` asserts this against a
+  record of the words written since reset (``ctx_read_written``).
+- Staging buffer. Beat placement writes only the elements inside the
+  matrix, so a load step also reads words outside it that hold nothing, or
+  an earlier job's values. The staging buffer replaces those words with
+  zero in ``load_data``, and the Hermitian check compares only elements
+  inside the matrix, so such a read reaches no result and no control
+  output. A load step reads only a slot whose beats have all arrived
+  without error. ``um_ld_stage`` asserts that every word placed in
+  ``load_data`` was written since reset (``stage_read_written``), and reads
+  the banks only for a load step or a check, so an idle read never meets a
+  beat written to the same word.
+- Store buffer. A store step writes V and L at its row in every bank, and
+  P for jobs with a right basis that is not built from the column map. The
+  beat generator reads only elements of the job's own rows and only the
+  pool it sends, so no word is read before it is written. ``um_st_buf``
+  asserts this (``buf_read_written``).
+
+The record behind each assertion counts writes since the last reset, so a
+stale word of an earlier job inside the matrix would pass it. The
+top-level tests compare every output with the model bit for bit, which
+would show such a word.
+
 Steps
 -----
 
@@ -60,7 +133,10 @@ groups into PE controls and bank reads do not fit in one cycle:
 1. Select. One ready context is picked round robin. Its pending bits are set
    and a compact record of the step (the flight record) enters the flight
    line. The context picked in the previous cycle is masked, because its
-   ready bit was computed before that pick.
+   ready bit was computed before that pick. The grant is kept one-hot, and
+   each context sets its pending bits and its in-flight count from its own
+   packed step under its own grant bit, so no multiplexer of packed steps
+   lies between the arbiter and the context table.
 2. Describe. Every group of the step is described lane by lane (see Group
    descriptions below), and the PE controls and operand sources of its
    lanes are registered, group by group.
@@ -98,7 +174,8 @@ packed steps of a context:
      - The banks, PEs, elements and scalar entries of each group are found
        through the column map.
    * - Fit
-     - The groups are taken in order while they fit.
+     - The groups are taken in order while they fit (``fit_groups`` of
+       ``um_seq_gen_pkg``, see Packing).
    * - Hand-over
      - The packed step and the generator state after it are written to the
        context table.
@@ -143,8 +220,9 @@ All offsets below are counted from the issue cycle c, the cycle in which
    * - c + ``STEP_WB_OFFSET`` (33)
      - Banks written. ``wb`` is valid.
 
-The RAMs read before they write, so a dependent step issued at
-c + ``STEP_WB_OFFSET`` + 1 reads the new value. The issue-to-dependent-issue
+The banks are written at the edge that ends cycle c + ``STEP_WB_OFFSET``,
+so a dependent step issued at c + ``STEP_WB_OFFSET`` + 1 reads the new value
+one edge later and never meets the write. The issue-to-dependent-issue
 time T is therefore 34 cycles. The pending bits of a step clear, and its
 in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 3, because a step
 selected in the following cycle issues three cycles later, after the write.
@@ -227,7 +305,10 @@ groups, and stops at the first group that does not fit. A group fits when:
 A bank is used by a group when the group reads or writes it, so two groups
 never meet on a read port or a write port. A direction bank is used once per
 step, for a replay or for a stored word, and a group touches every direction
-entry it replays or stores. Every figure is computed at run
+entry it replays or stores. In the present EVD sequence a group that meets an
+earlier group of its step on a direction bank or entry also meets it on an
+element, another bank or the PE count, so the direction rule never decides
+a fit alone. It is kept for any other sequence. Every figure is computed at run
 time from the groups as mapped through the column map, for every order from
 2 to 8. The PE sums and bank masks of the fit are prefixes over the four
 candidates, because groups are taken without gaps.
@@ -342,7 +423,11 @@ above. A description holds 16 value lanes, 16 basis lanes, one cleared
 element and one direction write. Value lane p runs on value PE vbase + p
 and basis lane p on basis PE bbase + p, where vbase and bbase are the PE
 bases that the packer gave the group. The valid lanes of a description must
-start at lane 0 and leave no gap.
+start at lane 0 and leave no gap. Every lane is written at a fixed position,
+and the row, column or entry that it works on is computed from the lane
+number and the group's k, s and t, so no lane position depends on the group.
+The PE counts of ``desc_use`` are sums of the lane valid bits, added as a
+balanced tree.
 
 .. list-table:: Value lane ``um_lane_t``
    :header-rows: 1
@@ -456,7 +541,10 @@ draining context arrives in the cycle of its last write at the earliest. A conte
 still in its load phase finishes its load steps first, so that the last load
 request always reaches the staging buffer. A context whose reservation has
 been presented is stored normally, because ``resv_valid`` cannot be
-withdrawn.
+withdrawn. The reservation pick does not look at ``ring_aborting``, so that
+the abort input stays off the pick and the reservation fields. A pick whose
+ring is aborting in that cycle presents nothing, and the context drains
+instead.
 
 Decisions
 ~~~~~~~~~
@@ -1272,8 +1360,12 @@ the store unit builds P from the map.
        with ring 2 aborting for one cycle whenever one of its contexts waits
        for a decision, at most every 150 cycles
    * - Reset
-     - The mixed set again, with a reset after 300 cycles, a start presented
-       during the reset and the whole set run after it
+     - The mixed set as QRD, with a reset of five cycles after 300 cycles, a
+       start presented during the reset and the whole set run after it
+   * - One-cycle reset
+     - The same, with a reset of one cycle that starts in the cycle after a
+       final compute step is selected, so that the hold and commit stages
+       carry a live step into it
    * - Memory paths
      - Directed steps on a second context memory with echo PEs: load, store,
        scalar and direction-store writes and reads, stored replay, P and
@@ -1316,5 +1408,12 @@ scalar entry or direction entry is used twice, the PE bases are the prefix
 sums, the touched elements and entries are those of the groups, and the
 step stops only at a group that does not fit. The testbench prints how
 many steps a direction bank or entry alone stopped. With the EVD sequences
-of this release the count is zero, so that rule of the fit is not
-exercised.
+of this release the count is zero.
+
+The fit itself (``fit_groups``) is therefore also checked on 20,000 sets of
+four random candidates, against the testbench's own rule: the number of
+groups taken, the PE bases and the touched elements and entries. The
+candidates are sparse, so that some sets meet only on a direction bank and
+some only on a direction entry, and the phase fails unless both kinds of
+stop occur. An entry that two candidates share while their banks differ
+cannot come from a real group and is made up for this check.

@@ -184,6 +184,19 @@ M32 to M35 to ``unit/um_seq_evd``. M03 stays on
 run was stopped after about 4 minutes without a result. M09 moved to
 ``unit/um_seq_evd``, which it survives as it survives ``unit/um_seq``.
 
+The memories were then moved into register-file macros. The lines of M01
+and M30 (``um_ld_stage.sv``) and M03 (``um_st_buf.sv``) moved, so their rows
+now point to lines 69, 71 and 154, and all three were run again and killed.
+``um_ctx`` had no row and the issue, write and pack stages of ``um_seq`` had
+few, so two more draws with seed 3722 were written to the table before any
+of their rows ran: M42 to M45 with ``--units um_ctx`` on the rebuilt
+context memory, and M46 to M51 with ``--files um_seq_issue.sv
+um_seq_write.sv um_seq_pack.sv``. The second draw found no line of
+``um_seq_pack.sv``. The rows of ``um_ctx`` name ``unit/um_seq``, whose
+testbench holds the context memory. M44 sits on the last line of a
+function header, which the draw took for code because the line holds no
+keyword of a declaration. It stays in the table as drawn.
+
 Results
 -------
 
@@ -201,8 +214,9 @@ with seed 1:
   jobs).
 * ``run.py M37 M38`` with the proof of M38 as it now stands.
 
-Of the 33 rows, 28 are killed, 3 are proved equivalent (M19, M26 and M38)
-and 2 are survivors with a waiver (M09 and M37). 17 rows are control logic by the
+Of the 33 rows, 28 are killed, 4 are proved equivalent (M19, M26, M37 and
+M38) and 1 is a survivor with a waiver (M09). M37 was rerun with its new
+proof (``run.py M37``, 350 s with the baseline). 17 rows are control logic by the
 rule above (M01 to M15 of the first draw as far as they remain, M31, M32,
 M33, M36, M38 and M40) and 16 are not.
 
@@ -389,7 +403,7 @@ M33, M36, M38 and M40) and 16 are not.
      - ``um_pe_hexp.sv:38``
      - ge-to-gt
      - ``unit/um_pe/test_pe``
-     - survived, waived
+     - equivalent (SymbiYosys miter)
    * - M38
      - um_gmd
      - ``um_gmd.sv:50``
@@ -445,20 +459,59 @@ M38 (``um_gmd``)
    900 s.
 
 M09 (``um_seq``), waived
-   The mutant holds ``commit_valid_q`` at 1 through reset. Its waiver in
-   ``dv/mutants/waivers.txt`` gives the reason, which was written for the
-   sequencer before its issue and write halves were restructured. On this
-   RTL only the commit registers were read again: they still load from the
-   select stage without a reset. The effect of the extra commit on an idle
-   context was not read again. M09 survives ``unit/um_seq`` and
-   ``unit/um_seq_evd``.
+   The mutant holds ``commit_valid_q`` at 1 through reset. It was waived as
+   equivalent for resets of three cycles or more. It is not equivalent: a
+   reset of one cycle in traffic lets the extra commit change an idle
+   context, and the assertion ``seq_idle_until_start`` fires. The top-level
+   ``test_reset.test_one_cycle_reset`` killed it in 105 s when run against a
+   mutated copy with that test taken from the branch that adds it, and the
+   one-cycle reset added to ``unit/um_seq`` is reported to kill it too.
+   Neither test is in this tree yet, so the row still names
+   ``unit/um_seq_evd``, which it survives, and keeps its waiver until one of
+   them is merged.
 
-M37 (``um_pe_hexp``), waived
+M43 (``um_ctx``), survivor
+   The mutant enables the scalar-file reads without ``step_valid_i``. The
+   issue stage keeps its last step in ``issue_o`` while no step is valid, so
+   the mutant reads the scalar file again at the last step's addresses. The
+   PE inputs take scalar data only in the cycle after a valid step's read,
+   so the extra reads look harmless. That was not checked against every
+   user of the held read data of ``um_ram_1r1w``, and no proof was tried. M43 survives ``unit/um_seq``, and ``um_ctx`` is not
+   in ``dv/mutants/enabled.txt`` until it has a test or a proof.
+
+M44 (``um_ctx``), waived
+   The mutant widens the ``scalars`` argument of ``pick_operand`` by two
+   entries. The caller's eight entries fill the low ones, and the function
+   indexes the array with three bits, which cannot reach the added entries.
+   An eqy proof of the PE input registers, cut out of ``um_ctx`` as for
+   M38, did not finish: as one partition it was stopped after 15 minutes,
+   and split into 3,520 partitions it took about 9 s a partition. The
+   waiver in ``dv/mutants/waivers.txt`` gives the reason.
+
+M45 (``um_ctx``)
+   The mutant resets ``wb_decide_q`` to 1. It drives only
+   ``wb_data_o.decide``, which the deciding units sample only together with
+   ``wb_data_o.valid``, and ``valid`` resets to 0. ``equiv/M45.sby`` (miter
+   ``ctx_wb_miter.sv``) starts both versions of ``um_ctx`` in reset and
+   proves by k-induction (depth 4) that ``wb_o`` and ``wb_data_o.valid``
+   agree, and ``wb_data_o.decide`` whenever ``valid`` is set. The other
+   write-back fields come from registers without a reset, from which the
+   proof would start the two copies at different values, so they are not
+   compared. The miter was checked to fail when ``decide`` is compared
+   without ``valid``.
+
+M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the
-   small path. The exact path then has a quotient of 0 and passes the
-   magnitude through unchanged, and the small path shifts by 0 and drops
-   its rounding bit, so ``rest_o`` and ``ref_o`` are the same for both
-   signs. This was found by reading ``um_pe_hexp`` and is not proved. A
-   SymbiYosys miter of the unit (k-induction, depth 8) did not finish
-   within 600 s and is not kept. No test of ``unit/um_pe/test_pe`` kills
-   the mutant.
+   small path. The two versions differ only in the comparison that sets
+   ``exact``, and that comparison gives the same value for every other
+   exponent. ``um_pe_hexp`` is a pipeline without feedback, in which each
+   output is formed from one input five cycles earlier (and ``active_i``),
+   so only outputs formed from an exponent of 123 can differ.
+   ``equiv/M37.sby`` feeds both versions with inputs of exponent 123 and
+   proves by k-induction (depth 7) that ``rest_o`` and ``ref_o`` agree once
+   the pipeline is filled. It takes about 15 s. A miter of the whole PE did
+   not finish within 600 s, and one of ``um_pe_hexp`` over every exponent
+   was stopped after about five minutes without an answer, because the
+   solver then has to show two copies of the product tree equal.
+   The miter was checked to fail on a gate copy with a changed rounding bit
+   of the small path.

@@ -6,11 +6,14 @@ import collections
 import concurrent.futures
 import json
 import re
+import shutil
 import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
+
+from run_tests import TEST_PATTERN
 
 TOP_MODULE = "um_mdp"
 # Verilator takes the carry-save tree's level array for a combinational loop,
@@ -21,7 +24,7 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--assert", "-Wno-UNOPTFL
 UNITS = ["um_regs", "um_jobq", "um_alloc", "um_ld", "um_st", "um_ctx", "um_pe", "um_seq",
          "um_evd", "um_gmd"]
 UNIT_OF_FILE = {"um_pev": "um_pe", "um_peb": "um_pe", "um_fifo": "shared",
-                "um_ram_1r1w": "shared", "um_mdp": "top"}
+                "um_ram_1r1w": "shared", "um_ram_1r1w_mask": "shared", "um_mdp": "top"}
 
 # Points left out of the figures, each with its reason: file name, a regular
 # expression on the point's source line, and the reason.
@@ -204,11 +207,19 @@ def main():
     parser.add_argument("--out", default="build/coverage", help="folder for the build and counters")
     parser.add_argument("--report-only", action="store_true",
                         help="report the counters of the last run without running")
+    parser.add_argument("--modules", default="",
+                        help="comma-separated test modules or MODULE.TEST names to run, keeping "
+                             "the counters of the others")
+    parser.add_argument("--reuse-build", action="store_true",
+                        help="run against the last build instead of building again")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
     out = root / args.out
     modules = sorted((root / "dv" / "tests").glob("test_*.py"))
+    if args.modules:
+        chosen = {name.split(".")[0] for name in args.modules.split(",")}
+        modules = [module for module in modules if module.stem in chosen]
     if not modules:
         print("coverage: no top-level tests in dv/tests")
         return 1
@@ -222,6 +233,11 @@ def main():
         failed = json.loads(summary_path.read_text()).get("failed", [])
     else:
         failed = run_tests(root, out, modules, args)
+        if args.modules and (out / "summary.json").exists():
+            # Keep the failures of the modules not run this time
+            earlier = json.loads((out / "summary.json").read_text()).get("failed", [])
+            failed = sorted(set(failed) | {entry for entry in earlier
+                                           if entry.split(":")[0].split(".")[0] not in chosen})
     data_files = sorted(out.glob("test_*/*.dat"))
     if not data_files:
         print("coverage: the runs wrote no coverage data")
@@ -340,13 +356,16 @@ def run_tests(root, out, modules, args):
     out.mkdir(parents=True, exist_ok=True)
     ports = out / "ports.vlt"
     ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n')
-    sources = read_filelist(root, args.filelist)
-    print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
-    start = time.monotonic()
-    CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
-                          hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
-                          build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
-    print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
+    sources = read_filelist(root, "dv/macros/macros.f") + read_filelist(root, args.filelist)
+    if args.reuse_build and (out / "sim").is_dir():
+        print(f"coverage: reusing the build in {out / 'sim'}", flush=True)
+    else:
+        print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
+        start = time.monotonic()
+        CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
+                              hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
+                              build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
+        print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
 
     # The runner passes sys.path on to the simulator
     sys.path[:0] = [str(root / "dv"), str(root / "dv" / "tests")]
@@ -357,22 +376,51 @@ def run_tests(root, out, modules, args):
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
 
-    # Run the test modules side by side, each with its own runner and counters
+    # List every test, each run in its own simulation so that long modules spread out
+    picked = set(args.modules.split(",")) if args.modules else set()
+    runs = []
+    for module in modules:
+        names = TEST_PATTERN.findall(module.read_text())
+        if not names:
+            runs.append((module.stem, None))
+        runs += [(module.stem, name) for name in names
+                 if not picked or module.stem in picked or f"{module.stem}.{name}" in picked]
+
+    # Drop the counters of earlier runs of these tests, and of every test on a full run
+    stale = out.glob("test_*") if not args.modules else \
+        [out / module.stem for module in modules] + [out / run_name(*run) for run in runs]
+    for path in stale:
+        if path.is_dir():
+            shutil.rmtree(path)
+
+    # Start the longest of the last run first, then the ones never timed
+    times_path = out / "times.json"
+    times = json.loads(times_path.read_text()) if times_path.exists() else {}
+    runs.sort(key=lambda run: -times.get(run_name(*run), 1e9))
+
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_module, get_runner, out, module, args.seed, known): module
-                   for module in modules}
+        futures = [pool.submit(run_one, get_runner, out, module, test, args.seed, known)
+                   for module, test in runs]
         for future in concurrent.futures.as_completed(futures):
-            failed += future.result()
+            name, seconds, problems = future.result()
+            times[name] = round(seconds)
+            failed += problems
+    times_path.write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
     return sorted(failed)
 
 
-def run_module(get_runner, out, module, seed, known):
-    test_dir = out / module.stem
+def run_name(module, test):
+    return f"{module}.{test}" if test else module
+
+
+def run_one(get_runner, out, module, test, seed, known):
+    name = run_name(module, test)
+    test_dir = out / name
     test_dir.mkdir(parents=True, exist_ok=True)
     for stale in list(test_dir.glob("*.dat")) + list(test_dir.glob("results.xml")):
         stale.unlink()
-    print(f"coverage: running {module.stem}", flush=True)
+    print(f"coverage: running {name}", flush=True)
     start = time.monotonic()
     failed = []
 
@@ -380,29 +428,31 @@ def run_module(get_runner, out, module, seed, known):
     results = test_dir / "results.xml"
     try:
         get_runner("verilator").test(
-            hdl_toplevel=TOP_MODULE, hdl_toplevel_lang="verilog", test_module=module.stem,
+            hdl_toplevel=TOP_MODULE, hdl_toplevel_lang="verilog", test_module=module,
+            test_filter=rf"^{re.escape(module)}\.{re.escape(test)}$" if test else None,
             test_dir=str(test_dir), build_dir=str(out / "sim"), seed=int(seed),
             results_xml=str(results), log_file=str(test_dir / "sim.log"))
     except (Exception, SystemExit) as error:
-        failed.append(f"{module.stem}: simulation ended abnormally ({error})")
+        failed.append(f"{name}: simulation ended abnormally ({error})")
 
     cases = []
     if results.exists():
         cases = list(ElementTree.parse(results).iter("testcase"))
     bad = [case.get("name") for case in cases
            if (case.find("failure") is not None or case.find("error") is not None)
-           and f"tests/{module.stem}.{case.get('name')}" not in known]
+           and f"tests/{module}.{case.get('name')}" not in known]
     listed = [case.get("name") for case in cases
-              if f"tests/{module.stem}.{case.get('name')}" in known]
+              if f"tests/{module}.{case.get('name')}" in known]
     if listed:
-        print(f"coverage: known issues in {module.stem}: {', '.join(listed)}", flush=True)
+        print(f"coverage: known issues in {module}: {', '.join(listed)}", flush=True)
     if not cases or bad:
-        failed.append(f"{module.stem}: {', '.join(bad) or 'no results'}")
+        failed.append(f"{name}: {', '.join(bad) or 'no results'}")
     if not list(test_dir.glob("*.dat")):
-        failed.append(f"{module.stem}: no coverage data")
+        failed.append(f"{name}: no coverage data")
+    seconds = time.monotonic() - start
     verdict = "failed" if failed else "passed"
-    print(f"coverage: {module.stem} {verdict} in {time.monotonic() - start:.0f} s", flush=True)
-    return failed
+    print(f"coverage: {name} {verdict} in {seconds:.0f} s", flush=True)
+    return name, seconds, failed
 
 
 if __name__ == "__main__":

@@ -164,6 +164,8 @@ module um_jobq
       .ring_start_i    (ring_start_i),
       .sq_size_i       (sq_size_q),
       .sq_mask_i       (sq_mask_q),
+      .cq_size_i       (cq_size_q),
+      .cq_prod_i       (cq_prod),
       .quota_change_i  (quota_change),
       .ring_gate_i     (ring_gate),
       .held_i          (held),
@@ -229,7 +231,10 @@ module um_jobq
     end
   end
 
-  // Queue checked jobs per ring
+  // Queue checked jobs per ring. The slot after the tail is written for every result
+  // of the ring, and only a valid job moves the tail, so that the late status
+  // steers no write enable of the queue.
+  logic    [NUM_RINGS-1:0] dq_write;
   logic    [NUM_RINGS-1:0] dq_push;
   logic    [NUM_RINGS-1:0] dq_commit;
   logic    [NUM_RINGS-1:0] dq_rollback;
@@ -241,6 +246,7 @@ module um_jobq
     logic here;
 
     assign here = result_valid && (result_ring == um_ring_t'(r));
+    assign dq_write[r] = here;
     assign dq_push[r] = here && (result_status == ST_OK);
     assign dq_commit[r] = here && result_last && !burst_failed;
     assign dq_rollback[r] = here && result_last && burst_failed;
@@ -250,6 +256,7 @@ module um_jobq
     ) u_dispq (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .write_i     (dq_write[r]),
         .push_i      (dq_push[r]),
         .push_job_i  (result_job_data),
         .commit_i    (dq_commit[r]),
@@ -272,7 +279,7 @@ module um_jobq
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      dispatch_ready[r] = dq_head_valid[r] && !aborting_q[r] && !ring_abort_i[r];
+      dispatch_ready[r] = dq_head_valid[r] && !aborting_q[r];
     end
     dispatch_any  = |dispatch_ready;
     dispatch_pick = dispatch_rr_q;
@@ -283,7 +290,10 @@ module um_jobq
     end
   end
 
-  assign dispatch_load = dispatch_any && (!job_valid_q || job_ready_i);
+  // Hold the pick of a ring whose abort arrives in this cycle. The port term comes
+  // last, because the round robin and the queue read behind it fill the cycle.
+  assign dispatch_load = dispatch_any && (!job_valid_q || job_ready_i)
+                         && !ring_abort_i[dispatch_pick];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -463,6 +473,41 @@ module um_jobq
       occupied_q <= occupied;
     end
   end
+
+`ifndef SYNTHESIS
+  // Flag a CQ_CONS or CQ_SIZE change other than software consuming published
+  // records, until the ring starts again. Only such a change can leave a ring
+  // with more fetched jobs than completion slots.
+  logic         [NUM_RINGS-1:0] cq_moved_back_q;
+  um_ring_idx_t [NUM_RINGS-1:0] cq_ahead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_moved_back_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        um_ring_idx_t consumed;
+        um_ring_idx_t published;
+        consumed  = ring_cfg_i[r].cq_cons - cfg_q[r].cq_cons;
+        published = cq_prod[r] - cfg_q[r].cq_cons;
+        if (ring_start_i[r]) begin
+          cq_moved_back_q[r] <= 1'b0;
+        end else if ((consumed > published)
+                     || (ring_cfg_i[r].cq_log2_size != cfg_q[r].cq_log2_size)) begin
+          cq_moved_back_q[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check that every fetched job of a ring has a completion slot
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_cq_room_assert
+    assign cq_ahead[r] = sq_cons_q[r] + RING_IDX_W'(reserved[r]) - cfg_q[r].cq_cons;
+
+    `UM_ASSERT(jobs_within_cq_room,
+               !cq_moved_back_q[r] |-> ((RING_IDX_W + 1)'(cq_ahead[r]) <= cq_size_q[r]))
+  end
+`endif
 
   // Check order queues, publication and quotas. The quota of a cycle is the second
   // QUOTA register, and a ring above a lowered quota may only shrink.

@@ -15,6 +15,8 @@ module um_jobq_fetch
     input logic         [NUM_RINGS-1:0] ring_start_i,
     input logic         [ RING_IDX_W:0] sq_size_i     [NUM_RINGS],
     input logic         [ RING_IDX_W:0] sq_mask_i     [NUM_RINGS],
+    input logic         [ RING_IDX_W:0] cq_size_i     [NUM_RINGS],
+    input um_ring_idx_t [NUM_RINGS-1:0] cq_prod_i,
     input logic                         quota_change_i,
     input logic         [NUM_RINGS-1:0] ring_gate_i,
     input logic         [   HELD_W-1:0] held_i        [NUM_RINGS],
@@ -56,9 +58,28 @@ module um_jobq_fetch
 
   // Fetch pointers and reservations
   um_ring_idx_t [NUM_RINGS-1:0] sq_fetch_q;
-  held_t                        reserved_q    [NUM_RINGS];
-  logic         [    OUT_W-1:0] outstanding_q [NUM_RINGS];
-  logic         [     DQ_W-1:0] unresolved_q  [NUM_RINGS];
+  held_t                        reserved_q   [NUM_RINGS];
+  logic         [    OUT_W-1:0] outstanding_q[NUM_RINGS];
+  logic         [     DQ_W-1:0] unresolved_q [NUM_RINGS];
+
+  // Keep the upper base bits plus one, so that the slot offset needs no long carry.
+  // The base is locked while its ring is enabled or busy, so this is settled in use.
+  localparam int unsigned LOW_W = 20;
+  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
+
+  logic [HIGH_W-1:0] base_high_next_q[NUM_RINGS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        base_high_next_q[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        base_high_next_q[r] <= ring_cfg_i[r].sq_base[AXI_ADDR_W-1:LOW_W] + 1'b1;
+      end
+    end
+  end
 
   // Sizing pipeline
   held_t                        occ_q         [NUM_RINGS];
@@ -76,6 +97,12 @@ module um_jobq_fetch
   logic         [NUM_RINGS-1:0] capped2_q;
   logic         [NUM_RINGS-1:0] capped3_q;
   logic         [NUM_RINGS-1:0] entry_block_q;
+  logic         [NUM_RINGS-1:0] sized_q;
+  logic         [NUM_RINGS-1:0] open_reads_q;
+  um_ring_idx_t                 cq_ahead_q    [NUM_RINGS];
+  um_ring_idx_t                 cq_occ_q      [NUM_RINGS];
+  count_t                       cq_room_q     [NUM_RINGS];
+  logic         [NUM_RINGS-1:0] cq_block_q;
   count_t                       part_q        [NUM_RINGS];
   um_addr_t                     addr2_q       [NUM_RINGS];
   held_t                        occ2_q        [NUM_RINGS];
@@ -93,6 +120,7 @@ module um_jobq_fetch
   um_desc_req_t                 req_q;
   um_ring_t                     cur_q;
   credit_t                      credit_q      [NUM_RINGS];
+  logic         [NUM_RINGS-1:0] credited_q;
   logic                         load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -114,6 +142,9 @@ module um_jobq_fetch
         addr3_q[r] <= '0;
         size_q[r] <= '0;
         addr4_q[r] <= '0;
+        cq_ahead_q[r] <= '0;
+        cq_occ_q[r] <= '0;
+        cq_room_q[r] <= '0;
       end
       backlog1_q <= '0;
       backlog2_q <= '0;
@@ -122,6 +153,8 @@ module um_jobq_fetch
       capped2_q <= '0;
       capped3_q <= '0;
       entry_block_q <= '0;
+      sized_q <= '0;
+      cq_block_q <= '0;
       free_shared_q <= '0;
       total_free_q <= '0;
     end else begin
@@ -131,6 +164,7 @@ module um_jobq_fetch
         logic         [SIZE_W-1:0] slot;
         logic         [SIZE_W-1:0] wrap;
         um_ring_idx_t              pending;
+        logic         [   LOW_W:0] addr_low;
         size = sq_size_i[r];
         slot = SIZE_W'(sq_fetch_q[r]) & sq_mask_i[r];
         wrap = size - slot;
@@ -142,7 +176,13 @@ module um_jobq_fetch
         wrap_q[r] <= (wrap > SIZE_W'(DESC_BURST_MAX)) ? count_t'(DESC_BURST_MAX) : count_t'(wrap);
         low_q[r] <= ring_cfg_i[r].sq_base[11:5] + slot[6:0];
         dq_used_q[r] <= (DQ_W + 1)'(dq_count_i[r]) + (DQ_W + 1)'(unresolved_q[r]);
-        addr1_q[r] <= ring_cfg_i[r].sq_base + (AXI_ADDR_W'(slot) << 5);
+        addr_low = (LOW_W + 1)'(ring_cfg_i[r].sq_base[LOW_W-1:0]) + ((LOW_W + 1)'(slot) << 5);
+        addr1_q[r] <= {
+          addr_low[LOW_W] ? base_high_next_q[r] : ring_cfg_i[r].sq_base[AXI_ADDR_W-1:LOW_W],
+          addr_low[LOW_W-1:0]
+        };
+        cq_ahead_q[r] <= sq_fetch_q[r] - ring_cfg_i[r].cq_cons;
+        cq_occ_q[r] <= cq_prod_i[r] - ring_cfg_i[r].cq_cons;
       end
 
       // Stage 2: quota terms and the per-ring bound
@@ -168,6 +208,24 @@ module um_jobq_fetch
         backlog2_q[r] <= backlog1_q[r];
       end
 
+      // Stage 2: completion slots not yet promised to a fetched descriptor. An
+      // occupancy above the ring size comes from a stale CQ_CONS and counts as full.
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        logic [SIZE_W-1:0] cq_size;
+        logic [SIZE_W-1:0] cq_room;
+        logic              stale;
+        cq_size = cq_size_i[r];
+        cq_room = cq_size - SIZE_W'(cq_ahead_q[r]);
+        stale   = (SIZE_W'(cq_occ_q[r]) > cq_size) || (SIZE_W'(cq_ahead_q[r]) > cq_size);
+        if (stale) begin
+          cq_room_q[r] <= '0;
+        end else if (cq_room > SIZE_W'(DESC_BURST_MAX)) begin
+          cq_room_q[r] <= count_t'(DESC_BURST_MAX);
+        end else begin
+          cq_room_q[r] <= count_t'(cq_room);
+        end
+      end
+
       // Stage 3: shared and total free entries
       begin
         logic [SUM_W-1:0] sum_over;
@@ -184,7 +242,8 @@ module um_jobq_fetch
                         : HELD_W'(SUM_W'(JOB_ENTRIES) - sum_occ);
         for (int r = 0; r < NUM_RINGS; r++) begin
           own3_q[r] <= own2_q[r];
-          part3_q[r] <= part_q[r];
+          part3_q[r] <= (cq_room_q[r] < part_q[r]) ? cq_room_q[r] : part_q[r];
+          cq_block_q[r] <= (cq_room_q[r] == '0);
           addr3_q[r] <= addr2_q[r];
           capped3_q[r] <= capped2_q[r];
           backlog3_q[r] <= backlog2_q[r];
@@ -200,9 +259,10 @@ module um_jobq_fetch
         size = part3_q[r];
         if (avail < HELD_W'(size)) size = count_t'(avail);
         size_q[r] <= size;
+        sized_q[r] <= (size != '0);
         addr4_q[r] <= addr3_q[r];
         backlog_q[r] <= backlog3_q[r];
-        entry_block_q[r] <= (avail == '0);
+        entry_block_q[r] <= (avail == '0) || cq_block_q[r];
       end
     end
   end
@@ -218,10 +278,10 @@ module um_jobq_fetch
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
-      eligible[r] = (size_q[r] != '0) && ring_gate_i[r]
-                    && (outstanding_q[r] < OUT_W'(DESC_OUTSTANDING));
-      credited[r] = (credit_q[r] > 0);
-      // A ring short of entries waits on its own jobs, which may take without bound
+      eligible[r] = sized_q[r] && ring_gate_i[r] && open_reads_q[r];
+      credited[r] = credited_q[r];
+      // A ring short of entries or completion slots waits on its own jobs or on
+      // software, which may take without bound
       waiting[r] = credited[r] && ring_gate_i[r] && backlog_q[r] && !eligible[r]
                    && !entry_block_q[r];
     end
@@ -244,6 +304,9 @@ module um_jobq_fetch
   credit_t [NUM_RINGS-1:0] credit_round;
   credit_t [NUM_RINGS-1:0] credit_kept_spent;
   credit_t [NUM_RINGS-1:0] credit_round_spent;
+  logic    [NUM_RINGS-1:0] round_positive;
+  logic    [NUM_RINGS-1:0] kept_spent_positive;
+  logic    [NUM_RINGS-1:0] round_spent_positive;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -259,8 +322,11 @@ module um_jobq_fetch
       end else begin
         credit_round[r] = credit_t'(grown);
       end
-      credit_kept_spent[r]  = credit_kept[r] - credit_t'({1'b0, size_q[r]});
+      credit_kept_spent[r] = credit_kept[r] - credit_t'({1'b0, size_q[r]});
       credit_round_spent[r] = credit_round[r] - credit_t'({1'b0, size_q[r]});
+      round_positive[r] = (credit_round[r] > 0);
+      kept_spent_positive[r] = (credit_kept_spent[r] > 0);
+      round_spent_positive[r] = (credit_round_spent[r] > 0);
     end
   end
 
@@ -269,20 +335,35 @@ module um_jobq_fetch
       for (int r = 0; r < NUM_RINGS; r++) begin
         credit_q[r] <= '0;
       end
+      credited_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
         logic granted;
         granted = load && (pick == um_ring_t'(r));
         if (ring_start_i[r]) begin
-          credit_q[r] <= '0;
+          credit_q[r]   <= '0;
+          credited_q[r] <= 1'b0;
         end else begin
+          // Keep the sign test of each outcome in a flag, off the grant path
           unique case ({
             refill, granted
           })
-            2'b11:   credit_q[r] <= credit_round_spent[r];
-            2'b10:   credit_q[r] <= credit_round[r];
-            2'b01:   credit_q[r] <= credit_kept_spent[r];
-            default: credit_q[r] <= credit_kept[r];
+            2'b11: begin
+              credit_q[r]   <= credit_round_spent[r];
+              credited_q[r] <= round_spent_positive[r];
+            end
+            2'b10: begin
+              credit_q[r]   <= credit_round[r];
+              credited_q[r] <= round_positive[r];
+            end
+            2'b01: begin
+              credit_q[r]   <= credit_kept_spent[r];
+              credited_q[r] <= kept_spent_positive[r];
+            end
+            default: begin
+              credit_q[r]   <= credit_kept[r];
+              credited_q[r] <= credited_q[r];
+            end
           endcase
         end
       end
@@ -320,9 +401,12 @@ module um_jobq_fetch
   held_t        [NUM_RINGS-1:0] reserved_grant_beat;
   held_t        [NUM_RINGS-1:0] reserved_beat;
   logic         [     DQ_W-1:0] unresolved_grant    [NUM_RINGS];
+  logic         [    OUT_W-1:0] outstanding_next    [NUM_RINGS];
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
+      outstanding_next[r] = outstanding_q[r] + OUT_W'(load && (pick == um_ring_t'(r)))
+                            - OUT_W'(beat_valid_i && (beat_ring_i == um_ring_t'(r)) && beat_last_i);
       fetch_next[r] = sq_fetch_q[r] + RING_IDX_W'(size_q[r]);
       reserved_grant[r] = reserved_q[r] + HELD_W'(size_q[r]);
       reserved_grant_beat[r] = reserved_q[r] + HELD_W'(size_q[r]) - 1'b1;
@@ -337,6 +421,7 @@ module um_jobq_fetch
       for (int r = 0; r < NUM_RINGS; r++) begin
         reserved_q[r] <= '0;
         outstanding_q[r] <= '0;
+        open_reads_q[r] <= 1'b1;
         unresolved_q[r] <= '0;
       end
     end else begin
@@ -360,7 +445,8 @@ module um_jobq_fetch
           2'b01:   reserved_q[r] <= reserved_beat[r];
           default: reserved_q[r] <= reserved_q[r];
         endcase
-        outstanding_q[r] <= outstanding_q[r] + OUT_W'(granted) - OUT_W'(arrived && beat_last_i);
+        outstanding_q[r] <= outstanding_next[r];
+        open_reads_q[r]  <= (outstanding_next[r] < OUT_W'(DESC_OUTSTANDING));
         if (granted) begin
           unresolved_q[r] <= unresolved_grant[r] - DQ_W'(resolved);
         end else begin
@@ -400,6 +486,9 @@ module um_jobq_fetch
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_credit_assert
     `UM_ASSERT(credit_range, (credit_q[r] >= -CREDIT_CARRY) && (credit_q[r] <= CREDIT_MAX))
+    `UM_ASSERT(credited_flag, credited_q[r] == (credit_q[r] > 0))
+    `UM_ASSERT(sized_flag, sized_q[r] == (size_q[r] != '0))
+    `UM_ASSERT(open_reads_flag, open_reads_q[r] == (outstanding_q[r] < OUT_W'(DESC_OUTSTANDING)))
   end
 
 endmodule

@@ -1,3 +1,4 @@
+-f dv/macros/macros.f
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
 rtl/um_seq_gmd_pkg.sv
@@ -5,6 +6,7 @@ rtl/um_seq_evd_pkg.sv
 rtl/um_seq_gen_pkg.sv
 rtl/um_evd_pkg.sv
 rtl/um_ram_1r1w.sv
+rtl/um_ram_1r1w_mask.sv
 rtl/um_ctx_mem.sv
 rtl/um_ctx.sv
 rtl/um_seq_pack.sv
@@ -28,4 +30,5 @@ rtl/um_pe_value.sv
 rtl/um_peb.sv
 rtl/um_pe_lock_check.sv
 rtl/um_pev.sv
+dv/unit/um_seq/um_seq_tb_pkg.sv
 dv/unit/um_seq_evd/um_seq_evd_tb.sv
