@@ -5,11 +5,13 @@ Two units have properties that simulation misses most easily: the context
 allocator (``um_alloc``), which must never hand out a context ID or a memory
 quarter twice, and the job queue (``um_jobq``), which must complete every
 consumed descriptor exactly once and in ring order, and must publish a
-finished record within a bound. The allocator rules and the ordering rules
-of the job queue are proved unbounded with SymbiYosys, using the
-``read_slang`` front end built into Yosys, at sizes small enough for the
-solver and large enough to keep every part of the logic. The progress bound
-of the job queue is not proved.
+finished record within a bound. Both are checked with SymbiYosys, using
+the ``read_slang`` front end built into Yosys, at sizes small enough for the
+solver and large enough to keep every part of the logic. The allocator
+rules are proved unbounded. The ordering rules of the job queue are checked
+by an unbounded induction split into groups, which is complete only when
+every group task passes (see Results for the tasks that have). The progress
+bound of the job queue is not proved.
 
 Each property is written twice. The first copy is an immediate assertion
 under ```ifdef FORMAL``, the form that the Yosys proof flow accepts. The
@@ -322,6 +324,10 @@ invariants fall into these groups:
    * - ``assembly``
      - The burst being assembled carries the indices, statuses and tags of the
        entries it has taken.
+   * - ``room``
+     - A ring never holds more descriptors, consumed or reserved, than its
+       completion ring has slots: ``SQ_CONS`` plus the reserved entries
+       minus ``CQ_CONS`` is at most the completion ring size.
    * - ``props``
      - The properties above, except ``rec_progress``.
 
@@ -378,10 +384,15 @@ full-size bound of 64 counted cycles.
 Results
 -------
 
-The tasks ``um_jobq_flight``, ``um_jobq_burst`` and ``um_jobq_assembly`` had
-not finished when this page was written. Until they pass, the split
-induction of the job queue is not complete, and the job queue results on
-this page are not proved.
+The results below were measured on ``um_jobq`` as it was before the rule
+that a ring takes a table entry only while it holds fewer entries than its
+completion ring has free slots. After that change was merged, the proof
+sources were only checked to elaborate, and the ``room`` group, which
+states the rule, was added. None of the job queue tasks has passed on the
+changed RTL yet, so the job queue results on this page are not proved for
+it. The tasks ``um_jobq_flight``, ``um_jobq_burst`` and ``um_jobq_assembly``
+had not finished even on the earlier RTL when this page was written, so the
+split induction was not complete there either.
 
 The job queue cover task reached every one of its 12 cover statements, each
 counted in cycles from reset (cycle 0 is the reset cycle):
@@ -502,15 +513,19 @@ of each task, with the front end included (about 40 s of each), was:
    * - ``um_jobq_props`` (second run)
      - 1 min 40 s
      - pass
+   * - ``um_jobq_room``
+     - not run on the earlier RTL
+     - no result
    * - ``um_jobq_cover`` (second run)
      - 4 min 19 s
      - all 12 statements reached
 
-The tasks take 64 minutes in sum, and the longest takes 15
-minutes. On 8 free cores ``make formal`` therefore needs at least
-the longest task and about an eighth of the sum, and on 2 cores about half
-the sum. These two figures are computed from the task times above, not
-measured as a whole run.
+The 17 tasks that finished take 64 minutes in sum on the loaded machine,
+and the longest takes 15 minutes. On 8 cores ``make formal`` therefore needs
+at least the longest task and an eighth of the sum, and on 2 cores at least
+half the sum, plus the three unfinished tasks. These figures are computed
+from the task times above, not measured as a whole run, and whether the
+target meets ten minutes on 8 cores is not known.
 
 What the proofs leave out
 -------------------------

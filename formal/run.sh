@@ -26,6 +26,7 @@ um_jobq_queue1 formal/um_jobq_order.sby queue1
 um_jobq_handout formal/um_jobq_order.sby handout
 um_jobq_hint formal/um_jobq_order.sby hint
 um_jobq_props formal/um_jobq_order.sby props
+um_jobq_room formal/um_jobq_order.sby room
 um_alloc formal/um_alloc.sby prove
 um_alloc_cover formal/cover/um_alloc_cover.sby cover
 "

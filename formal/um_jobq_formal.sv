@@ -948,6 +948,22 @@ module um_jobq_formal
     end
   end
 
+  // Check that a ring never holds more jobs than its completion ring has slots
+  logic ok_room;
+
+  always_comb begin
+    ok_room = 1'b1;
+    if (rst_ni) begin
+      for (int r = 0; r < ACTIVE_RINGS; r++) begin
+        um_ring_idx_t ahead;
+        ahead = sq_cons[r] + RING_IDX_W'(u_jobq.u_fetch.reserved_q[r]) - cq_cons_q[r];
+        if (!start_q[r]) begin
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) <= ((RING_IDX_W + 1)'(1) << CQ_LOG2[r])));
+        end
+      end
+    end
+  end
+
   // Collect the properties of the job queue
   always_comb begin
     logic rec_take;
@@ -968,7 +984,7 @@ module um_jobq_formal
 
   always_comb begin
     invariants = ok_fetch && ok_check && ok_table && ok_handout && ok_window && ok_count
-                 && ok_hint && ok_flight && ok_burst && ok_assembly && ok_props;
+                 && ok_hint && ok_flight && ok_burst && ok_assembly && ok_props && ok_room;
     for (int r = 0; r < NUM_RINGS; r++) begin
       invariants = invariants && ok_queue[r] && ok_order[r] && ok_tag[r];
     end
@@ -991,6 +1007,7 @@ module um_jobq_formal
       holds_burst : assert (ok_burst);
       holds_assembly : assert (ok_assembly);
       holds_props : assert (ok_props);
+      holds_room : assert (ok_room);
     end
   end
 

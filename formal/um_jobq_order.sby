@@ -16,6 +16,7 @@ flight
 burst
 assembly
 props
+room
 progress
 
 [options]
@@ -53,6 +54,7 @@ flight: chformal -remove -assert c:* c:*holds_flight %d
 burst: chformal -remove -assert c:* c:*holds_burst %d
 assembly: chformal -remove -assert c:* c:*holds_assembly %d
 props: chformal -remove -assert c:* c:*holds_props %d
+room: chformal -remove -assert c:* c:*holds_room %d
 
 [files]
 rtl/um_pkg.sv
