@@ -325,9 +325,10 @@ invariants fall into these groups:
      - The burst being assembled carries the indices, statuses and tags of the
        entries it has taken.
    * - ``room``
-     - A ring never holds more descriptors, consumed or reserved, than its
-       completion ring has slots: ``SQ_CONS`` plus the reserved entries
-       minus ``CQ_CONS`` is at most the completion ring size.
+     - A ring outside its error state never holds more descriptors, consumed
+       or reserved, than its completion ring has slots: ``SQ_CONS`` plus the
+       reserved entries minus ``CQ_CONS`` is at most the completion ring
+       size, and so are the published records that software has not read.
    * - ``props``
      - The properties above, except ``rec_progress``.
 
@@ -390,7 +391,13 @@ completion ring has free slots. After that change was merged, the proof
 sources were only checked to elaborate, and the ``room`` group, which
 states the rule, was added. None of the job queue tasks has passed on the
 changed RTL yet, so the job queue results on this page are not proved for
-it. The tasks ``um_jobq_flight``, ``um_jobq_burst`` and ``um_jobq_assembly``
+it. The ``room`` task was run on the changed RTL and fails: its induction
+step finds a state in which a ring with a full completion ring gains a
+reservation. That state was not reached from reset. The fetch unit now
+sizes its grants from the completion ring through registers of its own, and
+no invariant ties them to the ring registers yet, so the failure is
+expected to be a missing invariant, but no trace from reset was searched
+for and it is not shown. The tasks ``um_jobq_flight``, ``um_jobq_burst`` and ``um_jobq_assembly``
 had not finished even on the earlier RTL when this page was written, so the
 split induction was not complete there either.
 
@@ -513,9 +520,9 @@ of each task, with the front end included (about 40 s of each), was:
    * - ``um_jobq_props`` (second run)
      - 1 min 40 s
      - pass
-   * - ``um_jobq_room``
-     - not run on the earlier RTL
-     - no result
+   * - ``um_jobq_room`` (on the changed RTL)
+     - 0 min 37 s
+     - fails, induction step
    * - ``um_jobq_cover`` (second run)
      - 4 min 19 s
      - all 12 statements reached

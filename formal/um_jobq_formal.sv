@@ -957,8 +957,10 @@ module um_jobq_formal
       for (int r = 0; r < ACTIVE_RINGS; r++) begin
         um_ring_idx_t ahead;
         ahead = sq_cons[r] + RING_IDX_W'(u_jobq.u_fetch.reserved_q[r]) - cq_cons_q[r];
-        if (!start_q[r]) begin
+        if (!start_q[r] && !ring_error[r]) begin
           `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) <= ((RING_IDX_W + 1)'(1) << CQ_LOG2[r])));
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(RING_IDX_W'(cq_prod[r] - cq_cons_q[r]))
+                              <= ((RING_IDX_W + 1)'(1) << CQ_LOG2[r])));
         end
       end
     end
