@@ -398,8 +398,9 @@ sizes its grants from the completion ring through registers of its own, and
 no invariant ties them to the ring registers yet, so the failure is
 expected to be a missing invariant, but no trace from reset was searched
 for and it is not shown. The tasks ``um_jobq_flight``, ``um_jobq_burst`` and ``um_jobq_assembly``
-had not finished even on the earlier RTL when this page was written, so the
-split induction was not complete there either.
+did not finish even on the earlier RTL: they were stopped undecided after
+about 29, 28 and 30 minutes, so the split induction was not complete there
+either, and ``make formal`` does not pass.
 
 The job queue cover task reached every one of its 12 cover statements, each
 counted in cycles from reset (cycle 0 is the reset cycle):
@@ -509,13 +510,13 @@ of each task, with the front end included (about 40 s of each), was:
      - 14 min 49 s
      - pass
    * - ``um_jobq_flight``
-     - not finished
+     - stopped undecided
      - no result
    * - ``um_jobq_burst``
-     - not finished
+     - stopped undecided
      - no result
    * - ``um_jobq_assembly``
-     - not finished
+     - stopped undecided
      - no result
    * - ``um_jobq_props`` (second run)
      - 1 min 40 s
