@@ -15,22 +15,26 @@ module um_gmd_fix
   // Bound the exact and saturating ranges
   localparam logic [FLT_EXP_W-1:0] EXP_EXACT = 8'd123;
   localparam logic [FLT_EXP_W-1:0] EXP_SATURATE = 8'd136;
+  localparam int unsigned LEFT_MAX = 32'(EXP_SATURATE - EXP_EXACT) - 1;
+  localparam logic [FLT_EXP_W-1:0] EXP_TOP = EXP_SATURATE - 8'd1;
 
   // Align the significand with one rounding bit
+  // One right shift from the top of the exact range covers both directions.
+  // Its amount wraps above that range, where the value saturates instead.
   logic [SIG_W-1:0] sig;
+  logic [ALIGN_W-1:0] top;
   logic [ALIGN_W-1:0] aligned;
-  logic [FLT_EXP_W-1:0] down;
+  logic [4:0] down;
 
   assign sig  = (x_i.exponent != '0) ? {1'b1, x_i.fraction} : '0;
-  assign down = EXP_EXACT - x_i.exponent;
+  assign top  = ALIGN_W'({sig, 1'b0}) << LEFT_MAX;
+  assign down = 5'(EXP_TOP - x_i.exponent);
 
   always_comb begin
-    if (x_i.exponent >= EXP_EXACT) begin
-      aligned = ALIGN_W'({sig, 1'b0}) << (x_i.exponent - EXP_EXACT);
-    end else if (down > FLT_EXP_W'(SIG_W)) begin
+    if (x_i.exponent < EXP_TOP - 8'(ALIGN_W - 2)) begin
       aligned = '0;
     end else begin
-      aligned = ALIGN_W'({sig, 1'b0}) >> down;
+      aligned = top >> down;
     end
   end
 

@@ -210,17 +210,28 @@ module um_gmd_track
   );
 
   // Form m - V_k
+  // The add is split at the half word in kept parts, the upper half formed
+  // for both carries, because one ripple chain of 34 bits misses the clock.
+  localparam int unsigned DIFF_HALF_W = DIFF_W / 2;
+
   logic [DIFF_W-1:0] diff   [1:SCALAR_BANKS-1];
   logic [DIFF_W-1:0] diff_q3[1:SCALAR_BANKS-1];
 
-  always_comb begin
-    for (int unsigned b = 1; b < SCALAR_BANKS; b++) begin
-      if (fix_sign[b]) begin
-        diff[b] = DIFF_W'($signed(mean_fix)) + DIFF_W'(fix_magnitude[b]);
-      end else begin
-        diff[b] = DIFF_W'($signed(mean_fix)) + DIFF_W'(~{2'b00, fix_magnitude[b]}) + DIFF_W'(1);
-      end
-    end
+  for (genvar b = 1; b < SCALAR_BANKS; b++) begin : g_diff
+    logic [DIFF_W-1:0] minuend;
+    logic [DIFF_W-1:0] operand;
+    (* keep *) logic [DIFF_HALF_W:0] diff_low;
+    (* keep *) logic [DIFF_W-DIFF_HALF_W-1:0] diff_high_0;
+    (* keep *) logic [DIFF_W-DIFF_HALF_W-1:0] diff_high_1;
+
+    // Add V_k, or subtract it as its complement plus one
+    assign minuend = DIFF_W'($signed(mean_fix));
+    assign operand = fix_sign[b] ? DIFF_W'(fix_magnitude[b]) : ~DIFF_W'(fix_magnitude[b]);
+    assign diff_low = {1'b0, minuend[DIFF_HALF_W-1:0]} + {1'b0, operand[DIFF_HALF_W-1:0]} +
+        (DIFF_HALF_W + 1)'(!fix_sign[b]);
+    assign diff_high_0 = minuend[DIFF_W-1:DIFF_HALF_W] + operand[DIFF_W-1:DIFF_HALF_W];
+    assign diff_high_1 = minuend[DIFF_W-1:DIFF_HALF_W] + operand[DIFF_W-1:DIFF_HALF_W] + 1'b1;
+    assign diff[b] = {diff_low[DIFF_HALF_W] ? diff_high_1 : diff_high_0, diff_low[DIFF_HALF_W-1:0]};
   end
 
   always_ff @(posedge clk_i) begin

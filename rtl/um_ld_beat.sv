@@ -100,6 +100,20 @@ module um_ld_beat
   logic           [      3:0]                next_row;
   logic           [      2:0]                next_col;
 
+  // Slot of the next beat, looked up a cycle ahead
+  um_in_fmt_e                                ahead_fmt;
+  um_order_t                                 ahead_order;
+  logic           [      7:0]                ahead_block_exp;
+  logic           [      3:0]                ahead_row;
+  logic           [      2:0]                ahead_col;
+  logic           [      4:0]                ahead_beats;
+  um_in_fmt_e                                cur_fmt_q;
+  um_order_t                                 cur_order_q;
+  logic           [      7:0]                cur_block_exp_q;
+  logic           [      3:0]                cur_row_q;
+  logic           [      2:0]                cur_col_q;
+  logic           [      4:0]                cur_beats_q;
+
   // Reduction stage
   logic                                      red_valid_q;
   um_stage_slot_t                            red_slot_q;
@@ -111,11 +125,19 @@ module um_ld_beat
   logic signed    [      8:0]                red_col_q        [      LINES] [    4];
   logic signed    [      8:0]                red_max_q        [          4];
 
+  // Accumulators of the slot in the reduction stage, looked up a cycle ahead
+  um_stage_slot_t                            ahead_slot;
+  logic signed    [      8:0]                ahead_max;
+  logic signed    [      8:0]                ahead_row_max    [      LINES];
+  logic signed    [      8:0]                ahead_col_max    [      LINES];
+  logic signed    [      8:0]                red_slot_max_q;
+  logic signed    [      8:0]                red_slot_row_q   [      LINES];
+  logic signed    [      8:0]                red_slot_col_q   [      LINES];
+
   logic signed    [      8:0]                beat_row         [      LINES] [    4];
   logic signed    [      8:0]                beat_col         [      LINES] [    4];
   logic                                      beat_nonfinite;
   logic signed    [      8:0]                beat_max4        [          4];
-  logic signed    [      8:0]                red_max;
   logic signed    [      8:0]                merged_max;
   logic signed    [      8:0]                merged_row       [      LINES];
   logic signed    [      8:0]                merged_col       [      LINES];
@@ -130,6 +152,30 @@ module um_ld_beat
   function automatic logic signed [8:0] max_exp(input logic signed [8:0] a,
                                                 input logic signed [8:0] b);
     return (a > b) ? a : b;
+  endfunction
+
+  // Largest of five by parallel compares
+  // A tree of two-input maxima is three compares deep, which the merge can't
+  // afford ahead of its forwarding to the next beat. The first of equal
+  // maxima wins, so exactly one term is picked.
+  function automatic logic signed [8:0] max_of_five(input logic [4:0][8:0] terms);
+    logic [4:0] wins;
+    logic [8:0] largest;
+    for (int i = 0; i < 5; i++) begin
+      wins[i] = 1'b1;
+      for (int j = 0; j < 5; j++) begin
+        if (j < i) begin
+          wins[i] &= $signed(terms[i]) > $signed(terms[j]);
+        end else if (j > i) begin
+          wins[i] &= $signed(terms[i]) >= $signed(terms[j]);
+        end
+      end
+    end
+    largest = '0;
+    for (int i = 0; i < 5; i++) begin
+      largest |= wins[i] ? terms[i] : '0;
+    end
+    return $signed(largest);
   endfunction
 
   // Quotient and remainder of a small sum by the order, without a divider
@@ -147,8 +193,51 @@ module um_ld_beat
     return {quotient, remainder};
   endfunction
 
-  assign beat_fmt = slot_fmt_q[beat_slot_q];
-  assign beat_block_exp = slot_block_exp_q[beat_slot_q];
+  // Look up the slot of the next beat
+  // The slot registers lag by a cycle for a beat or a set-up of the same slot
+  // in this cycle, so those values are taken from the update instead.
+  always_comb begin
+    ahead_fmt = slot_fmt_q[beat_slot_i];
+    ahead_order = slot_order_q[beat_slot_i];
+    ahead_block_exp = slot_block_exp_q[beat_slot_i];
+    ahead_row = slot_row_q[beat_slot_i];
+    ahead_col = slot_col_q[beat_slot_i];
+    ahead_beats = slot_beats_q[beat_slot_i];
+    if (beat_valid_q && beat_slot_q == beat_slot_i) begin
+      ahead_row   = next_row;
+      ahead_col   = next_col;
+      ahead_beats = cur_beats_q - 5'd1;
+    end
+    if (init_valid_i && init_slot_i == beat_slot_i) begin
+      ahead_fmt = init_fmt_i;
+      ahead_order = init_order_i;
+      ahead_block_exp = init_block_exp_i;
+      ahead_row = '0;
+      ahead_col = '0;
+      ahead_beats = init_beats_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_fmt_q <= IN_B16;
+      cur_order_q <= '0;
+      cur_block_exp_q <= '0;
+      cur_row_q <= '0;
+      cur_col_q <= '0;
+      cur_beats_q <= '0;
+    end else if (beat_valid_i) begin
+      cur_fmt_q <= ahead_fmt;
+      cur_order_q <= ahead_order;
+      cur_block_exp_q <= ahead_block_exp;
+      cur_row_q <= ahead_row;
+      cur_col_q <= ahead_col;
+      cur_beats_q <= ahead_beats;
+    end
+  end
+
+  assign beat_fmt = cur_fmt_q;
+  assign beat_block_exp = cur_block_exp_q;
 
   // Register the beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -175,16 +264,16 @@ module um_ld_beat
     logic [5:0] split;
     um_order_t order;
 
-    row = slot_row_q[beat_slot_q];
-    col = slot_col_q[beat_slot_q];
-    order = slot_order_q[beat_slot_q];
+    row = cur_row_q;
+    col = cur_col_q;
+    order = cur_order_q;
     per_beat = (beat_fmt == IN_B32) ? 4'd4 : 4'd8;
 
     side_s1 = '0;
     side_s1.valid = beat_valid_q;
     side_s1.slot = beat_slot_q;
     side_s1.error = beat_error_q;
-    side_s1.final_beat = (slot_beats_q[beat_slot_q] == 5'd1);
+    side_s1.final_beat = (cur_beats_q == 5'd1);
     side_s1.order = order;
     for (int j = 0; j < LANES; j++) begin
       logic [3:0] lane_row;
@@ -215,7 +304,7 @@ module um_ld_beat
       if (beat_valid_q) begin
         slot_row_q[beat_slot_q]   <= next_row;
         slot_col_q[beat_slot_q]   <= next_col;
-        slot_beats_q[beat_slot_q] <= slot_beats_q[beat_slot_q] - 5'd1;
+        slot_beats_q[beat_slot_q] <= cur_beats_q - 5'd1;
       end
       if (init_valid_i) begin
         slot_fmt_q[init_slot_i] <= init_fmt_i;
@@ -362,24 +451,54 @@ module um_ld_beat
     end
   end
 
+  // Look up the accumulators of the next slot to merge
+  // As for the beat, a merge or a set-up of the same slot in this cycle is
+  // taken from the update.
+  assign ahead_slot = side_q[CVT_LATENCY-1].slot;
+
+  always_comb begin
+    ahead_max = slot_max_q[ahead_slot];
+    ahead_row_max = slot_row_max_q[ahead_slot];
+    ahead_col_max = slot_col_max_q[ahead_slot];
+    if (red_valid_q && red_slot_q == ahead_slot) begin
+      ahead_max = merged_max;
+      ahead_row_max = merged_row;
+      ahead_col_max = merged_col;
+    end
+    if (init_valid_i && init_slot_i == ahead_slot) begin
+      ahead_max = EXP_NONE;
+      for (int i = 0; i < LINES; i++) begin
+        ahead_row_max[i] = EXP_NONE;
+        ahead_col_max[i] = EXP_NONE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      red_slot_max_q <= EXP_NONE;
+      for (int i = 0; i < LINES; i++) begin
+        red_slot_row_q[i] <= EXP_NONE;
+        red_slot_col_q[i] <= EXP_NONE;
+      end
+    end else begin
+      red_slot_max_q <= ahead_max;
+      red_slot_row_q <= ahead_row_max;
+      red_slot_col_q <= ahead_col_max;
+    end
+  end
+
   // Merge the beat into its slot
-  assign red_max = max_exp(
-      max_exp(red_max_q[0], red_max_q[1]), max_exp(red_max_q[2], red_max_q[3])
+  assign merged_max = max_of_five(
+      {red_slot_max_q, red_max_q[0], red_max_q[1], red_max_q[2], red_max_q[3]}
   );
-  assign merged_max = max_exp(slot_max_q[red_slot_q], red_max);
 
   always_comb begin
     for (int i = 0; i < LINES; i++) begin
-      merged_row[i] = max_exp(
-        slot_row_max_q[red_slot_q][i],
-        max_exp(
-          max_exp(red_row_q[i][0], red_row_q[i][1]), max_exp(red_row_q[i][2], red_row_q[i][3]))
-      );
-      merged_col[i] = max_exp(
-        slot_col_max_q[red_slot_q][i],
-        max_exp(
-          max_exp(red_col_q[i][0], red_col_q[i][1]), max_exp(red_col_q[i][2], red_col_q[i][3]))
-      );
+      merged_row[i] = max_of_five({red_slot_row_q[i], red_row_q[i][0], red_row_q[i][1],
+                                   red_row_q[i][2], red_row_q[i][3]});
+      merged_col[i] = max_of_five({red_slot_col_q[i], red_col_q[i][0], red_col_q[i][1],
+                                   red_col_q[i][2], red_col_q[i][3]});
     end
   end
 
@@ -477,6 +596,20 @@ module um_ld_beat
       beat_init_order,
       init_valid_i |-> init_order_i >= um_order_t'(ORDER_MIN) && init_order_i <= um_order_t'(ORDER_MAX))
   `UM_ASSERT(beat_init_beats, init_valid_i |-> init_beats_i != 5'd0 && init_beats_i <= 5'd16)
+  `UM_ASSERT(
+      beat_ahead_row,
+      beat_valid_q |-> cur_row_q == slot_row_q[beat_slot_q] && cur_col_q == slot_col_q[beat_slot_q] && cur_beats_q == slot_beats_q[beat_slot_q])
+  `UM_ASSERT(
+      beat_ahead_set_up,
+      beat_valid_q |-> cur_order_q == slot_order_q[beat_slot_q] && cur_fmt_q == slot_fmt_q[beat_slot_q] && cur_block_exp_q == slot_block_exp_q[beat_slot_q])
+  `UM_ASSERT(beat_ahead_max, red_valid_q |-> red_slot_max_q == slot_max_q[red_slot_q])
+
+  for (genvar i = 0; i < LINES; i++) begin : g_ahead_line
+    `UM_ASSERT(beat_ahead_line,
+               red_valid_q |-> red_slot_row_q[i] == slot_row_max_q[red_slot_q][i] &&
+                   red_slot_col_q[i] == slot_col_max_q[red_slot_q][i])
+  end
+
   `UM_ASSERT(beat_final_row, red_valid_q && red_final_q |-> slot_row_q[red_slot_q] >= red_order_q)
 
 `ifndef SYNTHESIS
