@@ -151,3 +151,21 @@ tool-versions:
 	@$(SYNTHESIS) --version
 	@$(ROUTER) --version
 	@$(EQUIVALENCE) --version
+
+# Netlist simulation
+# The PDK's cell models run with their timing paths and checks off, and the
+# netlist starts from unknown values, so no random two-state start is given.
+GATE_CELL_DIR    ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS ?= $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_CELL_DIR)/empty.v
+
+#   $(call sim_gate,FILELIST,TOPLEVEL,MODULE,PYTHONPATH,RESULTS,SEED)
+sim_gate = command -v cocotb-config > /dev/null || \
+	{ echo "cocotb-config not found: run make venv or activate the environment"; exit 1; }; \
+	COCOTB_TEST_MODULES=$(3) COCOTB_TOPLEVEL=$(2) \
+	$(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+	COCOTB_RESULTS_FILE=$(5) COCOTB_RANDOM_SEED=$(6) COCOTB_ANSI_OUTPUT=0 \
+	PYTHONPATH=$(4) \
+	PYGPI_PYTHON_BIN="$$(cocotb-config --python-bin)" \
+	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
+	$(SIMULATOR) sim $(SIM_INCLUDES) -f $(1) --top $(2) --seed $(6) -nospecify \
+	--timescale 1ns/1ps -vpi "$$(cocotb-config --lib-name-path vpi icarus)"
