@@ -34,10 +34,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr clean
+.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr pnr-units gate-test clean
 
 help:
-	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr clean venv format"
+	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr pnr-units gate-test clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -129,6 +129,56 @@ pnr:
 	$(call pnr_cmd,$(BUILD)/pnr,$(BUILD)/synth/$(TOP_MODULE).v)
 	$(PYTHON) syn/check_layout.py $(BUILD)/pnr/logs/asap7/$(TOP_MODULE)/base
 	$(MAKE) --no-print-directory pnr-equivalence
+
+# Lay out every unit, each in its own build folder, and print a line for each
+# um_pe_pair stands for the PE arrays, whose 16 copies a side are too large
+# for one layout run.
+PNR_UNITS ?= um_regs um_jobq um_gmd um_evd um_seq um_pe_pair um_ld um_st um_ctx
+unit_filelist = $(firstword $(wildcard rtl/$(1).f syn/$(1).f))
+
+pnr-units:
+	@mkdir -p $(BUILD)/units
+	@rm -f $(BUILD)/units/summary.txt
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed=1; \
+	done; \
+	echo "pnr-units: results in $(BUILD)/units/summary.txt"; \
+	exit $$failed
+
+# Synthesize and lay out one unit
+pnr-unit-%:
+	@test -n "$(call unit_filelist,$*)" || { echo "pnr-units: no file list for $*"; exit 1; }
+	@mkdir -p $(BUILD)/units
+	@echo "pnr-units: $* from $(call unit_filelist,$*), log in $(BUILD)/units/$*.log"
+	@start=$$(date +%s); verdict=pass; \
+	$(MAKE) --no-print-directory synth pnr TOP_MODULE=$* TOP_FILELIST=$(call unit_filelist,$*) \
+	  BUILD=$(BUILD)/units/$* > $(BUILD)/units/$*.log 2>&1 || verdict=FAIL; \
+	$(PYTHON) syn/check_layout.py --unit $* --verdict $$verdict \
+	  --minutes $$(( ($$(date +%s) - start + 59) / 60 )) \
+	  --equivalence $(BUILD)/units/$*/eqcheck/eqcheck.json \
+	  $(BUILD)/units/$*/pnr/logs/asap7/$*/base | tee -a $(BUILD)/units/summary.txt; \
+	test $$verdict = pass
+
+# Run the top-level netlist test
+# With GATE_UNIT set, that unit's netlist from pnr-units stands in the RTL of
+# um_mdp instead of the whole design's netlist from make synth.
+GATE_UNIT    ?=
+GATE_NETLIST ?= $(if $(GATE_UNIT),$(BUILD)/units/$(GATE_UNIT)/synth/$(GATE_UNIT).v,$(BUILD)/synth/um_mdp.v)
+GATE_MODELS  ?=
+GATE_DIR     := $(BUILD)/gate$(if $(GATE_UNIT),/$(GATE_UNIT))
+
+gate-test:
+	@test -s $(GATE_NETLIST) || { echo "gate-test: no netlist $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@rm -f $(GATE_DIR)/results.xml
+	@{ $(if $(GATE_UNIT),grep -v -x 'rtl/$(GATE_UNIT).sv' rtl/um_mdp.f;) \
+	  printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) $(GATE_MODELS); } \
+	  > $(GATE_DIR)/gate.f
+	@echo "gate-test: $(GATE_NETLIST) in um_mdp, log in $(GATE_DIR)/sim.log"
+	$(call sim_gate,$(GATE_DIR)/gate.f,um_mdp,test_gate,$(CURDIR)/dv:$(CURDIR)/dv/tests:$(CURDIR)/dv/tests/gate,$(abspath $(GATE_DIR))/results.xml,$(SEED)) \
+	  > $(GATE_DIR)/sim.log 2>&1 || true
+	$(PYTHON) dv/tests/gate/results.py $(GATE_DIR)/results.xml
 
 clean:
 	rm -rf $(filter-out $(VENV),$(wildcard $(BUILD)/*))

@@ -1,0 +1,34 @@
+#!/usr/bin/env python3
+"""Verdict of a cocotb results file"""
+
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: results.py RESULTS_XML")
+        return 2
+    path = Path(sys.argv[1])
+    if not path.is_file():
+        print(f"gate-test: FAIL no results file {path}")
+        return 1
+    cases = ElementTree.parse(path).getroot().iter("testcase")
+    failed = 0
+    count = 0
+    for case in cases:
+        count += 1
+        bad = case.find("failure") is not None or case.find("error") is not None
+        skipped = case.find("skipped") is not None
+        verdict = "FAIL" if bad or skipped else "pass"
+        failed += verdict == "FAIL"
+        print(f"gate-test: {verdict} {case.get('name')} ({float(case.get('time', 0)):.0f} s)")
+    if not count:
+        print(f"gate-test: FAIL no test ran in {path}")
+        return 1
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

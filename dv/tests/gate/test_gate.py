@@ -1,0 +1,67 @@
+"""Top-level tests of a synthesized netlist"""
+
+import os
+import sys
+
+import cocotb
+import numpy as np
+from cocotb.triggers import RisingEdge
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+from mdp import Bench, BenchError, gaussian, job  # noqa: E402
+from um_model import evd  # noqa: E402
+
+# Control outputs that must be known once reset is released
+CONTROL = ("s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o", "s_axil_bvalid_o",
+           "s_axil_rvalid_o", "s_axil_bresp_o", "s_axil_rresp_o", "m_axi_awvalid_o",
+           "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o", "m_axi_rready_o", "irq_o")
+CYCLES_AFTER_RESET = 20
+
+
+def covariance(rng, n):
+    h = gaussian(rng, n)
+    c = h @ h.conj().T / n
+    return (c + c.conj().T) / 2
+
+
+async def check_known(bench):
+    """Every control output must be 0 or 1 on each of the first cycles after reset."""
+    dut = bench.dut
+    while not (dut.rst_ni.value.is_resolvable and int(dut.rst_ni.value)):
+        await RisingEdge(dut.clk_i)
+    for cycle in range(CYCLES_AFTER_RESET):
+        await RisingEdge(dut.clk_i)
+        for name in CONTROL:
+            value = getattr(dut, name).value
+            if not value.is_resolvable:
+                raise BenchError(f"{name} is {value} in cycle {cycle} after reset")
+    bench.log.info("control outputs known for %d cycles after reset", CYCLES_AFTER_RESET)
+
+
+@cocotb.test()
+async def test_reset_from_unknown(dut):
+    bench = Bench(dut, watchdog=20_000)
+    checker = cocotb.start_soon(check_known(bench))
+    await bench.start()
+    await checker
+    bench.check()
+
+
+@cocotb.test()
+async def test_short_job_list(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=200_000)
+    rng = np.random.default_rng(7)
+    bench.define_ring(0, sq_log2=4, cq_log2=4)
+    bench.add_job(0, gaussian(rng, 4), mode=job.MODE_QRD)
+    bench.add_job(0, gaussian(rng, 8), mode=job.MODE_GMD)
+    bench.add_job(0, covariance(rng, 8), mode=job.MODE_EVD, iter_cap=evd.ITER_CAP_MAX,
+                  shift_sel=evd.RAYLEIGH)
+    bench.log.info("4x4 QRD, 8x8 GMD and 8x8 EVD on ring 0")
+    await bench.start_rings()
+    await bench.drain(cycles=150_000)
+    await bench.finish()
+    outcomes = bench.rings[0].outcomes
+    if len(outcomes) != 3 or any(o.status != job.ST_OK for o in outcomes.values()):
+        raise BenchError(f"statuses {[job.STATUS_NAMES[o.status] for o in outcomes.values()]}")
+    bench.log.info("3 jobs ended OK with outputs equal to the model")
