@@ -170,7 +170,7 @@ pnr-unit-%:
 # um_mdp instead of the whole design's netlist from make synth.
 GATE_UNIT    ?=
 GATE_NETLIST ?= $(if $(GATE_UNIT),$(BUILD)/units/$(GATE_UNIT)/synth/$(GATE_UNIT).v,$(BUILD)/synth/um_mdp.v)
-GATE_MODELS  ?=
+GATE_MODELS  ?= -f dv/macros/macros.f
 GATE_DIR     := $(BUILD)/gate$(if $(GATE_UNIT),/$(GATE_UNIT))
 
 gate-test:
@@ -178,7 +178,7 @@ gate-test:
 	@mkdir -p $(GATE_DIR)
 	@rm -f $(GATE_DIR)/results.xml
 	@{ $(if $(GATE_UNIT),grep -v -x 'rtl/$(GATE_UNIT).sv' rtl/um_mdp.f;) \
-	  printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) $(GATE_MODELS); } \
+	  printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) '$(GATE_MODELS)'; } \
 	  > $(GATE_DIR)/gate.f
 	@echo "gate-test: $(GATE_NETLIST) in um_mdp, log in $(GATE_DIR)/sim.log"
 	$(call sim_gate,$(GATE_DIR)/gate.f,um_mdp,test_gate,$(CURDIR)/dv:$(CURDIR)/dv/tests:$(CURDIR)/dv/tests/gate,$(abspath $(GATE_DIR))/results.xml,$(SEED)) \
