@@ -156,12 +156,12 @@ pnr-unit-%:
 	@test -n "$(call unit_filelist,$*)" || { echo "pnr-units: no file list for $*"; exit 1; }
 	@mkdir -p $(BUILD)/units
 	@echo "pnr-units: $* from $(call unit_filelist,$*), log in $(BUILD)/units/$*.log"
-	@start=$$(date +%s); verdict=pass; \
+	@start=$$(date +%s); verdict=pass; commit=$$(git describe --always --dirty --abbrev=7); \
 	$(MAKE) --no-print-directory synth pnr TOP_MODULE=$* TOP_FILELIST=$(call unit_filelist,$*) \
 	  BUILD=$(BUILD)/units/$* > $(BUILD)/units/$*.log 2>&1 || verdict=FAIL; \
 	$(PYTHON) syn/check_layout.py --unit $* --verdict $$verdict \
 	  --minutes $$(( ($$(date +%s) - start + 59) / 60 )) \
-	  --equivalence $(BUILD)/units/$*/eqcheck/eqcheck.json \
+	  --equivalence $(BUILD)/units/$*/eqcheck/eqcheck.json --commit $$commit \
 	  $(BUILD)/units/$*/pnr/logs/asap7/$*/base | tee -a $(BUILD)/units/summary.txt; \
 	test $$verdict = pass
 

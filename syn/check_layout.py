@@ -89,7 +89,9 @@ def equivalence(path):
         return "unreadable"
 
 
-def commit():
+def commit(given):
+    if given:
+        return given
     try:
         return subprocess.run(["git", "describe", "--always", "--dirty", "--abbrev=7"],
                               capture_output=True, text=True, check=True).stdout.strip()
@@ -104,7 +106,7 @@ def summary_line(args, figures):
         fields.append(f"{label} {'missing' if value is None else form.format(value)}")
     fields.append(f"equivalence {equivalence(args.equivalence)}")
     fields.append(f"minutes {args.minutes}")
-    fields.append(f"commit {commit()}")
+    fields.append(f"commit {commit(args.commit)}")
     return " ".join(fields)
 
 
@@ -115,6 +117,7 @@ def main():
     parser.add_argument("--verdict", default="pass")
     parser.add_argument("--minutes", default="?")
     parser.add_argument("--equivalence", type=Path)
+    parser.add_argument("--commit", help="commit the run started from")
     args = parser.parse_args()
 
     figures = read_figures(args.log_dir)
