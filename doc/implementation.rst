@@ -100,6 +100,25 @@ ends with the equivalence check of the routed netlist against the RTL. Where
 the layout check stops it first, ``make pnr-equivalence`` with the same
 variables runs that step alone.
 
+Every unit is laid out in turn by::
+
+   make pnr-units SYNTH_THREADS=2 PNR_CORES=2
+
+It synthesizes and lays out each unit of ``PNR_UNITS`` in a folder of its
+own, ``build/units/<unit>/``, with the log in ``build/units/<unit>.log``.
+``make pnr-unit-<unit>`` runs one of them. After each unit it prints one
+line, which also goes to ``build/units/summary.txt``::
+
+   pnr-units: um_regs pass cells 13905 macros 0 area_um2 1738.3 setup_wc_ps +69.3 hold_wc_ps +75.8 setup_bc_ps +647.0 hold_bc_ps +9.0 drc 0 equivalence EQUIVALENT minutes 4 commit d6f60f5-dirty
+
+A figure that the run did not leave reads ``missing``, and ``commit`` names
+the checked-out commit, marked ``-dirty`` when the tree held changes. The
+verdict is that of ``make synth`` and ``make pnr`` together, so a failed
+check of ``syn/check_layout.py`` or a proof that is not ``EQUIVALENT``
+fails the unit. The check fails on a missing report, figure or net count,
+and it also compares the nets that the router finished with the nets of the
+final design.
+
 ``make synth`` of ``um_mdp`` with ``SYNTH_THREADS=3`` took 20 minutes to
 write the netlist, at a peak of 9.2 GB of memory, and 6 minutes more to time
 it. Earlier runs with ``SYNTH_THREADS=4`` wrote the netlist in 9.5 to 14
@@ -117,6 +136,11 @@ unit file lists also pass the lint commands of ``make lint``.
 
 Whole design
 ------------
+
+The whole design with the register-file macros (commit ``2c56cec``) was
+started with ``make synth BUILD=build/synth_full SYNTH_THREADS=4`` and had
+not finished when this was written. The figures below come from earlier
+commits.
 
 The whole design was synthesized with ``make synth BUILD=build/synth_full
 SYNTH_THREADS=3`` on a copy of the tree that was committed as ``f3bb6bf``,
@@ -816,107 +840,146 @@ QRD are built.
 Layout
 ------
 
-``um_regs``, ``um_jobq`` and ``um_seq`` were laid out with ``make pnr`` as
-shown above, with ``PNR_CORES=2``. Every net was routed, because the flow's detailed-route
-step stops with an error on an unrouted net.
+Each unit is laid out from its own synthesis with ``make pnr-unit-<unit>``
+(see Running the flow), with ``SYNTH_THREADS=2`` and ``PNR_CORES=2``, from
+the one ``syn/config.mk`` and ``syn/um_mdp.sdc``. The table gives the
+figures of the final report at both corners, the router's DRC count and the
+verdict of the equivalence check of the routed netlist against the RTL,
+with the commit whose RTL was laid out. Cells are standard cells after
+layout (fill and tap cells not counted) and the area is their area.
 
-.. list-table::
+.. list-table:: ``make pnr-unit-<unit> SYNTH_THREADS=2 PNR_CORES=2``
    :header-rows: 1
 
-   * - Figure
-     - ``um_regs``
-     - ``um_jobq``
-     - ``um_seq``
-   * - Routed signal nets
-     - 13,756
-     - 173,258
-     - 146,387
-   * - Router DRC violations
-     - 0
-     - 0
-     - 0
-   * - Antenna violations
-     - 0
-     - 0
-     - 0
-   * - Setup slack, slow corner (ps)
-     - +69.3
-     - +15.0
-     - +103.3
-   * - Hold slack, slow corner (ps)
-     - +75.8
-     - +59.8
-     - +67.6
-   * - Setup slack, fast corner (ps)
-     - +647.0
-     - +625.9
-     - +421.6
-   * - Hold slack, fast corner (ps)
-     - +9.0
-     - +5.5
-     - +4.6
-   * - Standard cells after layout
+   * - Unit
+     - Size
+     - Cells
+     - Macros
+     - Area (um²)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - RTL
+   * - ``um_regs``
+     - whole
      - 13,905
-     - 174,927
-     - 149,282
-   * - Timing repair buffers
-     - 3,721
-     - 57,735
-     - 32,553
-   * - Equivalence of routed netlist and RTL
+     - 0
+     - 1,738.3
+     - +69.3
+     - +75.8
+     - +647.0
+     - +9.0
+     - 0
      - equivalent
+     - ``d6f60f5``
+   * - ``um_gmd``
+     - whole
+     - 105,249
+     - 0
+     - 13,344.7
+     - +128.1
+     - +71.6
+     - +697.8
+     - +8.8
+     - 0
      - equivalent
-     - equivalent
-   * - Run time of ``make pnr``
-     - 1 min 57 s
-     - 11 min 20 s
-     - 14 min 51 s
+     - ``6bc7b67``
+   * - ``um_jobq``
+     - whole
+     - 180,209
+     - 0
+     - 22,259.3
+     - +38.1
+     - -199.8
+     - +660.8
+     - -133.9
+     - 0
+     - not decided when written (see below)
+     - ``d6f60f5``
 
-The first ``um_jobq`` layout, before the repair margins and the floorplan
-hook were added, failed with -36.4 ps setup at the slow corner (16
-endpoints, from ``ring_cfg_i[170]`` to ``u_fetch.addr1_q[0][39]``) and -2.4
-ps hold at the fast corner (348 endpoints, such as ``u_fetch.addr1_q[0][18]``
-to ``u_fetch.addr2_q[0][18]``). Router DRC was 0 and the routed netlist was
-equivalent to the RTL. The setup path carried eleven hold buffers (338 ps) at
-its endpoint, which hold repair had placed there for a shorter path to the
-same register.
+Every net was routed in each of these runs: ``syn/check_layout.py``
+compares the nets that the router finished with the nets of the final
+design, and they were equal.
 
-About 50,000 of the repair buffers of ``um_jobq`` are hold buffers (24,795
-placed at clock tree synthesis and 25,886 after global routing). All repair
-buffers together take 5,148.8 um², 24% of the unit's cell area after layout.
-A likely cause is the minimum input delay. It is 50 ps from the clock source,
-while the unit's registers see the clock some 150 ps later at the fast corner
-once the tree is built. If the inputs of a unit are driven by
-registers on the same clock tree, as they are inside ``um_mdp``, the minimum
-input delay can be raised to their insertion delay plus a clock-to-output
-delay. The buffers were not traced path by path, and the change was not made,
-since it needs the integration's agreement.
+``um_jobq`` fails hold at both corners (276 endpoints, -5,753 ps in all).
+Every failing path starts at an input port. The worst runs from
+``desc_beat_i[172]`` to ``u_check.job_data_q[96]``: the data arrives at
+116 ps, 50 ps of minimum input delay and two cells, while the register sees
+the clock at 242 ps at the slow corner once the tree is built. Repair found
+19,237 endpoints with hold violations after global routing and placed
+61,391 repair buffers (5,356 um², 24% of the unit's area), most of them for
+hold, and could not close the rest. The earlier layout of ``um_jobq`` with
+the same constraints met hold (+5.5 ps at the fast corner) with about
+50,000 hold buffers. The inputs of a unit are driven inside ``um_mdp`` by
+registers on the same clock tree, so they can't change before the tree's
+insertion delay plus a clock-to-output delay. Proposed constraint: time the
+ports of a unit against a virtual clock of the same period whose source
+latency (``set_clock_latency -source``) is the insertion delay of the
+unit's tree, and keep the 50 ps and 20 ps as the minimum delays beyond it.
+A second attempt with this change was not run, and the constraints are
+unchanged, so the miss stands for ``um_jobq``.
+The layout check stops ``make pnr`` before the equivalence check, which
+was then run alone with ``make pnr-equivalence`` on the routed netlist. It
+had not ended when this was written.
+
+The PE arrays (``um_pev`` and ``um_peb``, 16 copies of a PE each) are
+represented by ``syn/um_pe_pair.sv``, one value PE and one basis PE with the
+basis PE's lockstep direction inputs tied to the value PE's direction
+outputs. It leaves out the other 15 PEs of each array and the select of each
+lockstep direction bit over the 16 value PEs (``um_pev`` and ``um_peb``),
+so the lockstep path of the pair is one net shorter than in the arrays. The
+lockstep select of each PE leaves as an output port so that its registers
+stay in the netlist.
+
+Netlist simulation
+------------------
+
+``make gate-test`` runs ``dv/tests/gate/test_gate.py`` on a synthesized
+netlist in the simulator, with the PDK's cell models and the register-file
+macro models of ``dv/macros/``. Every register starts unknown, since the
+netlist gets no random start. It holds two tests:
+
+- ``test_reset_from_unknown`` resets the block and requires every AXI valid
+  and ready output, both AXI4-Lite responses and the four interrupt lines to
+  be 0 or 1 on each of the 20 cycles after reset.
+- ``test_short_job_list`` runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD from one
+  ring and compares every output region with the model.
+
+By default it takes the whole design's netlist from ``make synth``. With
+``GATE_UNIT=<unit>`` it takes that unit's netlist from ``make
+pnr-unit-<unit>`` in place of the unit's RTL in ``um_mdp``, so a unit's
+netlist can be checked at the top level without the whole design's. The
+normal ``make test`` does not pick these tests up.
+
+In this release ``make gate-test GATE_UNIT=um_gmd`` was run with the
+netlist of ``um_gmd`` (RTL of ``6bc7b67``) in the RTL of ``um_mdp`` from
+before the macro merge. ``test_reset_from_unknown`` passed: every control
+output was known on each of the 20 cycles after reset. ``test_short_job_list``
+had not finished when this was written. On the shared machine the simulator
+got about a tenth of a core, and after 50 minutes it had not reached the
+first completion. The whole design's netlist was not simulated, and no
+other unit's netlist was.
 
 Not run
 -------
 
-- The whole design was not laid out. Its size (1.6 million cells) is far
-  above the 40,000 cells at which the layout is taken unit by unit.
-- ``um_ld``, ``um_ctx``, ``um_pev``, ``um_peb`` and ``um_st`` were not laid
-  out for lack of time. Each is above 170,000 cells (``um_ctx`` above one
-  million), and ``um_jobq`` and ``um_seq`` at 110,000 cells took 11 and 15
-  minutes on two cores.
-- No reduced-size build exists. The sizes are constants of ``um_pkg``,
-  not parameters of ``um_mdp``.
-- The synthesized netlist was not simulated, neither in the top-level test
-  nor from unknown values through reset.
-- The RTL changed while these runs were made. ``um_seq`` and ``um_pev``
-  were measured on the RTL of this release, with the staged expansion and
-  with ``SCALE`` and ``CROTZ``. ``um_peb``, which gained ``CROTZ``, and
-  ``um_jobq``, whose validation now accepts every mode and order, changed
-  after their runs and were not synthesized again. ``um_regs`` was
-  synthesized again after the RTL was reformatted and gave an identical
-  netlist. ``um_ld`` and ``um_ctx`` were measured on the RTL before its
-  reformatting, and ``um_st`` and the whole design on the previous
-  release, and none of them was run again. An earlier build of ``um_mdp``,
-  before a one-line change in ``um_st_resv.sv``, missed by 144 ps instead of
-  126 ps on the same ``um_seq`` path, so figures of a few tens of
-  picoseconds move from build to build.
+- The whole design was not laid out. It is far above the 40,000 cells at
+  which the layout is taken unit by unit.
+- ``um_seq``, ``um_evd``, ``um_ctx`` and the PE pair (``um_pe_pair``)
+  were not laid out in this release for lack of time. ``make pnr-units``
+  lists them, and ``make pnr-unit-<unit>`` runs each. The earlier layout of
+  ``um_seq`` (+103.3 ps setup and +4.6 ps hold) was made on its RTL before
+  the staged expansion and is not repeated here.
+- ``um_regs`` and ``um_jobq`` were laid out on the RTL of ``d6f60f5`` and
+  ``um_gmd`` on that of ``6bc7b67``, before the register-file macros were
+  merged. Those three units contain no macro, and their RTL files are the
+  same after the merge, but the runs were not repeated on the merged tree.
+- The machine was shared and heavily loaded during these runs, so the run
+  times (4 minutes for ``um_regs``, 55 for ``um_gmd`` and 93 for ``um_jobq``)
+  are no guide to the flow's own speed.
 
 Failing paths and proposed fixes
 --------------------------------
@@ -1128,3 +1191,42 @@ layout of those units was not run. The fixes are proposals for the owners.
        its pick instead of six. Synthesis also counts a large share of the
        packer's gates in the lane indices that ``gmd_desc`` computes
        (``desc.v[lane]``), which constant lane indices would avoid.
+   * - P9, ``u_fix.sign_o`` to ``u_track.diff_q3`` in ``um_gmd_track``
+     - ``um_gmd``
+     - Improved. -227.9 ps in the written netlist of ``um_mdp`` (commit
+       ``f3bb6bf``). ``um_gmd`` alone (``make synth TOP_MODULE=um_gmd
+       TOP_FILELIST=rtl/um_gmd.f``) gave -105.2 ps on this path before the
+       change, with an estimate of -75 ps. The first attempt split the
+       add: the estimate went to +6 ps and the worst endpoint of
+       ``u_track`` to -84.8 ps, the alignment in ``um_gmd_fix``. The second
+       attempt, which the RTL holds, also aligns with one shift: estimate
+       +5 ps, worst endpoint of ``u_track`` -82.4 ps, which is this add
+       again, now behind a carry of fan-out 18 that the written netlist
+       leaves unbuffered. The worst endpoint of the unit moved to the
+       context start (``start_i`` to ``s1_wait_q``, -155.0 ps from the
+       input budget of 30%).
+     - ``m - V_k`` is split at bit 17 into kept parts, the upper half
+       formed for both carries, and the subtraction takes the carry-in of
+       the lower half instead of a separate increment. ``um_gmd_fix``
+       aligns the significand with one right shift from the top of the
+       exact range in place of a left and a right shift and their select.
+       The settled bits and their cycle are unchanged.
+   * - P10, ``u_beat.beat_slot_q`` to ``u_beat.side_q`` and
+       ``u_beat.red_row_q`` to ``u_beat.slot_row_max_q``
+     - ``um_ld``
+     - Improved. -124.3 ps in the written netlist of ``um_mdp`` (commit
+       ``f3bb6bf``). In ``um_ld`` alone the first path went from -36.9 ps
+       to +134.4 ps and the second from -15.5 ps to +10.5 ps. The worst
+       endpoint of ``u_beat`` is now -42.8 ps, from the set-up decision of
+       ``u_ctl`` through a decode of fan-out 129 to the slot registers,
+       which the change did not touch. The first attempt, without the
+       parallel maximum, left the merge at -29.3 ps.
+     - The slot state of the next beat (format, order, block exponent,
+       position and beats left) is looked up one cycle ahead from
+       ``beat_slot_i`` into registers, with a beat or a set-up of the same
+       slot in that cycle taken from the update. The accumulators of the
+       slot entering the merge are looked up in the same way, and the merge
+       takes the largest of five exponents by parallel compares instead of
+       a tree three compares deep. Assertions check the looked-up values
+       against the slot registers. Beats, writes and the screening result
+       keep their cycles.
