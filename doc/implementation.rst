@@ -897,7 +897,7 @@ layout (fill and tap cells not counted) and the area is their area.
      - +660.8
      - -133.9
      - 0
-     - not decided when written (see below)
+     - equivalent
      - ``d6f60f5``
 
 Every net was routed in each of these runs: ``syn/check_layout.py``
@@ -922,8 +922,8 @@ unit's tree, and keep the 50 ps and 20 ps as the minimum delays beyond it.
 A second attempt with this change was not run, and the constraints are
 unchanged, so the miss stands for ``um_jobq``.
 The layout check stops ``make pnr`` before the equivalence check, which
-was then run alone with ``make pnr-equivalence`` on the routed netlist. It
-had not ended when this was written.
+was then run alone with ``make pnr-equivalence`` on the routed netlist and
+found it equivalent to the RTL.
 
 The PE arrays (``um_pev`` and ``um_peb``, 16 copies of a PE each) are
 represented by ``syn/um_pe_pair.sv``, one value PE and one basis PE with the
