@@ -956,12 +956,11 @@ normal ``make test`` does not pick these tests up.
 
 In this release ``make gate-test GATE_UNIT=um_gmd`` was run with the
 netlist of ``um_gmd`` (RTL of ``6bc7b67``) in the RTL of ``um_mdp`` from
-before the macro merge. ``test_reset_from_unknown`` passed: every control
-output was known on each of the 20 cycles after reset. ``test_short_job_list``
-had not finished when this was written. On the shared machine the simulator
-got about a tenth of a core, and after 50 minutes it had not reached the
-first completion. The whole design's netlist was not simulated, and no
-other unit's netlist was.
+before the macro merge, and both tests passed. Every control output was
+known on each of the 20 cycles after reset, and the three jobs ended OK
+with all three output regions equal to the model. On the shared machine
+the run took 81 minutes. The whole design's netlist was not
+simulated, and no other unit's netlist was.
 
 Not run
 -------
