@@ -7,6 +7,15 @@ resets in mid-operation, and the budgets recomputed. Each row below is a case
 that the plan failed, with the fix now in the architecture and the interface
 specification. The last column names a test or run only once it exists.
 
+The changes made to close the design (register-file macros for the
+memories, the completion-ring room rule for job-table entries, and the
+timing fixes) were reviewed in the same way before they were built. Rows R20
+to R23 come from that review. No fault was shown in the macro change,
+because a dependent step reads a word one edge after its write, store steps
+wait until the context has no step in flight, and a freed context is
+written again at least 36 cycles after its last write, so no macro word is
+read and written in the same cycle.
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 8 30 18
@@ -250,3 +259,55 @@ specification. The last column names a test or run only once it exists.
        and software never polls record memory.
      - ``tests/test_errors.test_record_error`` and the record check of every
        top-level test, which takes records as valid only below ``CQ_PROD``
+   * - R20
+     - A value PE that needs one more stage in both PE arrays makes L_PE 31
+       and T 35. The 8x8 GMD dependency depth of 76 to 102 T then costs 4.75
+       to 6.4 more cycles per matrix, from 243.6 to between 248.4 and 250.0,
+       and any extra cycle in the packer, the select or a decision answer
+       pushes it past 250.
+     - major
+     - The failing PE paths are retimed within the existing stages
+       (signed gain rows with one correction row, normalizer checks a stage
+       early, constant angle-step bits), so L_PE stays 30 and T stays 34.
+       No stage was added to the sequencer's select or to a decision answer.
+     - ``tests/test_gmd.test_gmd8_rate`` at seeds 1 to 3 (243.6, 243.6 and
+       244.1 cycles per matrix against 250, measured before the dispatch
+       queue was deepened), ``tests/test_rate.test_qrd4_rate`` at seeds 1 to
+       4, and the synthesis of ``um_pev`` and ``um_peb`` alone
+       (``doc/implementation.rst``, Processing elements)
+   * - R21
+     - A ring with quota 0 runs 4x4 QRD at 100 cycles of memory latency. A
+       job-table entry lives 750 to 900 cycles, so the ring needs 63 to 75
+       entries for 12 cycles per matrix. Capping its entries at the free
+       slots of a 32-record completion ring holds it to about 23 cycles per
+       matrix.
+     - major
+     - The cap stands, because a ring never holds more jobs than it has
+       record slots. ``doc/interface.rst`` states the completion-ring size
+       and consumer backlog at which a ring reaches full rate, and the rate
+       tests use 256-record completion rings.
+     - ``tests/test_flow.test_small_cq_rate`` (a small completion ring runs
+       at the rate that the interface states), ``tests/test_rate``
+   * - R22
+     - A ring is re-enabled, which clears its indices, and then an old
+       ``CQ_CONS`` (0x0100) is written late. ``CQ_PROD - CQ_CONS`` wraps to
+       0xFF00, the free-slot count becomes large, the ring takes every shared
+       entry, no record can be published, the other rings stall, and its
+       abort never ends.
+     - minor
+     - An occupancy above the completion ring's size counts as no free slot,
+       so the ring stalls only itself, and counts once as an index error in
+       ``CNT_INDEX_ERROR``.
+     - ``tests/test_flow.test_stale_cq_cons`` with the other rings busy, and
+       ``unit/um_jobq``
+   * - R23
+     - Weights all 1, quotas 0, and ring 0 with a 2-record completion ring.
+       Ring 0 holds at most 2 entries and gets about 20 of 645 descriptors in
+       7,500 cycles, so it misses the share bound of 16w + 112 that the
+       interface promised whenever every quota is 0.
+     - minor
+     - The share bound holds only while no ring waits for completion-ring
+       room, as for job-table entries. The interface and the bench's share
+       check say so.
+     - ``tests/test_host.test_wrr_shares`` (checks that no ring waited for
+       room in its windows) and ``tests/test_flow.test_full_cq_shared_table``
