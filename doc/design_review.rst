@@ -78,8 +78,12 @@ read and written in the same cycle.
        ring there, and quota 0 shares the free entries. A quota write that
        would make the four sum to more than the 128 entries of the job
        table is refused and flagged, and a lowered quota stops the ring's
-       fetching until it holds fewer entries.
+       fetching until it holds fewer entries. A ring also takes an entry
+       only while its completion ring has a free slot for that job's
+       record, so a ring with quota 0 and a full completion ring holds no
+       shared entry.
      - ``tests/test_flow.test_full_completion_rings``,
+       ``tests/test_flow.test_full_cq_shared_table`` (every quota 0),
        ``tests/test_regs.test_quota``, ``tests/test_host.test_quota_under_traffic``,
        ``unit/um_regs`` and ``unit/um_jobq`` (assertion
        ``held_within_quota``)
