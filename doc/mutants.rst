@@ -228,11 +228,9 @@ Later runs, after the macro change and the redraw:
   job-queue and register changes moved their lines, with M09 on
   ``tests/test_reset.test_one_cycle_reset``.
 
-Of the 43 rows, 35 are killed, 5 are proved equivalent (M19, M26, M37,
-M38 and M45) and 2 are survivors with a waiver (M43 and M44). M48
-survives, and its proof had not finished, so ``make mutants`` fails on it
-until the proof passes. 22 rows are control logic by the rule above
-(M01 to M15 of the first draw as far as they remain, M31, M32, M33, M36,
+Of the 43 rows, 35 are killed, 6 are proved equivalent (M19, M26, M37,
+M38, M45 and M48) and 2 are survivors with a waiver (M43 and M44). 22 rows
+are control logic by the rule above (M01 to M15 of the first draw as far as they remain, M31, M32, M33, M36,
 M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
 
 .. list-table::
@@ -484,7 +482,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
      - ``um_seq_issue.sv:251``
      - minus-to-plus
      - ``unit/um_seq``
-     - survived, proof not finished
+     - equivalent (``equiv/M48.sby``)
    * - M49
      - um_seq
      - ``um_seq_issue.sv:153``
@@ -572,16 +570,18 @@ M45 (``um_ctx``)
    compared. The miter was checked to fail when ``decide`` is compared
    without ``valid``.
 
-M48 (``um_seq_issue``), survivor
+M48 (``um_seq_issue``)
    The mutant selects ``head_q.layout.quarter[QUARTER_W+1:LANE_HI_W]``,
    two bits past the top of the 6-bit field. The word it builds is
    assigned to the 6-bit ``word`` field (``WORD_W`` and ``QUARTER_W`` are
    both 6), so the two extra bits are cut off and the word is the same.
-   ``equiv/M48.eqy`` proves the issue stage equivalent as M19 does for the
-   normalizer. On this release that proof was stopped by its 800 s limit
-   while it partitioned the design, after reading both versions had taken
-   about 11 minutes at a load of about 40, so M48 counts as a survivor until
-   the proof passes.
+   ``equiv/M48.sby`` proves it with a miter of the two issue stages
+   (``equiv/issue_miter.sv``), both started from reset, whose outputs must
+   be equal in every cycle after it. After flattening, both copies reduce
+   to the same logic, and the proof takes about 5 minutes, most of it
+   spent reading the packages. An eqy job of the same unit did not finish
+   partitioning within 800 s. The miter was checked to fail, in its base
+   case at step 2, with the operand-order mutant M49 in place of M48.
 
 M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the
