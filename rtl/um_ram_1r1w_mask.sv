@@ -40,15 +40,18 @@ module um_ram_1r1w_mask #(
     $error("um_ram_1r1w_mask: %0d bits do not split into %0d parts", WIDTH, PARTS);
   end
 
-  if (FITS_64X64) begin : g_rf64x64
-    localparam int unsigned PADDED_W = 64 * TILES_64X64;
+  if (FITS_64X64 || FITS_32X46) begin : g_macro
+    localparam int unsigned MACRO_W = FITS_64X64 ? 64 : 46;
+    localparam int unsigned MACRO_ADDR_W = FITS_64X64 ? 6 : 5;
+    localparam int unsigned TILES = FITS_64X64 ? TILES_64X64 : TILES_32X46;
+    localparam int unsigned PADDED_W = MACRO_W * TILES;
 
-    logic [   WIDTH-1:0] wr_mask;
-    logic [PADDED_W-1:0] rd_padded;
-    logic [PADDED_W-1:0] wr_padded;
-    logic [PADDED_W-1:0] mask_padded;
-    logic [         5:0] rd_addr;
-    logic [         5:0] wr_addr;
+    logic [       WIDTH-1:0] wr_mask;
+    logic [    PADDED_W-1:0] rd_padded;
+    logic [    PADDED_W-1:0] wr_padded;
+    logic [    PADDED_W-1:0] mask_padded;
+    logic [MACRO_ADDR_W-1:0] rd_addr;
+    logic [MACRO_ADDR_W-1:0] wr_addr;
 
     // Widen each part's enable to its bits
     // A word of one part is written whole, so its mask is tied high and the
@@ -63,74 +66,41 @@ module um_ram_1r1w_mask #(
 
     assign wr_padded   = PADDED_W'(wr_data_i);
     assign mask_padded = PADDED_W'(wr_mask);
-    assign rd_addr     = 6'(rd_addr_i);
-    assign wr_addr     = 6'(wr_addr_i);
+    assign rd_addr     = MACRO_ADDR_W'(rd_addr_i);
+    assign wr_addr     = MACRO_ADDR_W'(wr_addr_i);
 
-    for (genvar t = 0; t < TILES_64X64; t++) begin : g_tile
-      fakeregfile_64x64 u_macro (
-          .rclk     (clk_i),
-          .ren_in   (rd_en_i),
-          .raddr_in (rd_addr),
-          .rdata_out(rd_padded[64*t+:64]),
-          .wclk     (clk_i),
-          .wen_in   (|wr_en_i),
-          .waddr_in (wr_addr),
-          .wdata_in (wr_padded[64*t+:64]),
-          .wmask_in (mask_padded[64*t+:64])
-      );
+    // Place the macros side by side
+    for (genvar t = 0; t < TILES; t++) begin : g_tile
+      if (FITS_64X64) begin : g_rf64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (rd_en_i),
+            .raddr_in (rd_addr),
+            .rdata_out(rd_padded[MACRO_W*t+:MACRO_W]),
+            .wclk     (clk_i),
+            .wen_in   (|wr_en_i),
+            .waddr_in (wr_addr),
+            .wdata_in (wr_padded[MACRO_W*t+:MACRO_W]),
+            .wmask_in (mask_padded[MACRO_W*t+:MACRO_W])
+        );
+      end else begin : g_rf32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (rd_en_i),
+            .raddr_in (rd_addr),
+            .rdata_out(rd_padded[MACRO_W*t+:MACRO_W]),
+            .wclk     (clk_i),
+            .wen_in   (|wr_en_i),
+            .waddr_in (wr_addr),
+            .wdata_in (wr_padded[MACRO_W*t+:MACRO_W]),
+            .wmask_in (mask_padded[MACRO_W*t+:MACRO_W])
+        );
+      end
     end
 
     assign rd_data_o = rd_padded[WIDTH-1:0];
 
     // Leave the padding bits unwritten and unread
-    logic unused_padding;
-    if (PADDED_W > WIDTH) begin : g_pad
-      assign unused_padding = ^rd_padded[PADDED_W-1:WIDTH];
-    end else begin : g_no_pad
-      assign unused_padding = 1'b0;
-    end
-  end else if (FITS_32X46) begin : g_rf32x46
-    localparam int unsigned PADDED_W = 46 * TILES_32X46;
-
-    logic [   WIDTH-1:0] wr_mask;
-    logic [PADDED_W-1:0] rd_padded;
-    logic [PADDED_W-1:0] wr_padded;
-    logic [PADDED_W-1:0] mask_padded;
-    logic [         4:0] rd_addr;
-    logic [         4:0] wr_addr;
-
-    // Widen each part's enable to its bits
-    // A word of one part is written whole, so its mask is tied high and the
-    // enable alone gates the write, which keeps the mask pins off that net.
-    if (PARTS == 1) begin : g_whole
-      assign wr_mask = '1;
-    end else begin : g_parts
-      for (genvar p = 0; p < PARTS; p++) begin : g_mask
-        assign wr_mask[p*PART_W+:PART_W] = {PART_W{wr_en_i[p]}};
-      end
-    end
-
-    assign wr_padded   = PADDED_W'(wr_data_i);
-    assign mask_padded = PADDED_W'(wr_mask);
-    assign rd_addr     = 5'(rd_addr_i);
-    assign wr_addr     = 5'(wr_addr_i);
-
-    for (genvar t = 0; t < TILES_32X46; t++) begin : g_tile
-      fakeregfile_32x46 u_macro (
-          .rclk     (clk_i),
-          .ren_in   (rd_en_i),
-          .raddr_in (rd_addr),
-          .rdata_out(rd_padded[46*t+:46]),
-          .wclk     (clk_i),
-          .wen_in   (|wr_en_i),
-          .waddr_in (wr_addr),
-          .wdata_in (wr_padded[46*t+:46]),
-          .wmask_in (mask_padded[46*t+:46])
-      );
-    end
-
-    assign rd_data_o = rd_padded[WIDTH-1:0];
-
     logic unused_padding;
     if (PADDED_W > WIDTH) begin : g_pad
       assign unused_padding = ^rd_padded[PADDED_W-1:WIDTH];
