@@ -899,6 +899,18 @@ layout (fill and tap cells not counted) and the area is their area.
      - 0
      - equivalent
      - ``d6f60f5``
+   * - ``um_ld``
+     - whole
+     - 112,901
+     - 16
+     - 18,249.3
+     - +154.0
+     - +54.2
+     - +483.1
+     - +2.6
+     - 0
+     - equivalent
+     - ``ee2d890``
 
 Every net was routed in each of these runs: ``syn/check_layout.py``
 compares the nets that the router finished with the nets of the final
@@ -967,6 +979,7 @@ Not run
 
 - The whole design was not laid out. It is far above the 40,000 cells at
   which the layout is taken unit by unit.
+- ``um_st`` was still in layout when this was written.
 - ``um_seq``, ``um_evd``, ``um_ctx`` and the PE pair (``um_pe_pair``)
   were not laid out in this release for lack of time. ``make pnr-units``
   lists them, and ``make pnr-unit-<unit>`` runs each. The earlier layout of
