@@ -138,8 +138,10 @@ Whole design
 ------------
 
 The whole design with the register-file macros (commit ``2c56cec``) was
-started with ``make synth BUILD=build/synth_full SYNTH_THREADS=4`` and had
-not finished when this was written. The figures below come from earlier
+started with ``make synth BUILD=build/synth_full SYNTH_THREADS=4``. The run
+was ended by signal 15 after 67 minutes, in its word-level optimization and
+before it wrote a netlist, on a machine whose memory was full, so this
+release has no whole-design figures. The figures below come from earlier
 commits.
 
 The whole design was synthesized with ``make synth BUILD=build/synth_full
