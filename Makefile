@@ -38,10 +38,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr clean
+.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal formal-open synth pnr clean
 
 help:
-	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal synth pnr clean venv format"
+	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal formal-open synth pnr clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -106,7 +106,11 @@ coverage:
 FORMAL_JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 
 formal:
-	@bash formal/run.sh $(BUILD)/formal $(FORMAL_JOBS)
+	@bash formal/run.sh formal/ci.txt $(BUILD)/formal $(FORMAL_JOBS)
+
+# Run the open proof tasks, which CI leaves out
+formal-open:
+	@bash formal/run.sh formal/open.txt $(BUILD)/formal-open $(FORMAL_JOBS)
 
 # Synthesize, then time the written netlist and report both slacks
 synth: $(SDC_FILE)

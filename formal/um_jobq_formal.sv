@@ -67,7 +67,16 @@ module um_jobq_formal
   um_rec_req_t                     rec_req;
   um_rec_done_t                    rec_done;
 
-  um_jobq u_jobq (
+  // Set the dispatch depth of the proof
+`ifdef JOBQ_DISPATCH_DEPTH
+  localparam int unsigned DQ_DEPTH = `JOBQ_DISPATCH_DEPTH;
+`else
+  localparam int unsigned DQ_DEPTH = 32;
+`endif
+
+  um_jobq #(
+      .DISPATCH_DEPTH(DQ_DEPTH)
+  ) u_jobq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .ring_cfg_i       (ring_cfg),
@@ -335,11 +344,6 @@ module um_jobq_formal
   // Invariants for the induction step
 
   localparam int unsigned FIFO_DEPTH = 4;
-`ifdef JOBQ_DISPATCH_DEPTH
-  localparam int unsigned DQ_DEPTH = `JOBQ_DISPATCH_DEPTH;
-`else
-  localparam int unsigned DQ_DEPTH = 16;
-`endif
   localparam int unsigned DQ_IDX_W = $clog2(DQ_DEPTH);
   localparam int unsigned DQ_PTR_W = DQ_IDX_W + 1;
   localparam int unsigned BURST_W = RING_W + 4 + REC_BURST_MAX * JOB_ID_W;
@@ -593,6 +597,8 @@ module um_jobq_formal
           pending = sq_prod_q[r] - u_jobq.u_fetch.sq_fetch_q[r];
           `JOBQ_INV(ok_fetch, ((u_jobq.u_fetch.pend_q[r] <= 4'd8) && (u_jobq.u_fetch.part_q[r] <= 4'd8)
                   && (u_jobq.u_fetch.part3_q[r] <= 4'd8) && (u_jobq.u_fetch.size_q[r] <= 4'd8)));
+          `JOBQ_INV(ok_fetch, (u_jobq.u_fetch.sized_q[r] == (u_jobq.u_fetch.size_q[r] != '0)));
+          `JOBQ_INV(ok_fetch, (u_jobq.u_fetch.open_reads_q[r] == (u_jobq.u_fetch.outstanding_q[r] < 2'd2)));
           `JOBQ_INV(ok_fetch, ((quiet > 3'd3) || (8'(u_jobq.u_fetch.occ_q[r]) >= ring_occupied)));
           `JOBQ_INV(ok_fetch, ((quiet > 3'd2) || (8'(u_jobq.u_fetch.occ2_q[r]) >= ring_occupied)));
           `JOBQ_INV(ok_fetch, ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + occupied <= 8'(JOB_ENTRIES))));

@@ -29,11 +29,9 @@ smtbmc yices
 
 [script]
 ! sed -e 's/JOB_ENTRIES = 128;/JOB_ENTRIES = 4;/' -e 's/JOB_ID_W = 7;/JOB_ID_W = 2;/' um_pkg.sv > um_pkg_proof.sv
-! sed -e 's/GROUP = 8;/GROUP = 4;/' um_jobq_table.sv > um_jobq_table_proof.sv
-! sed -e 's/DISPATCH_DEPTH = 16;/DISPATCH_DEPTH = 4;/' um_jobq.sv > um_jobq_proof.sv
-! grep -q 'JOB_ENTRIES = 4;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 2;' um_pkg_proof.sv && grep -q 'GROUP = 4;' um_jobq_table_proof.sv && grep -q 'DISPATCH_DEPTH = 4;' um_jobq_proof.sv
-~progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table_proof.sv um_jobq_proof.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
-progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_PROGRESS -D JOBQ_PROGRESS_BOUND=24 -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table_proof.sv um_jobq_proof.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+! grep -q 'JOB_ENTRIES = 4;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 2;' um_pkg_proof.sv
+~progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_PROGRESS -D JOBQ_PROGRESS_BOUND=24 -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
 prep -top um_jobq_formal
 ~progress: chformal -remove c:*rec_progress*
 progress: chformal -assert2assume c:* c:*rec_progress* %d
