@@ -962,9 +962,32 @@ module um_jobq_formal
     if (rst_ni) begin
       for (int r = 0; r < ACTIVE_RINGS; r++) begin
         um_ring_idx_t ahead;
+        um_ring_idx_t ahead_cfg;
+        um_ring_idx_t lag;
+        logic [RING_IDX_W:0] size;
+        logic [2:0] quiet;
         ahead = sq_cons[r] + RING_IDX_W'(u_jobq.u_fetch.reserved_q[r]) - cq_cons_q[r];
-        if (!start_q[r] && !ring_error[r]) begin
-          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) <= ((RING_IDX_W + 1)'(1) << CQ_LOG2[r])));
+        ahead_cfg = u_jobq.u_fetch.sq_fetch_q[r] - u_jobq.cfg_q[r].cq_cons;
+        lag = cq_cons_q[r] - u_jobq.cfg_q[r].cq_cons;
+        size = (RING_IDX_W + 1)'(1) << CQ_LOG2[r];
+        quiet = 3'(u_jobq.u_fetch.quiet_q);
+        // Keep the fetch registers at reset until the configuration is registered
+        `JOBQ_INV(ok_room, (configured_q || ((u_jobq.u_fetch.cq_ahead_q[r] == '0) && (u_jobq.u_fetch.cq_room_q[r] == '0)
+                && (u_jobq.u_fetch.cq_occ_q[r] == '0) && (u_jobq.u_fetch.sq_fetch_q[r] == '0)
+                && (u_jobq.cfg_q[r].cq_cons == '0) && (u_jobq.u_fetch.quiet_q == '0) && (u_jobq.cq_size_q[r] == '0)
+                && (u_jobq.u_fetch.part3_q[r] == '0) && (u_jobq.u_fetch.size_q[r] == '0)
+                && (cq_cons_q[r] == '0) && (cq_prod[r] == '0) && (sq_cons[r] == '0) && (u_jobq.u_fetch.reserved_q[r] == '0))));
+        if (configured_q && !start_q[r] && !ring_error[r]) begin
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) <= size));
+          // Fetch pipeline stages, against the lagging CQ_CONS copy they read
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) + (RING_IDX_W + 1)'(lag) == (RING_IDX_W + 1)'(ahead_cfg)));
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead_cfg) <= size));
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(lag) <= (RING_IDX_W + 1)'(RING_IDX_W'(cq_prod[r] - u_jobq.cfg_q[r].cq_cons))));
+          `JOBQ_INV(ok_room, ((quiet > 3'd3) || (((RING_IDX_W + 1)'(ahead_cfg) <= (RING_IDX_W + 1)'(u_jobq.u_fetch.cq_ahead_q[r]))
+                  && ((RING_IDX_W + 1)'(u_jobq.u_fetch.cq_ahead_q[r]) <= (RING_IDX_W + 1)'(ahead_cfg) + 17'd16))));
+          `JOBQ_INV(ok_room, ((quiet > 3'd2) || ((RING_IDX_W + 1)'(u_jobq.u_fetch.cq_room_q[r]) + (RING_IDX_W + 1)'(ahead_cfg) <= size)));
+          `JOBQ_INV(ok_room, ((quiet > 3'd1) || ((RING_IDX_W + 1)'(u_jobq.u_fetch.part3_q[r]) + (RING_IDX_W + 1)'(ahead_cfg) <= size)));
+          `JOBQ_INV(ok_room, ((quiet != 3'd0) || ((RING_IDX_W + 1)'(u_jobq.u_fetch.size_q[r]) + (RING_IDX_W + 1)'(ahead_cfg) <= size)));
           `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(RING_IDX_W'(cq_prod[r] - cq_cons_q[r]))
                               <= ((RING_IDX_W + 1)'(1) << CQ_LOG2[r])));
         end
