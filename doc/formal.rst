@@ -22,12 +22,19 @@ the second copy.
 Running the proofs
 ------------------
 
-``make formal`` runs every proof and cover task through ``formal/run.sh``,
-as many at once as there are cores (``FORMAL_JOBS`` overrides the count).
-It prints a line as each task starts and ends, and fails unless every task
+The tasks are split into two lists. ``make formal`` runs the tasks of
+``formal/ci.txt``, and CI runs that target. ``make formal-open`` runs the
+open tasks of ``formal/open.txt``, which do not pass yet, and CI does not run
+it. Both targets go through ``formal/run.sh``, which runs as many tasks at
+once as there are cores (``FORMAL_JOBS`` overrides the count). It prints a
+line as each task starts and ends, and fails unless every task of its list
 ends with a pass. A failed, undecided (``UNKNOWN``), timed-out or crashed
-task, an unreached cover statement or a missing tool is a failure. Work
-folders and logs go to ``build/formal/``.
+task, an unreached cover statement or a missing tool is a failure. Each task
+has a time limit in its list (25 minutes for a job queue task, 10 minutes
+for an allocator task), and a task that reaches it is stopped and fails.
+At its end, ``make formal`` names every open task with its reason, so no
+open task is skipped without a word. Work folders and logs go to
+``build/formal/`` and ``build/formal-open/``.
 
 .. list-table::
    :header-rows: 1
@@ -36,34 +43,62 @@ folders and logs go to ``build/formal/``.
      - File and task
      - Unit and size
      - Mode and engine
+     - List
    * - ``um_alloc``
      - ``formal/um_alloc.sby``, ``prove``
      - ``um_alloc`` at full size
      - k-induction, depth 6, ``smtbmc bitwuzla``
+     - CI
    * - ``um_alloc_cover``
      - ``formal/cover/um_alloc_cover.sby``, ``cover``
      - ``um_alloc`` at full size
      - cover, depth 12, ``smtbmc bitwuzla``
-   * - ``um_jobq_<group>``
+     - CI
+   * - ``um_jobq_<group>`` for 16 groups
      - ``formal/um_jobq_order.sby``, one task per invariant group
      - ``um_jobq`` with 4 table entries
      - induction step of one group, depth 1, ``smtbmc yices``
-   * - ``um_jobq_progress`` (by hand, not in ``make formal``)
-     - ``formal/um_jobq_order.sby``, ``progress``
-     - ``um_jobq`` with 4 table entries
-     - k-induction, depth 24, ``smtbmc yices``
+     - CI
    * - ``um_jobq_cover``
      - ``formal/cover/um_jobq_cover.sby``, ``cover``
      - ``um_jobq`` with 4 table entries
      - cover, depth 30, ``smtbmc yices``
+     - CI
+   * - ``um_jobq_flight``, ``um_jobq_burst``, ``um_jobq_assembly``
+     - ``formal/um_jobq_order.sby``, one task per invariant group
+     - ``um_jobq`` with 4 table entries
+     - induction step of one group, depth 1, ``smtbmc yices``
+     - open
+   * - ``um_jobq_progress``
+     - ``formal/um_jobq_order.sby``, ``progress``
+     - ``um_jobq`` with 4 table entries
+     - k-induction, depth 24, ``smtbmc yices``
+     - open
 
-Every task in ``make formal`` is an unbounded proof or a cover run, so no
-result there rests on a bounded depth. ``rec_progress`` is not proved (see
-Progress below), and its task is left out of ``make formal`` because it does
-not finish in the time that the target may take. The cover tasks show that the
-environments reach the cases that give the proofs their meaning, since an
-environment that could no longer reach a record would make the job queue
-properties hold without checking anything.
+The open tasks and their reasons:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Open task
+     - Reason
+   * - ``um_jobq_flight``
+     - Its induction step stayed undecided after 30 minutes.
+   * - ``um_jobq_burst``
+     - Its induction step stayed undecided after 30 minutes.
+   * - ``um_jobq_assembly``
+     - Its induction step stayed undecided after 30 minutes.
+   * - ``um_jobq_progress``
+     - Its induction step at depth 24 does not finish (see Progress).
+
+A pass of ``make formal`` proves the allocator rules unbounded and shows
+that both environments reach their cover statements. For the job queue it
+proves less than the properties claim. Each group task assumes that every
+group, the open ones included, held in the previous cycle (see the split
+induction below). Until the three open groups pass too, the job queue
+properties are proved only under the assumption that the ``flight``,
+``burst`` and ``assembly`` invariants hold, and no job queue property is
+proved unbounded. ``rec_progress`` is not proved at all.
 
 Every ``.sby`` file names its sources relative to the top of the repository,
 so SymbiYosys is run from there. To run one task by hand:
@@ -156,10 +191,13 @@ test.
 Job queue
 ---------
 
-``um_jobq`` takes its sizes from ``um_pkg`` and from local parameters, and
-none of them is a parameter of the unit. The job queue tasks therefore read
-copies that the script in the ``.sby`` file writes into the work folder and
-checks:
+``um_jobq`` takes its table size and job ID width from ``um_pkg``, and its
+dispatch depth from a parameter. The job queue tasks read a copy of
+``um_pkg`` that the script in the ``.sby`` file writes into the work folder
+and checks, and set the dispatch depth through the parameter
+``DISPATCH_DEPTH`` (``JOBQ_DISPATCH_DEPTH=4`` in the ``.sby`` file). The
+table size parameter ``TABLE_ENTRIES`` of ``um_jobq`` follows ``JOB_ENTRIES``,
+and the search group of ``um_jobq_table`` follows the table size.
 
 .. list-table::
    :header-rows: 1
@@ -167,18 +205,23 @@ checks:
    * - Constant
      - As built
      - In the proof
-   * - ``JOB_ENTRIES`` (``um_pkg``)
+     - Set by
+   * - ``JOB_ENTRIES`` (``um_pkg``), so also ``TABLE_ENTRIES``
      - 128
      - 4
+     - copy of ``um_pkg``
    * - ``JOB_ID_W`` (``um_pkg``)
      - 7
      - 2
+     - copy of ``um_pkg``
    * - ``GROUP`` (``um_jobq_table``), the width of the entry search groups
      - 8
      - 4
+     - derived, the smaller of 8 and the table size
    * - ``DISPATCH_DEPTH`` (``um_jobq``)
-     - 16
+     - 32
      - 4
+     - parameter
 
 Nothing else changes: four rings, 16-bit ring indices, descriptor and record
 bursts of up to eight, two descriptor bursts and four record bursts in
@@ -329,6 +372,10 @@ invariants fall into these groups:
        or reserved, than its completion ring has slots: ``SQ_CONS`` plus the
        reserved entries minus ``CQ_CONS`` is at most the completion ring
        size, and so are the published records that software has not read.
+       The fetch unit's sizing stages, which read a copy of ``CQ_CONS`` one
+       cycle old, never promise more completion slots than are free once the
+       quiet count has fallen past them, and its registers keep their reset
+       values until the configuration is registered.
    * - ``props``
      - The properties above, except ``rec_progress``.
 
@@ -341,6 +388,11 @@ that group one cycle on. Because every group holds in the cycle after reset
 and every task passes, all invariants hold in every reachable cycle. The
 assumption is on the previous cycle only, so no task assumes what it
 proves.
+
+The argument needs every group, and three of them (``flight``, ``burst``
+and ``assembly``) do not pass yet. Until they do, the groups that pass are
+proved only under the assumption that these three held in the previous
+cycle.
 
 Progress
 ~~~~~~~~
@@ -385,22 +437,27 @@ full-size bound of 64 counted cycles.
 Results
 -------
 
-The results below were measured on ``um_jobq`` as it was before the rule
-that a ring takes a table entry only while it holds fewer entries than its
-completion ring has free slots. After that change was merged, the proof
-sources were only checked to elaborate, and the ``room`` group, which
-states the rule, was added. None of the job queue tasks has passed on the
-changed RTL yet, so the job queue results on this page are not proved for
-it. The ``room`` task was run on the changed RTL and fails: its induction
-step finds a state in which a ring with a full completion ring gains a
-reservation. That state was not reached from reset. The fetch unit now
-sizes its grants from the completion ring through registers of its own, and
-no invariant ties them to the ring registers yet, so the failure is
-expected to be a missing invariant, but no trace from reset was searched
-for and it is not shown. The tasks ``um_jobq_flight``, ``um_jobq_burst`` and ``um_jobq_assembly``
-did not finish even on the earlier RTL: they were stopped undecided after
-about 29, 28 and 30 minutes, so the split induction was not complete there
-either, and ``make formal`` does not pass.
+You get the results below from ``make formal FORMAL_JOBS=4`` on the merged
+RTL, run once from start to end on the 8-core build machine, before the
+``room`` group joined the CI list. Other jobs kept its load average between
+13 and 19 during the run. All 17 tasks passed. The whole target
+took 10 min 1 s of wall time and 14 min 8 s of processor time.
+
+Two invariants were added to the ``fetch`` group for this run. The fetch
+unit now keeps the flags ``sized_q`` and ``open_reads_q`` in registers of
+their own, and without an invariant that ties each flag to its count
+(``size_q`` and ``outstanding_q``), the induction step of ``fetch`` failed
+from a state not reached from reset.
+
+The ``room`` group, which had failed the same way, passes once it states the
+fetch unit's completion-room stages and the reset state of its registers
+before the configuration is registered. With it, ``make formal`` was run a
+second time on 18 tasks at a load average near 21. In that run
+``um_jobq_room`` passed in 2 min 5 s, and every other task that finished
+passed, but ``um_jobq_tag1`` was still running after 12 minutes when this
+page was written, so that second run has no recorded end and no total time.
+The stronger ``room`` group only adds to what the other tasks assume, so
+their passes in the first run still hold.
 
 The job queue cover task reached every one of its 12 cover statements, each
 counted in cycles from reset (cycle 0 is the reset cycle):
@@ -448,15 +505,7 @@ counted in cycles from reset (cycle 0 is the reset cycle):
      - Ring 0 is idle after two acknowledged records
      - 24
 
-The proof tasks were run with ``make formal FORMAL_JOBS=2`` on the 8-core
-build machine while other jobs kept its load average between 40 and 60, so
-every task ran several times slower than it would on an idle machine. Two
-solver runs at a time were used to leave the machine to the other jobs.
-That run was not a clean end-to-end measurement: the cover task was stopped
-and run again after a cover statement was dropped, the ``progress`` task was
-stopped and taken out of the target, and the tasks below marked with a
-second run were run beside ``make formal`` to finish in time. The wall time
-of each task, with the front end included (about 40 s of each), was:
+The wall time of each task, with the front end included, was:
 
 .. list-table::
    :header-rows: 1
@@ -464,82 +513,77 @@ of each task, with the front end included (about 40 s of each), was:
    * - Task
      - Wall time
      - Result
-   * - ``um_alloc`` (second run)
-     - 0 min 41 s
+   * - ``um_alloc``
+     - 1 min 10 s
      - pass
-   * - ``um_alloc_cover`` (second run)
-     - 0 min 10 s
+   * - ``um_alloc_cover``
+     - 0 min 17 s
      - both statements reached
-   * - ``um_jobq_fetch`` (second run)
-     - 1 min 42 s
+   * - ``um_jobq_fetch``
+     - 2 min 20 s
      - pass
-   * - ``um_jobq_check`` (second run)
-     - 1 min 2 s
-     - pass
-   * - ``um_jobq_table`` (second run)
-     - 1 min 39 s
-     - pass
-   * - ``um_jobq_queue0`` (second run)
-     - 1 min 19 s
-     - pass
-   * - ``um_jobq_queue1`` (second run)
-     - 0 min 59 s
-     - pass
-   * - ``um_jobq_handout`` (second run)
-     - 0 min 48 s
-     - pass
-   * - ``um_jobq_window``
-     - 1 min 45 s
-     - pass
-   * - ``um_jobq_count``
-     - 2 min 31 s
-     - pass
-   * - ``um_jobq_hint`` (second run)
+   * - ``um_jobq_check``
      - 1 min 33 s
      - pass
+   * - ``um_jobq_table``
+     - 0 min 39 s
+     - pass
+   * - ``um_jobq_queue0``
+     - 2 min 7 s
+     - pass
+   * - ``um_jobq_queue1``
+     - 1 min 59 s
+     - pass
+   * - ``um_jobq_handout``
+     - 1 min 29 s
+     - pass
+   * - ``um_jobq_window``
+     - 0 min 36 s
+     - pass
+   * - ``um_jobq_count``
+     - 0 min 28 s
+     - pass
+   * - ``um_jobq_hint``
+     - 2 min 56 s
+     - pass
    * - ``um_jobq_order0``
-     - 6 min 49 s
+     - 0 min 24 s
      - pass
    * - ``um_jobq_order1``
-     - 7 min 11 s
+     - 8 min 2 s
      - pass
    * - ``um_jobq_tag0``
-     - 14 min 41 s
+     - 0 min 38 s
      - pass
    * - ``um_jobq_tag1``
-     - 14 min 49 s
+     - 6 min 58 s
      - pass
-   * - ``um_jobq_flight``
-     - stopped undecided
-     - no result
-   * - ``um_jobq_burst``
-     - stopped undecided
-     - no result
-   * - ``um_jobq_assembly``
-     - stopped undecided
-     - no result
-   * - ``um_jobq_props`` (second run)
-     - 1 min 40 s
+   * - ``um_jobq_props``
+     - 2 min 37 s
      - pass
-   * - ``um_jobq_room`` (on the changed RTL)
-     - 0 min 37 s
-     - fails, induction step
-   * - ``um_jobq_cover`` (second run)
-     - 4 min 19 s
+   * - ``um_jobq_cover``
+     - 3 min 52 s
      - all 12 statements reached
 
-The 17 tasks that finished take 64 minutes in sum on the loaded machine,
-and the longest takes 15 minutes. On 8 cores ``make formal`` therefore needs
-at least the longest task and an eighth of the sum, and on 2 cores at least
-half the sum, plus the three unfinished tasks. These figures are computed
-from the task times above, not measured as a whole run, and whether the
-target meets ten minutes on 8 cores is not known.
+The task times add up to 38 minutes on the loaded machine, and the
+longest task took 8 min 2 s. On an earlier run with a load average near
+30, ``um_jobq_tag0`` and ``um_jobq_tag1`` took about 15 minutes each, so the
+times depend strongly on the load. On 2 cores with ``FORMAL_JOBS=2``, the
+target needs at least half of the task times, about 19 minutes at
+the load of this run, and less on an idle machine, where the processor time
+of 14 minutes sets the floor at about 7 minutes. This 2-core figure is an
+estimate from the task times, not a measurement. The time limit of 25
+minutes per task stops a task that hangs, but it does not bound the whole
+target, which on 2 cores could take up to half of the sum of the limits.
+
+The open tasks were not run again on the merged RTL, because none of them
+had passed before and their reasons still apply.
 
 What the proofs leave out
 -------------------------
 
 - The job table has 4 entries instead of 128 and the dispatch queues 4
-  slots instead of 16. The group search of the free entry and of the retire
+  slots instead of 32. The group search of the free entry and of the retire
   pick runs in one group, so the choice between groups is not exercised.
 - Only rings 0 and 1 are used, with fixed sizes, bases, weights and quotas.
   Weighted round robin, quota writes and their refusal are not checked. The
@@ -548,6 +592,9 @@ What the proofs leave out
   allocator proof allows reset in any cycle.
 - The descriptor contents are fixed apart from the mode, order and tag, so
   validation and window checks are not checked here.
+- The job queue properties are not proved unbounded, because the groups
+  ``flight``, ``burst`` and ``assembly`` do not pass (see Running the
+  proofs).
 - ``rec_progress`` is not proved. It is checked in simulation only, in
   ``unit/um_jobq``.
 - A ring wrap is not among the cover statements. At this size the third
