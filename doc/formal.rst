@@ -452,12 +452,10 @@ from a state not reached from reset.
 The ``room`` group, which had failed the same way, passes once it states the
 fetch unit's completion-room stages and the reset state of its registers
 before the configuration is registered. With it, ``make formal`` was run a
-second time on 18 tasks at a load average near 21. In that run
-``um_jobq_room`` passed in 2 min 5 s, and every other task that finished
-passed, but ``um_jobq_tag1`` was still running after 12 minutes when this
-page was written, so that second run has no recorded end and no total time.
-The stronger ``room`` group only adds to what the other tasks assume, so
-their passes in the first run still hold.
+second time, on 18 tasks at a load average near 21. All 18 passed, and the
+target took 14 min 51 s of wall time and 14 min 38 s of processor time. In
+that run ``um_jobq_room`` took 2 min 5 s, and ``um_jobq_tag1``, the longest
+task, took 14 min 51 s. The task times of that run add up to 58 minutes.
 
 The job queue cover task reached every one of its 12 cover statements, each
 counted in cycles from reset (cycle 0 is the reset cycle):
@@ -570,7 +568,7 @@ longest task took 8 min 2 s. On an earlier run with a load average near
 30, ``um_jobq_tag0`` and ``um_jobq_tag1`` took about 15 minutes each, so the
 times depend strongly on the load. On 2 cores with ``FORMAL_JOBS=2``, the
 target needs at least half of the task times, about 19 minutes at
-the load of this run, and less on an idle machine, where the processor time
+the load of the first run and 29 minutes at the load of the second, and less on an idle machine, where the processor time
 of 14 minutes sets the floor at about 7 minutes. This 2-core figure is an
 estimate from the task times, not a measurement. The time limit of 25
 minutes per task stops a task that hangs, but it does not bound the whole
