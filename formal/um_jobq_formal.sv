@@ -67,7 +67,16 @@ module um_jobq_formal
   um_rec_req_t                     rec_req;
   um_rec_done_t                    rec_done;
 
-  um_jobq u_jobq (
+  // Set the dispatch depth of the proof
+`ifdef JOBQ_DISPATCH_DEPTH
+  localparam int unsigned DQ_DEPTH = `JOBQ_DISPATCH_DEPTH;
+`else
+  localparam int unsigned DQ_DEPTH = 32;
+`endif
+
+  um_jobq #(
+      .DISPATCH_DEPTH(DQ_DEPTH)
+  ) u_jobq (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .ring_cfg_i       (ring_cfg),
@@ -335,11 +344,6 @@ module um_jobq_formal
   // Invariants for the induction step
 
   localparam int unsigned FIFO_DEPTH = 4;
-`ifdef JOBQ_DISPATCH_DEPTH
-  localparam int unsigned DQ_DEPTH = `JOBQ_DISPATCH_DEPTH;
-`else
-  localparam int unsigned DQ_DEPTH = 16;
-`endif
   localparam int unsigned DQ_IDX_W = $clog2(DQ_DEPTH);
   localparam int unsigned DQ_PTR_W = DQ_IDX_W + 1;
   localparam int unsigned BURST_W = RING_W + 4 + REC_BURST_MAX * JOB_ID_W;
@@ -593,6 +597,8 @@ module um_jobq_formal
           pending = sq_prod_q[r] - u_jobq.u_fetch.sq_fetch_q[r];
           `JOBQ_INV(ok_fetch, ((u_jobq.u_fetch.pend_q[r] <= 4'd8) && (u_jobq.u_fetch.part_q[r] <= 4'd8)
                   && (u_jobq.u_fetch.part3_q[r] <= 4'd8) && (u_jobq.u_fetch.size_q[r] <= 4'd8)));
+          `JOBQ_INV(ok_fetch, (u_jobq.u_fetch.sized_q[r] == (u_jobq.u_fetch.size_q[r] != '0)));
+          `JOBQ_INV(ok_fetch, (u_jobq.u_fetch.open_reads_q[r] == (u_jobq.u_fetch.outstanding_q[r] < 2'd2)));
           `JOBQ_INV(ok_fetch, ((quiet > 3'd3) || (8'(u_jobq.u_fetch.occ_q[r]) >= ring_occupied)));
           `JOBQ_INV(ok_fetch, ((quiet > 3'd2) || (8'(u_jobq.u_fetch.occ2_q[r]) >= ring_occupied)));
           `JOBQ_INV(ok_fetch, ((quiet != 3'd0) || (8'(u_jobq.u_fetch.size_q[r]) + occupied <= 8'(JOB_ENTRIES))));
@@ -956,9 +962,32 @@ module um_jobq_formal
     if (rst_ni) begin
       for (int r = 0; r < ACTIVE_RINGS; r++) begin
         um_ring_idx_t ahead;
+        um_ring_idx_t ahead_cfg;
+        um_ring_idx_t lag;
+        logic [RING_IDX_W:0] size;
+        logic [2:0] quiet;
         ahead = sq_cons[r] + RING_IDX_W'(u_jobq.u_fetch.reserved_q[r]) - cq_cons_q[r];
-        if (!start_q[r] && !ring_error[r]) begin
-          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) <= ((RING_IDX_W + 1)'(1) << CQ_LOG2[r])));
+        ahead_cfg = u_jobq.u_fetch.sq_fetch_q[r] - u_jobq.cfg_q[r].cq_cons;
+        lag = cq_cons_q[r] - u_jobq.cfg_q[r].cq_cons;
+        size = (RING_IDX_W + 1)'(1) << CQ_LOG2[r];
+        quiet = 3'(u_jobq.u_fetch.quiet_q);
+        // Keep the fetch registers at reset until the configuration is registered
+        `JOBQ_INV(ok_room, (configured_q || ((u_jobq.u_fetch.cq_ahead_q[r] == '0) && (u_jobq.u_fetch.cq_room_q[r] == '0)
+                && (u_jobq.u_fetch.cq_occ_q[r] == '0) && (u_jobq.u_fetch.sq_fetch_q[r] == '0)
+                && (u_jobq.cfg_q[r].cq_cons == '0) && (u_jobq.u_fetch.quiet_q == '0) && (u_jobq.cq_size_q[r] == '0)
+                && (u_jobq.u_fetch.part3_q[r] == '0) && (u_jobq.u_fetch.size_q[r] == '0)
+                && (cq_cons_q[r] == '0) && (cq_prod[r] == '0) && (sq_cons[r] == '0) && (u_jobq.u_fetch.reserved_q[r] == '0))));
+        if (configured_q && !start_q[r] && !ring_error[r]) begin
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) <= size));
+          // Fetch pipeline stages, against the lagging CQ_CONS copy they read
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead) + (RING_IDX_W + 1)'(lag) == (RING_IDX_W + 1)'(ahead_cfg)));
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(ahead_cfg) <= size));
+          `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(lag) <= (RING_IDX_W + 1)'(RING_IDX_W'(cq_prod[r] - u_jobq.cfg_q[r].cq_cons))));
+          `JOBQ_INV(ok_room, ((quiet > 3'd3) || (((RING_IDX_W + 1)'(ahead_cfg) <= (RING_IDX_W + 1)'(u_jobq.u_fetch.cq_ahead_q[r]))
+                  && ((RING_IDX_W + 1)'(u_jobq.u_fetch.cq_ahead_q[r]) <= (RING_IDX_W + 1)'(ahead_cfg) + 17'd16))));
+          `JOBQ_INV(ok_room, ((quiet > 3'd2) || ((RING_IDX_W + 1)'(u_jobq.u_fetch.cq_room_q[r]) + (RING_IDX_W + 1)'(ahead_cfg) <= size)));
+          `JOBQ_INV(ok_room, ((quiet > 3'd1) || ((RING_IDX_W + 1)'(u_jobq.u_fetch.part3_q[r]) + (RING_IDX_W + 1)'(ahead_cfg) <= size)));
+          `JOBQ_INV(ok_room, ((quiet != 3'd0) || ((RING_IDX_W + 1)'(u_jobq.u_fetch.size_q[r]) + (RING_IDX_W + 1)'(ahead_cfg) <= size)));
           `JOBQ_INV(ok_room, ((RING_IDX_W + 1)'(RING_IDX_W'(cq_prod[r] - cq_cons_q[r]))
                               <= ((RING_IDX_W + 1)'(1) << CQ_LOG2[r])));
         end
