@@ -264,7 +264,10 @@ computing sorted-QRD jobs of large order instead.
        ring 1 runs plain QRD and ring 2 sorted QRD of every order. Ring 0
        is aborted up to 63 cycles after six of its jobs are computing, in
        the first wave and then after 10 records (two rounds, or four with
-       ``UM_LONG=1``, the other two after 4 and 16 records). It is enabled
+       ``UM_LONG=1``, the other two after 4 and 16 records). In the last
+       round the write address channel is held for 400 cycles before the
+       abort and 100 after it, so that jobs that have begun storing wait at
+       the port across the abort and must keep ``ST_OK``. It is enabled
        again after ``ABORT_DONE`` while rings 1 and 2 still run. Its jobs
        may end only ``ST_OK`` or ``ST_ABORTED``. A job whose descriptor or
        input read ended more than two cycles after the B handshake of the
@@ -1064,7 +1067,8 @@ by its own test because it runs only with ``UM_LONG=1``.
      - 28
      - pass
 
-Figures measured by the ``test`` target (through ``dv/run_tests.py``):
+Figures measured by the ``test`` target (through ``dv/run_tests.py``), at
+seed 1 in the CI run of commit ``ae7062b`` unless a seed is named:
 
 .. list-table::
    :header-rows: 1
@@ -1075,31 +1079,31 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
      - Target
    * - 4x4 QRD, binary32 Q and R, records 64 to 192 over 128
      - ``test_qrd4_rate``
-     - 11.36 cycles per matrix
+     - 11.63 cycles per matrix (11.44, 11.75 and 11.46 at seeds 2 to 4)
      - at most 12
    * - The same, doorbell to last record over 256
      - ``test_qrd4_rate``
-     - 14.38 cycles per matrix
+     - 14.42 cycles per matrix
      - none
    * - Records from one ring, records 64 to 448 over 384
      - ``test_record_rate``
-     - 10.02 cycles per record
+     - 7.00 cycles per record
      - at most 12
    * - 8x8 GMD, Q, R and P in binary32, 64 jobs, doorbell to last record
      - ``test_gmd8_rate``
-     - 243.6 cycles per matrix
+     - 244.5 cycles per matrix
      - at most 250
    * - 4x4 and 8x8 sorted QRD, doorbell to last record
      - ``test_sqrd.test_cycles``
-     - 27.00 and 138.00 cycles per matrix
+     - 26.31 and 138.19 cycles per matrix
      - none
    * - 8x8 EVD, Rayleigh shift, V and U in binary32, 32 jobs, doorbell to last record
      - ``test_evd8_cycles``
-     - 566.7 cycles per matrix
+     - 567.0 cycles per matrix
      - none
    * - Descriptor drift from the weighted share, ring 3 (weight 4)
      - ``test_wrr_shares``
-     - 20.0 descriptors
+     - 23.8 descriptors
      - at most 176
    * - Jobs between input read and output write at a read error
      - ``test_read_error_in_flight``
@@ -1108,16 +1112,16 @@ Figures measured by the ``test`` target (through ``dv/run_tests.py``):
    * - 4x4 QRD behind a completion ring of 32 records, records 32 to 96
        over 64
      - ``test_small_cq_rate``
-     - 25.70 cycles per matrix
+     - 25.55 cycles per matrix
      - at least 23 (the interface's limit for 32 records)
    * - Output bursts started while the write data channel was stalled
      - ``test_store_stall``
      - 3
      - 3 or more
 
-The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,696
-cycles against 136,500 on this release, in 40 minutes of simulation on a
-loaded machine. The three CI seeds of ``test_random`` passed on the design with the
+The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,659
+cycles against 136,500 on commit ``9765b33``, in 48 minutes of simulation
+on a loaded machine. The three CI seeds of ``test_random`` passed on the design with the
 completion-ring room rule, with the room and quota checks on, in 174 to 216
 s each (one simulation beside another on a loaded machine). Two earlier
 runs of the same seeds, with other job draws and the room check off on the
@@ -1167,16 +1171,18 @@ Checks not yet run
 ------------------
 
 - GMD of every order and EVD are tested at the top level. ``test_gmd8_rate``
-  measures 243.6 cycles per 8x8 GMD over 64 jobs against 250
-  (``make test``), and ``test_evd8_cycles`` prints 566.7 cycles per 8x8 EVD
+  measures 244.5 cycles per 8x8 GMD over 64 jobs against 250
+  (``make test``), and ``test_evd8_cycles`` prints 567.0 cycles per 8x8 EVD
   with the Rayleigh shift, for which there is no target.
 - ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
-  because of its length (about half an hour of simulation). It took 122,696
+  because of its length (about half an hour of simulation). It took 122,659
   cycles for 546 jobs against 136,500 on this release.
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
-- The synthesized netlist has not been run against these tests.
+- The synthesized netlist of the whole design has not been run against
+  these tests. Only the netlist of ``um_gmd``, inside the RTL of
+  ``um_mdp``, ran the netlist test (``make gate-test GATE_UNIT=um_gmd``).
 - The random regression keeps ``TOL``, ``COAL_COUNT`` and ``COAL_TIMER`` at
   their reset values, writes no ``QUOTA`` or ``WEIGHT`` under traffic, and
   fails no GMD re-read, because its read faults are set before the first

@@ -19,6 +19,8 @@ ABORT_ROUNDS = 4 if LONG else 2
 ABORT_RECORDS = (0, 10, 4, 16)
 # Jobs that the ports must show between input read and output at the abort or reset
 ABORT_COMPUTING = 6
+# Cycles the write address channel is held before the last abort
+ABORT_AW_HOLD = 400
 RESET_COMPUTING = 6
 READ_ERROR_IN_FLIGHT = 31
 
@@ -237,8 +239,19 @@ async def test_abort_sorted_in_flight(dut):
                                f"{records} records and {ABORT_COMPUTING} sorted QRD jobs of "
                                f"ring 0 computing")
         await bench.clocks(int(rng.integers(0, 64)))
+
+        # Hold the write address channel in the last round, so that jobs that
+        # begin storing wait at the port across the abort and keep their status
+        hold = number == ABORT_ROUNDS - 1
+        write = bench.mem.write_if
+        if hold:
+            write.aw_channel.pause = True
+            await bench.clocks(ABORT_AW_HOLD)
         in_flight = computing(bench, [0])
         await bench.abort(0, CTRL_ABORT)
+        if hold:
+            await bench.clocks(100)
+            write.aw_channel.pause = False
         bench.log.info("round %d: abort with %d jobs of ring 0 computing, %d records out",
                        number, in_flight, state.published)
 
