@@ -137,12 +137,91 @@ unit file lists also pass the lint commands of ``make lint``.
 Whole design
 ------------
 
-The whole design with the register-file macros (commit ``2c56cec``) was
-started with ``make synth BUILD=build/synth_full SYNTH_THREADS=4``. The run
-was ended by signal 15 after 67 minutes, in its word-level optimization and
-before it wrote a netlist, on a machine whose memory was full, so this
-release has no whole-design figures. The figures below come from earlier
-commits.
+The whole design of this release was synthesized with ``make synth
+BUILD=build/synth_full SYNTH_THREADS=4`` on a copy of commit ``9765b33``,
+which holds the register-file macros and every timing change of this
+release. The later commits change only how the masked RAM wrapper writes
+its generate blocks, the documents and the tests. The run took about 35
+minutes in all, netlist and timing, on a machine shared with a CI run and
+the proofs. An earlier run of commit ``2c56cec`` was
+stopped before it wrote a netlist, because two runs of the whole design
+did not fit in the machine's memory.
+
+.. list-table:: ``make synth`` on ``um_mdp``, commit ``9765b33``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,874,854, of them 128 register-file macros (64 ``fakeregfile_64x64``
+       and 64 ``fakeregfile_32x46``)
+   * - Registers
+     - 334,563
+   * - Area
+     - 285,955.2 um²
+   * - Worst setup slack, slow corner, synthesis estimate
+     - +47 ps, from ``u_seq.u_issue.vbase_q[10]`` to ``u_seq.u_issue.issue_q[1186]``
+   * - Worst setup slack, slow corner, written netlist
+     - -103,228.0 ps, from ``u_st.u_buf.valid_q`` to the write masks of the
+       store-buffer macros
+   * - Total negative slack, written netlist
+     - -212,642,134.9 ps
+   * - Clock relaxed by synthesis
+     - No
+
+In the written netlist ``u_st.u_buf.valid_q`` drives the write enables and
+masks of all 64 store-buffer macros, 1,795 pins, through one inverter and
+two AND gates, because the store buffer writes the same pool of every bank
+in the same cycle. Synthesis's estimate buffers this net and meets the
+clock, but the layout of ``um_st`` (see Layout) did not buffer it enough
+either, so the net needs a registered enable per bank or per tile in the
+RTL. The worst endpoint of each other instance in the same listing:
+
+.. list-table:: Worst written-netlist endpoint of each instance, ``make synth`` on ``um_mdp``, commit ``9765b33``
+   :header-rows: 1
+
+   * - Instance
+     - Slack (ps)
+     - Endpoint
+     - Start
+   * - ``u_evd``
+     - -402.7
+     - ``u_copy.snoop_q[29]``
+     - ``u_ctx.wr_word_q[2]``, one inverter driving 49 pins (1,689 ps)
+   * - ``u_seq``
+     - -368.0
+     - ``u_issue.issue_q[1285]``
+     - ``u_issue.bbase_q[12]``
+   * - ``u_gmd``
+     - -136.1
+     - ``u_track.diff_q3[5][21]``
+     - ``u_track.g_fix[5].u_fix.sign_o``
+   * - ``u_ctx``
+     - -128.3
+     - read address of a V bank macro
+     - ``u_seq.u_issue.issue_q[1065]``
+   * - ``u_ld``
+     - -124.3
+     - ``u_rd.cur_len_q[4]``
+     - ``m_axi_arready_i``
+   * - ``u_pev``
+     - -107.4
+     - ``g_pe[1].u_pe.u_hexp.low_carry_q2``
+     - ``g_pe[1].u_pe.u_hexp.magnitude_q1[5]``
+   * - ``u_jobq``
+     - -3.0
+     - ``u_table.retire_mask_q[127]``
+     - ``u_table.retire_q[123]``
+   * - ``u_regs``
+     - +47.5
+     - ``count_q[34]``
+     - ``count_q[32]``
+
+The ``u_evd`` path is a single unbuffered net, which layout buffers. The
+others hold logic and are listed in the README's known issues with the
+unit figures. The worst endpoint of ``u_peb`` has +121.7 ps.
+
+The figures of earlier releases follow for comparison.
 
 The whole design was synthesized with ``make synth BUILD=build/synth_full
 SYNTH_THREADS=3`` on a copy of the tree that was committed as ``f3bb6bf``,
