@@ -142,9 +142,10 @@ read and written in the same cycle.
      - One burst per job output, up to eight records per burst, a 128-entry
        job table, and a stated memory latency of 100 cycles at which the
        targets are measured.
-     - ``tests/test_rate.test_qrd4_rate``: 11.31 cycles per matrix between
-       the records of jobs 64 and 192 at 100 cycles of memory latency, and
-       ``tests/test_rate.test_record_rate``: 10.02 cycles per record
+     - ``tests/test_rate.test_qrd4_rate``: 11.63, 11.44, 11.75 and 11.46
+       cycles per matrix at seeds 1 to 4 between the records of jobs 64 and
+       192 at 100 cycles of memory latency, and
+       ``tests/test_rate.test_record_rate``: 7.00 cycles per record
    * - R10
      - The GMD diagonal moves by (1/N) Re tr(H^-1 dH), about 12.8 times the
        bidiagonalization's backward error at condition 1,000, so an error of
@@ -186,7 +187,7 @@ read and written in the same cycle.
        ``tests/test_gmd.test_odd_orders`` runs up to 6 rounds at order 7.
        A round is about 8 T deep in the sequence of
        ``doc/decompositions.rst``, and ``tests/test_gmd.test_gmd8_rate``
-       measures 243.6 cycles per matrix against 250.
+       measures 244.5 cycles per matrix against 250.
    * - R13
      - Alignment, pre-add, 20 micro-rotations, gain, normalization and
        rounding at one add per stage need 28 to 30 stages, not 26.
@@ -201,7 +202,7 @@ read and written in the same cycle.
      - critical
      - The memories hold 1,024 words, 16 order-8 contexts, with 32 contexts
        in flight as before.
-     - ``tests/test_gmd.test_gmd8_rate`` with 16 order-8 contexts: 243.6
+     - ``tests/test_gmd.test_gmd8_rate`` with 16 order-8 contexts: 244.5
        cycles per matrix against 250.
    * - R15
      - The EVD deflation test compares \|e\| with 2^-d times the signed sum
@@ -248,9 +249,9 @@ read and written in the same cycle.
      - The GMD rate is measured from the producer-index write to the last
        record, divided by the batch size, and a 546-job batch must finish
        within 136,500 cycles.
-     - ``tests/test_gmd.test_gmd8_rate`` (in CI): 243.6 cycles per matrix
+     - ``tests/test_gmd.test_gmd8_rate`` (in CI): 244.5 cycles per matrix
        over 64 jobs against 250. ``tests/test_gmd.test_gmd8_slot``
-       (``UM_LONG=1``) measured 122,696 cycles for 546 jobs against
+       (``UM_LONG=1``) measured 122,659 cycles for 546 jobs against
        136,500.
    * - R19
      - Records carried a phase bit that toggles on each wrap. After a failed
