@@ -101,7 +101,7 @@ For a SymbiYosys miter the mutated module is renamed with the suffix
 ``_mutant`` so that both versions can be instantiated side by side. You can
 run a proof alone::
 
-   python3 dv/mutants/equiv.py M19 --work build/mut/equiv
+   python3 dv/mutants/equiv.py M26 --work build/mut/equiv
 
 Units in CI
 ~~~~~~~~~~~
@@ -227,11 +227,18 @@ Later runs, after the macro change and the redraw:
 * ``run.py M09 M12 M14 M15 M16 M18 M22 M23 --jobs 2`` after the sequencer,
   job-queue and register changes moved their lines, with M09 on
   ``tests/test_reset.test_one_cycle_reset``.
+* ``make mutants JOBS=4`` on commit ``2f6413e`` (848 s wall, 61 minutes
+  of processor time, on 8 cores shared with other runs). M19's line is
+  gone, M09 survived ``tests/test_reset.test_one_cycle_reset``, and every
+  other row was killed, proved equivalent or waived as before. M09 was then
+  run against ``unit/um_seq`` with ``run.py M09 --test unit/um_seq`` and
+  killed.
 
-Of the 43 rows, 35 are killed, 6 are proved equivalent (M19, M26, M37,
-M38, M45 and M48) and 2 are survivors with a waiver (M43 and M44). 22 rows
-are control logic by the rule above (M01 to M15 of the first draw as far as they remain, M31, M32, M33, M36,
-M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
+Of the 42 rows, 35 are killed, 5 are proved equivalent (M26, M37, M38, M45
+and M48) and 2 are survivors with a waiver (M43 and M44). M19 left the
+table, because the PE retiming rewrote its line of ``um_pe_norm.sv``. 22
+rows are control logic by the rule above (M01 to M15 of the first draw as far as they remain, M31, M32, M33, M36,
+M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +284,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
      - um_seq
      - ``um_seq.sv:800``
      - flip-constant
-     - ``tests/test_reset.test_one_cycle_reset``
+     - ``unit/um_seq``
      - killed (assertion ``seq_idle_until_start``)
    * - M10
      - um_alloc
@@ -321,12 +328,6 @@ M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
      - flip-constant
      - ``unit/um_regs``
      - killed
-   * - M19
-     - um_pe
-     - ``um_pe_norm.sv:86``
-     - minus-to-plus
-     - ``unit/um_pe/test_pe``
-     - equivalent (eqy)
    * - M20
      - um_ld
      - ``um_ld_beat.sv:411``
@@ -505,13 +506,6 @@ M38, M40, M42, M43, M46, M47 and M48) and 21 are not.
 Survivors
 ---------
 
-M19 (``um_pe_norm``)
-   The mutant selects ``rounded[FLT_FRAC_W+1:0]`` instead of
-   ``rounded[FLT_FRAC_W-1:0]`` for the 18-bit fraction field. The
-   assignment keeps the low 18 bits, so the two extra bits (past the top
-   of ``rounded``) are dropped. ``equiv/M19.eqy`` proves the normalizer
-   equivalent at both widths in use (``FIX_W`` and ``WIDE_W``).
-
 M26 (``um_ld_herm_cmp``)
    The mutant resets ``over_o`` to 1. ``valid_o`` resets to 0, ``over_o``
    is written in every cycle out of reset, and ``um_ld_herm`` reads
@@ -535,9 +529,13 @@ M09 (``um_seq``)
    The mutant holds ``commit_valid_q`` at 1 through reset. It was waived as
    equivalent for resets of three cycles or more, which every test then
    gave. A reset of one cycle in traffic lets the extra commit change an
-   idle context, and the assertion ``seq_idle_until_start`` fires. The row
-   now names ``tests/test_reset.test_one_cycle_reset``, which killed it in
-   88 s, and its waiver is gone.
+   idle context, and the assertion ``seq_idle_until_start`` fires.
+   ``tests/test_reset.test_one_cycle_reset`` killed it in 88 s on an
+   earlier RTL of this release, but on the release RTL the mutant survives
+   that test, whose reset no longer falls in the cycle that matters. The
+   one-cycle reset of ``unit/um_seq`` is placed right after a final compute
+   step is selected and kills it (257 s), so the row now names
+   ``unit/um_seq``, and its waiver is gone.
 
 M43 (``um_ctx``), waived
    The mutant enables the scalar-file reads without ``step_valid_i``. The
