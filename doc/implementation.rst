@@ -1276,6 +1276,18 @@ layout (fill and tap cells not counted) and the area is their area.
      - 0
      - equivalent
      - ``ee2d890``
+   * - ``um_st``
+     - whole
+     - 105,171
+     - 64
+     - 20,066.5
+     - -12,552.4
+     - -236.9
+     - -11,477.3
+     - -152.3
+     - 0
+     - not run
+     - ``ee2d890``
 
 Every net was routed in each of these runs: ``syn/check_layout.py``
 compares the nets that the router finished with the nets of the final
@@ -1298,6 +1310,14 @@ latency (``set_clock_latency -source``) is the insertion delay of the
 unit's tree, and keep the 50 ps and 20 ps as the minimum delays beyond it.
 A second attempt with this change was not run, and the constraints are
 unchanged, so the miss stands for ``um_jobq``.
+
+``um_st`` fails setup at both corners because ``u_buf.valid_q`` drives
+1,793 pins, the write enables and masks of every store-buffer macro tile,
+through one buffer left at 9.1 pF. A registered write enable per bank or
+per tile in ``um_st_buf`` is the fix, and it was not built in this release.
+Its hold miss has the same input-port cause as that of ``um_jobq``. The
+equivalence check of its routed netlist was not run, because the layout
+finished after the other runs had ended.
 The layout check stops ``make pnr`` before the equivalence check, which
 was then run alone with ``make pnr-equivalence`` on the routed netlist and
 found it equivalent to the RTL.
