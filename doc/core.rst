@@ -68,8 +68,8 @@ elaboration from the shape alone, so no unit names a macro.
      - 64 words of 58 bits, one a bank, word 4 slot + step
      - 16 ``fakeregfile_64x64``
    * - Store buffer (``um_st_buf``)
-     - 16 words of 162 bits, one a bank, in three parts: the V, L and P
-       pools
+     - 16 words of 162 bits, one a bank, holding the V, L and P pools and
+       written whole
      - 64 ``fakeregfile_32x46``, four side by side a bank
 
 The scalar file, the direction store, the job queue's tables and the copies
@@ -103,16 +103,19 @@ reads before a write away from results:
   ``load_data`` was written since reset (``stage_read_written``), and reads
   the banks only for a load step or a check, so an idle read never meets a
   beat written to the same word.
-- Store buffer. A store step writes V and L at its row in every bank, and
-  P for jobs with a right basis that is not built from the column map. The
-  beat generator reads only elements of the job's own rows and only the
-  pool it sends, so no word is read before it is written. ``um_st_buf``
-  asserts this (``buf_read_written``).
+- Store buffer. A store step writes V, L and P at its row in every bank.
+  P holds a result only for jobs with a right basis that is not built from
+  the column map, and the beat generator reads P only for those. It reads
+  only elements of the job's own rows and only the pool it sends, so no
+  word is read before it is written. ``um_st_buf`` asserts this
+  (``buf_read_written``), and also that every word read was written for
+  the job that now holds its row (``buf_read_landed``).
 
-The record behind each assertion counts writes since the last reset, so a
-stale word of an earlier job inside the matrix would pass it. The
-top-level tests compare every output with the model bit for bit, which
-would show such a word.
+The records behind ``ctx_read_written``, ``stage_read_written`` and
+``buf_read_written`` count writes since the last reset, so a stale word of
+an earlier job inside the matrix would pass them. ``buf_read_landed``
+clears a row's record when its job is freed. The top-level tests compare
+every output with the model bit for bit, which would show such a word.
 
 Steps
 -----
@@ -488,6 +491,17 @@ A store step reads the same words of every bank from the three memories and
 delivers them on ``store_v``, ``store_l`` and ``store_p`` with the tag
 (context, step, last). The first store step issues only when the context has
 no step in flight.
+
+The store unit registers the words and the tag as they arrive and looks up
+the step's buffer row in the next cycle. The write is registered again, in
+a copy for each bank, so the step lands in the buffer at the end of cycle
+c + ``STORE_DATA_OFFSET`` + 2. The job is handed to the write side in the
+look-up cycle of its last step, one cycle before that step lands. The
+write side loads the job into its ready register and queues a transaction,
+and the beat generator starts the walk and forms the addresses, so the
+first read of the job comes four cycles after the hand-on, two cycles after
+the last write. ``um_st_buf`` asserts that no word is read before its write
+lands (``buf_read_landed``).
 
 Context life cycle
 ~~~~~~~~~~~~~~~~~~

@@ -104,7 +104,9 @@ module um_st
       .rd_addr_i     (rd_addr),
       .rd_data_o     (rd_data),
       .stored_valid_o(stored_valid),
-      .stored_job_o  (stored_job)
+      .stored_job_o  (stored_job),
+      .free_valid_i  (free_valid),
+      .free_job_i    (free_job)
   );
 
   um_st_gen u_gen (

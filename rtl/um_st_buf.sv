@@ -21,7 +21,12 @@ module um_st_buf
     input  um_st_row_t    [NUM_BANKS-1:0]                rd_addr_i,
     output um_cpx_t       [ ST_POOLS-1:0][NUM_BANKS-1:0] rd_data_o,
     output logic                                         stored_valid_o,
-    output um_st_row_t                                   stored_job_o
+    output um_st_row_t                                   stored_job_o,
+    // Only the read-after-write check takes the freed job
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                                         free_valid_i,
+    input  um_st_row_t                                   free_job_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "um_assert.svh"
@@ -39,9 +44,12 @@ module um_st_buf
   /* verilator lint_on UNUSEDSIGNAL */
   um_st_row_t                    row;
   um_cpx_t      [ NUM_BANKS-1:0] v_data;
-  logic         [  ST_POOLS-1:0] pool_we;
-  logic         [STEP_IDX_W-1:0] steps_q [ST_ROWS];
+  logic         [STEP_IDX_W-1:0] steps_q  [ST_ROWS];
   logic                          done;
+
+  // Write stage, one copy a bank
+  logic         [ NUM_BANKS-1:0] wr_en_q;
+  um_st_row_t   [ NUM_BANKS-1:0] wr_row_q;
 
   // Register the store step and look up its job on arrival, so a reservation
   // for the same context in that cycle cannot redirect the step
@@ -102,34 +110,59 @@ module um_st_buf
     assign v_data[t] = info.pivoted ? v_q[src_bank] : v_q[t];
   end
 
-  // Write the step into the three pools
-  assign pool_we[POOL_V] = valid_q;
-  assign pool_we[POOL_L] = valid_q;
-  assign pool_we[POOL_P] = valid_q && info.right_basis && !info.perm_basis;
+  // Register the write one cycle after the look-up, one copy a bank
+  // No net then reaches the macros of two banks and no look-up reaches a
+  // macro pin. The copies are kept apart, which synthesis would otherwise
+  // merge. The job is still handed on from the look-up, because the beat
+  // generator reads none of its words before the fourth cycle after that,
+  // two cycles after the last write has landed (buf_read_landed).
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_en_q <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        wr_en_q[b] <= valid_q;
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wr_row_q[b] <= row;
+    end
+  end
 
   // Keep the three pools of a bank in one RAM word
-  // The pools are written together at one row and read one at a time, at
-  // one row a bank, so each pool is a part with its own write enable.
+  // Every step writes all three pools at its row, P included where the job
+  // takes no P from the buffer, so one enable drives each macro and its mask
+  // is tied high. The beat generator never reads such a P word.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic [ST_POOLS-1:0][CPX_W-1:0] wr_word;
+    logic [ST_POOLS-1:0][CPX_W-1:0] wr_word_q;
     logic [ST_POOLS-1:0][CPX_W-1:0] rd_word;
 
     assign wr_word[POOL_V] = v_data[b];
     assign wr_word[POOL_L] = l_q[b];
     assign wr_word[POOL_P] = p_q[b];
 
+    always_ff @(posedge clk_i) begin
+      wr_word_q <= wr_word;
+    end
+
     um_ram_1r1w_mask #(
         .WIDTH(ST_POOLS * CPX_W),
         .DEPTH(ST_ROWS),
-        .PARTS(ST_POOLS)
+        .PARTS(1)
     ) u_ram (
         .clk_i    (clk_i),
         .rd_en_i  (rd_en_i[POOL_V][b] || rd_en_i[POOL_L][b] || rd_en_i[POOL_P][b]),
         .rd_addr_i(rd_addr_i[b]),
         .rd_data_o(rd_word),
-        .wr_en_i  (pool_we),
-        .wr_addr_i(row),
-        .wr_data_i(wr_word)
+        .wr_en_i  (wr_en_q[b]),
+        .wr_addr_i(wr_row_q[b]),
+        .wr_data_i(wr_word_q)
     );
 
     for (genvar pool = 0; pool < ST_POOLS; pool++) begin : g_pool
@@ -169,8 +202,8 @@ module um_st_buf
     end else begin
       for (int pool = 0; pool < ST_POOLS; pool++) begin
         for (int b = 0; b < NUM_BANKS; b++) begin
-          if (pool_we[pool]) begin
-            written_q[pool][b][row] <= 1'b1;
+          if (wr_en_q[b]) begin
+            written_q[pool][b][wr_row_q[b]] <= 1'b1;
           end
         end
       end
@@ -189,6 +222,76 @@ module um_st_buf
   end
 
   `UM_ASSERT(buf_read_written, !unwritten_read)
+
+  // Every word read has landed for the job that now holds its row
+  // A row's bits clear when its job is freed and when a step looks it up,
+  // and set when the write register writes it, so a read that overtakes the
+  // delayed write or reads an earlier job's word fails. P counts as written
+  // only for jobs that take P from the buffer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  um_st_job_t                             freed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [ST_POOLS-1:0][ST_ROWS-1:0] landed_q;
+  logic                                   early_read;
+  logic       [ST_POOLS-1:0]              pool_we;
+  logic       [ST_POOLS-1:0]              pool_we_q;
+
+  assign freed = jobs_i[free_job_i];
+
+  assign pool_we[POOL_V] = valid_q;
+  assign pool_we[POOL_L] = valid_q;
+  assign pool_we[POOL_P] = valid_q && info.right_basis && !info.perm_basis;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_we_q <= '0;
+    end else begin
+      pool_we_q <= pool_we;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= '0;
+    end else begin
+      for (int pool = 0; pool < ST_POOLS; pool++) begin
+        if (free_valid_i) begin
+          for (int i = 0; i < ST_JOB_ROWS; i++) begin
+            if (freed.large_ctx || i == 0) begin
+              landed_q[pool][freed.rows[i]] <= 1'b0;
+            end
+          end
+        end
+        if (valid_q) begin
+          landed_q[pool][row] <= 1'b0;
+        end
+        if (pool_we_q[pool]) begin
+          landed_q[pool][wr_row_q[0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    early_read = 1'b0;
+    for (int pool = 0; pool < ST_POOLS; pool++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (rd_en_i[pool][b] && !landed_q[pool][rd_addr_i[b]]) begin
+          early_read = 1'b1;
+        end
+      end
+    end
+  end
+
+  `UM_ASSERT(buf_read_landed, !early_read)
+
+  // Write every bank at one row
+  for (genvar b = 1; b < NUM_BANKS; b++) begin : g_same_write
+    `UM_ASSERT(buf_banks_agree,
+               wr_en_q[b] == wr_en_q[0] && (!wr_en_q[0] || wr_row_q[b] == wr_row_q[0]))
+  end
+
+  `UM_ASSERT(buf_write_pools, |pool_we_q |-> wr_en_q[0] && pool_we_q[POOL_V])
 `endif
   `UM_ASSERT(buf_small_step, valid_q && !info.large_ctx |-> step_q == '0)
   `UM_ASSERT(buf_last_step, valid_q |-> last_q == done)

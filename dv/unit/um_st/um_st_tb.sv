@@ -848,7 +848,7 @@ module um_st_tb;
   endtask
 
   initial begin
-    rst_ni = 1'b0;
+    rst_ni = 1'b1;
     awready = 1'b0;
     wready = 1'b0;
     bvalid = 1'b0;
@@ -880,6 +880,11 @@ module um_st_tb;
     rec_to_send = 0;
     jobs_to_send = 0;
     set_knobs(100, 10, 0);
+
+    // Reset the unit by an edge before the first clock edge
+    // The unit starts from a random state, in which the checks of the
+    // macro wrapper, which have no reset, could see a read meet a write.
+    #1 rst_ni = 1'b0;
     repeat (5) @(negedge clk_i);
     rst_ni = 1'b1;
 
