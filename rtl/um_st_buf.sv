@@ -69,12 +69,13 @@ module um_st_buf
     end
   end
 
+  // Take the words in every cycle
+  // An enable would put the input store_valid_i on all 2,592 word registers.
+  // The write stage uses the words only after a valid step.
   always_ff @(posedge clk_i) begin
-    if (store_valid_i) begin
-      v_q <= store_v_i;
-      l_q <= store_l_i;
-      p_q <= store_p_i;
-    end
+    v_q <= store_v_i;
+    l_q <= store_l_i;
+    p_q <= store_p_i;
   end
 
   // Find the row for this step
