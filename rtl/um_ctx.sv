@@ -105,17 +105,34 @@ module um_ctx
   endfunction
 
   // Result for one part of a word
+  // The select is decoded into one line per source and PE, and the lines
+  // gate an OR of the results, so the select passes two gates before the
+  // wide lines. The select comes through an input port with little time left.
   function automatic um_flt_t pick_result(um_wsrc_e source, logic basis, um_pe_idx_t pe,
                                           um_vpe_out_t [NUM_VPE-1:0] vpe_out,
                                           um_bpe_out_t [NUM_BPE-1:0] bpe_out, um_flt_t load);
-    case (source)
-      WS_X:    return basis ? bpe_out[pe].x : vpe_out[pe].x;
-      WS_Y:    return basis ? bpe_out[pe].y : vpe_out[pe].y;
-      WS_Z:    return vpe_out[pe].z;
-      WS_ONE:  return FLT_ONE;
-      WS_LOAD: return load;
-      default: return FLT_ZERO;
-    endcase
+    logic [NUM_VPE-1:0] pe_hot;
+    logic               value_x;
+    logic               value_y;
+    logic               value_z;
+    logic               basis_x;
+    logic               basis_y;
+    logic [  FLT_W-1:0] picked;
+    pe_hot  = NUM_VPE'(1) << pe;
+    value_x = source == WS_X && !basis;
+    value_y = source == WS_Y && !basis;
+    value_z = source == WS_Z;
+    basis_x = source == WS_X && basis;
+    basis_y = source == WS_Y && basis;
+    picked  = ({FLT_W{source == WS_ONE}} & FLT_ONE) | ({FLT_W{source == WS_LOAD}} & load);
+    for (int unsigned p = 0; p < NUM_VPE; p++) begin
+      picked |= {FLT_W{value_x && pe_hot[p]}} & vpe_out[p].x;
+      picked |= {FLT_W{value_y && pe_hot[p]}} & vpe_out[p].y;
+      picked |= {FLT_W{value_z && pe_hot[p]}} & vpe_out[p].z;
+      picked |= {FLT_W{basis_x && pe_hot[p]}} & bpe_out[p].x;
+      picked |= {FLT_W{basis_y && pe_hot[p]}} & bpe_out[p].y;
+    end
+    return um_flt_t'(picked);
   endfunction
 
   // Read addresses of the issued step
@@ -271,12 +288,16 @@ module um_ctx
   assign store_p_o = store_p_q;
 
   // Route results to the write ports
+  // A bank's write word is zero when the bank is not written. The sequencer
+  // gives every bank the same upper word bits, and without the enable in it
+  // synthesis of the whole design merges those registers of all 48 banks into
+  // one, which then drives every macro and the EVD copy through one net.
   always_comb begin
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         wr_re_d[m][b] = write.valid && write.bank[m][b].re.en;
         wr_im_d[m][b] = write.valid && write.bank[m][b].im.en;
-        wr_word_d[m][b] = write.bank[m][b].word;
+        wr_word_d[m][b] = (wr_re_d[m][b] || wr_im_d[m][b]) ? write.bank[m][b].word : '0;
         wr_data_d[m][b].re = pick_result(
           write.bank[m][b].re.src,
           write.bank[m][b].re.basis,
