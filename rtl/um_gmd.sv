@@ -27,6 +27,7 @@ module um_gmd
 
   localparam int unsigned KEY_W = FLT_W - 1;
   localparam int unsigned RAISED_W = FLT_EXP_W + 1;
+  localparam int unsigned KEY_HALF_W = KEY_W / 2;
 
   typedef logic [NUM_CTX-1:0] ctx_vec_t;
   typedef logic [SCALAR_BANKS-1:0] bank_vec_t;
@@ -64,12 +65,16 @@ module um_gmd
     logic             equal;
     zero_a = (a.exponent == '0);
     zero_b = (b.exponent == '0);
-    neg_a  = a.sign && !zero_a;
-    neg_b  = b.sign && !zero_b;
-    mag_a  = zero_a ? '0 : {a.exponent, a.fraction};
-    mag_b  = zero_b ? '0 : {b.exponent, b.fraction};
-    less   = mag_a < mag_b;
-    equal  = mag_a == mag_b;
+    neg_a = a.sign && !zero_a;
+    neg_b = b.sign && !zero_b;
+    mag_a = zero_a ? '0 : {a.exponent, a.fraction};
+    mag_b = zero_b ? '0 : {b.exponent, b.fraction};
+
+    // Compare the halves apart to shorten the chain
+    less = (mag_a[KEY_W-1:KEY_HALF_W] < mag_b[KEY_W-1:KEY_HALF_W]) ||
+        ((mag_a[KEY_W-1:KEY_HALF_W] == mag_b[KEY_W-1:KEY_HALF_W]) &&
+         (mag_a[KEY_HALF_W-1:0] < mag_b[KEY_HALF_W-1:0]));
+    equal = mag_a == mag_b;
     case ({
       neg_a, neg_b
     })
@@ -112,6 +117,8 @@ module um_gmd
   assign start_ctx   = start_i.ctx;
 
   // Track the writes
+  // The copies are read in every cycle, so that the pick drives only their
+  // address. Their data is used only after a pick.
   logic                               pick;
   um_ctx_id_t                         pick_ctx;
   um_flt_t         [SCALAR_BANKS-1:0] node_word;
@@ -128,7 +135,7 @@ module um_gmd
       .start_valid_i  (start_valid),
       .start_ctx_i    (start_ctx),
       .snoop_i        (snoop_i),
-      .rd_en_i        (pick),
+      .rd_en_i        (1'b1),
       .rd_ctx_i       (pick_ctx),
       .node_word_o    (node_word),
       .s1_word_o      (s1_word),
@@ -142,33 +149,45 @@ module um_gmd
   // Pick a rank test, else a waiting context whose writes have all arrived
   // The rank test runs once G_0 to G_(N-1) have arrived, well before EQT
   // overwrites their copies with t0, and round 1 is planned only after it.
+  typedef struct packed {
+    logic       found;
+    um_ctx_id_t ctx;
+  } first_t;
+
+  // Lowest set context, by a tree of pairs
+  // A loop that lets the last hit win chains all contexts in one path, which
+  // feeds the copy reads in the same cycle.
+  function automatic first_t lowest(ctx_vec_t vec);
+    first_t level[NUM_CTX];
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      level[x] = '{found: vec[x], ctx: CTX_W'(x)};
+    end
+    for (int unsigned width = NUM_CTX / 2; width >= 1; width /= 2) begin
+      for (int unsigned x = 0; x < width; x++) begin
+        level[x] = level[2*x].found ? level[2*x] : level[2*x+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   ctx_vec_t ready;
   ctx_vec_t test_ready;
   logic     pick_test;
+  first_t   ready_first;
+  first_t   test_first;
 
   always_comb begin
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      ready[x] = waiting_q[x] && (stage_q[x] != GMD_AT_FIRST || tested_q[x]) &&
-          (g_wait_q[x] == '0 || stage_q[x] == GMD_AT_RANK) && s1_wait_q[x] == '0 &&
-          s2_wait_q[x] == '0 && t0_wait_q[x] == '0 && v_wait_q[x] == '0;
+      ready[x] = waiting_q[x] && (stage_q[x] == GMD_AT_RANK ||
+          ((stage_q[x] != GMD_AT_FIRST || tested_q[x]) && g_wait_q[x] == '0 &&
+           s1_wait_q[x] == '0 && s2_wait_q[x] == '0 && t0_wait_q[x] == '0 && v_wait_q[x] == '0));
       test_ready[x] = test_due_q[x] && g_wait_q[x] == '0;
     end
-    pick = 1'b0;
-    pick_test = 1'b0;
-    pick_ctx = '0;
-    for (int x = NUM_CTX - 1; x >= 0; x--) begin
-      if (ready[x]) begin
-        pick = 1'b1;
-        pick_ctx = CTX_W'(x);
-      end
-    end
-    for (int x = NUM_CTX - 1; x >= 0; x--) begin
-      if (test_ready[x]) begin
-        pick = 1'b1;
-        pick_test = 1'b1;
-        pick_ctx = CTX_W'(x);
-      end
-    end
+    ready_first = lowest(ready);
+    test_first  = lowest(test_ready);
+    pick        = ready_first.found || test_first.found;
+    pick_test   = test_first.found;
+    pick_ctx    = test_first.found ? test_first.ctx : ready_first.ctx;
   end
 
   // Read the context state
@@ -217,11 +236,29 @@ module um_gmd
     span_t [GMD_SLOTS-1:0]    pair;
   } plan_t;
 
+  // Compare both candidates for t0, the node of either parity
+  // The parity is taken after the compares and kept apart from them, because
+  // it fans out to the whole word ahead of them.
+  (* keep *) logic [GMD_SLOTS-1:0] above_odd;
+  (* keep *) logic [GMD_SLOTS-1:0] above_even;
+  (* keep *) logic [GMD_SLOTS-1:0] below_odd;
+  (* keep *) logic [GMD_SLOTS-1:0] below_even;
+
+  for (genvar j = 0; j < GMD_SLOTS; j++) begin : g_compare
+    localparam int unsigned EVEN_BANK = (2 * j + 2) % 8;
+    um_flt_t even_word;
+
+    assign even_word     = (j < GMD_SLOTS - 1) ? node_word[EVEN_BANK] : '0;
+    assign above_odd[j]  = float_greater(node_word[2*j+1], s1_word[j]);
+    assign above_even[j] = float_greater(even_word, s1_word[j]);
+    assign below_odd[j]  = float_greater(s2_word[j], node_word[2*j+1]);
+    assign below_even[j] = float_greater(s2_word[j], even_word);
+  end
+
   plan_t                            plan;
   plan_t                            plan_q;
   logic                             plan_valid_q;
   um_gmd_nodes_t                    nodes;
-  um_flt_t                          t0_word;
   logic                             above;
   logic                             below;
   logic                             member;
@@ -236,10 +273,9 @@ module um_gmd
     plan.payload = '0;
     plan.payload[GMD_SET_LSB+:ORDER_MAX] = view_q.active;
     for (int unsigned j = 0; j < GMD_SLOTS; j++) begin
-      t0_word = view_q.odd ? node_word[2*j+1] : ((j < GMD_SLOTS - 1) ? node_word[(2*j+2)%8] : '0);
-      member  = view_q.active[view_q.odd?2*j+1 : (2*j+2)%8];
-      above   = float_greater(t0_word, s1_word[j]);
-      below   = float_greater(s2_word[j], t0_word);
+      member = view_q.active[view_q.odd?2*j+1 : (2*j+2)%8];
+      above  = view_q.odd ? above_odd[j] : above_even[j];
+      below  = view_q.odd ? below_odd[j] : below_even[j];
       if (member) begin
         if (above) begin
           plan.payload[GMD_TARGET_LSB+2*j+:2] = GMD_T0;
@@ -312,18 +348,20 @@ module um_gmd
   end
 
   // Test the rank
+  // The state updates below take the rank test, the answer and the copied
+  // writes without the start's kill, because a start of the same context
+  // overrides them there. This keeps the start off their long paths.
   logic       tested;
   um_ctx_id_t tested_ctx;
   logic       rank_low;
 
-  assign tested = rank_valid_q[3] && !killed(
-      rank_valid_q[3], rank_ctx_q[3], start_valid, start_ctx
-  );
+  assign tested = rank_valid_q[3];
   assign tested_ctx = rank_ctx_q[3];
   assign rank_low = span_q3.low[KEY_W-1:FLT_FRAC_W] == '0 ||
       {raised_q3, span_q3.low[FLT_FRAC_W-1:0]} < {1'b0, span_q3.high};
 
   // Answer
+  logic          planned;
   logic          answer;
   um_ctx_id_t    answer_ctx;
   um_gmd_stage_e answer_stage;
@@ -331,9 +369,8 @@ module um_gmd
   logic          ending;
   um_dec_rsp_t   rsp;
 
-  assign answer = plan_valid_q && !plan_q.view.test && !killed(
-      plan_valid_q, plan_q.view.ctx, start_valid, start_ctx
-  );
+  assign planned = plan_valid_q && !plan_q.view.test;
+  assign answer = planned && !killed(planned, plan_q.view.ctx, start_valid, start_ctx);
   assign answer_ctx = plan_q.view.ctx;
   assign answer_stage = plan_q.view.stage;
   assign deficient = answer_stage == GMD_AT_FIRST && plan_q.view.deficient;
@@ -407,7 +444,7 @@ module um_gmd
           end else if (pick && !pick_test && pick_ctx == CTX_W'(x)) begin
             waiting_q[x] <= 1'b0;
           end
-          if (answer && answer_ctx == CTX_W'(x)) begin
+          if (planned && answer_ctx == CTX_W'(x)) begin
             asked_q[x] <= 1'b0;
             if (deficient || (answer_stage != GMD_AT_START && answer_stage != GMD_AT_RANK &&
                               ending)) begin
@@ -425,6 +462,7 @@ module um_gmd
     end
   end
 
+  // Start a context and track its round
   always_ff @(posedge clk_i) begin
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
       if (start_valid && start_ctx == CTX_W'(x)) begin
@@ -432,26 +470,15 @@ module um_gmd
         order_q[x]   <= start_i.order;
         odd_q[x]     <= 1'b1;
         round_q[x]   <= '0;
-        active_q[x]  <= '0;
-        last_q[x]    <= '0;
         settled_q[x] <= '0;
-        s1_wait_q[x] <= '0;
-        s2_wait_q[x] <= '0;
-        t0_wait_q[x] <= '0;
-        v_wait_q[x]  <= '0;
         for (int unsigned b = 0; b < SCALAR_BANKS; b++) begin
           g_wait_q[x][b] <= ((b + SCALAR_BANKS - 1) % SCALAR_BANKS) < 32'(start_i.order);
         end
       end else begin
-        // Clear what the writes brought
         if (copied_valid && copied.ctx == CTX_W'(x)) begin
-          g_wait_q[x]  <= g_wait_q[x] & ~copied.g;
-          s1_wait_q[x] <= s1_wait_q[x] & ~copied.s1;
-          s2_wait_q[x] <= s2_wait_q[x] & ~copied.s2;
-          t0_wait_q[x] <= t0_wait_q[x] & ~copied.t0;
+          g_wait_q[x] <= g_wait_q[x] & ~copied.g;
         end
         if (settled_valid && settled.ctx == CTX_W'(x)) begin
-          v_wait_q[x] <= v_wait_q[x] & ~settled.v;
           for (int unsigned b = 1; b < SCALAR_BANKS; b++) begin
             if (settled.v[b]) begin
               settled_q[x][b] <= settled.settled[b];
@@ -459,36 +486,60 @@ module um_gmd
           end
         end
 
-        // Plan the next round and wait for its writes
+        // Advance the stage
         // The rank point is answered at once, and the outcome of the rank
         // test comes with the plan of round 1.
-        if (answer && answer_ctx == CTX_W'(x)) begin
+        if (planned && answer_ctx == CTX_W'(x)) begin
           case (answer_stage)
-            GMD_AT_RANK: begin
-              stage_q[x]   <= GMD_AT_FIRST;
-              active_q[x]  <= first_set[x];
-              s1_wait_q[x] <= node_slots(first_set[x]);
-              s2_wait_q[x] <= node_slots(first_set[x]);
-              t0_wait_q[x] <= first_set[x];
-            end
-            GMD_AT_START: begin
-              stage_q[x]   <= GMD_AT_ROUND;
-              active_q[x]  <= plan_q.next_set;
-              s1_wait_q[x] <= node_slots(plan_q.next_set);
-              s2_wait_q[x] <= node_slots(plan_q.next_set);
-              t0_wait_q[x] <= plan_q.next_set;
-              v_wait_q[x]  <= last_q[x];
-            end
+            GMD_AT_RANK:  stage_q[x] <= GMD_AT_FIRST;
+            GMD_AT_START: stage_q[x] <= GMD_AT_ROUND;
             default: begin
               stage_q[x] <= GMD_AT_START;
               odd_q[x]   <= !odd_q[x];
-              last_q[x]  <= active_q[x];
               if (active_q[x] != '0) begin
                 round_q[x] <= round_q[x] + 1'b1;
               end
             end
           endcase
         end
+      end
+    end
+  end
+
+  // Plan the next round and wait for its writes
+  // A start leaves the node sets and these waits as the previous job left
+  // them, because the rank answer sets them all and the rank point does not
+  // wait on them. This keeps the start decode off most of the state.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      if (copied_valid && copied.ctx == CTX_W'(x)) begin
+        s1_wait_q[x] <= s1_wait_q[x] & ~copied.s1;
+        s2_wait_q[x] <= s2_wait_q[x] & ~copied.s2;
+        t0_wait_q[x] <= t0_wait_q[x] & ~copied.t0;
+      end
+      if (settled_valid && settled.ctx == CTX_W'(x)) begin
+        v_wait_q[x] <= v_wait_q[x] & ~settled.v;
+      end
+      if (planned && answer_ctx == CTX_W'(x)) begin
+        case (answer_stage)
+          GMD_AT_RANK: begin
+            active_q[x]  <= first_set[x];
+            s1_wait_q[x] <= node_slots(first_set[x]);
+            s2_wait_q[x] <= node_slots(first_set[x]);
+            t0_wait_q[x] <= first_set[x];
+            v_wait_q[x]  <= '0;
+          end
+          GMD_AT_START: begin
+            active_q[x]  <= plan_q.next_set;
+            s1_wait_q[x] <= node_slots(plan_q.next_set);
+            s2_wait_q[x] <= node_slots(plan_q.next_set);
+            t0_wait_q[x] <= plan_q.next_set;
+            v_wait_q[x]  <= last_q[x];
+          end
+          default: begin
+            last_q[x] <= active_q[x];
+          end
+        endcase
       end
     end
   end
@@ -509,18 +560,23 @@ module um_gmd
   `UM_ASSERT_KNOWN(gmd_rsp_valid_known, rsp_valid_o)
   `UM_ASSERT_KNOWN(gmd_rsp_known, rsp_valid_o ? rsp_o : '0)
 
+  // Copied writes of a context that does not start in this cycle
+  logic copied_live;
+
+  assign copied_live = copied_valid && !killed(copied_valid, copied.ctx, start_valid, start_ctx);
+
   // Nothing the context waits for arrives once it is ready or picked
   // Round 1 does not wait for its V_k, because EQT(1) reads m after the
   // last GMP level has written it, so its t0 comes a whole step after them.
   // This check covers that order too.
   `UM_ASSERT(
       gmd_no_late_copy,
-      copied_valid |-> !asked_q[copied.ctx] || stage_q[copied.ctx] == GMD_AT_RANK || (waiting_q[copied.ctx] && !ready[copied.ctx]))
+      copied_live |-> !asked_q[copied.ctx] || stage_q[copied.ctx] == GMD_AT_RANK || (waiting_q[copied.ctx] && !ready[copied.ctx]))
 
   // No t0 overwrites a G copy before the rank test has read it
   `UM_ASSERT(
       gmd_test_before_t0,
-      copied_valid && copied.t0 != '0 |-> !test_due_q[copied.ctx] || (pick && pick_test && pick_ctx == copied.ctx))
+      copied_live && copied.t0 != '0 |-> !test_due_q[copied.ctx] || (pick && pick_test && pick_ctx == copied.ctx))
   `UM_ASSERT(
       gmd_no_late_settle,
       settled_valid |-> !asked_q[settled.ctx] || stage_q[settled.ctx] == GMD_AT_RANK || (waiting_q[settled.ctx] && !ready[settled.ctx]))

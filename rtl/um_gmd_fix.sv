@@ -6,6 +6,7 @@ module um_gmd_fix
     input  logic                 clk_i,
     input  um_flt_t              x_i,
     output logic    [WIDE_W-1:0] magnitude_o,
+    output logic    [WIDE_W-1:0] operand_o,
     output logic                 sign_o
 );
 
@@ -51,16 +52,18 @@ module um_gmd_fix
   // Round half up on the magnitude and saturate
   // A negative value saturates at -2^31, one step further than a positive one.
   logic [WIDE_W-1:0] rounded;
+  logic [WIDE_W-1:0] magnitude;
 
-  assign rounded = aligned_q[ALIGN_W-1:1] + WIDE_W'(aligned_q[0]);
+  assign rounded   = aligned_q[ALIGN_W-1:1] + WIDE_W'(aligned_q[0]);
+  assign magnitude = saturate_q ? {1'b1, {(WIDE_W - 1) {1'b0}}} - WIDE_W'(!sign_q) : rounded;
 
+  // Give the operand of an add of the signed value
+  // A positive value is complemented here, so the add that follows needs only
+  // its carry-in and not a select on the sign, whose fan-out is the whole word.
   always_ff @(posedge clk_i) begin
-    if (saturate_q) begin
-      magnitude_o <= {1'b1, {(WIDE_W - 1) {1'b0}}} - WIDE_W'(!sign_q);
-    end else begin
-      magnitude_o <= rounded;
-    end
-    sign_o <= sign_q;
+    magnitude_o <= magnitude;
+    operand_o   <= sign_q ? magnitude : ~magnitude;
+    sign_o      <= sign_q;
   end
 
 endmodule

@@ -129,6 +129,7 @@ module um_gmd_track
 
   // Convert m and V_k like the HEXP argument
   logic [SCALAR_BANKS-1:0][WIDE_W-1:0] fix_magnitude;
+  logic [SCALAR_BANKS-1:0][WIDE_W-1:0] fix_operand;
   logic [SCALAR_BANKS-1:0]             fix_sign;
 
   for (genvar b = 0; b < SCALAR_BANKS; b++) begin : g_fix
@@ -136,6 +137,7 @@ module um_gmd_track
         .clk_i      (clk_i),
         .x_i        (snoop_q.scalar[b].data),
         .magnitude_o(fix_magnitude[b]),
+        .operand_o  (fix_operand[b]),
         .sign_o     (fix_sign[b])
     );
   end
@@ -162,10 +164,9 @@ module um_gmd_track
 
   // Report the copied writes at once
   // The copies take them at the end of this cycle, so a read after the
-  // report sees them.
-  assign copied_valid_o = snoop_valid_q && !killed(
-      snoop_valid_q, snoop_q.ctx, start_valid_i, start_ctx_i
-  ) && ({g_take, t0_take, s1_take, s2_take} != '0);
+  // report sees them. A start of the same context in this cycle is left to
+  // um_gmd, whose start clears the state that the report would change.
+  assign copied_valid_o = snoop_valid_q && ({g_take, t0_take, s1_take, s2_take} != '0);
   assign copied_o = '{ctx: snoop_q.ctx, g: g_take, t0: t0_take, s1: s1_take, s2: s2_take};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,9 +211,12 @@ module um_gmd_track
   );
 
   // Form m - V_k
-  // The add is split at the half word in kept parts, the upper half formed
-  // for both carries, because one ripple chain of 34 bits misses the clock.
-  localparam int unsigned DIFF_HALF_W = DIFF_W / 2;
+  // The add is split into three kept parts, the upper two formed for both
+  // carries, because one ripple chain of 34 bits misses the clock and the
+  // carry out of a half word drives too many selects.
+  localparam int unsigned LOW_W = 12;
+  localparam int unsigned MID_W = 11;
+  localparam int unsigned HIGH_W = DIFF_W - LOW_W - MID_W;
 
   logic [DIFF_W-1:0] diff   [1:SCALAR_BANKS-1];
   logic [DIFF_W-1:0] diff_q3[1:SCALAR_BANKS-1];
@@ -220,18 +224,28 @@ module um_gmd_track
   for (genvar b = 1; b < SCALAR_BANKS; b++) begin : g_diff
     logic [DIFF_W-1:0] minuend;
     logic [DIFF_W-1:0] operand;
-    (* keep *) logic [DIFF_HALF_W:0] diff_low;
-    (* keep *) logic [DIFF_W-DIFF_HALF_W-1:0] diff_high_0;
-    (* keep *) logic [DIFF_W-DIFF_HALF_W-1:0] diff_high_1;
+    logic              mid_carry;
+    (* keep *) logic [LOW_W:0] diff_low;
+    (* keep *) logic [MID_W:0] diff_mid_0;
+    (* keep *) logic [MID_W:0] diff_mid_1;
+    (* keep *) logic [HIGH_W-1:0] diff_high_0;
+    (* keep *) logic [HIGH_W-1:0] diff_high_1;
 
     // Add V_k, or subtract it as its complement plus one
     assign minuend = DIFF_W'($signed(mean_fix));
-    assign operand = fix_sign[b] ? DIFF_W'(fix_magnitude[b]) : ~DIFF_W'(fix_magnitude[b]);
-    assign diff_low = {1'b0, minuend[DIFF_HALF_W-1:0]} + {1'b0, operand[DIFF_HALF_W-1:0]} +
-        (DIFF_HALF_W + 1)'(!fix_sign[b]);
-    assign diff_high_0 = minuend[DIFF_W-1:DIFF_HALF_W] + operand[DIFF_W-1:DIFF_HALF_W];
-    assign diff_high_1 = minuend[DIFF_W-1:DIFF_HALF_W] + operand[DIFF_W-1:DIFF_HALF_W] + 1'b1;
-    assign diff[b] = {diff_low[DIFF_HALF_W] ? diff_high_1 : diff_high_0, diff_low[DIFF_HALF_W-1:0]};
+    assign operand = {{(DIFF_W - WIDE_W) {!fix_sign[b]}}, fix_operand[b]};
+    assign diff_low = {1'b0, minuend[LOW_W-1:0]} + {1'b0, operand[LOW_W-1:0]} +
+        (LOW_W + 1)'(!fix_sign[b]);
+    assign diff_mid_0 = {1'b0, minuend[LOW_W+:MID_W]} + {1'b0, operand[LOW_W+:MID_W]};
+    assign diff_mid_1 = {1'b0, minuend[LOW_W+:MID_W]} + {1'b0, operand[LOW_W+:MID_W]} + 1'b1;
+    assign diff_high_0 = minuend[DIFF_W-1-:HIGH_W] + operand[DIFF_W-1-:HIGH_W];
+    assign diff_high_1 = minuend[DIFF_W-1-:HIGH_W] + operand[DIFF_W-1-:HIGH_W] + 1'b1;
+    assign mid_carry = diff_low[LOW_W] ? diff_mid_1[MID_W] : diff_mid_0[MID_W];
+    assign diff[b] = {
+      mid_carry ? diff_high_1 : diff_high_0,
+      diff_low[LOW_W] ? diff_mid_1[MID_W-1:0] : diff_mid_0[MID_W-1:0],
+      diff_low[LOW_W-1:0]
+    };
   end
 
   always_ff @(posedge clk_i) begin
@@ -272,7 +286,8 @@ module um_gmd_track
   end
 
   logic unused_fields;
-  assign unused_fields = ^{snoop_q.valid, tol_q3.mean};
+  assign unused_fields = ^{snoop_q.valid, tol_q3.mean, fix_magnitude[SCALAR_BANKS-1:1],
+                           fix_operand[0]};
 
   // Read m three cycles after its write at the earliest. GMW depends on m, so
   // the first V_k write follows it by a whole dependent step.

@@ -75,6 +75,7 @@ module um_gmd_tb;
   // Fixed conversion on its own
   um_flt_t              fix_in;
   logic    [WIDE_W-1:0] fix_magnitude;
+  logic    [WIDE_W-1:0] fix_operand;
   logic                 fix_sign;
   logic    [      63:0] fix_cases       [FIX_MAX];
   int                   fix_checked = 0;
@@ -83,6 +84,7 @@ module um_gmd_tb;
       .clk_i      (clk),
       .x_i        (fix_in),
       .magnitude_o(fix_magnitude),
+      .operand_o  (fix_operand),
       .sign_o     (fix_sign)
   );
 
@@ -627,6 +629,10 @@ module um_gmd_tb;
       if (value !== expected) begin
         fail($sformatf(
              "conversion of %h gives %0d, expected %0d", fix_cases[i][26:0], value, expected));
+      end
+      if (fix_operand !== (fix_sign ? fix_magnitude : ~fix_magnitude)) begin
+        fail($sformatf("operand of %h is %h for magnitude %h and sign %0d", fix_cases[i][26:0],
+                       fix_operand, fix_magnitude, fix_sign));
       end
       fix_checked++;
     end
