@@ -614,7 +614,9 @@ scalar writes instead. The writeback data bus (``um_wb_data_t``,
 from ``um_ctx``) carries, in the writeback cycle of every written step, its
 context, kind and ``decide`` mark, the write enable, upper entry bits,
 source tag and data of every scalar bank, and the part enables, word and
-data of every value-memory bank. The top level builds the snoop of
+data of every value-memory bank. The word of a bank that is not written is
+zero, so that synthesis keeps a word register for each bank and does not
+merge them into one net to all 48 macros. The top level builds the snoop of
 ``um_gmd`` from it, with the tag of every bank that is not written set to
 ``GMD_SRC_NONE``.
 
