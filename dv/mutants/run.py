@@ -5,7 +5,9 @@ import argparse
 import concurrent.futures
 import json
 import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -41,6 +43,17 @@ def read_waivers(path):
                 parts = text.split(None, 1)
                 waivers[parts[0]] = parts[1] if len(parts) > 1 else ""
     return waivers
+
+
+def read_times(path):
+    # Seconds of each row in a results file, to start the longest first
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split("\t")
+            if len(fields) > 4 and fields[4].isdigit():
+                times[fields[0]] = int(fields[4])
+    return times
 
 
 def make_tree(root, work):
@@ -112,7 +125,10 @@ def build(root, run, log):
     return code == 0
 
 
-def run_test(root, test, out, timeout, seed):
+def run_test(root, test, out, timeout, seed, stop_early=False):
+    run = find_run(root, test)
+    if stop_early and run is not None and run.kind == "unit":
+        return run_unit(root, run, out, timeout, seed)
     report = out / "report.json"
     command = [sys.executable, str(HERE.parent / "run_tests.py"), "--root", str(root),
                "--out", str(out), "--known-issues", "/dev/null", "--jobs", "1",
@@ -132,6 +148,54 @@ def run_test(root, test, out, timeout, seed):
     if "error" in statuses or not results:
         return "error", "; ".join(r["detail"] for r in results if r["status"] == "error")
     return "pass", ""
+
+
+# An error line of the simulator, which fails a unit testbench (as in run_tests.py)
+ERROR_LINE = re.compile(r"^\s*(ERROR|FATAL|%Error)\b")
+
+
+def stop(process):
+    # End the simulator too, which runs in the make's process group
+    try:
+        os.killpg(process.pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+    process.wait()
+
+
+def run_unit(root, run, out, timeout, seed):
+    # Run a unit testbench as the test runner does, but stop it at its first
+    # error line. The runner fails a testbench on any such line, so the rest of
+    # the run cannot change the outcome, and a killed row ends minutes sooner.
+    out.mkdir(parents=True, exist_ok=True)
+    log_path = out / f"{run.name.replace('/', '_')}.log"
+    command = run_tests.make_command(root, "sim-unit", {
+        "FILELIST": run.filelist, "TOP": run.top, "DUT": run.dut, "SEED": seed})
+    start = time.monotonic()
+    with open(log_path, "w") as log, open(log_path, errors="replace") as reader:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        pending = ""
+        while True:
+            code = process.poll()
+            pending += reader.read()
+            *lines, pending = pending.split("\n")
+            for line in lines:
+                if ERROR_LINE.match(line):
+                    stop(process)
+                    return "fail", f"{run.name}: {line.strip()} (stopped at this first error)"
+            if code is not None:
+                break
+            if time.monotonic() - start > timeout:
+                stop(process)
+                return "timeout", f"no end within {timeout} s"
+            time.sleep(0.5)
+    first_error = run_tests.log_has_errors(log_path)
+    if code == 0 and not first_error:
+        return "pass", ""
+    return "fail", f"{run.name}: {first_error or f'make exit {code}'}"
 
 
 def mutate_one(root, row, work_root, timeout, seed):
@@ -155,7 +219,7 @@ def mutate(root, row, work_root, timeout, seed):
         return ident, "no test", f"{test} not found"
     if not build(work, run, work / "build.log"):
         return ident, "does not build", f"see {work / 'build.log'}"
-    status, detail = run_test(work, test, work / "test", timeout, seed)
+    status, detail = run_test(work, test, work / "test", timeout, seed, stop_early=True)
     if status == "fail":
         return ident, "killed", detail
     if status == "pass":
@@ -211,41 +275,54 @@ def main():
     waivers = read_waivers(root / args.waivers)
     work_root = root / args.work
 
-    # Check that each named test passes on the unchanged design
-    tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")})
-    baseline_bad = set()
+    # Order the work longest first, by the times of the last recorded results
+    estimate = read_times(root / "dv" / "mutants" / "results.tsv")
+    tests = sorted({row["test"] for row in rows if row["test"] not in ("", "-")},
+                   key=lambda test: -sum(estimate.get(row["id"], 60) for row in rows
+                                         if row["test"] == test))
+    print(f"mutants: {len(rows)} rows on {len(tests)} tests, {args.jobs} at a time", flush=True)
+    outcomes = {}
+    seconds = {}
+    for row in rows:
+        if row["test"] in ("", "-"):
+            outcomes[row["id"]] = ("no test", "the row names no test")
 
     def baseline(test):
         out = work_root / "baseline" / test.replace("/", "_")
         if out.exists():
             shutil.rmtree(out)
         out.mkdir(parents=True)
-        return test, run_test(root, test, out, args.timeout, args.seed)
+        return run_test(root, test, out, args.timeout, args.seed)
 
+    # Check that each named test passes on the unchanged design, then start
+    # its rows as soon as it has passed
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for test, (status, detail) in pool.map(baseline, tests):
-            print(f"mutants: baseline {test}: {status} {detail}".rstrip(), flush=True)
-            if status != "pass":
-                baseline_bad.add(test)
-
-    # Run the rows
-    print(f"mutants: {len(rows)} rows", flush=True)
-    outcomes = {}
-    seconds = {}
-    runnable = [row for row in rows if row["test"] not in baseline_bad]
-    for row in rows:
-        if row["test"] in baseline_bad:
-            outcomes[row["id"]] = ("could not run", f"{row['test']} fails without the mutant")
-            print(f"mutants: {row['id']} could not run: {row['test']} fails without it",
-                  flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(mutate_one, root, row, work_root, args.timeout, args.seed)
-                   for row in runnable]
-        for future in concurrent.futures.as_completed(futures):
-            ident, status, detail, spent = future.result()
-            outcomes[ident] = (status, detail)
-            seconds[ident] = spent
-            print(f"mutants: {ident} {status} ({spent:.0f} s) {detail}".rstrip(), flush=True)
+        pending = {pool.submit(baseline, test): ("baseline", test) for test in tests}
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, name = pending.pop(future)
+                if kind == "baseline":
+                    status, detail = future.result()
+                    print(f"mutants: baseline {name}: {status} {detail}".rstrip(), flush=True)
+                    mine = sorted((row for row in rows if row["test"] == name),
+                                  key=lambda row: -estimate.get(row["id"], 60))
+                    for row in mine:
+                        if status != "pass":
+                            outcomes[row["id"]] = ("could not run",
+                                                   f"{name} fails without the mutant")
+                            print(f"mutants: {row['id']} could not run: {name} fails "
+                                  f"without it", flush=True)
+                        else:
+                            pending[pool.submit(mutate_one, root, row, work_root, args.timeout,
+                                                args.seed)] = ("row", row["id"])
+                    continue
+                ident, status, detail, spent = future.result()
+                outcomes[ident] = (status, detail)
+                seconds[ident] = spent
+                print(f"mutants: {ident} {status} ({spent:.0f} s) {detail}".rstrip(),
+                      flush=True)
 
     # Record each row's outcome
     if args.results:
