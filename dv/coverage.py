@@ -212,6 +212,8 @@ def main():
                              "the counters of the others")
     parser.add_argument("--reuse-build", action="store_true",
                         help="run against the last build instead of building again")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the coverage model and stop")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -223,6 +225,10 @@ def main():
     if not modules:
         print("coverage: no top-level tests in dv/tests")
         return 1
+
+    if args.build_only:
+        build_model(root, out, args)
+        return 0
 
     if args.report_only:
         # Keep the test failures recorded by the last run
@@ -335,9 +341,8 @@ def main():
     return 1 if problems else 0
 
 
-def run_tests(root, out, modules, args):
+def build_model(root, out, args):
     import cocotb_tools.runner
-    from cocotb_tools.runner import get_runner
 
     # Hold the compiler to the job count
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = args.jobs
@@ -357,15 +362,21 @@ def run_tests(root, out, modules, args):
     ports = out / "ports.vlt"
     ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n')
     sources = read_filelist(root, "dv/macros/macros.f") + read_filelist(root, args.filelist)
+    print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
+    start = time.monotonic()
+    CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
+                          hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
+                          build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
+    print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
+
+
+def run_tests(root, out, modules, args):
+    from cocotb_tools.runner import get_runner
+
     if args.reuse_build and (out / "sim").is_dir():
         print(f"coverage: reusing the build in {out / 'sim'}", flush=True)
     else:
-        print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
-        start = time.monotonic()
-        CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
-                              hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
-                              build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
-        print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
+        build_model(root, out, args)
 
     # The runner passes sys.path on to the simulator
     sys.path[:0] = [str(root / "dv"), str(root / "dv" / "tests")]
