@@ -57,6 +57,9 @@ format:
 	verible-verilog-format --inplace $(FORMAT_FLAGS) $(wildcard rtl/*.sv rtl/*.svh)
 
 # Lint every shipped file list, named after its top module, several at once
+# Verilator's data-flow optimizer is switched off (-fno-dfg), because it took
+# 40 to 60% of the lint time of the PE arrays. Without it the carry-save tree's
+# false loop is reported, which rtl/lint/waivers.vlt waives.
 LINT_TARGETS := $(addprefix lint-,$(notdir $(basename $(FILELISTS))))
 
 lint:
@@ -67,7 +70,7 @@ lint:
 .PHONY: $(LINT_TARGETS)
 $(LINT_TARGETS): lint-%:
 	@echo "lint: verilator rtl/$*.f (top $*)"
-	@verilator --lint-only -Wall --top-module $* $(addprefix +incdir+,$(RTL_INCDIRS)) \
+	@verilator --lint-only -Wall -fno-dfg --top-module $* $(addprefix +incdir+,$(RTL_INCDIRS)) \
 	  $(LINT_WAIVERS) -f $(MACRO_STUBS) -f rtl/$*.f
 	@echo "lint: slang rtl/$*.f (top $*)"
 	@slang --quiet -Werror --top $* $(addprefix +incdir+,$(RTL_INCDIRS)) -f $(MACRO_STUBS) \

@@ -17,3 +17,7 @@ lint_off -rule UNUSEDPARAM -file "*/um_seq_*_pkg.sv"
 // of the step and sequence packages reads only the fields its group kind uses.
 lint_off -rule UNUSEDSIGNAL -file "*/um_step_pkg.sv" -match "*Bits of function variable are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*/um_seq_*_pkg.sv" -match "*Bits of function variable are not used*"
+
+// Each level of the carry-save tree reads only the level before it, but the
+// levels share one array, which Verilator takes for a combinational loop.
+lint_off -rule UNOPTFLAT -file "*/um_pe_csa_tree.sv"
