@@ -233,6 +233,12 @@ Later runs, after the macro change and the redraw:
   other row was killed, proved equivalent or waived as before. M09 was then
   run against ``unit/um_seq`` with ``run.py M09 --test unit/um_seq`` and
   killed.
+* ``run.py M01 M04 M08 M20 M30 M31 --test
+  unit/um_ld/test_ld.test_evd_hermitian_part`` (134 s with one job at a load
+  of about 30). The single test killed all six rows, in 11 to 51 s each,
+  where the whole of ``unit/um_ld/test_ld`` had taken 20 to 171 s. These
+  rows now name that test. M26 stays on the whole module, because a row moves
+  only to a test that was seen to kill it, and M26 is equivalent.
 
 Of the 42 rows, 35 are killed, 5 are proved equivalent (M26, M37, M38, M45
 and M48) and 2 are survivors with a waiver (M43 and M44). M19 left the
@@ -254,7 +260,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_stage.sv:69``
      - invert-if
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M02
      - um_jobq
@@ -272,13 +278,13 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_beat.sv:465``
      - ne-to-eq
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M08
      - um_ld
      - ``um_ld_herm.sv:233``
      - flip-constant
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed (assertion ``herm_result_checking``)
    * - M09
      - um_seq
@@ -332,7 +338,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_beat.sv:411``
      - flip-constant
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M22
      - um_regs
@@ -374,13 +380,13 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_stage.sv:71``
      - minus-to-plus
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M31
      - um_ld
      - ``um_ld_ctl.sv:571``
      - minus-to-plus
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M32
      - um_seq
