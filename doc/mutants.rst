@@ -66,7 +66,10 @@ chosen rows against another test, and keep the outcome of each row::
    python3 dv/mutants/run.py M14 M22 --test tests/test_regs.test_read_write
 
 Each named test is first run on the unchanged design, and a row whose test
-fails there is not run. A row ends with one of these outcomes.
+fails there is not run. The rows of a test start as soon as it has passed
+there, longest first by the times in ``dv/mutants/results.tsv``. A unit
+testbench is stopped at its first error line, since the test runner fails
+it on any such line, so a row that a testbench kills early ends early. A row ends with one of these outcomes.
 
 .. list-table::
    :header-rows: 1
