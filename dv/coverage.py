@@ -20,6 +20,11 @@ TOP_MODULE = "um_mdp"
 # though each level reads only the one before. That costs speed, not results.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--assert", "-Wno-UNOPTFLAT"]
 
+# Modules built once as hierarchical blocks. A flat build gives each of the 16
+# instances of a PE its own copy of the code, which is two thirds of the C++.
+# The coverage points stay those of the flat build, each instance counted.
+BLOCKS = ["um_pe_value", "um_pe_basis"]
+
 # Units, and files named apart from their unit
 UNITS = ["um_regs", "um_jobq", "um_alloc", "um_ld", "um_st", "um_ctx", "um_pe", "um_seq",
          "um_evd", "um_gmd"]
@@ -214,6 +219,8 @@ def main():
                         help="run against the last build instead of building again")
     parser.add_argument("--build-only", action="store_true",
                         help="build the coverage model and stop")
+    parser.add_argument("--flat", action="store_true",
+                        help="build the PEs into the model instead of as hierarchical blocks")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -360,12 +367,16 @@ def build_model(root, out, args):
     # Build once with coverage counters
     out.mkdir(parents=True, exist_ok=True)
     ports = out / "ports.vlt"
-    ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n')
+    blocks = [] if args.flat else BLOCKS
+    ports.write_text(f'`verilator_config\npublic_flat_rw -module "{TOP_MODULE}" -var "*"\n'
+                     + "".join(f'hier_block -module "{block}"\n' for block in blocks))
     sources = read_filelist(root, "dv/macros/macros.f") + read_filelist(root, args.filelist)
     print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
     start = time.monotonic()
     CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
-                          hdl_toplevel=TOP_MODULE, build_args=COVERAGE_ARGS,
+                          hdl_toplevel=TOP_MODULE,
+                          build_args=COVERAGE_ARGS + ["-j", str(args.jobs)]
+                          + (["--hierarchical"] if blocks else []),
                           build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
     print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
 
