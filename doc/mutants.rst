@@ -242,6 +242,10 @@ Later runs, after the macro change and the redraw:
   where the whole of ``unit/um_ld/test_ld`` had taken 20 to 171 s. These
   rows now name that test. M26 stays on the whole module, because a row moves
   only to a test that was seen to kill it, and M26 is equivalent.
+* ``run.py M36 --test unit/um_pe/test_pe.test_cvec_quadrants`` (80 s with
+  its baseline). The single test killed M36 in 39 s, where the whole of
+  ``unit/um_pe/test_pe`` had taken 161 s, and M36 now names it. M37 stays on
+  the whole module, because it is equivalent.
 
 Of the 42 rows, 35 are killed, 5 are proved equivalent (M26, M37, M38, M45
 and M48) and 2 are survivors with a waiver (M43 and M44). M19 left the
@@ -419,7 +423,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_pe
      - ``um_pe_align.sv:57``
      - and-to-or
-     - ``unit/um_pe/test_pe``
+     - ``unit/um_pe/test_pe.test_cvec_quadrants``
      - killed
    * - M37
      - um_pe
