@@ -66,7 +66,10 @@ chosen rows against another test, and keep the outcome of each row::
    python3 dv/mutants/run.py M14 M22 --test tests/test_regs.test_read_write
 
 Each named test is first run on the unchanged design, and a row whose test
-fails there is not run. A row ends with one of these outcomes.
+fails there is not run. The rows of a test start as soon as it has passed
+there, longest first by the times in ``dv/mutants/results.tsv``. A unit
+testbench is stopped at its first error line, since the test runner fails
+it on any such line, so a row that a testbench kills early ends early. A row ends with one of these outcomes.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +236,16 @@ Later runs, after the macro change and the redraw:
   other row was killed, proved equivalent or waived as before. M09 was then
   run against ``unit/um_seq`` with ``run.py M09 --test unit/um_seq`` and
   killed.
+* ``run.py M01 M04 M08 M20 M30 M31 --test
+  unit/um_ld/test_ld.test_evd_hermitian_part`` (134 s with one job at a load
+  of about 30). The single test killed all six rows, in 11 to 51 s each,
+  where the whole of ``unit/um_ld/test_ld`` had taken 20 to 171 s. These
+  rows now name that test. M26 stays on the whole module, because a row moves
+  only to a test that was seen to kill it, and M26 is equivalent.
+* ``run.py M36 --test unit/um_pe/test_pe.test_cvec_quadrants`` (80 s with
+  its baseline). The single test killed M36 in 39 s, where the whole of
+  ``unit/um_pe/test_pe`` had taken 161 s, and M36 now names it. M37 stays on
+  the whole module, because it is equivalent.
 
 Of the 42 rows, 35 are killed, 5 are proved equivalent (M26, M37, M38, M45
 and M48) and 2 are survivors with a waiver (M43 and M44). M19 left the
@@ -254,7 +267,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_stage.sv:69``
      - invert-if
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M02
      - um_jobq
@@ -272,13 +285,13 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_beat.sv:465``
      - ne-to-eq
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M08
      - um_ld
      - ``um_ld_herm.sv:233``
      - flip-constant
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed (assertion ``herm_result_checking``)
    * - M09
      - um_seq
@@ -332,7 +345,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_beat.sv:411``
      - flip-constant
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M22
      - um_regs
@@ -374,13 +387,13 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_ld
      - ``um_ld_stage.sv:71``
      - minus-to-plus
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M31
      - um_ld
      - ``um_ld_ctl.sv:571``
      - minus-to-plus
-     - ``unit/um_ld/test_ld``
+     - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
    * - M32
      - um_seq
@@ -410,7 +423,7 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - um_pe
      - ``um_pe_align.sv:57``
      - and-to-or
-     - ``unit/um_pe/test_pe``
+     - ``unit/um_pe/test_pe.test_cvec_quadrants``
      - killed
    * - M37
      - um_pe
