@@ -15,44 +15,46 @@ module um_pe_angle
   localparam logic [T_W-1:0] T_WRAP_LIMIT = T_W'((64'd1 << T_W) - 64'(2 * FIX_HALF_PI));
   localparam logic [T_W-1:0] T_HALF = T_W'(64'd1 << FIX_W);
 
-  // Find shift against exponent 127
-  logic [SIG_W-1:0] sig;
-  logic [      8:0] up;
-  logic [      7:0] down;
+  // Shift by the low exponent bits
+  // Both shift directions are taken as one right shift of sig x 2^37 by
+  // 159 - e. Its low five bits are the inverted exponent bits, so no
+  // subtract sits ahead of the shifter, and the two lowest are applied here
+  // as a left shift by e[1:0]. Exponents outside 96 to 159 give zero.
+  localparam int unsigned PART_W = SIG_W + 3;
+  localparam int unsigned WIDE_SHIFT_W = PART_W + 34;
 
-  assign sig  = (angle_i.exponent != '0) ? {1'b1, angle_i.fraction} : '0;
-  assign up   = {1'b0, angle_i.exponent} - 9'(FLT_BIAS);
-  assign down = 8'(FLT_BIAS) - angle_i.exponent;
+  logic [ SIG_W-1:0] sig;
+  logic              in_range;
+  logic [PART_W-1:0] part;
 
-  logic [SIG_W-1:0] sig_q1;
-  logic             sign_q1;
-  logic             left_q1;
-  logic [      7:0] up_q1;
-  logic [      7:0] down_q1;
+  assign sig = (angle_i.exponent != '0) ? {1'b1, angle_i.fraction} : '0;
+  assign in_range = angle_i.exponent[7:5] inside {3'b011, 3'b100};
+  assign part = in_range ? (PART_W'(sig) << angle_i.exponent[1:0]) : '0;
+
+  logic [PART_W-1:0] part_q1;
+  logic              sign_q1;
+  logic [       3:0] step_q1;
 
   always_ff @(posedge clk_i) begin
-    sig_q1  <= sig;
+    part_q1 <= part;
     sign_q1 <= angle_i.sign;
-    left_q1 <= !up[8] && up != '0;
-    up_q1   <= up[7:0];
-    down_q1 <= down;
+    step_q1 <= {!angle_i.exponent[7], ~angle_i.exponent[4:2]};
   end
 
-  // Shift and compare with pi/2
+  // Shift by steps of four and compare with pi/2
   // Exponents above 129 wrap modulo 2^26 like the 26-bit fixed point does, so
   // the wrapped range also folds by pi. A wrapped magnitude of exactly 2^25
   // reads as -2^25 whatever the sign, which moves the fold boundary with it.
-  logic [T_W-1:0] scaled;
-  logic [T_W-1:0] shifted;
+  logic [WIDE_SHIFT_W-1:0] wide_shifted;
+  logic [         T_W-1:0] shifted;
 
-  assign scaled = T_W'({sig_q1, 5'b0});
-  always_comb begin
-    if (left_q1) begin
-      shifted = (up_q1 >= 8'(T_W)) ? '0 : (scaled << up_q1);
-    end else begin
-      shifted = (down_q1 >= 8'(T_W)) ? '0 : (scaled >> down_q1);
-    end
-  end
+  assign wide_shifted = {part_q1, 34'b0} >> {step_q1, 2'b00};
+  assign shifted = wide_shifted[T_W-1:0];
+
+  // Drop bits shifted past the word
+  logic [WIDE_SHIFT_W-T_W-1:0] unused_shifted;
+
+  assign unused_shifted = wide_shifted[WIDE_SHIFT_W-1:T_W];
 
   // Fold the sign and pick the pi offset before the register
   // The adder of the next stage then sees the operand and one-hot offset

@@ -79,12 +79,11 @@ module um_pe_hexp
 
   assign small_mag = small_zero_q1 ? '0 : ({sig_q1, 1'b0} >> down_q1);
 
-  // Compress rows of |Z| x INVLN2 and add the low half
+  // Compress rows of |Z| x INVLN2
   // Ties round up for positive Z and down in magnitude for negative Z.
   logic [ CONST_W:0][PROD_W-1:0] rows;
   logic [PROD_W-1:0]             prod_sum;
   logic [PROD_W-1:0]             prod_carry;
-  logic [   LOW_W:0]             low_sum;
 
   always_comb begin
     for (int j = 0; j < CONST_W; j++) begin
@@ -102,35 +101,48 @@ module um_pe_hexp
       .carry_o(prod_carry)
   );
 
-  assign low_sum = {1'b0, prod_sum[LOW_W-1:0]} + {1'b0, prod_carry[LOW_W-1:0]};
-
-  logic [ HIGH_W-1:0] high_sum_q2;
-  logic [ HIGH_W-1:0] high_carry_q2;
-  logic               low_carry_q2;
+  logic [ PROD_W-1:0] prod_sum_q2;
+  logic [ PROD_W-1:0] prod_carry_q2;
   logic [ REST_W-1:0] magnitude_q2;
   logic [SMALL_W-1:0] small_mag_q2;
   logic               sign_q2;
   logic               exact_q2;
 
   always_ff @(posedge clk_i) begin
-    high_sum_q2   <= prod_sum[PROD_W-1:LOW_W];
-    high_carry_q2 <= prod_carry[PROD_W-1:LOW_W];
-    low_carry_q2  <= low_sum[LOW_W];
+    prod_sum_q2   <= prod_sum;
+    prod_carry_q2 <= prod_carry;
     magnitude_q2  <= magnitude_q1[REST_W-1:0];
     small_mag_q2  <= small_mag;
     sign_q2       <= sign_q1;
     exact_q2      <= exact_q1;
   end
 
-  // Add high half for |k|
-  logic [HIGH_W-1:0] high;
+  // Add product rows for |k|
+  // The quotient is formed for both carries of the low half, in kept parts.
+  localparam int unsigned QUOT_OFFSET = QUOT_LSB - LOW_W;
 
-  assign high = high_sum_q2 + high_carry_q2 + HIGH_W'(low_carry_q2);
+  logic [   LOW_W:0] low_sum;
+  logic [HIGH_W-1:0] high_sum_0;
+  logic [HIGH_W-1:0] high_sum_1;
+  (* keep *)logic              low_carry;
+  (* keep *)logic [QUOT_W-1:0] quot_0;
+  (* keep *)logic [QUOT_W-1:0] quot_1;
+
+  assign low_sum = {1'b0, prod_sum_q2[LOW_W-1:0]} + {1'b0, prod_carry_q2[LOW_W-1:0]};
+  assign high_sum_0 = prod_sum_q2[PROD_W-1:LOW_W] + prod_carry_q2[PROD_W-1:LOW_W];
+  assign high_sum_1 = prod_sum_q2[PROD_W-1:LOW_W] + prod_carry_q2[PROD_W-1:LOW_W] + 1'b1;
+  assign low_carry = low_sum[LOW_W];
+  assign quot_0 = high_sum_0[HIGH_W-1:QUOT_OFFSET];
+  assign quot_1 = high_sum_1[HIGH_W-1:QUOT_OFFSET];
 
   // Keep quotient bits
-  logic [QUOT_LSB-LOW_W-1:0] unused_high;
+  logic [      LOW_W-1:0] unused_low;
+  logic [QUOT_OFFSET-1:0] unused_high_0;
+  logic [QUOT_OFFSET-1:0] unused_high_1;
 
-  assign unused_high = high[QUOT_LSB-LOW_W-1:0];
+  assign unused_low    = low_sum[LOW_W-1:0];
+  assign unused_high_0 = high_sum_0[QUOT_OFFSET-1:0];
+  assign unused_high_1 = high_sum_1[QUOT_OFFSET-1:0];
 
   // Choose the operand rows a stage ahead
   // The quotient rows take their sign and range from a register of their
@@ -144,7 +156,7 @@ module um_pe_hexp
   logic              exact_q3;
 
   always_ff @(posedge clk_i) begin
-    quot_q3 <= high[HIGH_W-1:QUOT_LSB-LOW_W];
+    quot_q3 <= low_carry ? quot_1 : quot_0;
     if (!exact_q2) begin
       operand_q3 <= sign_q2 ? ~REST_W'(small_mag_q2) : REST_W'(small_mag_q2);
       offset_q3  <= REST_W'(1);
