@@ -12,8 +12,6 @@ module um_pe_hexp
 
   localparam int unsigned SIG_W = FLT_FRAC_W + 1;
   localparam int unsigned PROD_W = 56;
-  localparam int unsigned LOW_W = 28;
-  localparam int unsigned HIGH_W = PROD_W - LOW_W;
   localparam int unsigned QUOT_LSB = 46;
   localparam int unsigned QUOT_W = PROD_W - QUOT_LSB;
   localparam int unsigned CONST_W = 25;
@@ -117,32 +115,45 @@ module um_pe_hexp
     exact_q2      <= exact_q1;
   end
 
-  // Add product rows for |k|
-  // The quotient is formed for both carries of the low half, in kept parts.
-  localparam int unsigned QUOT_OFFSET = QUOT_LSB - LOW_W;
+  // Carry into the quotient bits
+  // Synthesis builds the 46-bit carry as one ripple chain unless it is cut,
+  // so each block of twelve bits gives its carry and propagate in kept
+  // nets, and the block carries are chained by a gate each.
+  localparam int unsigned BLOCK_W = 12;
+  localparam int unsigned BLOCKS = (QUOT_LSB + BLOCK_W - 1) / BLOCK_W;
 
-  logic [   LOW_W:0] low_sum;
-  logic [HIGH_W-1:0] high_sum_0;
-  logic [HIGH_W-1:0] high_sum_1;
-  (* keep *)logic              low_carry;
+  (* keep *)logic [BLOCKS-1:0] block_gen;
+  (* keep *)logic [BLOCKS-1:0] block_prop;
+  logic [  BLOCKS:0] block_carry;
+
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_block
+    localparam int unsigned LSB = k * BLOCK_W;
+    localparam int unsigned MSB = (LSB + BLOCK_W < QUOT_LSB) ? LSB + BLOCK_W - 1 : QUOT_LSB - 1;
+    localparam int unsigned W = MSB - LSB + 1;
+
+    logic [W:0] block_sum;
+
+    assign block_sum = {1'b0, prod_sum_q2[MSB:LSB]} + {1'b0, prod_carry_q2[MSB:LSB]};
+    assign block_gen[k] = block_sum[W];
+    assign block_prop[k] = &(prod_sum_q2[MSB:LSB] ^ prod_carry_q2[MSB:LSB]);
+
+    // Drop block sum bits
+    logic [W-1:0] unused_sum;
+
+    assign unused_sum = block_sum[W-1:0];
+  end
+
+  assign block_carry[0] = 1'b0;
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_chain
+    assign block_carry[k+1] = block_gen[k] || (block_prop[k] && block_carry[k]);
+  end
+
+  // Add quotient bits for both carries
   (* keep *)logic [QUOT_W-1:0] quot_0;
   (* keep *)logic [QUOT_W-1:0] quot_1;
 
-  assign low_sum = {1'b0, prod_sum_q2[LOW_W-1:0]} + {1'b0, prod_carry_q2[LOW_W-1:0]};
-  assign high_sum_0 = prod_sum_q2[PROD_W-1:LOW_W] + prod_carry_q2[PROD_W-1:LOW_W];
-  assign high_sum_1 = prod_sum_q2[PROD_W-1:LOW_W] + prod_carry_q2[PROD_W-1:LOW_W] + 1'b1;
-  assign low_carry = low_sum[LOW_W];
-  assign quot_0 = high_sum_0[HIGH_W-1:QUOT_OFFSET];
-  assign quot_1 = high_sum_1[HIGH_W-1:QUOT_OFFSET];
-
-  // Keep quotient bits
-  logic [      LOW_W-1:0] unused_low;
-  logic [QUOT_OFFSET-1:0] unused_high_0;
-  logic [QUOT_OFFSET-1:0] unused_high_1;
-
-  assign unused_low    = low_sum[LOW_W-1:0];
-  assign unused_high_0 = high_sum_0[QUOT_OFFSET-1:0];
-  assign unused_high_1 = high_sum_1[QUOT_OFFSET-1:0];
+  assign quot_0 = prod_sum_q2[PROD_W-1:QUOT_LSB] + prod_carry_q2[PROD_W-1:QUOT_LSB];
+  assign quot_1 = prod_sum_q2[PROD_W-1:QUOT_LSB] + prod_carry_q2[PROD_W-1:QUOT_LSB] + 1'b1;
 
   // Choose the operand rows a stage ahead
   // The quotient rows take their sign and range from a register of their
@@ -156,7 +167,7 @@ module um_pe_hexp
   logic              exact_q3;
 
   always_ff @(posedge clk_i) begin
-    quot_q3 <= low_carry ? quot_1 : quot_0;
+    quot_q3 <= block_carry[BLOCKS] ? quot_1 : quot_0;
     if (!exact_q2) begin
       operand_q3 <= sign_q2 ? ~REST_W'(small_mag_q2) : REST_W'(small_mag_q2);
       offset_q3  <= REST_W'(1);
