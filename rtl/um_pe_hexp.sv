@@ -12,8 +12,6 @@ module um_pe_hexp
 
   localparam int unsigned SIG_W = FLT_FRAC_W + 1;
   localparam int unsigned PROD_W = 56;
-  localparam int unsigned LOW_W = 28;
-  localparam int unsigned HIGH_W = PROD_W - LOW_W;
   localparam int unsigned QUOT_LSB = 46;
   localparam int unsigned QUOT_W = PROD_W - QUOT_LSB;
   localparam int unsigned CONST_W = 25;
@@ -79,12 +77,11 @@ module um_pe_hexp
 
   assign small_mag = small_zero_q1 ? '0 : ({sig_q1, 1'b0} >> down_q1);
 
-  // Compress rows of |Z| x INVLN2 and add the low half
+  // Compress rows of |Z| x INVLN2
   // Ties round up for positive Z and down in magnitude for negative Z.
   logic [ CONST_W:0][PROD_W-1:0] rows;
   logic [PROD_W-1:0]             prod_sum;
   logic [PROD_W-1:0]             prod_carry;
-  logic [   LOW_W:0]             low_sum;
 
   always_comb begin
     for (int j = 0; j < CONST_W; j++) begin
@@ -102,35 +99,61 @@ module um_pe_hexp
       .carry_o(prod_carry)
   );
 
-  assign low_sum = {1'b0, prod_sum[LOW_W-1:0]} + {1'b0, prod_carry[LOW_W-1:0]};
-
-  logic [ HIGH_W-1:0] high_sum_q2;
-  logic [ HIGH_W-1:0] high_carry_q2;
-  logic               low_carry_q2;
+  logic [ PROD_W-1:0] prod_sum_q2;
+  logic [ PROD_W-1:0] prod_carry_q2;
   logic [ REST_W-1:0] magnitude_q2;
   logic [SMALL_W-1:0] small_mag_q2;
   logic               sign_q2;
   logic               exact_q2;
 
   always_ff @(posedge clk_i) begin
-    high_sum_q2   <= prod_sum[PROD_W-1:LOW_W];
-    high_carry_q2 <= prod_carry[PROD_W-1:LOW_W];
-    low_carry_q2  <= low_sum[LOW_W];
+    prod_sum_q2   <= prod_sum;
+    prod_carry_q2 <= prod_carry;
     magnitude_q2  <= magnitude_q1[REST_W-1:0];
     small_mag_q2  <= small_mag;
     sign_q2       <= sign_q1;
     exact_q2      <= exact_q1;
   end
 
-  // Add high half for |k|
-  logic [HIGH_W-1:0] high;
+  // Carry into the quotient bits
+  // Synthesis builds the 46-bit carry as one ripple chain unless it is cut,
+  // so each block of twelve bits gives its carry and propagate in kept
+  // nets, and the block carries are chained by a gate each.
+  localparam int unsigned BLOCK_W = 12;
+  localparam int unsigned BLOCKS = (QUOT_LSB + BLOCK_W - 1) / BLOCK_W;
 
-  assign high = high_sum_q2 + high_carry_q2 + HIGH_W'(low_carry_q2);
+  (* keep *)logic [BLOCKS-1:0] block_gen;
+  (* keep *)logic [BLOCKS-1:0] block_prop;
+  logic [  BLOCKS:0] block_carry;
 
-  // Keep quotient bits
-  logic [QUOT_LSB-LOW_W-1:0] unused_high;
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_block
+    localparam int unsigned LSB = k * BLOCK_W;
+    localparam int unsigned MSB = (LSB + BLOCK_W < QUOT_LSB) ? LSB + BLOCK_W - 1 : QUOT_LSB - 1;
+    localparam int unsigned W = MSB - LSB + 1;
 
-  assign unused_high = high[QUOT_LSB-LOW_W-1:0];
+    logic [W:0] block_sum;
+
+    assign block_sum = {1'b0, prod_sum_q2[MSB:LSB]} + {1'b0, prod_carry_q2[MSB:LSB]};
+    assign block_gen[k] = block_sum[W];
+    assign block_prop[k] = &(prod_sum_q2[MSB:LSB] ^ prod_carry_q2[MSB:LSB]);
+
+    // Drop block sum bits
+    logic [W-1:0] unused_sum;
+
+    assign unused_sum = block_sum[W-1:0];
+  end
+
+  assign block_carry[0] = 1'b0;
+  for (genvar k = 0; k < BLOCKS; k++) begin : g_chain
+    assign block_carry[k+1] = block_gen[k] || (block_prop[k] && block_carry[k]);
+  end
+
+  // Add quotient bits for both carries
+  (* keep *)logic [QUOT_W-1:0] quot_0;
+  (* keep *)logic [QUOT_W-1:0] quot_1;
+
+  assign quot_0 = prod_sum_q2[PROD_W-1:QUOT_LSB] + prod_carry_q2[PROD_W-1:QUOT_LSB];
+  assign quot_1 = prod_sum_q2[PROD_W-1:QUOT_LSB] + prod_carry_q2[PROD_W-1:QUOT_LSB] + 1'b1;
 
   // Choose the operand rows a stage ahead
   // The quotient rows take their sign and range from a register of their
@@ -144,7 +167,7 @@ module um_pe_hexp
   logic              exact_q3;
 
   always_ff @(posedge clk_i) begin
-    quot_q3 <= high[HIGH_W-1:QUOT_LSB-LOW_W];
+    quot_q3 <= block_carry[BLOCKS] ? quot_1 : quot_0;
     if (!exact_q2) begin
       operand_q3 <= sign_q2 ? ~REST_W'(small_mag_q2) : REST_W'(small_mag_q2);
       offset_q3  <= REST_W'(1);
