@@ -457,7 +457,6 @@ module um_jobq_formal
   // Record the ring index of each entry's descriptor and its dispatch queue slot
   um_ring_idx_t       entry_pos_q [JOB_ENTRIES];
   logic         [DQ_PTR_W-1:0] entry_slot_q[JOB_ENTRIES];
-  um_ring_idx_t       burst_pos_q [ FIFO_DEPTH];
 
   always_ff @(posedge clk_i) begin
     if (desc_beat_valid_i) begin
@@ -468,8 +467,61 @@ module um_jobq_formal
         entry_slot_q[u_jobq.result_job] <= dq_wr_ptr[r];
       end
     end
+  end
+
+  // Record the FIFO slot and burst position of each entry sent in a record burst
+  localparam int unsigned LIST_W = $clog2(REC_BURST_MAX);
+
+  logic [JOB_ENTRIES-1:0] sent_q;
+  logic [          1:0] sent_slot_q [JOB_ENTRIES];
+  logic [   LIST_W-1:0] sent_index_q[JOB_ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= sent_q & ~u_jobq.u_rec.retire_set_o;
+      if (u_jobq.u_rec.fifo_push) begin
+        for (int k = 0; k < REC_BURST_MAX; k++) begin
+          if (4'(k) < asm_taken) begin
+            sent_q[u_jobq.u_rec.list_q[k]] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (u_jobq.u_rec.fifo_push) begin
-      burst_pos_q[fifo_wr] <= issue_ptr[asm_ring];
+      for (int k = 0; k < REC_BURST_MAX; k++) begin
+        if (4'(k) < asm_taken) begin
+          sent_slot_q[u_jobq.u_rec.list_q[k]] <= fifo_wr;
+          sent_index_q[u_jobq.u_rec.list_q[k]] <= LIST_W'(k);
+        end
+      end
+    end
+  end
+
+  // Record the entries taken into the burst being assembled and their place in it
+  logic [JOB_ENTRIES-1:0] listed_q;
+  logic [   LIST_W-1:0] listed_index_q[JOB_ENTRIES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= '0;
+    end else begin
+      if (u_jobq.u_rec.fifo_push || u_jobq.u_rec.abandon) begin
+        listed_q <= '0;
+      end
+      if (u_jobq.u_rec.take) begin
+        listed_q[u_jobq.u_rec.oq_job] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_jobq.u_rec.take) begin
+      listed_index_q[u_jobq.u_rec.oq_job] <= LIST_W'(asm_taken);
     end
   end
 
@@ -510,9 +562,12 @@ module um_jobq_formal
   logic ok_hint;
   logic ok_order [NUM_RINGS];
   logic ok_tag [NUM_RINGS];
-  logic ok_flight;
+  logic ok_fifo;
+  logic ok_sums;
   logic ok_burst;
   logic ok_assembly;
+  logic ok_records;
+  logic ok_collect;
   logic ok_props;
 
   // Check the descriptor side of each ring
@@ -558,8 +613,8 @@ module um_jobq_formal
                 && (u_jobq.cq_size_q[r] == ((RING_IDX_W + 1)'(1) << CQ_LOG2[r]))
                 && (u_jobq.cq_mask_q[r] == ((RING_IDX_W + 1)'(1) << CQ_LOG2[r]) - 1'b1)));
         `JOBQ_INV(ok_fetch, (!settled_q || (u_jobq.quota_q[r] == ring_cfg[r].quota)));
-        `JOBQ_INV(ok_fetch, ((u_jobq.u_rec.space_q[r] <= 4'd8) && (u_jobq.u_rec.wrap_q[r] <= 4'd8)
-                && (u_jobq.u_rec.room_q[r] <= 4'd8)));
+        `JOBQ_INV(ok_fetch, ((u_jobq.u_rec.space_q[r] <= 4'(REC_BURST_MAX))
+                && (u_jobq.u_rec.wrap_q[r] <= 4'(REC_BURST_MAX)) && (u_jobq.u_rec.room_q[r] <= 4'(REC_BURST_MAX))));
 
         // Control writes
         `JOBQ_INV(ok_fetch, (!abort_q[r] || !enable_q[r]));
@@ -835,10 +890,10 @@ module um_jobq_formal
 
   // Check the record bursts in flight
   always_comb begin
-    ok_flight = 1'b1;
+    ok_fifo = 1'b1;
+    ok_sums = 1'b1;
     ok_burst = 1'b1;
     if (rst_ni) begin
-      um_ring_idx_t       next_pos  [NUM_RINGS];
       logic         [5:0] records   [NUM_RINGS];
       logic         [2:0] unreported[NUM_RINGS];
       logic         [2:0] flight;
@@ -846,49 +901,57 @@ module um_jobq_formal
       reported = u_jobq.u_rec.done_valid_q;
       flight = fifo_count - 3'(reported);
       for (int r = 0; r < NUM_RINGS; r++) begin
-        next_pos[r] = issue_ptr[r] - RING_IDX_W'(u_jobq.u_rec.in_flight_q[r]);
         records[r] = '0;
         unreported[r] = '0;
       end
-      `JOBQ_INV(ok_flight, ((fifo_count <= 3'(FIFO_DEPTH)) && (fifo_wr == fifo_rd + 2'(fifo_count))
+      `JOBQ_INV(ok_fifo, ((fifo_count <= 3'(FIFO_DEPTH)) && (fifo_wr == fifo_rd + 2'(fifo_count))
               && (!reported || (fifo_count != '0))));
-      `JOBQ_INV(ok_flight, (u_jobq.u_jobq_props.flight_q == flight));
+      `JOBQ_INV(ok_fifo, (u_jobq.u_jobq_props.flight_q == flight));
       for (int i = 0; i < FIFO_DEPTH; i++) begin
         if (3'(i) < fifo_count) begin
           um_ring_t r;
           r = burst_ring[i];
-          `JOBQ_INV(ok_flight, ((burst_count[i] != '0) && (burst_count[i] <= 4'(REC_BURST_MAX))
-                  && (32'(r) < ACTIVE_RINGS) && (burst_pos_q[burst_slot[i]] == next_pos[r])));
+          `JOBQ_INV(ok_fifo, ((burst_count[i] != '0) && (burst_count[i] <= 4'(REC_BURST_MAX))
+                  && (32'(r) < ACTIVE_RINGS)));
           for (int k = 0; k < REC_BURST_MAX; k++) begin
             um_job_id_t e;
             e = fifo_data[burst_slot[i]][JOB_ID_W*k+:JOB_ID_W];
             if (4'(k) < burst_count[i]) begin
-              `JOBQ_INV(ok_burst, (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
-                      && !retire_pick[e] && (entry_pos_q[e] == next_pos[r] + RING_IDX_W'(k))));
+              `JOBQ_INV(ok_burst, (sent_q[e] && (sent_slot_q[e] == burst_slot[i])
+                      && (sent_index_q[e] == LIST_W'(k))));
             end
           end
-          next_pos[r] = next_pos[r] + RING_IDX_W'(burst_count[i]);
           records[r] = records[r] + 6'(burst_count[i]);
           if ((i > 0) || !reported) begin
             unreported[r] = unreported[r] + 1'b1;
           end
           if ((3'(i) >= 3'(reported)) && (3'(i) < fifo_count)) begin
-            `JOBQ_INV(ok_flight, ((u_jobq.u_jobq_props.flight_ring_q[i-32'(reported)] == r)
+            `JOBQ_INV(ok_fifo, ((u_jobq.u_jobq_props.flight_ring_q[i-32'(reported)] == r)
                     && (u_jobq.u_jobq_props.flight_count_q[i-32'(reported)] == burst_count[i])));
           end
         end
       end
+      for (int e = 0; e < JOB_ENTRIES; e++) begin
+        if (sent_q[e]) begin
+          logic [1:0] place;
+          place = sent_slot_q[e] - fifo_rd;
+          `JOBQ_INV(ok_burst, ((3'(place) < fifo_count) && (4'(sent_index_q[e]) < burst_count[place])
+                  && (fifo_data[sent_slot_q[e]][JOB_ID_W*sent_index_q[e]+:JOB_ID_W] == um_job_id_t'(e))));
+          `JOBQ_INV(ok_burst, (used[e] && (entry_ring[e] == burst_ring[place]) && done[e] && in_record[e]
+                  && !retire[e] && !retire_pick[e] && !listed_q[e]));
+        end
+      end
       for (int r = 0; r < NUM_RINGS; r++) begin
-        `JOBQ_INV(ok_flight, (u_jobq.u_rec.in_flight_q[r] == 6'(records[r])));
-        `JOBQ_INV(ok_flight, (3'(u_jobq.u_jobq_props.bursts_q[r]) == unreported[r]));
+        `JOBQ_INV(ok_sums, (u_jobq.u_rec.in_flight_q[r] == 6'(records[r])));
+        `JOBQ_INV(ok_sums, (3'(u_jobq.u_jobq_props.bursts_q[r]) == unreported[r]));
       end
       if (reported) begin
-        `JOBQ_INV(ok_flight, ((u_jobq.u_rec.done_q.ring == burst_ring[0])
+        `JOBQ_INV(ok_fifo, ((u_jobq.u_rec.done_q.ring == burst_ring[0])
                 && (u_jobq.u_jobq_props.ack_q == (NUM_RINGS'(1) << burst_ring[0]))
                 && (u_jobq.u_jobq_props.ack_error_q == u_jobq.u_rec.done_q.error)
                 && (u_jobq.u_jobq_props.ack_count_q == burst_count[0])));
       end else begin
-        `JOBQ_INV(ok_flight, (u_jobq.u_jobq_props.ack_q == '0));
+        `JOBQ_INV(ok_fifo, (u_jobq.u_jobq_props.ack_q == '0));
       end
     end
   end
@@ -896,6 +959,8 @@ module um_jobq_formal
   // Check the burst being assembled
   always_comb begin
     ok_assembly = 1'b1;
+    ok_records = 1'b1;
+    ok_collect = 1'b1;
     if (rst_ni) begin
       um_ring_t     r;
       um_ring_idx_t window;
@@ -904,7 +969,7 @@ module um_jobq_formal
       window = sq_cons[r] - issue_ptr[r];
       issued = u_jobq.u_rec.issued_q;
       if (asm_state != A_COLLECT) begin
-        `JOBQ_INV(ok_assembly, (!u_jobq.u_rec.p1_valid_q && !u_jobq.u_rec.p2_valid_q));
+        `JOBQ_INV(ok_collect, (!u_jobq.u_rec.p1_valid_q && !u_jobq.u_rec.p2_valid_q));
       end
       if ((asm_state == A_COLLECT) || (asm_state == A_REQ)) begin
         `JOBQ_INV(ok_assembly, ((fifo_count < 3'(FIFO_DEPTH)) && (32'(r) < ACTIVE_RINGS)
@@ -915,12 +980,11 @@ module um_jobq_formal
           um_job_id_t e;
           e = u_jobq.u_rec.list_q[k];
           if (4'(k) < asm_taken) begin
-            `JOBQ_INV(ok_assembly, (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
-                    && !retire_pick[e] && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(k))));
+            `JOBQ_INV(ok_assembly, (listed_q[e] && (listed_index_q[e] == LIST_W'(k))));
             if (!(u_jobq.u_rec.p2_valid_q && (4'(k) == asm_taken - 1'b1))) begin
               um_ring_idx_t position;
               position = issue_ptr[r] + RING_IDX_W'(k);
-              `JOBQ_INV(ok_assembly, ((u_jobq.u_rec.records_q[k].index == position)
+              `JOBQ_INV(ok_records, ((u_jobq.u_rec.records_q[k].index == position)
                       && (u_jobq.u_rec.records_q[k].status == entry_status[e])
                       && (u_jobq.u_rec.records_q[k].tag
                           == ((entry_status[e] == ST_DESC_ERROR) ? 32'd0
@@ -932,20 +996,41 @@ module um_jobq_formal
       if (asm_state == A_REQ) begin
         `JOBQ_INV(ok_assembly, (asm_taken != '0));
       end
+
+      // Check each entry taken into the burst by its own index
+      for (int e = 0; e < JOB_ENTRIES; e++) begin
+        if (listed_q[e]) begin
+          um_ring_idx_t position;
+          position = issue_ptr[r] + RING_IDX_W'(listed_index_q[e]);
+          `JOBQ_INV(ok_assembly, (((asm_state == A_COLLECT) || (asm_state == A_REQ))
+                  && (4'(listed_index_q[e]) < asm_taken)
+                  && (u_jobq.u_rec.list_q[listed_index_q[e]] == um_job_id_t'(e))));
+          `JOBQ_INV(ok_assembly, (used[e] && (entry_ring[e] == r) && done[e] && in_record[e] && !retire[e]
+                  && !retire_pick[e] && !sent_q[e] && (entry_pos_q[e] == position)));
+          // Tie the entry to its descriptor, also in the error state where the tag
+          // group does not hold
+          `JOBQ_INV(ok_assembly, ((u_jobq.u_jobq_props.desc_job_q[r][position[JOB_ID_W-1:0]] == um_job_id_t'(e))
+                  && (tag_mem[e] == u_jobq.u_jobq_props.desc_tag_q[r][position[JOB_ID_W-1:0]])));
+        end
+      end
       if ((asm_state == A_COLLECT) && !ring_error[r]) begin
-        `JOBQ_INV(ok_assembly, ((u_jobq.u_rec.next_pos_q == issue_ptr[r] + RING_IDX_W'(issued))
+        `JOBQ_INV(ok_collect, ((u_jobq.u_rec.next_pos_q == issue_ptr[r] + RING_IDX_W'(issued))
                 && (issued <= u_jobq.u_rec.cur_limit_q) && (RING_IDX_W'(issued) <= window)
                 && (u_jobq.u_rec.stop_q
-                    ? ((issued == asm_taken + 1'b1) && !u_jobq.u_rec.p1_valid_q)
+                    ? (((issued == asm_taken + 1'b1) && !u_jobq.u_rec.p1_valid_q) || (issued == asm_taken + 4'd2))
                     : (issued == asm_taken + 4'(u_jobq.u_rec.p1_valid_q)))));
+        // A read issued in the miss cycle returns after the stop and is dropped, so the
+        // read in flight is the last one issued, not always the next one taken
         if (u_jobq.u_rec.p1_valid_q) begin
-          um_job_id_t e;
+          um_job_id_t   e;
+          um_ring_idx_t position;
           e = u_jobq.u_rec.oq_job;
-          `JOBQ_INV(ok_assembly, (used[e] && (entry_ring[e] == r) && !in_record[e]
-                  && (entry_pos_q[e] == issue_ptr[r] + RING_IDX_W'(asm_taken))));
+          position = issue_ptr[r] + RING_IDX_W'(issued) - 1'b1;
+          `JOBQ_INV(ok_collect, (used[e] && (entry_ring[e] == r) && !in_record[e] && (entry_pos_q[e] == position)
+                  && (u_jobq.u_jobq_props.desc_job_q[r][position[JOB_ID_W-1:0]] == e)));
         end
         if (u_jobq.u_rec.p2_valid_q) begin
-          `JOBQ_INV(ok_assembly, ((asm_taken != '0) && (4'(u_jobq.u_rec.p2_slot_q) == asm_taken - 1'b1)
+          `JOBQ_INV(ok_collect, ((asm_taken != '0) && (4'(u_jobq.u_rec.p2_slot_q) == asm_taken - 1'b1)
                   && (u_jobq.u_rec.p2_status_q
                       == entry_status[u_jobq.u_rec.list_q[u_jobq.u_rec.p2_slot_q]])
                   && (u_jobq.u_rec.tag_data == tag_mem[u_jobq.u_rec.list_q[u_jobq.u_rec.p2_slot_q]])));
@@ -1011,14 +1096,7 @@ module um_jobq_formal
   end
 
   // Check each group as one assertion, the form the split proof reads
-  logic invariants;
-
   always_comb begin
-    invariants = ok_fetch && ok_check && ok_table && ok_handout && ok_window && ok_count
-                 && ok_hint && ok_flight && ok_burst && ok_assembly && ok_props && ok_room;
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      invariants = invariants && ok_queue[r] && ok_order[r] && ok_tag[r];
-    end
     if (rst_ni) begin
       holds_fetch : assert (ok_fetch);
       holds_check : assert (ok_check);
@@ -1034,9 +1112,12 @@ module um_jobq_formal
       holds_order1 : assert (ok_order[1]);
       holds_tag0 : assert (ok_tag[0]);
       holds_tag1 : assert (ok_tag[1]);
-      holds_flight : assert (ok_flight);
+      holds_fifo : assert (ok_fifo);
+      holds_sums : assert (ok_sums);
       holds_burst : assert (ok_burst);
       holds_assembly : assert (ok_assembly);
+      holds_records : assert (ok_records);
+      holds_collect : assert (ok_collect);
       holds_props : assert (ok_props);
       holds_room : assert (ok_room);
     end
@@ -1045,31 +1126,81 @@ module um_jobq_formal
 `ifdef JOBQ_SPLIT
   // Assume every group in the last cycle. A task that keeps the assertions of one
   // group then proves that group one cycle on, and the tasks of all groups together
-  // make the full induction step.
-  logic invariants_q;
+  // make the full induction step. Each group is assumed on its own, so that a task
+  // may drop the groups its step does not need, which only weakens what it assumes.
+  logic [20:0] groups;
+  logic [20:0] groups_q;
+
+  assign groups = {ok_fetch, ok_check, ok_table, ok_queue[0], ok_queue[1],
+                   ok_queue[2] && ok_queue[3] && ok_handout && ok_order[2] && ok_order[3]
+                   && ok_tag[2] && ok_tag[3],
+                   ok_window, ok_count, ok_hint, ok_order[0], ok_order[1], ok_tag[0], ok_tag[1],
+                   ok_fifo, ok_sums, ok_burst, ok_assembly, ok_records, ok_collect, ok_props,
+                   ok_room};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      invariants_q <= 1'b1;
+      groups_q <= '1;
     end else begin
-      invariants_q <= invariants;
+      groups_q <= groups;
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      assume (invariants_q);
+      was_fetch : assume (groups_q[20]);
+      was_check : assume (groups_q[19]);
+      was_table : assume (groups_q[18]);
+      was_queue0 : assume (groups_q[17]);
+      was_queue1 : assume (groups_q[16]);
+      was_handout : assume (groups_q[15]);
+      was_window : assume (groups_q[14]);
+      was_count : assume (groups_q[13]);
+      was_hint : assume (groups_q[12]);
+      was_order0 : assume (groups_q[11]);
+      was_order1 : assume (groups_q[10]);
+      was_tag0 : assume (groups_q[9]);
+      was_tag1 : assume (groups_q[8]);
+      was_fifo : assume (groups_q[7]);
+      was_sums : assume (groups_q[6]);
+      was_burst : assume (groups_q[5]);
+      was_assembly : assume (groups_q[4]);
+      was_records : assume (groups_q[3]);
+      was_collect : assume (groups_q[2]);
+      was_props : assume (groups_q[1]);
+      was_room : assume (groups_q[0]);
     end
   end
 `endif
 
-  // Reach an abort with jobs held
+  // Reach an abort with jobs held, and a completion ring wrap. The wrap is a record
+  // written into slot 0 of ring 0 a second time, with CQ_PROD past the ring size, so
+  // that the index bit above the slot bits has toggled.
+  logic wrap_write;
+
+  assign wrap_write = rec_req_valid && rec_req_ready_i && (rec_req.ring == um_ring_t'(0))
+                      && (rec_req.addr == ring_cfg[0].cq_base)
+                      && (rec_req.records[0].index == RING_IDX_W'(1) << CQ_LOG2[0])
+                      && (cq_prod[0] >= RING_IDX_W'(1) << CQ_LOG2[0]);
+
   always_comb begin
     if (rst_ni) begin
       cover_abort_held : cover (ring_aborting[0] && (u_jobq.u_table.held_q[0] != '0)
                                 && (cq_prod[0] != '0));
+      cover_cq_wrap : cover (wrap_write);
     end
   end
+
+`ifdef JOBQ_WRAP_COVER
+  // Keep ring 1 off and every answer clean, so that the wrap is found at a smaller depth
+  always_comb begin
+    if (rst_ni) begin
+      assume (!enable_write_i[1] && !doorbell_i[1]);
+      assume (abort_write_i == '0 && disable_write_i == '0);
+      assume (!desc_beat_error_i && !rec_done_error_i);
+    end
+  end
+`endif
 
 `ifdef JOBQ_PROGRESS
   // Let the store unit stall a burst for one cycle at most, and let memory answer

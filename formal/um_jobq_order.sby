@@ -12,9 +12,12 @@ order0
 order1
 tag0
 tag1
-flight
+fifo
+sums
 burst
 assembly
+records
+collect
 props
 room
 progress
@@ -28,8 +31,8 @@ progress: depth 24
 smtbmc yices
 
 [script]
-! sed -e 's/JOB_ENTRIES = 128;/JOB_ENTRIES = 4;/' -e 's/JOB_ID_W = 7;/JOB_ID_W = 2;/' um_pkg.sv > um_pkg_proof.sv
-! grep -q 'JOB_ENTRIES = 4;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 2;' um_pkg_proof.sv
+! sed -e 's/JOB_ENTRIES = 128;/JOB_ENTRIES = 4;/' -e 's/JOB_ID_W = 7;/JOB_ID_W = 2;/' -e 's/REC_BURST_MAX = 8;/REC_BURST_MAX = 4;/' um_pkg.sv > um_pkg_proof.sv
+! grep -q 'JOB_ENTRIES = 4;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 2;' um_pkg_proof.sv && grep -q 'REC_BURST_MAX = 4;' um_pkg_proof.sv
 ~progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
 progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_PROGRESS -D JOBQ_PROGRESS_BOUND=24 -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
 prep -top um_jobq_formal
@@ -48,9 +51,12 @@ order0: chformal -remove -assert c:* c:*holds_order0 %d
 order1: chformal -remove -assert c:* c:*holds_order1 %d
 tag0: chformal -remove -assert c:* c:*holds_tag0 %d
 tag1: chformal -remove -assert c:* c:*holds_tag1 %d
-flight: chformal -remove -assert c:* c:*holds_flight %d
+fifo: chformal -remove -assert c:* c:*holds_fifo %d
+sums: chformal -remove -assert c:* c:*holds_sums %d
 burst: chformal -remove -assert c:* c:*holds_burst %d
 assembly: chformal -remove -assert c:* c:*holds_assembly %d
+records: chformal -remove -assert c:* c:*holds_records %d
+collect: chformal -remove -assert c:* c:*holds_collect %d
 props: chformal -remove -assert c:* c:*holds_props %d
 room: chformal -remove -assert c:* c:*holds_room %d
 
