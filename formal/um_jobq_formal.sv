@@ -1192,12 +1192,17 @@ module um_jobq_formal
   end
 
 `ifdef JOBQ_WRAP_COVER
-  // Keep ring 1 off and every answer clean, so that the wrap is found at a smaller depth
+  // Keep ring 1 off, give only descriptors of a reserved mode, which finish at the
+  // check stage, and answer every request at once, so that the wrap is found at a
+  // smaller depth
   always_comb begin
     if (rst_ni) begin
       assume (!enable_write_i[1] && !doorbell_i[1]);
-      assume (abort_write_i == '0 && disable_write_i == '0);
-      assume (!desc_beat_error_i && !rec_done_error_i);
+      assume ((abort_write_i == '0) && (disable_write_i == '0));
+      assume (!desc_beat_error_i && !rec_done_error_i && (desc_kind_i == 2'd3));
+      assume (!job_ready_i && !ld_fin_valid_i && !seq_fin_valid_i && !st_fin_valid_i);
+      assume (desc_req_ready_i && rec_req_ready_i);
+      assume (rec_done_valid_i == (u_jobq.u_jobq_props.flight_q != '0));
     end
   end
 `endif
