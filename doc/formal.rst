@@ -8,10 +8,9 @@ consumed descriptor exactly once and in ring order, and must publish a
 finished record within a bound. Both are checked with SymbiYosys, using
 the ``read_slang`` front end built into Yosys, at sizes small enough for the
 solver and large enough to keep every part of the logic. The allocator
-rules are proved unbounded. The ordering rules of the job queue are checked
-by an unbounded induction split into groups, which is complete only when
-every group task passes (see Results for the tasks that have). The progress
-bound of the job queue is not proved.
+rules are proved unbounded. The ordering rules of the job queue are proved
+unbounded at a reduced size, by an induction that is split into groups of
+invariants. The progress bound of the job queue is not proved.
 
 Each property is written twice. The first copy is an immediate assertion
 under ```ifdef FORMAL``, the form that the Yosys proof flow accepts. The
@@ -54,51 +53,35 @@ open task is skipped without a word. Work folders and logs go to
      - ``um_alloc`` at full size
      - cover, depth 12, ``smtbmc bitwuzla``
      - CI
-   * - ``um_jobq_<group>`` for 16 groups
+   * - ``um_jobq_<group>`` for 21 groups
      - ``formal/um_jobq_order.sby``, one task per invariant group
-     - ``um_jobq`` with 4 table entries
+     - ``um_jobq`` with 4 table entries and bursts of 4 records
      - induction step of one group, depth 1, ``smtbmc yices``
      - CI
    * - ``um_jobq_cover``
      - ``formal/cover/um_jobq_cover.sby``, ``cover``
-     - ``um_jobq`` with 4 table entries
+     - ``um_jobq`` with 4 table entries and bursts of 4 records
      - cover, depth 30, ``smtbmc yices``
      - CI
-   * - ``um_jobq_flight``, ``um_jobq_burst``, ``um_jobq_assembly``
-     - ``formal/um_jobq_order.sby``, one task per invariant group
-     - ``um_jobq`` with 4 table entries
-     - induction step of one group, depth 1, ``smtbmc yices``
-     - open
+   * - ``um_jobq_wrap``
+     - ``formal/cover/um_jobq_wrap.sby``, ``wrap``
+     - ``um_jobq`` with 4 table entries and bursts of 4 records, narrowed
+       environment (see What the proofs leave out)
+     - cover, depth 44, ``smtbmc yices``
+     - CI
    * - ``um_jobq_progress``
      - ``formal/um_jobq_order.sby``, ``progress``
-     - ``um_jobq`` with 4 table entries
+     - ``um_jobq`` with 4 table entries and bursts of 4 records
      - k-induction, depth 24, ``smtbmc yices``
      - open
 
-The open tasks and their reasons:
+The one open task is ``um_jobq_progress``: its induction step at depth 24
+does not finish (see Progress).
 
-.. list-table::
-   :header-rows: 1
-
-   * - Open task
-     - Reason
-   * - ``um_jobq_flight``
-     - Its induction step stayed undecided after 30 minutes.
-   * - ``um_jobq_burst``
-     - Its induction step stayed undecided after 30 minutes.
-   * - ``um_jobq_assembly``
-     - Its induction step stayed undecided after 30 minutes.
-   * - ``um_jobq_progress``
-     - Its induction step at depth 24 does not finish (see Progress).
-
-A pass of ``make formal`` proves the allocator rules unbounded and shows
-that both environments reach their cover statements. For the job queue it
-proves less than the properties claim. Each group task assumes that every
-group, the open ones included, held in the previous cycle (see the split
-induction below). Until the three open groups pass too, the job queue
-properties are proved only under the assumption that the ``flight``,
-``burst`` and ``assembly`` invariants hold, and no job queue property is
-proved unbounded. ``rec_progress`` is not proved at all.
+A pass of ``make formal`` proves the allocator rules unbounded, proves every
+invariant group of the job queue and so its ordering properties unbounded at
+the reduced size, and shows that both environments reach their cover
+statements. ``rec_progress`` is not proved.
 
 Every ``.sby`` file names its sources relative to the top of the repository,
 so SymbiYosys is run from there. To run one task by hand:
@@ -214,6 +197,10 @@ and the search group of ``um_jobq_table`` follows the table size.
      - 7
      - 2
      - copy of ``um_pkg``
+   * - ``REC_BURST_MAX`` (``um_pkg``), the records of one record burst
+     - 8
+     - 4
+     - copy of ``um_pkg``
    * - ``GROUP`` (``um_jobq_table``), the width of the entry search groups
      - 8
      - 4
@@ -223,9 +210,12 @@ and the search group of ``um_jobq_table`` follows the table size.
      - 4
      - parameter
 
-Nothing else changes: four rings, 16-bit ring indices, descriptor and record
-bursts of up to eight, two descriptor bursts and four record bursts in
-flight, all as built. The table of 4 entries is shared by two rings, fills
+Nothing else changes: four rings, 16-bit ring indices, descriptor bursts of
+up to eight, two descriptor bursts and four record bursts in flight, all as
+built. The record burst of 4 removes no behaviour of this environment,
+because a record burst stops at the end of the completion ring and the
+largest completion ring here has 4 slots. It removes the record slots 4 to
+7, which no burst can fill at this size. The table of 4 entries is shared by two rings, fills
 up, and is searched and retired by the same logic as the full table, and a
 dispatch queue of 4 can hold every entry of the table, so its room check can
 bind. The environment keeps the state space small in other ways:
@@ -323,9 +313,10 @@ Invariants and the split induction
 over rings, entries and slots. With them, every property and every invariant
 is proved by induction of depth 1: if all of them hold in one cycle, they
 hold in the next. It records, for each table entry, the ring index of its
-descriptor and its dispatch queue slot, for each record burst in the FIFO the
-index of its first record, and the entry freed in the last cycle. The
-invariants fall into these groups:
+descriptor, its dispatch queue slot, whether it has been taken into the
+burst being assembled and at which place, and whether it has been sent in a
+record burst and in which FIFO slot and place. It also records the entry
+freed in the last cycle. The invariants fall into these groups:
 
 .. list-table::
    :header-rows: 1
@@ -360,13 +351,32 @@ invariants fall into these groups:
      - Each position in the window of ring 0 or 1 names a distinct entry of
        that ring through the order queue, and the tag store holds the
        descriptor's tag for it.
-   * - ``flight``, ``burst``
-     - The record FIFO, the bursts it holds, the property module's copy of
-       them and the pending report agree, and every record of a burst in
-       flight names a finished entry at the right ring position.
+   * - ``fifo``
+     - The record FIFO's pointers and count, the property module's copy of
+       the bursts in flight and the pending report agree, and every burst in
+       the FIFO carries 1 to 4 records of ring 0 or 1.
+   * - ``sums``
+     - The records in flight of each ring equal the records of its bursts in
+       the FIFO, and the property module's burst count equals its bursts not
+       yet reported.
+   * - ``burst``
+     - Every record of a burst in the FIFO names an entry that is recorded as
+       sent at that FIFO slot and place, and every entry recorded as sent
+       sits there, is in use, finished and in a record, of the burst's ring,
+       and is neither retiring nor in the burst being assembled.
    * - ``assembly``
-     - The burst being assembled carries the indices, statuses and tags of the
-       entries it has taken.
+     - The burst being assembled has room in the FIFO and takes at most its
+       limit. Every entry taken into it is recorded at its place, and every
+       entry recorded as taken sits at that place of the list, is in use,
+       finished and in a record, is not sent, and is the job and carries the
+       tag of the descriptor at its ring index, also in the error state.
+   * - ``records``
+     - Each record assembled so far carries the index, status and tag of the
+       descriptor at its place.
+   * - ``collect``
+     - The read pointer, the reads issued and the two pipeline stages of the
+       collect state agree, and the order queue read in flight names the
+       entry at the last ring index read.
    * - ``room``
      - A ring outside its error state never holds more descriptors, consumed
        or reserved, than its completion ring has slots: ``SQ_CONS`` plus the
@@ -379,20 +389,38 @@ invariants fall into these groups:
    * - ``props``
      - The properties above, except ``rec_progress``.
 
-One induction over all of them at once did not finish in 15 minutes, and some single groups took more than 10 minutes until they were split further. The
-proof is therefore split. Under ```ifdef JOBQ_SPLIT`` the harness registers
-the conjunction of every group and assumes that register, so it assumes
-that all invariants held in the previous cycle. Each task keeps the
-assertion of one group and removes the rest, and its induction step shows
-that group one cycle on. Because every group holds in the cycle after reset
-and every task passes, all invariants hold in every reachable cycle. The
-assumption is on the previous cycle only, so no task assumes what it
-proves.
+One induction over all of them at once did not finish in 15 minutes, and
+some single groups took more than 10 minutes until they were split further.
+The proof is therefore split. Under ```ifdef JOBQ_SPLIT`` the harness
+registers each group and assumes it, so it assumes that every invariant held
+in the previous cycle. Each task keeps the assertion of one group and removes
+the rest, and its induction step shows that group one cycle on. Because
+every group holds in the cycle after reset and every task passes, all
+invariants hold in every reachable cycle. The assumption is on the previous
+cycle only, so no task assumes what it proves. Each group has an assumption
+of its own (``was_<group>``), so that a task can drop groups it does not
+need. The tasks of ``formal/um_jobq_order.sby`` drop none.
 
-The argument needs every group, and three of them (``flight``, ``burst``
-and ``assembly``) do not pass yet. Until they do, the groups that pass are
-proved only under the assumption that these three held in the previous
-cycle.
+The former ``flight``, ``burst`` and ``assembly`` tasks stated the entries
+of a record burst and of the burst being assembled per FIFO slot and list
+place, each naming its entry through the FIFO or list contents, and had not
+finished in 30 minutes. Their invariants are now split into six groups and
+stated per table entry, through the sent and taken records of the harness,
+and each of these tasks passes in under two minutes of processor time. The ring
+indices of records in flight are no longer stated, because no other
+invariant and no property needs them.
+
+The collect invariant of the former ``assembly`` group was false on the
+current RTL. The assembler issues an order queue read in the cycle in which
+it finds an unfinished entry, and drops that read a cycle later, so after a
+miss the reads issued can exceed the entries taken by two, and the read in
+flight is the one after the entry that missed. The former invariant allowed
+one, and its induction step fails in seconds on the state it excludes. A
+cover run from reset on a copy of the harness, with a cover statement on a
+stopped collect state with a read in flight, reached that state in cycle 15.
+The groups that passed before were therefore proved under an assumption that
+does not hold in every reachable state. The ``collect`` group states the two cases, and every group has
+been proved again under it (see Results).
 
 Progress
 ~~~~~~~~
@@ -425,40 +453,160 @@ in the cycle after it is published. The induction depth of 24 has to cover
 the longest real wait of a ring, uncounted cycles included, because the
 counter's value is free at the start of the induction trace.
 
-This task is not proved. Its base case passes (cycles 0 to 23 from reset),
-but in those cycles no counter can come near the bound. Its induction step
-was still running after 17 minutes on a loaded machine, at step 13 of 24,
-and was stopped, so no result is claimed. A proof needs either more time
-than ``make formal`` may take or an invariant that bounds each counter by
-the state of the record assembler and the round robin, which has not been
-written. In simulation, ``unit/um_jobq`` checks the property against the
-full-size bound of 64 counted cycles.
+This task is not proved. On the former harness its base case passed (cycles
+0 to 23 from reset), but in those cycles no counter can come near the bound.
+Its induction step was at step 15 of 24, counting down, when it was stopped
+after 10 minutes, and an earlier run reached step 13 after 17 minutes, so no
+result is claimed. On this version of the harness, run alone at a load
+average near 40, its base case passed again and its induction step had
+reached step 13 after 17 minutes when it was stopped. A proof by
+induction of depth 1 needs an invariant that bounds each counter by the
+state of the record assembler: the state, the reads issued and entries
+taken of the current burst, whether it belongs to the waiting ring, and the
+round-robin pointer. That invariant has not been written. In simulation,
+``unit/um_jobq`` checks the property against the full-size bound of 64
+counted cycles.
 
 Results
 -------
 
-You get the results below from ``make formal FORMAL_JOBS=4`` on the merged
-RTL, run once from start to end on the 8-core build machine, before the
-``room`` group joined the CI list. Other jobs kept its load average between
-13 and 19 during the run. All 17 tasks passed. The whole target
-took 10 min 1 s of wall time and 14 min 8 s of processor time.
+You get the results below from ``make formal FORMAL_JOBS=3`` on the 8-core
+build machine, run once from start to end on this version of the harness
+and RTL, while other jobs kept the load average between 21 and 55. 23 of the
+25 tasks passed. ``um_jobq_tag1`` and ``um_jobq_wrap`` reached the time limit
+of 15 minutes that the list had then, so the target failed. It took 38 min
+30 s of wall time and 14 min 33 s of processor time, the two stopped tasks
+included. Both tasks were then run alone with a limit of 25 minutes, as
+``sby`` commands like the ones above, at the same load. The wrap task ran
+with a narrower environment than in the first run, in which it had reached
+step 32 of 44 without finding the wrap. ``um_jobq_tag1`` passed in 18 min 15
+s, and ``um_jobq_wrap`` reached its cover statement in step 34 after 20 min
+35 s. With them, every task of the list has passed on this version, and all
+21 invariant groups are proved. ``make formal`` as a whole has not been run
+again since.
 
-Two invariants were added to the ``fetch`` group for this run. The fetch
-unit now keeps the flags ``sized_q`` and ``open_reads_q`` in registers of
-their own, and without an invariant that ties each flag to its count
-(``size_q`` and ``outstanding_q``), the induction step of ``fetch`` failed
-from a state not reached from reset.
+The wall times below stretch with the load by a factor of about five, so the
+processor time, which ``sby`` reports for each task and its solver, is the
+better guide to another machine. The processor times of the 25 tasks add
+up to 20 min 20 s. On an idle 8-core machine, ``make formal`` needs at least the
+longest task, ``um_jobq_wrap`` with 4 minutes, and about an eighth of the sum, so it should
+stay under about 10 minutes. On 2 cores, it needs at least half of the sum,
+about 10 minutes. These two figures are estimates from the processor times, not
+measurements. The time limits in ``formal/ci.txt`` are 25 minutes for a job
+queue task, to stop a task that hangs on a loaded machine, and 10 minutes for
+an allocator task.
 
-The ``room`` group, which had failed the same way, passes once it states the
-fetch unit's completion-room stages and the reset state of its registers
-before the configuration is registered. With it, ``make formal`` was run a
-second time, on 18 tasks at a load average near 21. All 18 passed, and the
-target took 14 min 51 s of wall time and 14 min 38 s of processor time. In
-that run ``um_jobq_room`` took 2 min 5 s, and ``um_jobq_tag1``, the longest
-task, took 14 min 51 s. The task times of that run add up to 58 minutes.
+.. list-table::
+   :header-rows: 1
 
-The job queue cover task reached every one of its 12 cover statements, each
-counted in cycles from reset (cycle 0 is the reset cycle):
+   * - Task
+     - Wall time
+     - Processor time
+     - Result
+   * - ``um_alloc``
+     - 1 min 51 s
+     - 16 s
+     - pass
+   * - ``um_alloc_cover``
+     - 20 s
+     - 2 s
+     - both statements reached
+   * - ``um_jobq_fetch``
+     - 3 min 27 s
+     - 32 s
+     - pass
+   * - ``um_jobq_check``
+     - 2 min 37 s
+     - 20 s
+     - pass
+   * - ``um_jobq_table``
+     - 3 min 19 s
+     - 23 s
+     - pass
+   * - ``um_jobq_queue0``
+     - 2 min 52 s
+     - 23 s
+     - pass
+   * - ``um_jobq_queue1``
+     - 3 min 25 s
+     - 26 s
+     - pass
+   * - ``um_jobq_handout``
+     - 2 min 49 s
+     - 20 s
+     - pass
+   * - ``um_jobq_window``
+     - 2 min 47 s
+     - 22 s
+     - pass
+   * - ``um_jobq_count``
+     - 3 min 48 s
+     - 34 s
+     - pass
+   * - ``um_jobq_hint``
+     - 1 min 29 s
+     - 18 s
+     - pass
+   * - ``um_jobq_order0``
+     - 2 min 41 s
+     - 25 s
+     - pass
+   * - ``um_jobq_order1``
+     - 6 min 32 s
+     - 1 min 7 s
+     - pass
+   * - ``um_jobq_tag0``
+     - 3 min 33 s
+     - 26 s
+     - pass
+   * - ``um_jobq_tag1``
+     - 18 min 15 s (run alone)
+     - 2 min 50 s
+     - pass
+   * - ``um_jobq_fifo``
+     - 1 min 45 s
+     - 20 s
+     - pass
+   * - ``um_jobq_sums``
+     - 2 min 33 s
+     - 30 s
+     - pass
+   * - ``um_jobq_burst``
+     - 2 min 58 s
+     - 33 s
+     - pass
+   * - ``um_jobq_assembly``
+     - 10 min 55 s
+     - 1 min 53 s
+     - pass
+   * - ``um_jobq_records``
+     - 5 min 13 s
+     - 58 s
+     - pass
+   * - ``um_jobq_collect``
+     - 2 min 29 s
+     - 27 s
+     - pass
+   * - ``um_jobq_props``
+     - 3 min 7 s
+     - 35 s
+     - pass
+   * - ``um_jobq_room``
+     - 2 min 29 s
+     - 23 s
+     - pass
+   * - ``um_jobq_cover``
+     - 8 min 44 s
+     - 2 min 0 s
+     - all 12 statements reached
+   * - ``um_jobq_wrap``
+     - 20 min 35 s (run alone)
+     - 3 min 57 s
+     - statement reached
+
+The job queue cover task reached every one of its 12 cover statements, and
+the wrap task its one, each counted in cycles from reset (cycle 0 is the
+reset cycle):
 
 .. list-table::
    :header-rows: 1
@@ -502,86 +650,24 @@ counted in cycles from reset (cycle 0 is the reset cycle):
    * - ``cover_idle_after_fin``
      - Ring 0 is idle after two acknowledged records
      - 24
+   * - ``cover_cq_wrap`` (``um_jobq_wrap``)
+     - Ring 0 writes record 2 into completion slot 0 again, after
+       ``CQ_PROD`` has passed the ring size of 2, so that index bit 1 has
+       toggled
+     - 34
 
-The wall time of each task, with the front end included, was:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Task
-     - Wall time
-     - Result
-   * - ``um_alloc``
-     - 1 min 10 s
-     - pass
-   * - ``um_alloc_cover``
-     - 0 min 17 s
-     - both statements reached
-   * - ``um_jobq_fetch``
-     - 2 min 20 s
-     - pass
-   * - ``um_jobq_check``
-     - 1 min 33 s
-     - pass
-   * - ``um_jobq_table``
-     - 0 min 39 s
-     - pass
-   * - ``um_jobq_queue0``
-     - 2 min 7 s
-     - pass
-   * - ``um_jobq_queue1``
-     - 1 min 59 s
-     - pass
-   * - ``um_jobq_handout``
-     - 1 min 29 s
-     - pass
-   * - ``um_jobq_window``
-     - 0 min 36 s
-     - pass
-   * - ``um_jobq_count``
-     - 0 min 28 s
-     - pass
-   * - ``um_jobq_hint``
-     - 2 min 56 s
-     - pass
-   * - ``um_jobq_order0``
-     - 0 min 24 s
-     - pass
-   * - ``um_jobq_order1``
-     - 8 min 2 s
-     - pass
-   * - ``um_jobq_tag0``
-     - 0 min 38 s
-     - pass
-   * - ``um_jobq_tag1``
-     - 6 min 58 s
-     - pass
-   * - ``um_jobq_props``
-     - 2 min 37 s
-     - pass
-   * - ``um_jobq_cover``
-     - 3 min 52 s
-     - all 12 statements reached
-
-The task times add up to 38 minutes on the loaded machine, and the
-longest task took 8 min 2 s. On an earlier run with a load average near
-30, ``um_jobq_tag0`` and ``um_jobq_tag1`` took about 15 minutes each, so the
-times depend strongly on the load. On 2 cores with ``FORMAL_JOBS=2``, the
-target needs at least half of the task times, about 19 minutes at
-the load of the first run and 29 minutes at the load of the second, and less on an idle machine, where the processor time
-of 14 minutes sets the floor at about 7 minutes. This 2-core figure is an
-estimate from the task times, not a measurement. The time limit of 25
-minutes per task stops a task that hangs, but it does not bound the whole
-target, which on 2 cores could take up to half of the sum of the limits.
-
-The open tasks were not run again on the merged RTL, because none of them
-had passed before and their reasons still apply.
+Before this version, the open tasks were run on the former harness with a
+limit of 10 minutes each, as a baseline. ``um_jobq_flight`` and
+``um_jobq_burst`` reached the limit undecided. ``um_jobq_assembly`` failed
+its induction step after 93 s, on the collect state described above.
+``um_jobq_progress`` passed its base case (cycles 0 to 23) and was at step 15
+of its induction step, counting down from 24, when it was stopped.
 
 What the proofs leave out
 -------------------------
 
-- The job table has 4 entries instead of 128 and the dispatch queues 4
-  slots instead of 32. The group search of the free entry and of the retire
+- The job table has 4 entries instead of 128, the dispatch queues 4 slots
+  instead of 32 and a record burst 4 records instead of 8. The group search of the free entry and of the retire
   pick runs in one group, so the choice between groups is not exercised.
 - Only rings 0 and 1 are used, with fixed sizes, bases, weights and quotas.
   Weighted round robin, quota writes and their refusal are not checked. The
@@ -590,15 +676,19 @@ What the proofs leave out
   allocator proof allows reset in any cycle.
 - The descriptor contents are fixed apart from the mode, order and tag, so
   validation and window checks are not checked here.
-- The job queue properties are not proved unbounded, because the groups
-  ``flight``, ``burst`` and ``assembly`` do not pass (see Running the
-  proofs).
+- The job queue properties are proved unbounded only at the reduced size
+  above. The ring indices of the records in flight are not stated as
+  invariants.
 - ``rec_progress`` is not proved. It is checked in simulation only, in
   ``unit/um_jobq``.
-- A ring wrap is not among the cover statements. At this size the third
-  record of ring 0 needs more than 30 cycles from reset, and a cover run of
-  that depth did not reach it. The proofs are unbounded, so no proof depends
-  on it, but no cover trace shows the environment wrapping a ring.
+- The ring wrap cover (``JOBQ_WRAP_COVER``) narrows the environment so that
+  the wrap is reached within its depth: ring 1 stays off, every descriptor
+  has a reserved mode and finishes at the check stage, no job is handed out,
+  every request is accepted at once, every burst is answered in the cycle
+  after it is issued, and there are no aborts, disables or error answers. A
+  cover trace is a valid trace of the full environment, so the narrowing
+  weakens no proof. No cover shows a wrap of ring 1, whose bursts also split
+  at the 4 KB boundary.
 - The allocator's claim order and the staging order of the load unit are not
   proved.
 - The pending re-read rule is not proved (see above).
