@@ -459,7 +459,7 @@ Its induction step was at step 15 of 24, counting down, when it was stopped
 after 10 minutes, and an earlier run reached step 13 after 17 minutes, so no
 result is claimed. On this version of the harness, run alone at a load
 average near 40, its base case passed again and its induction step had
-reached step 13 after 17 minutes when it was stopped. A proof by
+reached step 11 of 24, counting down, when it was stopped after 17 minutes. A proof by
 induction of depth 1 needs an invariant that bounds each counter by the
 state of the record assembler: the state, the reads issued and entries
 taken of the current burst, whether it belongs to the waiting ring, and the
