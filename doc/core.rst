@@ -127,7 +127,7 @@ Step pipeline
 
 Each context keeps its next step pre-packed, with a registered ready bit,
 and a compute context can keep one more packed step behind it.
-Issue takes three stages, because selecting a context and expanding its
+Issue takes four stages, because selecting a context and expanding its
 groups into PE controls and bank reads do not fit in one cycle:
 
 1. Select. One ready context is picked round robin. Its pending bits are set
@@ -140,11 +140,13 @@ groups into PE controls and bank reads do not fit in one cycle:
 2. Describe. Every group of the step is described lane by lane (see Group
    descriptions below), and the PE controls and operand sources of its
    lanes are registered, group by group.
-3. Place and read. The lanes of each group are shifted to the group's PE
-   bases. The packer gives every group its own PE range, so each PE takes
-   the OR of the lanes that land on it. The bank, scalar and direction
-   reads are then decoded from the operands of the placed PEs, and the
-   issue half is registered.
+3. Place. The lanes of each group are shifted to the group's PE bases. The
+   packer gives every group its own PE range, so each PE takes the OR of
+   the lanes that land on it, and the placed PEs are registered.
+4. Read. The bank, scalar and direction reads are decoded from the
+   operands of the placed PEs, and the issue half is registered. The word
+   of a bank that is not read is zero, so that each bank's read address
+   comes from a register of its own.
 
 The write half is expanded from the flight record in three stages of the
 same kind, which register the destinations of every lane group by group,
@@ -167,9 +169,9 @@ packed steps of a context:
    * - Pick
      - A context that needs a step is picked round robin, and its generator
        state, column map and layout are registered.
-   * - Generate 1 and 2
+   * - Generate 1 to 4
      - The generator produces the next four groups and the state after each,
-       two groups per stage.
+       one group per stage.
    * - Use
      - The banks, PEs, elements and scalar entries of each group are found
        through the column map.
@@ -180,7 +182,7 @@ packed steps of a context:
      - The packed step and the generator state after it are written to the
        context table.
 
-A packed step is therefore ready six cycles after the pick at the earliest.
+A packed step is therefore ready eight cycles after the pick at the earliest.
 A compute context asks for a pack whenever one of its two places is free
 and its sequence has not stopped at its end or at a decision, and the step
 that has been selected counts as gone from its select on. The step behind
@@ -201,12 +203,14 @@ All offsets below are counted from the issue cycle c, the cycle in which
 
    * - Cycle
      - Event
-   * - c - 3
+   * - c - 4
      - Select. Pending bits of the step are set.
-   * - c - 2
+   * - c - 3
      - Describe. The next step of the context is packed from this cycle on.
+   * - c - 2
+     - Place.
    * - c - 1
-     - Place and read.
+     - Read.
    * - c
      - Issue. Bank, scalar and direction read addresses are applied.
    * - c + 1
@@ -224,12 +228,12 @@ The banks are written at the edge that ends cycle c + ``STEP_WB_OFFSET``,
 so a dependent step issued at c + ``STEP_WB_OFFSET`` + 1 reads the new value
 one edge later and never meets the write. The issue-to-dependent-issue
 time T is therefore 34 cycles. The pending bits of a step clear, and its
-in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 3, because a step
-selected in the following cycle issues three cycles later, after the write.
+in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 4, because a step
+selected in the following cycle issues four cycles later, after the write.
 The sequencer takes this time from its own flight record (``ISSUE_LEAD`` in
-``um_seq`` is the select-to-issue distance of 3), expands the write half
+``um_seq`` is the select-to-issue distance of 4), expands the write half
 from the same record, and checks that the write half and ``wb`` arrive for
-the same context two and three cycles later. A deeper expansion therefore
+the same context three and four cycles later. A deeper expansion therefore
 moves the select and the clear earlier by the same amount and leaves T
 unchanged.
 
@@ -531,20 +535,22 @@ store steps issue, and the context is released with ``ctx_free`` after its
 last store step has read the memories. ``ctx_free`` can arrive one cycle
 before the last store data.
 
-When ``ring_aborting`` is high for the ring of a context in the compute,
-decide or reserve phase, the context issues no further step, waits until
-nothing is in flight and no pack is under way, sends ``ctx_free`` and reports
-``fin`` with ``ST_ABORTED``. A step
-selected in the cycle in which the abort arrives still issues. The in-flight
-count of a step drops three cycles before its write, so ``ctx_free`` of a
-draining context arrives in the cycle of its last write at the earliest. A context
+The sequencer registers ``ring_aborting``, so an abort takes effect in the
+cycle after the input rises. From then on a context of that ring in the
+compute, decide or reserve phase issues no further step, waits until
+nothing is in flight and no pack is under way, sends ``ctx_free`` and
+reports ``fin`` with ``ST_ABORTED``. A step selected in the cycle in which
+the abort takes effect still issues, so the last step of an aborted context
+issues up to five cycles after ``ring_aborting`` rises. The in-flight count
+of a step drops four cycles before its write, and ``ctx_free`` leaves two
+cycles after the release pick, so ``ctx_free`` of a draining context
+arrives in the cycle of its last write at the earliest. A context
 still in its load phase finishes its load steps first, so that the last load
 request always reaches the staging buffer. A context whose reservation has
 been presented is stored normally, because ``resv_valid`` cannot be
-withdrawn. The reservation pick does not look at ``ring_aborting``, so that
-the abort input stays off the pick and the reservation fields. A pick whose
-ring is aborting in that cycle presents nothing, and the context drains
-instead.
+withdrawn. The reservation pick does not look at the abort levels, so that
+they stay off the pick and the reservation fields. A pick whose ring's
+abort has taken effect presents nothing, and the context drains instead.
 
 Decisions
 ~~~~~~~~~

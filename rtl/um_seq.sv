@@ -71,7 +71,7 @@ module um_seq
   // selected in the next cycle issues ISSUE_LEAD cycles later and reads its
   // banks after the write. The write half is expanded in WRITE_STAGES cycles
   // and meets the PE results in cycle issue + STEP_WB_OFFSET - 1.
-  localparam int unsigned ISSUE_LEAD = 3;
+  localparam int unsigned ISSUE_LEAD = 4;
   localparam int unsigned WRITE_STAGES = 3;
   localparam int unsigned CLEAR_TAP = STEP_WB_OFFSET - 1;
   localparam int unsigned WRITE_TAP = ISSUE_LEAD + STEP_WB_OFFSET - 2 - WRITE_STAGES;
@@ -109,6 +109,7 @@ module um_seq
   um_status_e [NUM_CTX-1:0] status_q, status_d;
   um_layout_t      [     NUM_CTX-1:0] layout;
   ctx_vec_t                           abort_now;
+  logic            [   NUM_RINGS-1:0] aborting_q;
   ctx_vec_t                           retiring;
   um_elem_mask_t   [     NUM_CTX-1:0] cleared;
   um_scalar_mask_t [     NUM_CTX-1:0] scleared;
@@ -133,6 +134,8 @@ module um_seq
   um_stage_slot_t                     load_slot_q;
   um_step_idx_t                       load_index_q;
   logic                               load_last_q;
+  logic                               load_wait_q;
+  um_load_req_t                       load_wait_req_q;
   logic                               issue_valid;
   um_step_issue_t                     issue;
 
@@ -195,6 +198,7 @@ module um_seq
   logic                               load_req_valid_q;
   um_load_req_t                       load_req_q;
   logic                               start_accept;
+  ctx_vec_t                           starting_q;
   logic                               active_q;
 
   // Reservation and release
@@ -212,6 +216,10 @@ module um_seq
   um_ctx_id_t                         free_ctx_q;
   logic                               fin_valid_q;
   um_job_fin_t                        fin_q;
+  logic                               free_out_valid_q;
+  um_ctx_id_t                         free_out_ctx_q;
+  logic                               fin_out_valid_q;
+  um_job_fin_t                        fin_out_q;
 
   // Re-read
   logic                               reread_valid_q;
@@ -293,8 +301,19 @@ module um_seq
       layout[x].order = job_q[x].order;
       layout[x].wide = (job_q[x].order > 4'd4);
       layout[x].quarter = job_q[x].quarter;
-      abort_now[x] = ring_aborting_i[job_q[x].ring]
+      abort_now[x] = aborting_q[job_q[x].ring]
                   && (phase_q[x] inside {PH_COMPUTE, PH_DECIDE, PH_RESV});
+    end
+  end
+
+  // Take the ring abort levels
+  // The levels are registered to keep the inputs off the context table, so
+  // an abort takes effect in the sequencer one cycle after the input rises.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborting_q <= '0;
+    end else begin
+      aborting_q <= ring_aborting_i;
     end
   end
 
@@ -419,7 +438,7 @@ module um_seq
 
   // Reservation and release picks
   // The reservation pick leaves out the abort levels, and a pick whose ring
-  // is aborting is dropped in its cycle instead, which keeps the abort inputs
+  // is aborting is dropped in its cycle instead, which keeps the abort levels
   // off the pick and the reservation fields. The dropped context drains from
   // the next cycle on.
   always_comb begin
@@ -434,7 +453,7 @@ module um_seq
     pick = rr_pick(waiting, resv_rr_q);
     resv_found = pick[CTX_W] && !resv_valid_q;
     resv_pick = pick[CTX_W-1:0];
-    resv_pick_valid = resv_found && !ring_aborting_i[job_q[resv_pick].ring];
+    resv_pick_valid = resv_found && !aborting_q[job_q[resv_pick].ring];
     pick = rr_pick(freeing, free_rr_q);
     free_pick_valid = pick[CTX_W];
     free_pick = pick[CTX_W-1:0];
@@ -463,6 +482,16 @@ module um_seq
 
   assign start_ready_o = active_q && (phase_q[start_i.ctx] == PH_IDLE);
   assign start_accept  = start_valid_i && start_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      starting_q <= '0;
+    end else begin
+      for (int unsigned x = 0; x < NUM_CTX; x++) begin
+        starting_q[x] <= start_accept && (start_i.ctx == CTX_W'(x));
+      end
+    end
+  end
 
   // Take a pivot choice
   // Answers for a context that is no longer waiting, after an abort, are
@@ -626,14 +655,18 @@ module um_seq
         if (start_i.mode == MODE_GMD && start_i.flags[FLAG_ZERO_LINE]) begin
           job_d[x].flags[FLAG_RANK_FALLBACK] = 1'b1;
         end
-        gen_d[x] = gen_start(start_i.mode, start_i.flags[FLAG_ZERO_LINE],
-                             start_i.shift_sel == SHIFT_WILKINSON);
         iter_d[x] = '0;
         status_d[x] = ST_ABORTED;
         map_d[x] = map_identity();
         aborted_d[x] = 1'b0;
         live_d[x] = 1'b1;
         next_d[x] = transfer_step(STEP_LOAD, '0, start_i.order <= 4'd4);
+      end else if (starting_q[x]) begin
+        // Start the generator from the registered job
+        // The generator is set one cycle after the start to keep the start
+        // input off it. The first load step is selected in the cycle after.
+        gen_d[x] = gen_start(job_q[x].mode, job_q[x].flags[FLAG_ZERO_LINE],
+                             job_q[x].shift_sel == SHIFT_WILKINSON);
       end else if (commit_now) begin
         case (commit_kind_q)
           STEP_LOAD: begin
@@ -865,10 +898,12 @@ module um_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_valid_q <= 1'b0;
+      load_wait_q <= 1'b0;
       load_req_valid_q <= 1'b0;
     end else begin
       load_valid_q <= expand_valid_q && (expand_q.kind == STEP_LOAD);
-      load_req_valid_q <= load_valid_q;
+      load_wait_q <= load_valid_q;
+      load_req_valid_q <= load_wait_q;
     end
   end
 
@@ -876,9 +911,10 @@ module um_seq
     load_slot_q <= expand_slot_q;
     load_index_q <= expand_q.index;
     load_last_q <= expand_q.last;
-    load_req_q.slot <= load_slot_q;
-    load_req_q.step <= load_index_q;
-    load_req_q.last <= load_last_q;
+    load_wait_req_q.slot <= load_slot_q;
+    load_wait_req_q.step <= load_index_q;
+    load_wait_req_q.last <= load_last_q;
+    load_req_q <= load_wait_req_q;
   end
 
   assign step_valid_o = issue_valid;
@@ -925,16 +961,21 @@ module um_seq
 
   // Context release
   // The in-flight count of a draining context drops ISSUE_LEAD cycles before
-  // its last write, so the release leaves in the cycle of that write at the
-  // earliest, and a new start of the context comes after it.
+  // its last write. The release takes one more register than the pick needs,
+  // so it leaves in the cycle of that write at the earliest, and a new start
+  // of the context comes after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
       fin_valid_q <= 1'b0;
+      free_out_valid_q <= 1'b0;
+      fin_out_valid_q <= 1'b0;
       free_rr_q <= '0;
     end else begin
       free_valid_q <= free_pick_valid;
       fin_valid_q  <= free_pick_valid && aborted_q[free_pick];
+      free_out_valid_q <= free_valid_q;
+      fin_out_valid_q <= fin_valid_q;
       if (free_pick_valid) begin
         free_rr_q <= free_pick + CTX_W'(1);
       end
@@ -948,6 +989,8 @@ module um_seq
     fin_q.flags <= job_q[free_pick].flags;
     fin_q.perm <= '0;
     fin_q.iterations <= '0;
+    free_out_ctx_q <= free_ctx_q;
+    fin_out_q <= fin_q;
   end
 
   // Re-read request and answer
@@ -987,10 +1030,10 @@ module um_seq
   assign reread_block_exp_o = job_q[reread_ctx_q].block_exp;
   assign reread_addr_o = job_q[reread_ctx_q].in_addr;
 
-  assign ctx_free_valid_o = free_valid_q;
-  assign ctx_free_o = free_ctx_q;
-  assign fin_valid_o = fin_valid_q;
-  assign fin_o = fin_q;
+  assign ctx_free_valid_o = free_out_valid_q;
+  assign ctx_free_o = free_out_ctx_q;
+  assign fin_valid_o = fin_out_valid_q;
+  assign fin_o = fin_out_q;
 
   // Invariants
   `UM_ASSERT(

@@ -11,7 +11,7 @@ module um_seq_issue
     // Selected step
     input um_flight_t step_i,
 
-    // Issue half, two cycles later
+    // Issue half, three cycles later
     output logic           valid_o,
     output um_step_issue_t issue_o
 );
@@ -30,6 +30,8 @@ module um_seq_issue
 
   logic                                         head_valid_q;
   head_t                                        head_q;
+  logic                                         place_valid_q;
+  head_t                                        place_q;
   um_vpe_lane_t   [MAX_GROUPS-1:0][NUM_VPE-1:0] vlane_d;
   um_vpe_lane_t   [MAX_GROUPS-1:0][NUM_VPE-1:0] vlane_q;
   um_bpe_lane_t   [MAX_GROUPS-1:0][NUM_BPE-1:0] blane_d;
@@ -38,6 +40,8 @@ module um_seq_issue
   um_pe_count_t   [MAX_GROUPS-1:0]              bbase_q;
   um_vpe_lane_t   [   NUM_VPE-1:0]              vpe;
   um_bpe_lane_t   [   NUM_BPE-1:0]              bpe;
+  um_vpe_lane_t   [   NUM_VPE-1:0]              vpe_q;
+  um_bpe_lane_t   [   NUM_BPE-1:0]              bpe_q;
   logic                                         place_conflict;
   um_lane_src_t   [  OPERANDS-1:0]              operand;
   um_step_issue_t                               issue_d;
@@ -142,16 +146,33 @@ module um_seq_issue
     end
   end
 
+  // Register the placed PEs
+  // The base bits steer every lane of their group, so the read decode gets a
+  // cycle of its own behind the shift.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      place_valid_q <= 1'b0;
+    end else begin
+      place_valid_q <= head_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    place_q <= head_q;
+    vpe_q   <= vpe;
+    bpe_q   <= bpe;
+  end
+
   // List every operand of the placed PEs
   always_comb begin
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
-      operand[3*p]   = vpe[p].x;
-      operand[3*p+1] = vpe[p].y;
-      operand[3*p+2] = vpe[p].z;
+      operand[3*p]   = vpe_q[p].x;
+      operand[3*p+1] = vpe_q[p].y;
+      operand[3*p+2] = vpe_q[p].z;
     end
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
-      operand[3*NUM_VPE+2*p]   = bpe[p].x;
-      operand[3*NUM_VPE+2*p+1] = bpe[p].y;
+      operand[3*NUM_VPE+2*p]   = bpe_q[p].x;
+      operand[3*NUM_VPE+2*p+1] = bpe_q[p].y;
     end
   end
 
@@ -181,7 +202,7 @@ module um_seq_issue
     dir_en = '0;
     dir_one = '0;
     dir_zero = '0;
-    store = head_valid_q && (head_q.kind == STEP_STORE);
+    store = place_valid_q && (place_q.kind == STEP_STORE);
 
     // Decode each operand to its bank
     for (int unsigned o = 0; o < OPERANDS; o++) begin
@@ -210,11 +231,11 @@ module um_seq_issue
       logic                 replay;
       logic [DIR_IDX_W-1:0] entry;
       if (p < NUM_VPE) begin
-        replay = vpe[p%NUM_VPE].ctrl.valid && (vpe[p%NUM_VPE].ctrl.dsrc == DSRC_STORE);
-        entry  = vpe[p%NUM_VPE].dir_entry;
+        replay = vpe_q[p%NUM_VPE].ctrl.valid && (vpe_q[p%NUM_VPE].ctrl.dsrc == DSRC_STORE);
+        entry  = vpe_q[p%NUM_VPE].dir_entry;
       end else begin
-        replay = bpe[p%NUM_BPE].ctrl.valid && (bpe[p%NUM_BPE].ctrl.dsrc == DSRC_STORE);
-        entry  = bpe[p%NUM_BPE].dir_entry;
+        replay = bpe_q[p%NUM_BPE].ctrl.valid && (bpe_q[p%NUM_BPE].ctrl.dsrc == DSRC_STORE);
+        entry  = bpe_q[p%NUM_BPE].dir_entry;
       end
       dir_hot = replay ? DIR_BANKS'(1) << entry[DIR_BANK_W-1:0] : '0;
       dir_en |= dir_hot;
@@ -236,24 +257,30 @@ module um_seq_issue
     end
 
     issue_d = '0;
-    issue_d.ctx = head_q.ctx;
-    issue_d.kind = head_q.kind;
-    issue_d.index = head_q.index;
-    issue_d.last = head_q.last;
+    issue_d.ctx = place_q.ctx;
+    issue_d.kind = place_q.kind;
+    issue_d.index = place_q.index;
+    issue_d.last = place_q.last;
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         logic [LANE_HI_W-1:0] pair;
         for (int unsigned h = 0; h < LANE_HI_W; h++) begin
           pair[h] = hi_one[m][h][b];
         end
+        // Zero the word of a bank that is not read
+        // Each bank then has an address register of its own, which synthesis
+        // cannot merge with the other banks' into one net to every macro.
         issue_d.bank[m][b].en = bank_en[m][b];
-        issue_d.bank[m][b].word = head_q.layout.wide
-            ? {head_q.layout.quarter[QUARTER_W-1:LANE_HI_W], pair} : head_q.layout.quarter;
+        issue_d.bank[m][b].word = place_q.layout.wide
+            ? {place_q.layout.quarter[QUARTER_W-1:LANE_HI_W], pair} : place_q.layout.quarter;
+        if (!bank_en[m][b]) begin
+          issue_d.bank[m][b].word = '0;
+        end
 
         // Store steps read the same word of every bank
         if (store) begin
           issue_d.bank[m][b].en   = 1'b1;
-          issue_d.bank[m][b].word = head_q.layout.quarter | WORD_W'(head_q.index);
+          issue_d.bank[m][b].word = place_q.layout.quarter | WORD_W'(place_q.index);
         end
       end
     end
@@ -272,17 +299,17 @@ module um_seq_issue
 
     // PE controls and operand sources
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
-      issue_d.vpe[p].ctrl = vpe[p].ctrl;
-      issue_d.vpe[p].x = vpe[p].x.src;
-      issue_d.vpe[p].y = vpe[p].y.src;
-      issue_d.vpe[p].z = vpe[p].z.src;
-      issue_d.vpe[p].dir_bank = vpe[p].dir_entry[DIR_BANK_W-1:0];
+      issue_d.vpe[p].ctrl = vpe_q[p].ctrl;
+      issue_d.vpe[p].x = vpe_q[p].x.src;
+      issue_d.vpe[p].y = vpe_q[p].y.src;
+      issue_d.vpe[p].z = vpe_q[p].z.src;
+      issue_d.vpe[p].dir_bank = vpe_q[p].dir_entry[DIR_BANK_W-1:0];
     end
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
-      issue_d.bpe[p].ctrl = bpe[p].ctrl;
-      issue_d.bpe[p].x = bpe[p].x.src;
-      issue_d.bpe[p].y = bpe[p].y.src;
-      issue_d.bpe[p].dir_bank = bpe[p].dir_entry[DIR_BANK_W-1:0];
+      issue_d.bpe[p].ctrl = bpe_q[p].ctrl;
+      issue_d.bpe[p].x = bpe_q[p].x.src;
+      issue_d.bpe[p].y = bpe_q[p].y.src;
+      issue_d.bpe[p].dir_bank = bpe_q[p].dir_entry[DIR_BANK_W-1:0];
     end
   end
 
@@ -291,7 +318,7 @@ module um_seq_issue
       valid_q <= 1'b0;
       issue_q <= '0;
     end else begin
-      valid_q <= head_valid_q;
+      valid_q <= place_valid_q;
       issue_q <= issue_d;
     end
   end
@@ -301,6 +328,6 @@ module um_seq_issue
 
   // Every PE and every read port serves one operand word
   `UM_ASSERT(issue_one_pe, head_valid_q |-> !place_conflict)
-  `UM_ASSERT(issue_one_word, head_valid_q |-> !read_conflict)
+  `UM_ASSERT(issue_one_word, place_valid_q |-> !read_conflict)
 
 endmodule

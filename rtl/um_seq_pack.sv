@@ -32,20 +32,24 @@ module um_seq_pack
     logic       gmd;
   } stage_t;
 
+  localparam int unsigned STAGES = MAX_GROUPS + 2;
+
   // Stage registers
-  logic [3:0] stage_valid_q;
-  stage_t in_q, gen1_q, gen2_q;
+  // Generate stage g holds the groups before g, and the state after each of
+  // them, with the state that generates group g last.
+  logic [STAGES-1:0] stage_valid_q;
+  stage_t in_q;
+  stage_t [MAX_GROUPS-1:0] gen_stage_q;
   um_ctx_id_t use_ctx_q;
   um_gen_t in_gen_q;
-  logic [1:0] gen1_valid_q;
-  um_group_t [1:0] gen1_group_q;
-  um_gen_t [2:0] gen1_state_q;
-  logic [MAX_GROUPS-1:0] gen2_valid_q;
-  um_group_t [MAX_GROUPS-1:0] gen2_group_q, use_group_q;
-  um_gen_t [MAX_GROUPS:0] gen2_state_q, use_state_q;
+  logic [MAX_GROUPS-1:0][MAX_GROUPS-1:0] gen_valid_q;
+  um_group_t [MAX_GROUPS-1:0][MAX_GROUPS-1:0] gen_group_q;
+  um_gen_t [MAX_GROUPS-1:0][MAX_GROUPS:0] gen_state_q;
+  um_group_t [MAX_GROUPS-1:0] use_group_q;
+  um_gen_t [MAX_GROUPS:0] use_state_q;
   um_group_use_t [MAX_GROUPS-1:0] use_usage_q;
 
-  um_gen_step_t step0, step1, step2, step3;
+  um_gen_step_t [MAX_GROUPS-1:0] step;
   um_group_use_t [MAX_GROUPS-1:0] usage;
 
   um_fit_t fit;
@@ -63,8 +67,8 @@ module um_seq_pack
       stage_valid_q <= '0;
       valid_q <= 1'b0;
     end else begin
-      stage_valid_q <= {stage_valid_q[2:0], valid_i};
-      valid_q <= stage_valid_q[3];
+      stage_valid_q <= {stage_valid_q[STAGES-2:0], valid_i};
+      valid_q <= stage_valid_q[STAGES-1];
     end
   end
 
@@ -77,47 +81,50 @@ module um_seq_pack
     in_gen_q   <= gen_i;
   end
 
-  // Generate the first two groups
-  assign step0 = gen_step(in_gen_q, in_q.order);
-  assign step1 = gen_step(step0.next, in_q.order);
-
-  always_ff @(posedge clk_i) begin
-    gen1_q.ctx   <= in_q.ctx;
-    gen1_q.map   <= in_q.map;
-    gen1_q.order <= in_q.order;
-    gen1_q.wide  <= in_q.wide;
-    gen1_q.gmd   <= in_q.gmd;
-    gen1_valid_q <= {step1.valid, step0.valid};
-    gen1_group_q <= {step1.group, step0.group};
-    gen1_state_q <= {step1.next, step0.next, in_gen_q};
+  // Generate one group per stage
+  // Each generator step takes a stage of its own, because two chained steps
+  // do not fit in one cycle.
+  assign step[0] = gen_step(in_gen_q, in_q.order);
+  for (genvar g = 1; g < MAX_GROUPS; g++) begin : g_step
+    assign step[g] = gen_step(gen_state_q[g-1][g], gen_stage_q[g-1].order);
   end
 
-  // Generate the next two
-  assign step2 = gen_step(gen1_state_q[2], gen1_q.order);
-  assign step3 = gen_step(step2.next, gen1_q.order);
-
   always_ff @(posedge clk_i) begin
-    gen2_q.ctx   <= gen1_q.ctx;
-    gen2_q.map   <= gen1_q.map;
-    gen2_q.order <= gen1_q.order;
-    gen2_q.wide  <= gen1_q.wide;
-    gen2_q.gmd   <= gen1_q.gmd;
-    gen2_valid_q <= {step3.valid, step2.valid, gen1_valid_q};
-    gen2_group_q <= {step3.group, step2.group, gen1_group_q};
-    gen2_state_q <= {step3.next, step2.next, gen1_state_q};
+    gen_stage_q[0] <= in_q;
+    gen_valid_q[0] <= '0;
+    gen_group_q[0] <= '0;
+    gen_state_q[0] <= '0;
+    gen_valid_q[0][0] <= step[0].valid;
+    gen_group_q[0][0] <= step[0].group;
+    gen_state_q[0][0] <= in_gen_q;
+    gen_state_q[0][1] <= step[0].next;
+    for (int unsigned g = 1; g < MAX_GROUPS; g++) begin
+      gen_stage_q[g] <= gen_stage_q[g-1];
+      gen_valid_q[g] <= gen_valid_q[g-1];
+      gen_group_q[g] <= gen_group_q[g-1];
+      gen_state_q[g] <= gen_state_q[g-1];
+      gen_valid_q[g][g] <= step[g].valid;
+      gen_group_q[g][g] <= step[g].group;
+      gen_state_q[g][g+1] <= step[g].next;
+    end
   end
 
   // Map the groups to banks, PEs and elements
   for (genvar g = 0; g < MAX_GROUPS; g++) begin : g_use
     assign usage[g] = group_use(
-        gen2_valid_q[g], gen2_group_q[g], gen2_q.map, gen2_q.order, gen2_q.wide, gen2_q.gmd
+        gen_valid_q[MAX_GROUPS-1][g],
+        gen_group_q[MAX_GROUPS-1][g],
+        gen_stage_q[MAX_GROUPS-1].map,
+        gen_stage_q[MAX_GROUPS-1].order,
+        gen_stage_q[MAX_GROUPS-1].wide,
+        gen_stage_q[MAX_GROUPS-1].gmd
     );
   end
 
   always_ff @(posedge clk_i) begin
-    use_ctx_q   <= gen2_q.ctx;
-    use_group_q <= gen2_group_q;
-    use_state_q <= gen2_state_q;
+    use_ctx_q   <= gen_stage_q[MAX_GROUPS-1].ctx;
+    use_group_q <= gen_group_q[MAX_GROUPS-1];
+    use_state_q <= gen_state_q[MAX_GROUPS-1];
     use_usage_q <= usage;
   end
 

@@ -251,20 +251,15 @@ module um_seq_expand_direct
     check(write.dir == want_write.dir, {what, ": direction writes"});
   endtask
 
-  // Run one step through both expansions, the issue half a cycle ahead
+  // Run one step through both expansions, which take three cycles each
   task automatic run_step(um_flight_t flight);
-    logic           issue_seen;
-    um_step_issue_t issue_held;
     step <= flight;
     @(posedge clk_i);
     step <= '0;
     @(posedge clk_i);
-    @(negedge clk_i);
-    issue_seen = issue_valid;
-    issue_held = issue;
     @(posedge clk_i);
     @(negedge clk_i);
-    compare(flight, issue_seen, issue_held);
+    compare(flight, issue_valid, issue);
     steps_checked++;
     groups_checked += int'(flight.count);
     @(posedge clk_i);
