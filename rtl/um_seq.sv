@@ -649,19 +649,10 @@ module um_seq
       end
 
       // Phase
-      if (start_accept && start_i.ctx == CTX_W'(x)) begin
-        phase_d[x] = PH_LOAD;
-        job_d[x]   = start_i;
-        if (start_i.mode == MODE_GMD && start_i.flags[FLAG_ZERO_LINE]) begin
-          job_d[x].flags[FLAG_RANK_FALLBACK] = 1'b1;
-        end
-        iter_d[x] = '0;
-        status_d[x] = ST_ABORTED;
-        map_d[x] = map_identity();
-        aborted_d[x] = 1'b0;
-        live_d[x] = 1'b1;
-        next_d[x] = transfer_step(STEP_LOAD, '0, start_i.order <= 4'd4);
-      end else if (starting_q[x]) begin
+      // A start finds the context idle, where no branch below applies, so it
+      // is taken after them. This keeps the start input off the generator
+      // state and off the other branches.
+      if (starting_q[x]) begin
         // Start the generator from the registered job
         // The generator is set one cycle after the start to keep the start
         // input off it. The first load step is selected in the cycle after.
@@ -756,6 +747,21 @@ module um_seq
       end else if (free_pick_valid && free_pick == CTX_W'(x)) begin
         phase_d[x] = PH_IDLE;
         live_d[x]  = 1'b0;
+      end
+
+      // Take a start
+      if (start_valid_i && active_q && phase_q[x] == PH_IDLE && start_i.ctx == CTX_W'(x)) begin
+        phase_d[x] = PH_LOAD;
+        job_d[x]   = start_i;
+        if (start_i.mode == MODE_GMD && start_i.flags[FLAG_ZERO_LINE]) begin
+          job_d[x].flags[FLAG_RANK_FALLBACK] = 1'b1;
+        end
+        iter_d[x] = '0;
+        status_d[x] = ST_ABORTED;
+        map_d[x] = map_identity();
+        aborted_d[x] = 1'b0;
+        live_d[x] = 1'b1;
+        next_d[x] = transfer_step(STEP_LOAD, '0, start_i.order <= 4'd4);
       end
 
       // Ready for the next select
@@ -1069,6 +1075,13 @@ module um_seq
   `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, ISSUE_LEAD)
                                      && wb_i.kind == $past(clear_kind, ISSUE_LEAD))
   `UM_ASSERT(seq_resv_stable, resv_valid_q && !resv_ready_i |=> resv_valid_q && $stable(resv_q))
+  `UM_ASSERT(seq_start_alone,
+             start_accept |-> !(hold_valid_q && hold_ctx_q == start_i.ctx)
+             && !(commit_valid_q && commit_ctx_q == start_i.ctx) && !starting_q[start_i.ctx])
+  `UM_ASSERT(seq_load_req_issue,
+             load_req_valid_q == (issue_valid && issue.kind == STEP_LOAD))
+  `UM_ASSERT(seq_free_after_write,
+             free_out_valid_q |-> !(write.valid && write.ctx == free_out_ctx_q))
   `UM_ASSERT(seq_reread_held, reread_valid_q |-> phase_q[reread_ctx_q] == PH_REREAD)
   `UM_ASSERT(seq_reread_answer, done_valid_q |-> phase_q[done_ctx_q] == PH_HELD)
 
