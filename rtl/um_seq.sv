@@ -979,7 +979,7 @@ module um_seq
       free_rr_q <= '0;
     end else begin
       free_valid_q <= free_pick_valid;
-      fin_valid_q  <= free_pick_valid && aborted_q[free_pick];
+      fin_valid_q <= free_pick_valid && aborted_q[free_pick];
       free_out_valid_q <= free_valid_q;
       fin_out_valid_q <= fin_valid_q;
       if (free_pick_valid) begin
@@ -1075,11 +1075,10 @@ module um_seq
   `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, ISSUE_LEAD)
                                      && wb_i.kind == $past(clear_kind, ISSUE_LEAD))
   `UM_ASSERT(seq_resv_stable, resv_valid_q && !resv_ready_i |=> resv_valid_q && $stable(resv_q))
-  `UM_ASSERT(seq_start_alone,
-             start_accept |-> !(hold_valid_q && hold_ctx_q == start_i.ctx)
-             && !(commit_valid_q && commit_ctx_q == start_i.ctx) && !starting_q[start_i.ctx])
-  `UM_ASSERT(seq_load_req_issue,
-             load_req_valid_q == (issue_valid && issue.kind == STEP_LOAD))
+  `UM_ASSERT(
+      seq_start_alone,
+      start_accept |-> !(hold_valid_q && hold_ctx_q == start_i.ctx) && !(commit_valid_q && commit_ctx_q == start_i.ctx) && !starting_q[start_i.ctx])
+  `UM_ASSERT(seq_load_req_issue, load_req_valid_q == (issue_valid && issue.kind == STEP_LOAD))
   `UM_ASSERT(seq_free_after_write,
              free_out_valid_q |-> !(write.valid && write.ctx == free_out_ctx_q))
   `UM_ASSERT(seq_reread_held, reread_valid_q |-> phase_q[reread_ctx_q] == PH_REREAD)
