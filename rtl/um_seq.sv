@@ -652,13 +652,7 @@ module um_seq
       // A start finds the context idle, where no branch below applies, so it
       // is taken after them. This keeps the start input off the generator
       // state and off the other branches.
-      if (starting_q[x]) begin
-        // Start the generator from the registered job
-        // The generator is set one cycle after the start to keep the start
-        // input off it. The first load step is selected in the cycle after.
-        gen_d[x] = gen_start(job_q[x].mode, job_q[x].flags[FLAG_ZERO_LINE],
-                             job_q[x].shift_sel == SHIFT_WILKINSON);
-      end else if (commit_now) begin
+      if (commit_now) begin
         case (commit_kind_q)
           STEP_LOAD: begin
             if (!commit_last_q) begin
@@ -747,6 +741,14 @@ module um_seq
       end else if (free_pick_valid && free_pick == CTX_W'(x)) begin
         phase_d[x] = PH_IDLE;
         live_d[x]  = 1'b0;
+      end
+
+      // Start the generator from the registered job
+      // The generator is set one cycle after the start to keep the start
+      // input off it. The first load step is selected in the cycle after.
+      if (starting_q[x]) begin
+        gen_d[x] = gen_start(job_q[x].mode, job_q[x].flags[FLAG_ZERO_LINE],
+                             job_q[x].shift_sel == SHIFT_WILKINSON);
       end
 
       // Take a start
@@ -1091,6 +1093,9 @@ module um_seq
     `UM_ASSERT(seq_inflight_no_underflow,
                clear_valid && clear_ctx == CTX_W'(x) |-> inflight_q[x] != '0)
     `UM_ASSERT(seq_idle_until_start, !live_q[x] |-> phase_q[x] == PH_IDLE)
+    `UM_ASSERT(seq_starting_alone,
+               starting_q[x] |-> phase_q[x] == PH_LOAD && !(hold_valid_q && hold_ctx_q == CTX_W'(x))
+               && !(commit_valid_q && commit_ctx_q == CTX_W'(x)))
   end
 
 endmodule
