@@ -247,11 +247,17 @@ Later runs, after the macro change and the redraw:
   ``unit/um_pe/test_pe`` had taken 161 s, and M36 now names it. M37 stays on
   the whole module, because it is equivalent.
 
-Of the 42 rows, 35 are killed, 5 are proved equivalent (M26, M37, M38, M45
-and M48) and 2 are survivors with a waiver (M43 and M44). M19 left the
-table, because the PE retiming rewrote its line of ``um_pe_norm.sv``. 22
-rows are control logic by the rule above (M01 to M15 of the first draw as far as they remain, M31, M32, M33, M36,
-M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
+M19 left the table, because the PE retiming rewrote its line of
+``um_pe_norm.sv``. M32, M33, M48, M49 and M51 left it later, because the
+read stage of ``um_seq_issue.sv`` renamed the registers on their lines
+(``head_q`` became ``place_q``, and the placed lanes ``vpe`` and ``bpe``
+became the registers ``vpe_q`` and ``bpe_q``), so their lines are gone. The
+proof of M48 and its miter went with it. No row was drawn in their place.
+
+Of the 37 rows, 31 are killed, 4 are proved equivalent (M26, M37, M38 and
+M45) and 2 are survivors with a waiver (M43 and M44). 19 rows are control
+logic by the rule above (M01 to M15 of the first draw as far as they
+remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
 
 .. list-table::
    :header-rows: 1
@@ -395,18 +401,6 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - minus-to-plus
      - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
-   * - M32
-     - um_seq
-     - ``um_seq_issue.sv:256``
-     - drop-d-term
-     - ``unit/um_seq_evd``
-     - killed
-   * - M33
-     - um_seq
-     - ``um_seq_issue.sv:213``
-     - eq-to-ne
-     - ``unit/um_seq_evd``
-     - killed
    * - M34
      - um_seq
      - ``um_seq_write.sv:142``
@@ -491,28 +485,10 @@ M38, M40, M42, M43, M46, M47 and M48) and 20 are not.
      - invert-if
      - ``unit/um_seq``
      - killed
-   * - M48
-     - um_seq
-     - ``um_seq_issue.sv:251``
-     - minus-to-plus
-     - ``unit/um_seq``
-     - equivalent (``equiv/M48.sby``)
-   * - M49
-     - um_seq
-     - ``um_seq_issue.sv:153``
-     - plus-to-minus
-     - ``unit/um_seq``
-     - killed
    * - M50
      - um_seq
      - ``um_seq_issue.sv:227``
      - flip-constant
-     - ``unit/um_seq``
-     - killed
-   * - M51
-     - um_seq
-     - ``um_seq_issue.sv:150``
-     - plus-to-minus
      - ``unit/um_seq``
      - killed
 
@@ -580,19 +556,6 @@ M45 (``um_ctx``)
    proof would start the two copies at different values, so they are not
    compared. The miter was checked to fail when ``decide`` is compared
    without ``valid``.
-
-M48 (``um_seq_issue``)
-   The mutant selects ``head_q.layout.quarter[QUARTER_W+1:LANE_HI_W]``,
-   two bits past the top of the 6-bit field. The word it builds is
-   assigned to the 6-bit ``word`` field (``WORD_W`` and ``QUARTER_W`` are
-   both 6), so the two extra bits are cut off and the word is the same.
-   ``equiv/M48.sby`` proves it with a miter of the two issue stages
-   (``equiv/issue_miter.sv``), both started from reset, whose outputs must
-   be equal in every cycle after it. After flattening, both copies reduce
-   to the same logic, and the proof takes about 5 minutes, most of it
-   spent reading the packages. An eqy job of the same unit did not finish
-   partitioning within 800 s. The miter was checked to fail, in its base
-   case at step 2, with the operand-order mutant M49 in place of M48.
 
 M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the
