@@ -32,10 +32,21 @@ sim_cocotb = command -v cocotb-config > /dev/null || \
 	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
 	$(SIMULATOR) sim $(SIM_INCLUDES) -f $(1) --top $(2) --seed $(6) \
 	$(if $(filter 1,$(RANDOM_START)),--two-state=random:$(6) --two-state-module $(2)) \
+	$(SIM_FLAGS) \
 	--timescale 1ns/1ps -vpi "$$(cocotb-config --lib-name-path vpi icarus)"
 
+# Clock-only run of the idle top level, for the simulator's own speed
+#   make sim-speed SPEED_CYCLES=N
+SPEED_CYCLES ?= 3000
+sim_speed = $(SIMULATOR) sim $(SIM_INCLUDES) -f dv/tb/um_mdp.f dv/tb/um_mdp_clock_tb.sv \
+	--top um_mdp_clock_tb --seed $(SEED) --two-state=random:$(SEED) --two-state-module um_mdp \
+	$(SIM_FLAGS) +cycles=$(SPEED_CYCLES)
+
 # Targets for the test runner
-.PHONY: sim-unit sim-build sim-cocotb
+.PHONY: sim-unit sim-build sim-cocotb sim-speed
+
+sim-speed:
+	$(sim_speed)
 
 sim-unit:
 	$(call sim_unit,$(FILELIST),$(TOP),$(DUT),$(SEED))
