@@ -1,12 +1,13 @@
 """Top-level test environment"""
 
 import logging
+import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.simtime import get_sim_time
-from cocotb.triggers import Event, ReadWrite, RisingEdge, Timer
+from cocotb.triggers import Event, First, ReadWrite, RisingEdge, Timer
 from cocotb.utils import get_sim_steps
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.axi_channels import AxiARBus, AxiAWBus, AxiBBus, AxiRBus, AxiWBus
@@ -39,6 +40,11 @@ QUEUED_ANSWERS = 1
 DEFAULT_SPREAD = 32
 
 RESPONSES = {"OKAY": OKAY, "EXOKAY": EXOKAY, "SLVERR": SLVERR, "DECERR": DECERR}
+
+# Measure the bench's share of the wall time on request
+if os.environ.get("UM_BENCH_TIMING", "0") not in ("", "0"):
+    from tb import timing
+    timing.install()
 
 
 class WatchdogTimeout(AssertionError):
@@ -220,7 +226,7 @@ class _LatencyRead(AxiRamRead):
                 self.r_channel.send_nowait(self._next_beat(burst))
                 if burst.done:
                     self._pending.remove(burst)
-            await RisingEdge(self.clock)
+            await _next_turn(self, self.r_channel)
 
     def _open(self, burst):
         ar = burst.ar
@@ -354,7 +360,7 @@ class _LatencyWrite(AxiRamWrite):
                     self.overtakes += 1
                 self.b_channel.send_nowait(answer.b)
                 self._pending.remove(answer)
-            await RisingEdge(self.clock)
+            await _next_turn(self, self.b_channel)
 
 
 def _extra(side):
@@ -362,6 +368,26 @@ def _extra(side):
     if side.in_order or side.spread <= 0:
         return 0
     return side._rng.randint(0, side.spread)
+
+
+async def _next_turn(side, channel):
+    """Wait for the next rising edge at which an answer may be sent.
+
+    With the channel free and no answer due before the edge at or after the
+    earliest due time, the edges between are slept through. A new burst ends
+    the sleep at the edge that brought it, as the wake event does when nothing
+    waits.
+    """
+    period = side._period
+    if side._pending and channel.count() < QUEUED_ANSWERS:
+        ahead = min(entry.due for entry in side._pending) - _now()
+        edges = -(-ahead // period)
+        if edges >= 2:
+            side._wake.clear()
+            timer = Timer(edges * period - period // 2, unit="step")
+            if await First(timer, side._wake.wait()) is not timer:
+                return
+    await RisingEdge(side.clock)
 
 
 def _now():
@@ -468,6 +494,8 @@ class MdpEnv:
         self.cycle = 0
         self.watchdog_limit = None
         self._started = False
+        self._period = get_sim_steps(period_ns, "ns")
+        self._first_edge = None
 
         # Keep the bus models to warnings unless asked
         level = logging.INFO if verbose else logging.WARNING
@@ -500,11 +528,24 @@ class MdpEnv:
     async def _count(self):
         while True:
             await RisingEdge(self.dut.clk_i)
+            if self._first_edge is None:
+                self._first_edge = get_sim_time("step")
             self.cycle += 1
             if self.watchdog_limit is not None and self.cycle >= self.watchdog_limit:
                 raise WatchdogTimeout(f"watchdog: no end after cycle {self.watchdog_limit}")
 
     async def clocks(self, count=1):
+        # Sleep to the middle of the cycle before the last edge, then wake on that edge
+        if count >= 2 and self._first_edge is not None:
+            now = get_sim_time("step")
+            passed = (now - self._first_edge) // self._period
+            upcoming = self._first_edge + passed * self._period
+            if upcoming < now or (upcoming == now and self.dut.clk_i.value == 1):
+                upcoming += self._period
+            last = upcoming + (count - 1) * self._period
+            await Timer(last - self._period // 2 - now, unit="step")
+            await RisingEdge(self.dut.clk_i)
+            return
         for _ in range(count):
             await RisingEdge(self.dut.clk_i)
 

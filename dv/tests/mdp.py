@@ -192,6 +192,11 @@ class Monitor:
         self.reset_cycles = []
         self.irq_rises = collections.defaultdict(list)
         self._sig = {name: getattr(dut, "m_axi_" + name) for name in self.MANAGER}
+        self._axil = [(channel, getattr(dut, f"s_axil_{channel}valid_{end}"),
+                       getattr(dut, f"s_axil_{channel}ready_{other}"))
+                      for channel, end, other in (("aw", "i", "o"), ("w", "i", "o"),
+                                                  ("ar", "i", "o"), ("b", "o", "i"),
+                                                  ("r", "o", "i"))]
         self._clear()
 
     def _clear(self):
@@ -233,18 +238,10 @@ class Monitor:
                 self.bench.fail(str(error))
 
     def _sample_registers(self):
-        dut = self.dut
-        cycle = self.cycle
-
         # Register port handshakes
-        for channel in ("aw", "w", "ar"):
-            if int(getattr(dut, f"s_axil_{channel}valid_i").value) and \
-                    int(getattr(dut, f"s_axil_{channel}ready_o").value):
-                self.axil[channel].append(cycle)
-        for channel in ("b", "r"):
-            if int(getattr(dut, f"s_axil_{channel}valid_o").value) and \
-                    int(getattr(dut, f"s_axil_{channel}ready_i").value):
-                self.axil[channel].append(cycle)
+        for channel, valid, ready in self._axil:
+            if int(valid.value) and int(ready.value):
+                self.axil[channel].append(self.cycle)
 
     def _sample_reads(self):
         dut = self.dut
@@ -499,8 +496,7 @@ class Bench:
             raise BenchError(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
     async def clocks(self, count):
-        for _ in range(count):
-            await RisingEdge(self.dut.clk_i)
+        await self.env.clocks(count)
         self.check()
 
     async def wait_until(self, condition, cycles, what):
