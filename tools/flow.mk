@@ -34,8 +34,19 @@ sim_cocotb = command -v cocotb-config > /dev/null || \
 	$(if $(filter 1,$(RANDOM_START)),--two-state=random:$(6) --two-state-module $(2)) \
 	--timescale 1ns/1ps -vpi "$$(cocotb-config --lib-name-path vpi icarus)"
 
+# Top level compiled once a run and shared by every top-level test
+#   make sim-top-build TOP_BUILD=DIR FILELIST=F TOPLEVEL=T
+#   make sim-top-test TOP_BUILD=DIR TOPLEVEL=T MODULE=M TEST_PYTHONPATH=P RESULTS=R SEED=N
+# Each run starts the design from random two-state values drawn from the seed.
+TOP_BUILD_JOBS ?= 2
+sim_top_build = $(PYTHON) tools/sim_top.py build --dir $(1) --filelist $(2) --top $(3) \
+	--jobs $(TOP_BUILD_JOBS)
+sim_top_test = COCOTB_ANSI_OUTPUT=0 $(PYTHON) tools/sim_top.py test --dir $(1) --top $(2) \
+	--module $(3) --pythonpath $(4) --results $(5) --seed $(6) \
+	$(if $(TEST_FILTER),--filter '$(TEST_FILTER)') --random-start $(if $(filter 1,$(RANDOM_START)),1,0)
+
 # Targets for the test runner
-.PHONY: sim-unit sim-build sim-cocotb
+.PHONY: sim-unit sim-build sim-cocotb sim-top-build sim-top-test
 
 sim-unit:
 	$(call sim_unit,$(FILELIST),$(TOP),$(DUT),$(SEED))
@@ -46,6 +57,13 @@ sim-build:
 sim-cocotb:
 	@mkdir -p $(dir $(RESULTS))
 	$(call sim_cocotb,$(FILELIST),$(TOPLEVEL),$(MODULE),$(TEST_PYTHONPATH),$(RESULTS),$(SEED))
+
+sim-top-build:
+	$(call sim_top_build,$(TOP_BUILD),$(FILELIST),$(TOPLEVEL))
+
+sim-top-test:
+	@mkdir -p $(dir $(RESULTS))
+	$(call sim_top_test,$(TOP_BUILD),$(TOPLEVEL),$(MODULE),$(TEST_PYTHONPATH),$(RESULTS),$(SEED))
 
 # Elaboration check
 # Refuses latches, combinational loops and undriven or multiply driven nets.
