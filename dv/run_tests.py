@@ -170,7 +170,22 @@ def parse_results(path, prefix):
     return results
 
 
-def run_one(run, root, out_dir, seed, timeout):
+def build_top(root, out_dir, jobs, timeout):
+    # Compile the top level once for every top-level run of this call
+    build_dir = out_dir / "top"
+    log_path = out_dir / "top-build.log"
+    print(f"test: building {TOP_MODULE} once for the top-level tests, log "
+          f"{os.path.relpath(log_path, root)}", flush=True)
+    command = make_command(root, "sim-top-build", {
+        "TOP_BUILD": str(build_dir), "FILELIST": TOP_FILELIST, "TOPLEVEL": TOP_MODULE,
+        "TOP_BUILD_JOBS": jobs})
+    code, seconds = execute(command, log_path, timeout)
+    print(f"test: top-level build {'done' if code == 0 else 'FAILED'} in {seconds:.0f} s",
+          flush=True)
+    return build_dir if code == 0 else None
+
+
+def run_one(run, root, out_dir, seed, timeout, top_build=None):
     log_path = out_dir / f"{run.name}.log"
     relative_log = os.path.relpath(log_path, root)
     outcome = Outcome(run)
@@ -211,7 +226,16 @@ def run_one(run, root, out_dir, seed, timeout):
         "TEST_PYTHONPATH": pythonpath, "RESULTS": str(results_path), "SEED": seed}
     if run.test_filter:
         variables["TEST_FILTER"] = run.test_filter
-    code, seconds = execute(make_command(root, "sim-cocotb", variables), log_path, timeout)
+    target = "sim-cocotb"
+    if run.group and top_build is not None:
+        if not top_build:
+            outcome.results.append(Result(run.name, "error", 0.0,
+                                          os.path.relpath(out_dir / "top-build.log", root),
+                                          "the top-level build failed"))
+            return outcome
+        target = "sim-top-test"
+        variables["TOP_BUILD"] = str(top_build)
+    code, seconds = execute(make_command(root, target, variables), log_path, timeout)
     if code is None:
         outcome.results.append(Result(run.name, "timeout", seconds, relative_log,
                                       f"no end within {timeout} s"))
@@ -259,6 +283,10 @@ def main():
     parser.add_argument("--known-issues", default="dv/known_issues.txt")
     parser.add_argument("--report", default=None, help="JSON report (default OUT/report.json)")
     parser.add_argument("--list", action="store_true", help="list the runs and stop")
+    parser.add_argument("--top-sim", choices=["compiled", "event"],
+                        default=os.environ.get("TOP_SIM", "compiled"),
+                        help="run the top-level tests on one compiled build (default), or "
+                             "compile each in the event-driven simulator")
     args = parser.parse_args()
 
     # Let the simulator runs find the tools of this Python environment
@@ -283,9 +311,16 @@ def main():
     units = sum(1 for run in runs if run.kind == "unit")
     print(f"test: {len(runs)} runs ({units} unit testbenches, "
           f"{len(runs) - units} cocotb modules or others), seed {args.seed}", flush=True)
+    # Build the top level once, unless it starts from X, which needs the event-driven run
+    top_build = None
+    from_x = os.environ.get("RANDOM_START", "1") == "0"
+    if any(run.group for run in runs) and args.top_sim == "compiled" and not from_x:
+        top_build = build_top(root, out_dir, args.jobs, args.timeout) or ""
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_one, run, root, out_dir, args.seed, args.timeout): run
+        futures = {pool.submit(run_one, run, root, out_dir, args.seed, args.timeout,
+                               top_build): run
                    for run in runs}
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()

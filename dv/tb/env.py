@@ -492,6 +492,13 @@ class MdpEnv:
     async def start(self, reset_cycles=8):
         if not self._started:
             self._started = True
+
+            # Give the asynchronous reset a falling edge before the first clock edge,
+            # because a compiled run may draw 0 as the start value of rst_ni, and then
+            # the registers would keep their drawn values until the first rising edge
+            self.dut.rst_ni.value = 1
+            await Timer(1, unit="ps")
+            self.dut.rst_ni.value = 0
             cocotb.start_soon(Clock(self.dut.clk_i, self.period_ns, unit="ns").start(start_high=False))
             cocotb.start_soon(self._count())
         if reset_cycles:
