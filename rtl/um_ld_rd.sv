@@ -75,11 +75,15 @@ module um_ld_rd
   logic     [                4:0]              cur_rest_q;
   logic     [         PAGE_W-1:0]              cur_next_page;
 
-  // Read address register
+  // Read address register and its skid register
   logic                                        ar_valid_q;
   logic     [       AXI_ID_W-1:0]              ar_id_q;
   um_addr_t                                    ar_addr_q;
   logic     [                7:0]              ar_len_q;
+  logic                                        skid_valid_q;
+  logic     [       AXI_ID_W-1:0]              skid_id_q;
+  um_addr_t                                    skid_addr_q;
+  logic     [                7:0]              skid_len_q;
 
   logic     [        COUNT_W-1:0]              outstanding_q;
   logic                                        rr_desc_last_q;
@@ -90,9 +94,6 @@ module um_ld_rd
   logic                                        cur_take;
   logic                                        pick_desc;
   logic                                        pick_in;
-  logic     [       AXI_ID_W-1:0]              src_id;
-  um_addr_t                                    src_addr;
-  logic     [                4:0]              src_beats;
   logic     [                7:0]              to_page_end;
   logic     [                4:0]              first_len;
   logic                                        r_take;
@@ -132,14 +133,12 @@ module um_ld_rd
   assign desc_req_ready_o = pick_desc;
   assign in_fifo_ready = pick_in;
 
-  assign src_id = pick_desc ? (DESC_ID_BASE | AXI_ID_W'(desc_req_i.ring))
-                            : AXI_ID_W'(in_fifo_data.slot);
-  assign src_addr = pick_desc ? desc_req_i.addr : in_fifo_data.addr;
-  assign src_beats = pick_desc ? {1'b0, desc_req_i.beats} : in_fifo_data.beats;
-
-  // Split at the 4 KB boundary
-  assign to_page_end = 8'd128 - {1'b0, src_addr[11:5]};
-  assign first_len = ({3'd0, src_beats} > to_page_end) ? to_page_end[4:0] : src_beats;
+  // Split input reads at the 4 KB boundary. The fetch unit already ends every
+  // descriptor burst there, so the request port feeds the register through a
+  // plain select.
+  assign to_page_end = 8'd128 - {1'b0, in_fifo_data.addr[11:5]};
+  assign first_len = ({3'd0, in_fifo_data.beats} > to_page_end) ? to_page_end[4:0]
+                                                                : in_fifo_data.beats;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,13 +149,20 @@ module um_ld_rd
       cur_rest_q <= '0;
       rr_desc_last_q <= 1'b0;
     end else begin
-      if (pick_desc || pick_in) begin
+      if (pick_desc) begin
         cur_valid_q <= 1'b1;
-        cur_id_q <= src_id;
-        cur_addr_q <= src_addr;
+        cur_id_q <= DESC_ID_BASE | AXI_ID_W'(desc_req_i.ring);
+        cur_addr_q <= desc_req_i.addr;
+        cur_len_q <= {1'b0, desc_req_i.beats};
+        cur_rest_q <= '0;
+        rr_desc_last_q <= 1'b1;
+      end else if (pick_in) begin
+        cur_valid_q <= 1'b1;
+        cur_id_q <= AXI_ID_W'(in_fifo_data.slot);
+        cur_addr_q <= in_fifo_data.addr;
         cur_len_q <= first_len;
-        cur_rest_q <= src_beats - first_len;
-        rr_desc_last_q <= pick_desc;
+        cur_rest_q <= in_fifo_data.beats - first_len;
+        rr_desc_last_q <= 1'b0;
       end else if (ar_load) begin
         if (cur_rest_q == '0) begin
           cur_valid_q <= 1'b0;
@@ -171,9 +177,28 @@ module um_ld_rd
 
   assign cur_next_page = cur_addr_q[AXI_ADDR_W-1:12] + PAGE_W'(1);
 
-  // Issue a burst while fewer than 16 are outstanding
+  // Issue a burst while fewer than 16 are outstanding. A burst leaves the
+  // request register whenever the skid register is empty, and waits there while
+  // the AR register is held, so that m_axi_arready_i only loads the AR and skid
+  // registers and never reaches the request logic.
   assign ar_free = !ar_valid_q || m_axi_arready_i;
-  assign ar_load = cur_valid_q && ar_free && (outstanding_q < COUNT_W'(AXI_MAX_OUTSTANDING));
+  assign ar_load = cur_valid_q && !skid_valid_q && (outstanding_q < COUNT_W'(AXI_MAX_OUTSTANDING));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skid_valid_q <= 1'b0;
+      skid_id_q <= '0;
+      skid_addr_q <= '0;
+      skid_len_q <= '0;
+    end else begin
+      skid_valid_q <= (skid_valid_q || ar_load) && !ar_free;
+      if (ar_load) begin
+        skid_id_q   <= cur_id_q;
+        skid_addr_q <= cur_addr_q;
+        skid_len_q  <= 8'(cur_len_q) - 8'd1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,8 +207,12 @@ module um_ld_rd
       ar_addr_q <= '0;
       ar_len_q <= '0;
     end else if (ar_free) begin
-      ar_valid_q <= ar_load;
-      if (ar_load) begin
+      ar_valid_q <= skid_valid_q || ar_load;
+      if (skid_valid_q) begin
+        ar_id_q   <= skid_id_q;
+        ar_addr_q <= skid_addr_q;
+        ar_len_q  <= skid_len_q;
+      end else if (ar_load) begin
         ar_id_q   <= cur_id_q;
         ar_addr_q <= cur_addr_q;
         ar_len_q  <= 8'(cur_len_q) - 8'd1;
@@ -284,6 +313,9 @@ module um_ld_rd
       rd_ar_id,
       m_axi_arvalid_o |-> 32'(m_axi_arid_o) < SLOTS || (m_axi_arid_o >= DESC_ID_BASE && 32'(m_axi_arid_o) < NUM_IDS))
   `UM_ASSERT(rd_outstanding_max, outstanding_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
+  `UM_ASSERT(rd_skid_behind_ar, skid_valid_q |-> ar_valid_q)
+  `UM_ASSERT(rd_skid_fills_on_stall, ar_load && !ar_free |=> skid_valid_q)
+  `UM_ASSERT(rd_skid_moves_out, skid_valid_q && ar_free |=> !skid_valid_q && ar_valid_q)
   `UM_ASSERT_KNOWN(rd_arvalid_known, m_axi_arvalid_o)
 
   // Requests
@@ -292,6 +324,8 @@ module um_ld_rd
   `UM_ASSERT(rd_desc_req_beats,
              desc_req_valid_i |-> desc_req_i.beats != '0 && desc_req_i.beats <= 4'(DESC_BURST_MAX))
   `UM_ASSERT(rd_desc_req_aligned, desc_req_valid_i |-> desc_req_i.addr[4:0] == 5'd0)
+  `UM_ASSERT(rd_desc_req_page,
+             desc_req_valid_i |-> 8'(desc_req_i.addr[11:5]) + 8'(desc_req_i.beats) <= 8'd128)
   `UM_ASSERT(rd_in_req_room, in_req_valid_i |-> in_req_ready_o)
   `UM_ASSERT(rd_in_req_aligned, in_req_valid_i |-> in_req_addr_i[4:0] == 5'd0)
   `UM_ASSERT(rd_final_room, final_push != '0 |-> (final_push & ~final_ready) == '0)
