@@ -131,35 +131,34 @@ module um_jobq_check
     end
   end
 
+  // Load every cycle and let valid_q qualify the result. An enable would hang
+  // some 250 loads on the beat valid port, which arrives late.
   always_ff @(posedge clk_i) begin
-    if (beat_valid_i) begin
-      ring_q <= beat_i.ring;
-      job_q <= beat_job_i;
-      parity_q <= beat_parity_i;
-      error_q <= beat_i.error;
-      last_q <= beat_i.last;
-      job_data_q <= '0;
-      job_data_q.job <= beat_job_i;
-      job_data_q.ring <= beat_i.ring;
-      job_data_q.mode <= um_mode_e'(desc.mode);
-      job_data_q.order <= desc.order;
-      job_data_q.in_fmt <= um_in_fmt_e'(desc.in_fmt);
-      job_data_q.out_fmt <= um_out_fmt_e'(desc.out_fmt);
-      job_data_q.shift_sel <= um_shift_e'(desc.shift_sel);
-      job_data_q.iter_cap <= desc.iter_cap;
-      job_data_q.block_exp <= desc.block_exp;
-      job_data_q.in_addr <= desc.in_addr;
-      job_data_q.out_addr <= desc.out_addr;
-      bad_mode_q <= (desc.mode > 4'(MODE_GMD)) || (desc.in_fmt == 2'd3);
-      bad_order_q <= (desc.order < 4'(ORDER_MIN)) || (desc.order > 4'(ORDER_MAX));
-      bad_iter_q <= (desc.mode == 4'(MODE_EVD))
-                    && ((desc.iter_cap == '0) || (desc.iter_cap > 7'(ITER_CAP_MAX)));
-      misaligned_q <= (desc.in_addr[4:0] != '0) || (desc.out_addr[4:0] != '0);
-      {in_carry_q, in_end_low_q} <= (SIZE_W + 1)'(desc.in_addr[SIZE_W-1:0])
-                                    + (SIZE_W + 1)'(in_size);
-      {out_carry_q, out_end_low_q} <= (SIZE_W + 1)'(desc.out_addr[SIZE_W-1:0])
-                                      + (SIZE_W + 1)'(out_size);
-    end
+    ring_q <= beat_i.ring;
+    job_q <= beat_job_i;
+    parity_q <= beat_parity_i;
+    error_q <= beat_i.error;
+    last_q <= beat_i.last;
+    job_data_q <= '0;
+    job_data_q.job <= beat_job_i;
+    job_data_q.ring <= beat_i.ring;
+    job_data_q.mode <= um_mode_e'(desc.mode);
+    job_data_q.order <= desc.order;
+    job_data_q.in_fmt <= um_in_fmt_e'(desc.in_fmt);
+    job_data_q.out_fmt <= um_out_fmt_e'(desc.out_fmt);
+    job_data_q.shift_sel <= um_shift_e'(desc.shift_sel);
+    job_data_q.iter_cap <= desc.iter_cap;
+    job_data_q.block_exp <= desc.block_exp;
+    job_data_q.in_addr <= desc.in_addr;
+    job_data_q.out_addr <= desc.out_addr;
+    bad_mode_q <= (desc.mode > 4'(MODE_GMD)) || (desc.in_fmt == 2'd3);
+    bad_order_q <= (desc.order < 4'(ORDER_MIN)) || (desc.order > 4'(ORDER_MAX));
+    bad_iter_q <= (desc.mode == 4'(MODE_EVD))
+                  && ((desc.iter_cap == '0) || (desc.iter_cap > 7'(ITER_CAP_MAX)));
+    misaligned_q <= (desc.in_addr[4:0] != '0) || (desc.out_addr[4:0] != '0);
+    {in_carry_q, in_end_low_q} <= (SIZE_W + 1)'(desc.in_addr[SIZE_W-1:0]) + (SIZE_W + 1)'(in_size);
+    {out_carry_q, out_end_low_q} <= (SIZE_W + 1)'(desc.out_addr[SIZE_W-1:0])
+                                    + (SIZE_W + 1)'(out_size);
   end
 
   // Keep the upper limit bits less one per ring. The window is locked while its
@@ -189,35 +188,40 @@ module um_jobq_check
     return (high > limit_high) || ((high == limit_high) && (low > limit_low));
   endfunction
 
-  // Compare against the window of the ring
-  um_addr_t              win_base;
-  um_addr_t              win_limit;
-  logic     [HIGH_W-1:0] win_limit_high_less;
-  logic                  in_beyond;
-  logic                  out_beyond;
-  logic                  outside;
+  // Compare against the window of every ring and select the result by ring
+  // last, so that the ring register steers one bit and not the window's bounds
+  logic [NUM_RINGS-1:0] outside_ring;
+  logic                 outside;
 
-  assign win_base = ring_cfg_i[ring_q].win_base;
-  assign win_limit = ring_cfg_i[ring_q].win_limit;
-  assign win_limit_high_less = limit_high_less_q[ring_q];
-  assign in_beyond = end_beyond(
-      job_data_q.in_addr[AXI_ADDR_W-1:SIZE_W],
-      in_carry_q,
-      in_end_low_q,
-      win_limit[AXI_ADDR_W-1:SIZE_W],
-      win_limit_high_less,
-      win_limit[SIZE_W-1:0]
-  );
-  assign out_beyond = end_beyond(
-      job_data_q.out_addr[AXI_ADDR_W-1:SIZE_W],
-      out_carry_q,
-      out_end_low_q,
-      win_limit[AXI_ADDR_W-1:SIZE_W],
-      win_limit_high_less,
-      win_limit[SIZE_W-1:0]
-  );
-  assign outside = (job_data_q.in_addr < win_base) || in_beyond || (job_data_q.out_addr < win_base)
-                   || out_beyond;
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_window
+    um_addr_t win_base;
+    um_addr_t win_limit;
+    logic     in_beyond;
+    logic     out_beyond;
+
+    assign win_base = ring_cfg_i[r].win_base;
+    assign win_limit = ring_cfg_i[r].win_limit;
+    assign in_beyond = end_beyond(
+        job_data_q.in_addr[AXI_ADDR_W-1:SIZE_W],
+        in_carry_q,
+        in_end_low_q,
+        win_limit[AXI_ADDR_W-1:SIZE_W],
+        limit_high_less_q[r],
+        win_limit[SIZE_W-1:0]
+    );
+    assign out_beyond = end_beyond(
+        job_data_q.out_addr[AXI_ADDR_W-1:SIZE_W],
+        out_carry_q,
+        out_end_low_q,
+        win_limit[AXI_ADDR_W-1:SIZE_W],
+        limit_high_less_q[r],
+        win_limit[SIZE_W-1:0]
+    );
+    assign outside_ring[r] = (job_data_q.in_addr < win_base) || in_beyond
+                             || (job_data_q.out_addr < win_base) || out_beyond;
+  end
+
+  assign outside = outside_ring[ring_q];
 
   // Pick the first failing check
   always_comb begin
