@@ -31,6 +31,16 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
+# Some 1,100 inputs of the job queue load registers with no logic between,
+# and each of these paths takes a chain of hold buffers beside its register.
+# At the density above the rows there fill up, so that hold repair after
+# global routing undoes its own fixes and leaves input paths failing. A
+# sparser placement leaves the chains room.
+ifeq ($(DESIGN_NAME),um_jobq)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.45
+endif
+
 # Repair margins, in ps
 # Hold buffers go on endpoints that long paths share, and routing then costs
 # those paths some 40 ps, so repair keeps setup slack in hand and fixes hold
