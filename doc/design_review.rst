@@ -16,6 +16,37 @@ wait until the context has no step in flight, and a freed context is
 written again at least 36 cycles after its last write, so no macro word is
 read and written in the same cycle.
 
+The second round of timing changes was reviewed in the same way, case by
+case, and showed no fault, so it adds no row. The store buffer now writes
+each bank from its own register one cycle after the row look-up. A job is
+still handed on in the look-up cycle of its last step, and the beat
+generator's first read of it comes two cycles after that write lands. The
+cases worked were steps of two contexts in consecutive cycles, a row freed
+and reserved again with a step in the next cycle, and write errors and
+aborts in flight (``unit/um_st`` and its ``buf_read_landed`` assertion,
+``tests/test_errors``, ``tests/test_abort``). The sequencer now registers
+the ring abort levels and reads the banks one stage later, so the select
+leads the issue by four cycles and a pack takes eight. The pending bits
+clear four cycles before the write, so T stays 34 cycles. An abort that
+rises in the cycle in which a context is picked for its store reservation
+now lets the job end with its own status instead of ``ST_ABORTED``, which
+the interface allows, because it leaves free the outcome of an abort that
+meets a job's final status. The last step of an aborted context issues up
+to five cycles after the abort rises instead of three (``unit/um_seq``,
+``tests/test_abort``, ``tests/test_gmd.test_reread_abort``). ``um_gmd`` no
+longer clears a context's waits at its start, because the answer at the
+rank point sets every one of them before they are read. A restart after
+an abort in mid-round, a start in the cycle of an old answer or of a copied
+write, and a restart as another mode were worked through
+(``unit/um_gmd``, which drops 419 jobs, and
+``tests/test_gmd.test_reread_abort``). The read engine of ``um_ld`` now has
+a skid register behind its AR register and no longer splits descriptor
+requests, which ``um_jobq`` already ends at each 4 KB boundary. AR
+back-pressure with bursts waiting, input reads across 4 KB, a ring wrap,
+read errors in flight and aborts in mid-traffic were worked through
+(``dv/unit/um_ld`` with its skid and page assertions, ``tests/test_rings``,
+``tests/test_errors``, ``tests/test_abort``).
+
 .. list-table::
    :header-rows: 1
    :widths: 4 40 8 30 18
