@@ -448,6 +448,7 @@ def run_one(get_runner, out, module, test, seed, known):
 
     # Keep going when a simulation ends abnormally, for example on an assertion
     results = test_dir / "results.xml"
+    abnormal = None
     try:
         get_runner("verilator").test(
             hdl_toplevel=TOP_MODULE, hdl_toplevel_lang="verilog", test_module=module,
@@ -455,11 +456,22 @@ def run_one(get_runner, out, module, test, seed, known):
             test_dir=str(test_dir), build_dir=str(out / "sim"), seed=int(seed),
             results_xml=str(results), log_file=str(test_dir / "sim.log"))
     except (Exception, SystemExit) as error:
-        failed.append(f"{name}: simulation ended abnormally ({error})")
+        abnormal = error
 
     cases = []
     if results.exists():
         cases = list(ElementTree.parse(results).iter("testcase"))
+
+    # Count a run in which every test skipped itself as skipped. Such a run
+    # ends at time 0 without a clock edge, and the build with hierarchical
+    # blocks then crashes in its exit before it writes any counts.
+    if cases and all(case.find("skipped") is not None for case in cases):
+        seconds = time.monotonic() - start
+        exit_note = f", the simulator then ended abnormally ({abnormal})" if abnormal else ""
+        print(f"coverage: {name} skipped by the test itself{exit_note}", flush=True)
+        return name, seconds, []
+    if abnormal is not None:
+        failed.append(f"{name}: simulation ended abnormally ({abnormal})")
     bad = [case.get("name") for case in cases
            if (case.find("failure") is not None or case.find("error") is not None)
            and f"tests/{module}.{case.get('name')}" not in known]
