@@ -46,6 +46,8 @@ module um_regs
 
   localparam int unsigned QUOTA_SUM_W = QUOTA_W + RING_W;
   localparam int unsigned REC_ERROR_INC_W = $clog2(NUM_RINGS + 1);
+  localparam int unsigned CNT_LOW_W = CNT_W / 2;
+  localparam int unsigned CNT_HIGH_W = CNT_W - CNT_LOW_W;
   localparam int unsigned RING_OFFSET_W = $clog2(REG_RING_STRIDE);
   localparam um_reg_addr_t RING_END = REG_RING_BASE + um_reg_addr_t'(NUM_RINGS * REG_RING_STRIDE);
   localparam um_reg_addr_t CNT_START = REG_CNT_BASE + um_reg_addr_t'(4 * CNT_FIRST);
@@ -246,20 +248,33 @@ module um_regs
   // A clear also drops the increment waiting in count_inc, which belongs to the
   // cycle before the commit. An event of the commit cycle is added a cycle later
   // and is kept.
+  // The upper half is formed for both carries of the lower half, so that the
+  // carry out of the full add does not drive the saturation select.
   for (genvar index = CNT_FIRST; index <= CNT_LAST; index++) begin : g_count
-    logic [CNT_W:0] sum;
+    logic [   CNT_LOW_W:0] low_sum;
+    logic [  CNT_HIGH_W:0] high_next;
+    logic [CNT_HIGH_W-1:0] high;
+    logic                  full;
 
     assign count_clear[index] = write_cnt_clear && wr_strb[index/8] && wr_data[index];
     assign clear_meets_increment[index] = count_clear[index] && (count_event[index] != '0);
-    assign sum = {1'b0, count_q[index]} + (CNT_W + 1)'(count_inc[index]);
+
+    // Add the increment in two halves
+    assign low_sum = {1'b0, count_q[index][CNT_LOW_W-1:0]} + (CNT_LOW_W + 1)'(count_inc[index]);
+    assign high_next = {1'b0, count_q[index][CNT_W-1:CNT_LOW_W]} + (CNT_HIGH_W + 1)'(1);
+    assign high = low_sum[CNT_LOW_W] ? high_next[CNT_HIGH_W-1:0]
+                                     : count_q[index][CNT_W-1:CNT_LOW_W];
+    assign full = low_sum[CNT_LOW_W] && high_next[CNT_HIGH_W];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[index] <= '0;
       end else if (count_clear[index]) begin
         count_q[index] <= '0;
+      end else if (full) begin
+        count_q[index] <= '1;
       end else begin
-        count_q[index] <= sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+        count_q[index] <= {high, low_sum[CNT_LOW_W-1:0]};
       end
     end
   end
