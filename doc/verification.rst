@@ -1068,7 +1068,8 @@ by its own test because it runs only with ``UM_LONG=1``.
      - pass
 
 Figures measured by the ``test`` target (through ``dv/run_tests.py``), at
-seed 1 in the CI run of commit ``ae7062b`` unless a seed is named:
+seed 1 in the CI run of commit ``fb3ab5d`` unless a seed is named (seeds 2 to 4
+of ``test_qrd4_rate`` ran on commit ``efa7b23``, which changes no RTL):
 
 .. list-table::
    :header-rows: 1
@@ -1079,11 +1080,11 @@ seed 1 in the CI run of commit ``ae7062b`` unless a seed is named:
      - Target
    * - 4x4 QRD, binary32 Q and R, records 64 to 192 over 128
      - ``test_qrd4_rate``
-     - 11.63 cycles per matrix (11.44, 11.75 and 11.46 at seeds 2 to 4)
+     - 11.59 cycles per matrix (11.53, 11.36 and 11.43 at seeds 2 to 4)
      - at most 12
    * - The same, doorbell to last record over 256
      - ``test_qrd4_rate``
-     - 14.42 cycles per matrix
+     - 14.56 cycles per matrix
      - none
    * - Records from one ring, records 64 to 448 over 384
      - ``test_record_rate``
@@ -1091,28 +1092,28 @@ seed 1 in the CI run of commit ``ae7062b`` unless a seed is named:
      - at most 12
    * - 8x8 GMD, Q, R and P in binary32, 64 jobs, doorbell to last record
      - ``test_gmd8_rate``
-     - 244.5 cycles per matrix
+     - 248.4 cycles per matrix
      - at most 250
    * - 4x4 and 8x8 sorted QRD, doorbell to last record
      - ``test_sqrd.test_cycles``
-     - 26.31 and 138.19 cycles per matrix
+     - 26.46 and 141.34 cycles per matrix
      - none
    * - 8x8 EVD, Rayleigh shift, V and U in binary32, 32 jobs, doorbell to last record
      - ``test_evd8_cycles``
-     - 567.0 cycles per matrix
+     - 571.0 cycles per matrix
      - none
    * - Descriptor drift from the weighted share, ring 3 (weight 4)
      - ``test_wrr_shares``
-     - 23.8 descriptors
+     - 22.2 descriptors
      - at most 176
    * - Jobs between input read and output write at a read error
      - ``test_read_error_in_flight``
-     - 31 to 37
+     - 28 to 36
      - 31 or more
    * - 4x4 QRD behind a completion ring of 32 records, records 32 to 96
        over 64
      - ``test_small_cq_rate``
-     - 25.55 cycles per matrix
+     - 25.61 cycles per matrix
      - at least 23 (the interface's limit for 32 records)
    * - Output bursts started while the write data channel was stalled
      - ``test_store_stall``
@@ -1171,8 +1172,8 @@ Checks not yet run
 ------------------
 
 - GMD of every order and EVD are tested at the top level. ``test_gmd8_rate``
-  measures 244.5 cycles per 8x8 GMD over 64 jobs against 250
-  (``make test``), and ``test_evd8_cycles`` prints 567.0 cycles per 8x8 EVD
+  measures 248.4 cycles per 8x8 GMD over 64 jobs against 250
+  (``make test``), and ``test_evd8_cycles`` prints 571.0 cycles per 8x8 EVD
   with the Rayleigh shift, for which there is no target.
 - ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
   because of its length (about half an hour of simulation). It took 122,659
@@ -1195,10 +1196,8 @@ Checks not yet run
   that step. The check that no ring waits for room in the share tests is
   made at every descriptor AR and ``CQ_CONS`` write with a margin of one
   burst, and fails the test rather than passing it when a ring comes near.
-- ``make coverage`` has not been run in full on this release. The figures
-  below are those of the design before the register-file macros, and the
-  two cover properties and 24 plan points that that run missed were checked
-  again by the tests that reach them (see Coverage).
+- The misses of ``make coverage`` were last classified line by line on the
+  design before the register-file macros (see Coverage).
 - Reset of one clock domain alone does not apply, because the block has one
   clock and one reset.
 
@@ -1229,7 +1228,7 @@ is not a plan point. You find the points not hit in
 Exclusions and tool limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Lines inside ``ifndef SYNTHESIS`` blocks are excluded (175 points), because
+Lines inside ``ifndef SYNTHESIS`` blocks are excluded (295 points), because
 they are checker logic that feeds an assertion, is not synthesized, and
 takes its error branch only when the design is wrong. No other point is
 excluded.
@@ -1259,50 +1258,51 @@ the figures as misses.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The last full run of ``make coverage`` covered the design before the
-memories were moved into register-file macros, with EVD, GMD of every
-order, ``SCALE`` and ``CROTZ`` in the PEs and the staged issue pipeline.
-Of its 62 tests, 61 passed and ``test_gmd8_slot`` skipped itself without
-``UM_LONG=1``. The build took 17 minutes and the tests 10 minutes, three
-simulations at a time on a shared machine. The macro change (``um_ctx``,
-the staging buffer and the store buffer) has not been measured.
+``make coverage`` ran in the CI run of commit ``fb3ab5d`` (8 cores, two jobs
+of four). The build with the two PEs as hierarchical blocks and the 70
+tests that run without ``UM_LONG=1`` took 733 s in all. All 70 passed and
+every cover property and plan point was hit. The five tests that skip
+themselves without ``UM_LONG=1`` then crashed at time 0 in that build
+(exit -11) and failed the run. ``dv/coverage.py`` now counts a run whose
+tests all skipped themselves as skipped, and rerunning those five on the
+same build with ``--reuse-build --modules`` passed with the figures below.
 
-.. list-table:: Line and branch coverage from ``make coverage``
+.. list-table:: Line and branch coverage from ``make coverage``, commit ``fb3ab5d``
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - ``um_regs``
-     - 332 of 332 (100.0%)
-     - 93 of 96 (96.9%)
+     - 356 of 356 (100.0%)
+     - 97 of 100 (97.0%)
    * - ``um_jobq``
-     - 761 of 769 (99.0%)
-     - 181 of 186 (97.3%)
+     - 830 of 840 (98.8%)
+     - 188 of 194 (96.9%)
    * - ``um_alloc``
      - 76 of 76 (100.0%)
      - 28 of 28 (100.0%)
    * - ``um_ld``
-     - 998 of 1,006 (99.2%)
-     - 288 of 290 (99.3%)
+     - 1,083 of 1,091 (99.3%)
+     - 302 of 304 (99.3%)
    * - ``um_st``
-     - 530 of 530 (100.0%)
+     - 540 of 540 (100.0%)
      - 174 of 174 (100.0%)
    * - ``um_ctx``
-     - 160 of 167 (95.8%)
-     - 20 of 20 (100.0%)
+     - 178 of 181 (98.3%)
+     - 18 of 18 (100.0%)
    * - ``um_pe``
-     - 448 of 472 (94.9%)
-     - 115 of 124 (92.7%)
+     - 453 of 481 (94.2%)
+     - 122 of 132 (92.4%)
    * - ``um_seq``
-     - 971 of 981 (99.0%)
-     - 154 of 156 (98.7%)
+     - 981 of 991 (99.0%)
+     - 170 of 172 (98.8%)
    * - ``um_evd``
      - 170 of 170 (100.0%)
      - 56 of 56 (100.0%)
    * - ``um_gmd``
-     - 280 of 290 (96.6%)
-     - 71 of 74 (95.9%)
+     - 276 of 284 (97.2%)
+     - 83 of 86 (96.5%)
    * - FIFO and RAM wrappers
      - 20 of 20 (100.0%)
      - 16 of 16 (100.0%)
@@ -1310,12 +1310,13 @@ the staging buffer and the store buffer) has not been measured.
      - 8 of 8 (100.0%)
      - 2 of 2 (100.0%)
    * - Total
-     - 4,754 of 4,821 (98.6%)
-     - 1,198 of 1,222 (98.0%)
+     - 4,971 of 5,038 (98.7%)
+     - 1,256 of 1,282 (98.0%)
 
-Line and branch coverage met the goal. That run failed on two cover
-properties of the RTL and on 24 plan points that were not reported (see
-below).
+Line and branch coverage met the goal. The misses below were classified on
+an earlier run of the design before the register-file macros (67 lines and
+24 branch arms missed). The current run's misses are listed in
+``build/coverage/missed.txt`` and were not classified again.
 
 Misses
 ~~~~~~

@@ -118,11 +118,12 @@ make pnr-units # synthesis, layout and equivalence of every unit, one build fold
 make gate-test # a short job list on a synthesized netlist (GATE_UNIT=um_gmd for one unit)
 ```
 
-CI runs `bash .ci/run`, which installs what it needs and runs
-`make lint elab model-test` side by side, then `make test coverage formal
-mutants` in lanes scaled by the core count. `dv/README.rst` describes the
-test layout, the known-issues list, the top-level harness and the time each
-CI step took.
+CI runs `bash .ci/run`, which installs what it needs and runs `make test
+coverage mutants lint formal model-test elab`, longest first, in two lanes
+that share the cores. The top-level tests run on one compiled build of
+`um_mdp` per `make test`. `dv/README.rst` describes the test layout, the
+known-issues list, the top-level harness, the simulation speed and the time
+each CI step took.
 
 ## Measured results
 
