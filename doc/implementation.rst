@@ -135,7 +135,96 @@ the lint commands of ``make lint``.
 Whole design
 ------------
 
-WHOLE_DESIGN
+The whole design was synthesized with ``make synth BUILD=build/synth_full
+SYNTH_THREADS=3`` on commit ``efa7b23``. It took 17 minutes to write the
+netlist and 5 more to time it, on three cores of a machine that ran CI on
+two others. The later commit ``90fba5e`` changes only the counter adds of
+``um_regs`` (see Units).
+
+.. list-table:: ``make synth`` on ``um_mdp``, commit ``efa7b23``
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,874,434, of them 128 register-file macros (64 ``fakeregfile_64x64``
+       and 64 ``fakeregfile_32x46``)
+   * - Registers
+     - 340,264
+   * - Area
+     - 286,928.4 um²
+   * - Worst setup slack, slow corner, synthesis estimate
+     - +10 ps, from ``u_seq.u_pack.gen_group_q`` to ``u_seq.u_pack.use_usage_q``
+   * - Worst setup slack, slow corner, written netlist
+     - -310.0 ps, on the same path
+   * - Total negative slack, written netlist
+     - -110,284.2 ps
+   * - Clock relaxed by synthesis
+     - No
+
+The store buffer's write enable, which drove 1,795 macro pins and missed by
+103,228 ps in the written netlist before these changes, is gone from the
+listing. The worst written-netlist endpoint of each instance:
+
+.. list-table:: Worst written-netlist endpoint of each instance, ``make synth`` on ``um_mdp``, commit ``efa7b23``
+   :header-rows: 1
+
+   * - Instance
+     - Slack (ps)
+     - Endpoint
+     - Start
+   * - ``u_seq``
+     - -310.0
+     - ``u_pack.use_usage_q[729]``
+     - ``u_pack.gen_group_q[232]``, the packer's use stage. ``phase_q[14]``
+       from ``phase_q[34]`` follows at -285.8.
+   * - ``u_gmd``
+     - -126.1
+     - ``u_track.g_node_copy[7].u_copy.rd_data_o[26]``
+     - ``g_wait_q[5][0]``
+   * - ``u_jobq``
+     - -119.8
+     - ``u_fetch.reserved_q[2][7]``
+     - ``u_rec.error_q[1]``
+   * - ``u_st``
+     - -53.9
+     - ``u_buf.g_bank[8].wr_word_q[46]``
+     - ``u_buf.job_q[1]``, the job look-up and the pivot select
+   * - ``u_regs``
+     - -53.2
+     - ``count_q[257]``
+     - ``count_q[256]``, the counter add that ``90fba5e`` splits
+   * - ``u_ld``
+     - +13.2
+     - ``u_beat.done_zero_line_o``
+     - ``u_beat.final_slot_q[2]``
+   * - ``u_pev``
+     - +44.0
+     - ``g_pe[1].u_pe.g_rot[7].u_stage.z_o[26]``
+     - ``g_pe[1].u_pe.lane_q[7][0]``
+   * - ``u_pivot``
+     - +101.3
+     - ``pair_q[19]``
+     - ``u_ctx.scalar_data_q[2]``
+   * - ``u_evd``
+     - +121.2
+     - ``u_copy.g_off[5].u_copy.g_flops.mem_q[29][2]``
+     - ``u_copy.snoop_q[546]``
+   * - ``u_peb``
+     - +134.5
+     - ``g_pe[3].u_pe.u_post_y.u_gain.magnitude_o[24]``
+     - ``g_pe[3].u_pe.u_post_y.u_gain.g_gain.prod_carry_q[24]``
+   * - ``u_ctx``
+     - +223.7
+     - write enable of a V bank macro
+     - ``wr_re_q[0]``
+
+The paths that were worst before these changes now pass: the copy of
+``um_evd`` (-402.7 ps before), the context-memory read address from the
+issue stage (-128.3 ps), the read engine of ``um_ld`` from
+``m_axi_arready_i`` (-124.3 ps) and the exponential of a value PE (-107.4
+ps). The paths that still miss hold logic and are listed in the README's
+known issues.
 
 Units
 -----
@@ -144,7 +233,7 @@ Each unit was synthesized alone with ``make synth TOP_MODULE=<unit>
 TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit> SYNTH_THREADS=2`` (one or
 two threads), which prints both slack figures. The inputs carry 30% of the
 period as input delay, so a path from a port has 70% of the period for its
-logic. The figures of a unit whose RTL did not change in this release come
+logic. The figures of a unit whose RTL did not change in the latest timing work come
 from its last build, and the commit column says which RTL was built. The
 machine was shared during these runs, and repeated builds of the same RTL
 moved the written-netlist figure of a path by up to about 100 ps, so that
@@ -459,7 +548,7 @@ pnr-equivalence`` with the same variables ran it.
      - equivalent
      - ``ee2d890``
 
-Only the first two rows were laid out on the RTL of this release. The
+Only the first two rows were laid out on the current RTL. The
 store buffer's write registers took ``um_st`` from -12,552.4 ps of setup at
 WC to +20.3 ps. Its hold miss starts at input ports (``store_l_i`` to
 ``u_buf.l_q``), where the 50 ps minimum input delay is shorter than the
@@ -529,6 +618,6 @@ Not run
   not been laid out on their current RTL. ``make pnr-units`` lists them, and
   ``make pnr-unit-<unit>`` runs each.
 - ``um_regs``, ``um_gmd`` and ``um_ld`` were laid out on earlier RTL and not
-  again on this release's.
+  again on the current RTL.
 - The whole design's netlist was not simulated, and no unit's netlist was
-  simulated on this release's RTL.
+  simulated on the current RTL.

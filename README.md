@@ -133,84 +133,87 @@ cycles of read and write latency, answering out of order across AXI IDs.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
-| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.63, 11.44, 11.75 and 11.46 cycles per matrix at seeds 1 to 4 (worst 11.75) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
+| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 244.5 cycles per matrix at seed 1; 243.6, 243.6 and 244.1 at seeds 1 to 3 before the dispatch queues were deepened | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
-| 546 jobs of 8x8 GMD from the first doorbell | 122,659 cycles | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
-| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 567.0 cycles per matrix | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
-| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.31 and 138.19 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2) | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
+| 546 jobs of 8x8 GMD from the first doorbell | SLOT_FIGURE | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
+| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 pass, every output and record bit-exact; seeds 2101 to 2104 (`UM_LONG=1`) not run | all pass | `make test` (`tests/test_random`) |
-| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16). QRD and sorted QRD ran on the RTL with the register-file macros, GMD and EVD on the RTL before them. CI runs 16 of each | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
-| Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 23.8 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit ae7062b | all pass | `make test` |
-| Mutant table | 42 rows: 35 killed, 5 proved equivalent (M26, M37, M38, M45, M48), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 98.5% of lines and 97.9% of branches of `rtl/` (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 18 of 18 CI tasks pass (9 min 45 s on 8 cores): the allocator proved unbounded at full size, 15 invariant groups of completion reordering by a one-step induction at 4 table entries, each assuming every group of the previous cycle, and the covers (full table, aborts). Three groups and the progress bound are open (Known issues) | proved | `make formal` |
-| Whole-design synthesis, ASAP7 slow corner | 1,874,854 cells, 334,563 registers, 128 register-file macros, 285,955.2 µm² (from 2.75 million cells, 598,026 registers and 399,558 µm²). Worst setup slack +47 ps by synthesis's estimate and -103,228 ps in the written netlist, on the unbuffered write-mask net of the store buffer; the worst paths elsewhere are -402.7 ps (`um_evd`) and -368.0 ps (`um_seq` issue) | 575 MHz, no negative slack in either figure | `make synth` |
-| Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` -26.2 and +137 ps, `um_peb` +55.0 and +187 ps, `um_seq` -249.3 and +84 ps, `um_jobq` -93.1 and +1 ps, `um_regs` +5.2 and +22 ps, `um_ctx` -18.4 and +2 ps, `um_ld` -169.9 and +18 ps, `um_st` -101,806 and +30 ps (unbuffered write-mask net) | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | `um_regs`, `um_gmd` and `um_ld` meet every check. `um_jobq` fails hold and `um_st` setup and hold. `um_seq`, `um_evd`, `um_ctx` and the PE pair were not laid out (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-units` |
-| Netlist simulation | `make gate-test GATE_UNIT=um_gmd`: the synthesized `um_gmd` inside the RTL of `um_mdp` runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD bit-exact to the model, and every control output is known in each of the 20 cycles after a reset from unknown values. The whole design's netlist was not simulated | whole netlist | `make gate-test` |
+| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), on RTL before the latest timing changes, which change no result. CI runs 16 of each, bit-exact to the model | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
+| Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
+| Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit fb3ab5d | all pass | `make test` |
+| CI time from a clean clone with no `HOME` | 25.0 minutes on 8 cores (commit fb3ab5d), CI2_FIGURE | at most 35 minutes on 8 cores and 80 on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | 98.7% of lines and 98.0% of branches of `rtl/` (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Formal proofs | 25 of 25 CI tasks pass (290 s on 8 cores in CI): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap). The progress bound is open (Known issues) | proved | `make formal` |
+| Whole-design synthesis, ASAP7 slow corner | 1,874,434 cells, 340,264 registers, 128 register-file macros, 286,928.4 µm². Worst setup slack +10 ps by synthesis's estimate and -310.0 ps in the written netlist, in the packer's use stage of `um_seq` (from -103,228 ps on the store buffer's write-mask net before the latest timing changes) | 575 MHz, no negative slack in either figure | `make synth` |
+| Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
+| Layout | LAYOUT_FIGURE | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Netlist simulation | `make gate-test GATE_UNIT=um_gmd` on the netlist of `um_gmd` from earlier RTL passed: a 4x4 QRD, an 8x8 GMD and an 8x8 EVD bit-exact to the model, and every control output known in each of the 20 cycles after a reset from unknown values. Not repeated on the current RTL, and the whole design's netlist was not simulated | whole netlist | `make gate-test` |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
 results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- Timing at 575 MHz is not closed. The whole design meets the clock by
-  synthesis's estimate (+47 ps) and misses in the written netlist (`make
-  synth`, RTL of commit 9765b33, which differs from the release only in how
-  the RAM wrapper's generate blocks are written). The worst net there is the
-  store buffer's write enable and masks, one net of 1,795 macro pins driven
-  from `u_st.u_buf.valid_q` (-103,228 ps), which the `um_st` layout did not
-  buffer well enough either. The worst paths elsewhere are in `um_evd`'s
-  tridiagonal copy (-402.7 ps), the issue stage of `um_seq` (-368.0 ps),
-  `um_gmd_track` (-136.1 ps), the context-memory read address from the issue
-  stage (-128.3 ps), the read engine of `um_ld` from `m_axi_arready_i`
-  (-124.3 ps) and a value PE (-107.4 ps). Synthesized alone, after two
-  attempts each, `um_seq` misses by -249.3 ps in the written netlist (+84 ps
-  estimate), in the packer's second generate stage, which chains two
-  generator steps. `um_pev` misses by -26.2 ps (+137 ps estimate) in the
-  exponential's range reduction and the CROTA angle offset. `um_jobq` misses
-  by -93.1 ps (+1 ps estimate) from the input `desc_beat_valid_i` through
-  its fan-out, which grew with the 32-entry dispatch queues. `um_ld` (-169.9
-  ps) and `um_ctx` (-18.4 ps) miss on input-port paths, and `um_gmd` alone
-  shows -155.0 ps from `start_i`. In `um_st` the store buffer's write enable
-  and masks are one unbuffered net of about 1,800 macro pins (-101.8 ns in
-  the written netlist, +30 ps estimate). Each figure comes from `make synth
-  TOP_MODULE=<unit>`.
-- Layout (`make pnr-unit-<unit>`) passes for `um_regs`, `um_gmd` and `um_ld`
-  (16 macros). `um_jobq` fails hold at both corners (-199.8 ps at WC, -133.9
-  ps at BC) on 276 paths from input ports, whose 50 ps minimum input delay
-  is shorter than the unit's clock-tree insertion of 242 ps. `um_st` fails
-  setup by -12,552 ps and hold by -236.9 ps at WC, because the store
-  buffer's write enable drives every macro tile through one buffer; a
-  registered enable per bank is the fix, and its equivalence check was not
-  run. `um_seq`, `um_evd`, `um_ctx` and the PE pair were not laid out in
-  this release, and the `um_regs` and `um_jobq` layouts predate their last
-  RTL changes.
+- Timing at 575 MHz is not closed. The
+  whole design meets the clock by synthesis's estimate (+10 ps) and misses
+  it in the written netlist by -310.0 ps (`make synth`, commit efa7b23).
+  The misses there are the packer's use stage of `um_seq` (-310.0 ps, from
+  `u_pack.gen_group_q` to `u_pack.use_usage_q`, and `phase_q` at -285.8
+  ps), `um_gmd_track`'s node copy read from `g_wait_q` (-126.1 ps), the
+  job queue's `u_fetch.reserved_q` from `u_rec.error_q` (-119.8 ps), the
+  store buffer's job look-up into a bank's word register (-53.9 ps), and
+  the error counters of `um_regs` (-53.2 ps, which commit 90fba5e splits;
+  `um_regs` alone then gives +77.0 ps). Synthesized alone, `um_seq` misses
+  by -205.1 ps (+1 ps estimate) in the same use stage, which forms the PE
+  counts, bank masks and touched elements of four groups in one cycle.
+  Splitting it needs another pack cycle, which the GMD rate margin (0.8
+  cycles) does not allow as the sequencer stands. `um_jobq` (-54.7 ps,
+  register to register), `um_st` (-31.5 ps, the job look-up) and `um_ld`
+  (-29.2 ps, register to register) miss by less. `um_pev` meets by only
+  +3.8 ps, on an input path into the exponent compare of the alignment.
+  Each unit figure comes from `make synth TOP_MODULE=<unit>`, whose
+  written-netlist figure moved by up to about 100 ps between builds of the
+  same RTL.
+- Layout (`make pnr-unit-<unit>`) does not pass for any unit on the
+  current RTL. LAYOUT_ISSUE `um_seq`, `um_evd`, `um_ctx` and the PE pair
+  were not laid out, and the passing layouts of `um_regs`, `um_gmd` and
+  `um_ld` were made on earlier RTL.
 - The synthesized netlist of the whole design has not been simulated. Only
-  the netlist of `um_gmd`, inside the RTL of `um_mdp`, passed the netlist
-  test and the reset from unknown values (`make gate-test GATE_UNIT=um_gmd`).
-- Completion reordering is not proved unbounded. `make formal` proves 15
-  invariant groups of the job queue by a one-step induction at 4 table
-  entries, but each group assumes that every group held in the previous
-  cycle, and three groups (flight, burst and assembly) stayed undecided
-  after 30 minutes, so the proof is conditional on them. They and the
-  record progress bound (`rec_progress`, not proved by k-induction at depth
-  24) are listed in `formal/open.txt`, which `make formal-open` runs outside
-  CI, and were not run on this release. No cover reaches a ring wrap.
+  the netlist of `um_gmd`, from earlier RTL, passed the netlist test and
+  the reset from unknown values inside the RTL of `um_mdp` (`make gate-test
+  GATE_UNIT=um_gmd`).
+- The record progress bound of the job queue (`rec_progress`) is not
+  proved: its induction step had reached step 11 of 24 when stopped, and a
+  one-step proof needs an invariant that bounds each ring's wait counter.
+  It is listed in `formal/open.txt`, which `make formal-open` runs outside
+  CI. The ordering proof is unbounded only at its reduced size (4 table
+  entries, dispatch depth 4, record bursts of 4), and its ring-wrap cover
+  runs in a narrowed environment (ring 0 only, every request answered at
+  once, no aborts or errors). The earlier `assembly` invariant group was
+  false in a reachable state, so the groups that assumed it had been proved
+  under a wrong assumption; the corrected `collect` group replaced it and
+  every group was proved again.
+- CI_ISSUE
 - The coverage simulator counts nothing inside package functions, so the
   sequence generators of `rtl/um_seq_*_pkg.sv` and `rtl/um_step_pkg.sv`
   (about 1,800 lines) are outside the coverage figures. They are checked by
   `unit/um_seq`, `unit/um_seq_evd`, `unit/um_seq_pack` and the bit-exact
-  top-level tests of every mode.
-- CI takes about 4 hours 40 minutes of processor time (`make test` 2 h 9
-  min, `make coverage` 68 min, `make mutants` 61 min, `make formal` 14 min,
-  `make lint` 10 min, measured in this release's runs on 8 cores), so on
-  a 2-core machine `.ci/run` would need about 2 hours 20 minutes at best
-  and exceed its 2-hour limit. On 8 cores its longer lane took about 80
-  minutes on a loaded machine.
+  top-level tests of every mode. The coverage build with the PEs as
+  hierarchical blocks crashes at time 0 after a test that skips itself
+  (the 546-job slot and the long random seeds without `UM_LONG=1`), and
+  `make coverage` counts such a run as skipped.
+- The top-level tests run on a compiled two-state build, which does not
+  check the sequence operators `or`, `within` and `[->N]` (the RTL uses
+  none) and in which `$isunknown` checks cannot fire inside the design.
+  `RANDOM_START=0` runs them event-driven from X instead.
+- `pick_result` in `um_ctx` assumes as many basis PEs as value PEs (16
+  each) and no assertion checks it. The read engine of `um_ld` relies on
+  `um_jobq` to end every descriptor burst at a 4 KB boundary, which the
+  assertion `rd_desc_req_page` checks in simulation only.
 - The enables and write masks of the register-file macros are taken as
   active high, because the platform's Liberty files give no polarity and
   its Verilog views disagree with their LEF. The one Liberty file of each
@@ -220,12 +223,18 @@ results, and `doc/verification.rst` the test plan with its cover points.
   eqy proof did not finish. M43 (scalar-file reads without the step's valid
   bit) is believed equivalent but not proved, because a step that reused
   read data held from an earlier step across a write was not ruled out.
-- The 4x4 QRD rate meets 12 cycles per matrix at seeds 1 to 4 with a
-  margin of 0.25 cycles at seed 3 (11.75).
+  M32, M33, M48, M49 and M51 left the table when the read stage of the
+  issue expansion renamed their lines, and no rows were drawn in their
+  place, so the table has 37 rows.
+- The 8x8 GMD rate meets 250 cycles per matrix at seeds 1 to 3 with a
+  margin of 0.8 cycles at seed 3 (249.2). The sequencer's deeper issue and
+  pack stages took it from 244.5 to 248.4 at seed 1, so a further stage on
+  a context's turn or on a decision round trip would miss it.
 - The four accuracy sets of 300 matrices were run at the top level on
-  earlier RTL of this release (GMD and EVD before the register-file macros,
-  QRD and sorted QRD before the sequencer, PE and job-queue changes), and
-  the four long seeds of the random regression were not run.
+  earlier RTL (GMD and EVD before the register-file macros, QRD and sorted
+  QRD before the sequencer, PE and job-queue changes of two rounds of
+  timing work, which change no result), and the four long seeds of the
+  random regression were not run.
 - The random regression keeps `TOL` and the coalescing registers at their
   reset values, writes no `QUOTA` or `WEIGHT` under traffic and never fails
   a GMD re-read.
