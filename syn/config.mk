@@ -48,6 +48,13 @@ endif
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN  = 10
 
+# Hold repair on the job queue reaches its buffer limit while it pads paths
+# to the margin above, and leaves thousands of endpoints a few ps short. A
+# 3 ps margin leaves buffers for them.
+ifeq ($(DESIGN_NAME),um_jobq)
+export HOLD_SLACK_MARGIN = 3
+endif
+
 # The register-file macros have no GDS
 export GDS_ALLOW_EMPTY = fake.*
 
