@@ -41,6 +41,12 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.45
 endif
 
+# The store buffer's input registers take hold chains in the same way.
+ifeq ($(DESIGN_NAME),um_st)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.45
+endif
+
 # Repair margins, in ps
 # Hold buffers go on endpoints that long paths share, and routing then costs
 # those paths some 40 ps, so repair keeps setup slack in hand and fixes hold
@@ -52,6 +58,11 @@ export HOLD_SLACK_MARGIN  = 10
 # to the margin above, and leaves thousands of endpoints a few ps short. A
 # 3 ps margin leaves buffers for them.
 ifeq ($(DESIGN_NAME),um_jobq)
+export HOLD_SLACK_MARGIN = 3
+endif
+
+# The store buffer's hold repair stops at the same limit.
+ifeq ($(DESIGN_NAME),um_st)
 export HOLD_SLACK_MARGIN = 3
 endif
 
