@@ -41,12 +41,30 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.45
 endif
 
+# The store buffer's input registers take hold chains in the same way.
+ifeq ($(DESIGN_NAME),um_st)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.45
+endif
+
 # Repair margins, in ps
 # Hold buffers go on endpoints that long paths share, and routing then costs
 # those paths some 40 ps, so repair keeps setup slack in hand and fixes hold
 # with a little to spare.
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN  = 10
+
+# Hold repair on the job queue reaches its buffer limit while it pads paths
+# to the margin above, and leaves thousands of endpoints a few ps short. A
+# 3 ps margin leaves buffers for them.
+ifeq ($(DESIGN_NAME),um_jobq)
+export HOLD_SLACK_MARGIN = 3
+endif
+
+# The store buffer's hold repair stops at the same limit.
+ifeq ($(DESIGN_NAME),um_st)
+export HOLD_SLACK_MARGIN = 3
+endif
 
 # The register-file macros have no GDS
 export GDS_ALLOW_EMPTY = fake.*
