@@ -493,27 +493,27 @@ pnr-equivalence`` with the same variables ran it.
      - Equivalence
      - RTL
    * - ``um_st``
-     - 130,178
+     - 134,473
      - 64
-     - 22,666.3
-     - +20.3
-     - -65.7
-     - +381.5
-     - -65.6
+     - 22,808.8
+     - +215.7
+     - -59.1
+     - +463.0
+     - -59.2
      - 0
      - equivalent
-     - ``45b4d46``
+     - ``efa7b23``
    * - ``um_jobq``
-     - 228,984
+     - 229,023
      - 0
-     - 27,950
-     - +148.1
-     - +44.5
-     - +701.8
-     - -5.7
+     - 27,910.6
+     - +163.1
+     - +49.4
+     - +721.6
+     - -2.7
      - 0
      - equivalent
-     - ``a165680``
+     - ``efa7b23``
    * - ``um_regs``
      - 13,905
      - 0
@@ -548,23 +548,27 @@ pnr-equivalence`` with the same variables ran it.
      - equivalent
      - ``ee2d890``
 
-Only the first two rows were laid out on the current RTL. The
-store buffer's write registers took ``um_st`` from -12,552.4 ps of setup at
-WC to +20.3 ps. Its hold miss starts at input ports (``store_l_i`` to
-``u_buf.l_q``), where the 50 ps minimum input delay is shorter than the
-183 to 210 ps of clock-tree insertion at the register, and at bare
-register-to-register paths of the buffer at BC (-36.7 ps). Hold repair
-found 17,549 failing endpoints and stopped at its buffer limit (21,703
-buffers).
+Only the first two rows were laid out on the current RTL, each in a second
+attempt. The store buffer's write registers took ``um_st`` from -12,552.4
+ps of setup at WC to +20.3 ps in the first attempt. Its hold misses start
+at input ports, where the 50 ps minimum input delay is shorter than the
+clock-tree insertion at the register (the worst, ``m_axi_bresp_i`` to
+``u_axi.rec_error_q``, sees the clock after 192 ps at BC, so it needs about
+255 ps of data delay with the 50 ps uncertainty, a chain of about 13
+buffers a bit). Hold repair stopped at its buffer limit in both attempts
+(22,413 buffers in the second) and took back fixes on about 15,300
+endpoints because they cost setup slack. 15,160 endpoints still fail.
 
 ``um_jobq`` first failed hold on 276 input-port paths (-199.8 ps at WC).
 Its repair stopped at the default buffer limit of 20% and, after global
 routing, undid its own fixes because the rows were full where it wanted its
-cells. ``syn/config.mk`` now lays ``um_jobq`` out at a core utilization of
-40% and a placement density of 0.45 (50% and 0.60 for the other units).
-Every input-port path then meets hold, and 7,379 internal endpoints miss it
-at BC by at most 5.7 ps, after repair reached its buffer limit again
-(38,164 buffers).
+cells. No flow variable raises that limit, so ``syn/config.mk`` lays
+``um_jobq`` and ``um_st`` out at a core utilization of 40% and a placement
+density of 0.45 (50% and 0.60 for the other units), and repairs their hold
+with a margin of 3 ps instead of 10. Every input-port path of ``um_jobq``
+then meets hold, and 102 register paths miss it at BC by at most 2.7 ps
+(``cfg_q`` to ``u_rec.base_high_next_q``). The first attempt, at a 10 ps
+margin, left 7,379 endpoints at up to -5.7 ps.
 
 The RTL of ``um_regs``, ``um_gmd`` and ``um_ld`` has changed since their
 layouts (the counter clear of ``um_regs``, the start, pick and plan paths of

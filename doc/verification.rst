@@ -1120,9 +1120,10 @@ of ``test_qrd4_rate`` ran on commit ``efa7b23``, which changes no RTL):
      - 3
      - 3 or more
 
-The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 122,659
-cycles against 136,500 on commit ``9765b33``, in 48 minutes of simulation
-on a loaded machine. The three CI seeds of ``test_random`` passed on the design with the
+The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 124,569
+cycles against 136,500 on commit ``efa7b23``, in 20 minutes on the compiled
+build on one core. ``test_gmd8_rate`` gave 247.6 and 249.2 cycles per matrix
+at seeds 2 and 3 on the same commit. The three CI seeds of ``test_random`` passed on the design with the
 completion-ring room rule, with the room and quota checks on, in 174 to 216
 s each (one simulation beside another on a loaded machine). Two earlier
 runs of the same seeds, with other job draws and the room check off on the
@@ -1176,8 +1177,8 @@ Checks not yet run
   (``make test``), and ``test_evd8_cycles`` prints 571.0 cycles per 8x8 EVD
   with the Rayleigh shift, for which there is no target.
 - ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
-  because of its length (about half an hour of simulation). It took 122,659
-  cycles for 546 jobs against 136,500 on this release.
+  because of its length (about 20 minutes of simulation). It took 124,569
+  cycles for 546 jobs against 136,500.
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.

@@ -136,7 +136,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
 | 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2) | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
-| 546 jobs of 8x8 GMD from the first doorbell | SLOT_FIGURE | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1 (commit efa7b23) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
@@ -150,7 +150,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Formal proofs | 25 of 25 CI tasks pass (290 s on 8 cores in CI): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap). The progress bound is open (Known issues) | proved | `make formal` |
 | Whole-design synthesis, ASAP7 slow corner | 1,874,434 cells, 340,264 registers, 128 register-file macros, 286,928.4 µm². Worst setup slack +10 ps by synthesis's estimate and -310.0 ps in the written netlist, in the packer's use stage of `um_seq` (from -103,228 ps on the store buffer's write-mask net before the latest timing changes) | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | LAYOUT_FIGURE | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Layout | `um_jobq` (+163.1 and +721.6 ps setup, +49.4 and -2.7 ps hold at WC and BC) and `um_st` (+215.7 and +463.0 ps setup, -59.1 and -59.2 ps hold) route every net with no DRC and are equivalent, and miss hold. `um_seq`, `um_evd`, `um_ctx` and the PE pair were not laid out, and `um_regs`, `um_gmd` and `um_ld` were laid out on earlier RTL (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | `make gate-test GATE_UNIT=um_gmd` on the netlist of `um_gmd` from earlier RTL passed: a 4x4 QRD, an 8x8 GMD and an 8x8 EVD bit-exact to the model, and every control output known in each of the 20 cycles after a reset from unknown values. Not repeated on the current RTL, and the whole design's netlist was not simulated | whole netlist | `make gate-test` |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
@@ -179,7 +179,14 @@ results, and `doc/verification.rst` the test plan with its cover points.
   written-netlist figure moved by up to about 100 ps between builds of the
   same RTL.
 - Layout (`make pnr-unit-<unit>`) does not pass for any unit on the
-  current RTL. LAYOUT_ISSUE `um_seq`, `um_evd`, `um_ctx` and the PE pair
+  current RTL. `um_jobq` misses hold at the fast corner by 2.7 ps on 102
+  register paths, after its repair reached the flow's buffer limit, with
+  its core utilization, placement density and hold repair margin lowered
+  in `syn/config.mk`. `um_st` misses hold at both corners by 59 ps on
+  input-port paths (`m_axi_bresp_i` to `u_axi.rec_error_q`), where the
+  50 ps minimum input delay meets about 192 ps of clock-tree insertion and
+  each input bit would need a chain of about 13 buffers, and on 15,160
+  endpoints in all. Setup is met at both corners in both. `um_seq`, `um_evd`, `um_ctx` and the PE pair
   were not laid out, and the passing layouts of `um_regs`, `um_gmd` and
   `um_ld` were made on earlier RTL.
 - The synthesized netlist of the whole design has not been simulated. Only
