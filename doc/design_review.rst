@@ -218,7 +218,7 @@ read errors in flight and aborts in mid-traffic were worked through
        ``tests/test_gmd.test_odd_orders`` runs up to 6 rounds at order 7.
        A round is about 8 T deep in the sequence of
        ``doc/decompositions.rst``, and ``tests/test_gmd.test_gmd8_rate``
-       measures 244.5 cycles per matrix against 250.
+       measures 248.4 cycles per matrix against 250.
    * - R13
      - Alignment, pre-add, 20 micro-rotations, gain, normalization and
        rounding at one add per stage need 28 to 30 stages, not 26.
@@ -233,7 +233,7 @@ read errors in flight and aborts in mid-traffic were worked through
      - critical
      - The memories hold 1,024 words, 16 order-8 contexts, with 32 contexts
        in flight as before.
-     - ``tests/test_gmd.test_gmd8_rate`` with 16 order-8 contexts: 244.5
+     - ``tests/test_gmd.test_gmd8_rate`` with 16 order-8 contexts: 248.4
        cycles per matrix against 250.
    * - R15
      - The EVD deflation test compares \|e\| with 2^-d times the signed sum
@@ -280,9 +280,9 @@ read errors in flight and aborts in mid-traffic were worked through
      - The GMD rate is measured from the producer-index write to the last
        record, divided by the batch size, and a 546-job batch must finish
        within 136,500 cycles.
-     - ``tests/test_gmd.test_gmd8_rate`` (in CI): 244.5 cycles per matrix
+     - ``tests/test_gmd.test_gmd8_rate`` (in CI): 248.4 cycles per matrix
        over 64 jobs against 250. ``tests/test_gmd.test_gmd8_slot``
-       (``UM_LONG=1``) measured 122,659 cycles for 546 jobs against
+       (``UM_LONG=1``) measured 124,569 cycles for 546 jobs against
        136,500.
    * - R19
      - Records carried a phase bit that toggles on each wrap. After a failed
@@ -305,12 +305,14 @@ read errors in flight and aborts in mid-traffic were worked through
      - The failing PE paths are retimed within the existing stages
        (signed gain rows with one correction row, normalizer checks a stage
        early, constant angle-step bits), so L_PE stays 30 and T stays 34.
-       No stage was added to the sequencer's select or to a decision answer.
-     - ``tests/test_gmd.test_gmd8_rate`` at seeds 1 to 3 (243.6, 243.6 and
-       244.1 cycles per matrix against 250, measured before the dispatch
-       queue was deepened), ``tests/test_rate.test_qrd4_rate`` at seeds 1 to
-       4, and the synthesis of ``um_pev`` and ``um_peb`` alone
-       (``doc/implementation.rst``, Processing elements)
+       The later read stage of the issue expansion and the pack stage per
+       generator step keep T at 34 but add cycles to each decision round
+       trip and pack refill.
+     - ``tests/test_gmd.test_gmd8_rate`` at seeds 1 to 3 (248.4, 247.6 and
+       249.2 cycles per matrix against 250, with the deeper sequencer
+       stages), ``tests/test_rate.test_qrd4_rate`` at seeds 1 to 4, and the
+       synthesis of ``um_pev`` and ``um_peb`` alone
+       (``doc/implementation.rst``, Units)
    * - R21
      - A ring with quota 0 runs 4x4 QRD at 100 cycles of memory latency. A
        job-table entry lives 750 to 900 cycles, so the ring needs 63 to 75
