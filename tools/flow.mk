@@ -175,6 +175,10 @@ comma := ,
 # Routed netlist against the RTL
 PNR_RESULTS = $(BUILD)/pnr/results/asap7/$(TOP_MODULE)/base
 
+# Verdict file of the equivalence check under a build folder
+#   $(call equivalence_report,BUILD_DIR)
+equivalence_report = $(1)/eqcheck/eqcheck.json
+
 .PHONY: pnr-equivalence
 pnr-equivalence:
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "pnr: no routed netlist in $(PNR_RESULTS)"; exit 1; }
