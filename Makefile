@@ -157,7 +157,7 @@ pnr-unit-%:
 	  BUILD=$(BUILD)/units/$* > $(BUILD)/units/$*.log 2>&1 || verdict=FAIL; \
 	$(PYTHON) syn/check_layout.py --unit $* --verdict $$verdict \
 	  --minutes $$(( ($$(date +%s) - start + 59) / 60 )) \
-	  --equivalence $(BUILD)/units/$*/eqcheck/eqcheck.json --commit $$commit \
+	  --equivalence $(call equivalence_report,$(BUILD)/units/$*) --commit $$commit \
 	  $(BUILD)/units/$*/pnr/logs/asap7/$*/base | tee -a $(BUILD)/units/summary.txt; \
 	test $$verdict = pass
 
