@@ -1132,13 +1132,17 @@ the bench itself, because backpressure on the register port delayed the
 accesses after the reset, and the bench now frees the port before it
 resets. No failure pointed at the design.
 
-The accuracy sets of 300 matrices were run at the top level with
-``UM_LONG=1``, each as its own simulation through ``dv/run_tests.py``, two
-at a time on a loaded machine. GMD and EVD ran on the design without the
-register-file macros and the completion-ring room rule, QRD and sorted QRD
-on the design with the macros and without the room rule. Neither change
-alters the arithmetic, and the factors are compared bit for bit with the
-model in every run.
+The accuracy sets of 300 matrices, the odd-order GMD set and the four long
+seeds of ``test_random`` were run at the top level with ``UM_LONG=1`` on
+commit ``41b3a46``, on the compiled build, six at a time::
+
+   UM_LONG=1 TEST_TIMEOUT=7200 python3 dv/run_tests.py tests/test_qrd.test_accuracy_set \
+      tests/test_sqrd.test_accuracy_set tests/test_gmd.test_accuracy_set \
+      tests/test_evd.test_accuracy_set tests/test_gmd.test_odd_accuracy \
+      tests/test_random.test_long_seed_2101 ... tests/test_random.test_long_seed_2104 --jobs 6
+
+All nine passed, and the factors were compared bit for bit with the model in
+every run.
 
 .. list-table::
    :header-rows: 1
@@ -1150,24 +1154,29 @@ model in every run.
    * - ``test_qrd.test_accuracy_set``
      - 300 of 300
      - reconstruction 2^-17.48, unitarity 2^-16.80
-     - 878 s
+     - 240 s
    * - ``test_sqrd.test_accuracy_set``
      - 300 of 300
      - reconstruction 2^-17.55, unitarity 2^-17.00
-     - 1,469 s
+     - 365 s
    * - ``test_gmd.test_accuracy_set``
      - 300 of 300
      - reconstruction 2^-16.96, unitarity 2^-16.74, diagonal 2^-12.44
        (relative, against the geometric mean of SciPy's singular values)
-     - 2,910 s
+     - 830 s
    * - ``test_evd.test_accuracy_set``
      - 300 of 300
      - reconstruction 2^-16.01, unitarity 2^-16.16, eigenvalues 2^-16.88 of
        the largest against ``eigh``
-     - 3,226 s
-
-The rest of the suite was not run with ``UM_LONG=1`` on this release, the
-four long seeds of ``test_random`` included.
+     - 971 s
+   * - ``test_gmd.test_odd_accuracy``
+     - 100 of 100 at each odd order
+     - worst diagonal 2^-13.75
+     - 420 s
+   * - ``test_random.test_long_seed_2101`` to ``2104``
+     - pass
+     - every output and record bit-exact
+     - 65 to 146 s each
 
 Checks not yet run
 ------------------
