@@ -144,7 +144,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit 41b3a46. CI runs 16 of each | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit fb3ab5d | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 25.0 minutes on 8 cores (commit fb3ab5d), CI2_FIGURE | at most 35 minutes on 8 cores and 80 on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| CI time from a clean clone with no `HOME` | 25.0 minutes on 8 cores (commit fb3ab5d) and 81.6 minutes under `taskset -c 0,1` (commit efa7b23, every step passed) | at most 35 minutes on 8 cores and 80 on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 98.7% of lines and 98.0% of branches of `rtl/` (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 25 of 25 CI tasks pass (290 s on 8 cores in CI): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap). The progress bound is open (Known issues) | proved | `make formal` |
@@ -204,7 +204,12 @@ results, and `doc/verification.rst` the test plan with its cover points.
   false in a reachable state, so the groups that assumed it had been proved
   under a wrong assumption; the corrected `collect` group replaced it and
   every group was proved again.
-- CI_ISSUE
+- CI under `taskset -c 0,1` took 81.6 minutes (4,894 s, commit efa7b23,
+  every step passed), 1.6 minutes over the 80 minutes it aims at and well
+  inside its two-hour limit. On 2 cores `make coverage` is the longest step
+  (4,394 s, of which the Verilator build took 1,774 s with two jobs beside
+  the other lane), ahead of `make test` (2,693 s). On 8 cores CI took 25.0
+  minutes. `dv/README.rst` gives every step.
 - The coverage simulator counts nothing inside package functions, so the
   sequence generators of `rtl/um_seq_*_pkg.sv` and `rtl/um_step_pkg.sv`
   (about 1,800 lines) are outside the coverage figures. They are checked by
