@@ -226,7 +226,7 @@ module um_jobq_rec
         logic [       8:0] room;
         logic [   LOW_W:0] addr_low;
         size  = cq_size_i[r];
-        used  = SIZE_W'(issue_ptr_q[r] - ring_cfg_i[r].cq_cons);
+        used  = SIZE_W'(um_ring_idx_t'(issue_ptr_q[r] - ring_cfg_i[r].cq_cons));
         slot  = SIZE_W'(issue_ptr_q[r]) & cq_mask_i[r];
         space = (used > size) ? '0 : size - used;
         wrap  = size - slot;
