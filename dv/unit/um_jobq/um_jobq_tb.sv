@@ -139,6 +139,8 @@ module um_jobq_tb;
   bit          aborted     [RINGS];
   bit          enabled     [RINGS];
   bit          hold_cq     [RINGS];
+  bit          stop_cq     [RINGS];
+  um_ring_idx_t cq_stop    [RINGS];
   bit          hold_head   [RINGS];
   int unsigned head_index  [RINGS];
   int          to_submit   [RINGS];
@@ -719,7 +721,13 @@ module um_jobq_tb;
         ring_cfg[r].sq_prod <= 16'(submitted[r]);
       end
       if (!hold_cq[r] && chance(consume_pct)) begin
-        ring_cfg[r].cq_cons <= ring_status[r].cq_prod;
+        um_ring_idx_t next;
+        next = ring_status[r].cq_prod;
+        if (stop_cq[r]
+            && 16'(next - ring_cfg[r].cq_cons) > 16'(cq_stop[r] - ring_cfg[r].cq_cons)) begin
+          next = cq_stop[r];
+        end
+        ring_cfg[r].cq_cons <= next;
       end
     end
   endtask
@@ -1064,6 +1072,7 @@ module um_jobq_tb;
       clear_ring_model(r);
       enabled[r] = 1'b0;
       hold_cq[r] = 1'b0;
+      stop_cq[r] = 1'b0;
       hold_head[r] = 1'b0;
       for (int s = 0; s < NUM_STATUS; s++) begin
         expected_events[r][s] = 0;
@@ -1378,6 +1387,79 @@ module um_jobq_tb;
     wait_idle('1);
   endtask
 
+  // Run ring 0 past the 16-bit index wrap with CQ_CONS held just below it. The ring
+  // must then fill its completion ring across the wrap, within WRAP_BOUND cycles.
+  localparam int unsigned WRAP_JOBS = 65600;
+  localparam int unsigned WRAP_HOLD = 'hfff0;
+  localparam int unsigned WRAP_BOUND = 2000;
+
+  task automatic index_wrap();
+    int unsigned size;
+    int unsigned target;
+    int unsigned quiet;
+    longint      start;
+    longint      held;
+    set_knobs(0);
+    submit_pct = 100;
+    consume_pct = 100;
+    bad_desc_pct = 5;
+    fin_latency = 8;
+    rec_latency = 2;
+    desc_latency = 2;
+    for (int r = 1; r < RINGS; r++) to_submit[r] = 0;
+    configure_ring(0, 6, 6, 40'h01_0000_0000, 40'h01_0008_0000, 1, 0);
+
+    // Stop the consumer over the start, so that no old CQ_PROD is written back
+    hold_cq[0] = 1'b1;
+    start_ring(0);
+    wait_cycles(2);
+    hold_cq[0] = 1'b0;
+    size = 1 << ring_cfg[0].cq_log2_size;
+    target = WRAP_HOLD + size;
+    cq_stop[0] = um_ring_idx_t'(WRAP_HOLD);
+    stop_cq[0] = 1'b1;
+    to_submit[0] = WRAP_JOBS;
+
+    // Consume promptly up to the hold index
+    start = cycle;
+    while (ring_cfg[0].cq_cons != um_ring_idx_t'(WRAP_HOLD)) begin
+      @(negedge clk_i);
+      if (cycle - last_progress > WATCHDOG_CYCLES) begin
+        $fatal(1, "um_jobq_tb: watchdog, ring 0 stopped at %0d records before CQ_CONS %h",
+               published[0], um_ring_idx_t'(WRAP_HOLD));
+      end
+    end
+    held = cycle;
+    $display("um_jobq_tb: CQ_CONS held at %h after %0d cycles, %0d records published",
+             ring_cfg[0].cq_cons, held - start, published[0]);
+
+    // Expect a full completion ring past the wrap
+    quiet = 0;
+    while (quiet < IDLE_CYCLES && cycle - held <= WRAP_BOUND) begin
+      @(negedge clk_i);
+      if (published[0] == target && ring_status[0].cq_prod == um_ring_idx_t'(target)
+          && !ring_status[0].busy && rec_open(0) == 0) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    $display("um_jobq_tb: ring 0 CQ_PROD %h with CQ_CONS %h, %0d records, %0d fetched, %0d cycles after the hold",
+             ring_status[0].cq_prod, ring_cfg[0].cq_cons, published[0], fetched[0], cycle - held);
+    if (quiet < IDLE_CYCLES) begin
+      fail($sformatf("ring 0 CQ_PROD %h, expected %h within %0d cycles of CQ_CONS %h",
+                     ring_status[0].cq_prod, um_ring_idx_t'(target), WRAP_BOUND,
+                     um_ring_idx_t'(WRAP_HOLD)));
+    end
+
+    // Release the consumer and drain
+    stop_cq[0] = 1'b0;
+    wait_idle('1);
+    if (published[0] != WRAP_JOBS) begin
+      fail($sformatf("ring 0 published %0d of %0d records", published[0], WRAP_JOBS));
+    end
+  endtask
+
   // Entries a ring holds as seen at the ports: requested descriptors less freed entries
   function automatic int unsigned tb_held(int unsigned r);
     int unsigned pending;
@@ -1612,6 +1694,10 @@ module um_jobq_tb;
 
     begin_phase("disable and abort while waiting for room");
     leave_while_waiting();
+    end_phase();
+
+    begin_phase("index wrap");
+    index_wrap();
     end_phase();
 
     $display("um_jobq_tb: %0d jobs dispatched, %0d records, %0d failed record bursts, up to %0d outcomes in one cycle",
