@@ -29,10 +29,26 @@ unit. Every port except the clock has a separate minimum and maximum delay.
      - 521.7 ps (30% of the period) and 50 ps
    * - Output delay, maximum and minimum
      - 521.7 ps (30% of the period) and 20 ps
+   * - Port delay reference
+     - the clock pin of the unit's first register by name, with its
+       propagated arrival
    * - Input drive
      - ``BUFx2_ASAP7_75t_R``
    * - Output load
      - 2.0 fF
+
+The register at the far end of a port hangs on the same balanced clock
+tree as the unit's own registers, so the port delays count from the clock
+at one of them and not from the ideal edge. After clock-tree synthesis that
+pin carries its real arrival at each corner, which is within the tree's
+skew of every other register. A fixed source latency would fit neither
+both corners nor every unit: the insertion delay at the registers was 52
+to 72 ps at the fast corner and 84 to 111 ps at the slow one in the
+``um_regs`` layout, and 192 ps at the fast corner in ``um_st``. Counted
+from the ideal edge, the minimum input delay met that whole insertion, and
+``um_st`` missed hold by 59 ps at both corners on 15,160 endpoints.
+Synthesis reads ``-reference_pin`` as the plain clock, which is the
+pin's arrival before the clock tree.
 
 ``rst_ni`` is released in step with ``clk_i``, so its release is timed as
 recovery and removal against the input budget. Synthesis leaves the reset
