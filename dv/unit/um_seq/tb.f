@@ -32,6 +32,7 @@ rtl/um_peb.sv
 rtl/um_pe_lock_check.sv
 rtl/um_pev.sv
 dv/unit/um_seq/um_seq_tb_pkg.sv
+dv/unit/um_seq/um_ctx_pe_bench.sv
 dv/unit/um_seq/um_ctx_direct.sv
 dv/unit/um_seq/um_seq_expand_direct.sv
 dv/unit/um_seq/um_seq_tb.sv

@@ -49,12 +49,6 @@ module um_seq_tb;
   logic                        reread_done_valid = 1'b0;
   um_ctx_id_t                  reread_done_ctx = '0;
   um_stage_slot_t              reread_done_slot = '0;
-  um_vpe_in_t  [NUM_VPE-1:0]   vpe_in;
-  um_vpe_out_t [NUM_VPE-1:0]   vpe_out;
-  um_dir_t     [NUM_VPE-1:0]   vpe_dir;
-  logic        [NUM_VPE-1:0]   vpe_zero;
-  um_bpe_in_t  [NUM_BPE-1:0]   bpe_in;
-  um_bpe_out_t [NUM_BPE-1:0]   bpe_out;
   logic                        resv_valid;
   logic                        resv_ready;
   um_store_resv_t              resv;
@@ -111,7 +105,7 @@ module um_seq_tb;
     .fin_o            (fin)
   );
 
-  um_ctx u_ctx (
+  um_ctx_pe_bench u_bench (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .step_valid_i  (step_valid),
@@ -119,10 +113,6 @@ module um_seq_tb;
     .wb_o          (wb),
     .wb_data_o     (wb_data),
     .load_data_i   (load_data),
-    .vpe_in_o      (vpe_in),
-    .vpe_out_i     (vpe_out),
-    .bpe_in_o      (bpe_in),
-    .bpe_out_i     (bpe_out),
     .store_valid_o (store_valid),
     .store_tag_o   (store_tag),
     .store_v_o     (store_v),
@@ -190,31 +180,6 @@ module um_seq_tb;
     .errors_o (expand_errors)
   );
 
-  um_pev u_pev (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .in_i   (vpe_in),
-    .out_o  (vpe_out),
-    .dir_o  (vpe_dir),
-    .zero_o (vpe_zero)
-  );
-
-  um_peb u_peb (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .in_i   (bpe_in),
-    .vdir_i (vpe_dir),
-    .vzero_i(vpe_zero),
-    .out_o  (bpe_out)
-  );
-
-  um_pe_lock_check u_pe_lock_check (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .vpe_in_i (vpe_in),
-    .bpe_in_i (bpe_in)
-  );
-
   // Cases from the reference model
   logic [63:0] cases [CASE_WORDS];
   int          seq_length [ORDER_MAX + 1];
@@ -279,8 +244,7 @@ module um_seq_tb;
   context_t    ctx_table [NUM_CTX];
   um_seq_tb_space space = new();
 
-  um_cpx_t [NUM_BANKS-1:0] load_schedule [SCHEDULE];
-  bit                      load_scheduled [SCHEDULE];
+  um_seq_tb_loads #(SCHEDULE) loads = new();
 
   // Results
   longint cycle = 0;
@@ -938,6 +902,7 @@ module um_seq_tb;
       int x;
       int quarter;
       int slot;
+      um_ctx_start_t job_start;
       order = case_order[stream_case[0]];
       x = space.find_ctx();
       quarter = space.find_quarter(order);
@@ -951,20 +916,14 @@ module um_seq_tb;
         ctx_table[x].phase = stream_phase[0];
         ctx_table[x].gmd = (stream_mode[0] == 2);
         ctx_table[x].mode = (stream_mode[0] == 2 && gmd_zero[stream_case[0]]) ? 1 : stream_mode[0];
-        start_valid <= 1'b1;
-        start <= '0;
-        start.ctx <= CTX_W'(x);
-        start.quarter <= QUARTER_W'(quarter);
-        start.slot <= STAGE_SLOT_W'(slot);
-        start.job <= JOB_ID_W'(job_counter);
-        start.ring <= RING_W'(stream_ring[0]);
-        start.mode <= (stream_mode[0] == 2) ? MODE_GMD : (stream_mode[0] == 1) ? MODE_SQRD : MODE_QRD;
+        job_start = bench_start(x, quarter, slot, job_counter, order);
+        job_start.ring = RING_W'(stream_ring[0]);
+        job_start.mode = (stream_mode[0] == 2) ? MODE_GMD : (stream_mode[0] == 1) ? MODE_SQRD : MODE_QRD;
         if (stream_mode[0] == 2 && gmd_zero[stream_case[0]]) begin
-          start.flags <= um_flags_t'(1 << FLAG_ZERO_LINE);
+          job_start.flags = um_flags_t'(1 << FLAG_ZERO_LINE);
         end
-        start.order <= ORDER_W'(order);
-        start.out_fmt <= OUT_B32;
-        start.out_addr <= AXI_ADDR_W'(job_counter * 4096);
+        start_valid <= 1'b1;
+        start <= job_start;
         job_counter++;
         void'(stream_case.pop_front());
         void'(stream_ring.pop_front());
@@ -981,24 +940,14 @@ module um_seq_tb;
       if (load_req_valid) begin
         int slot;
         int ctx;
-        int j;
-        um_cpx_t [NUM_BANKS-1:0] data;
         slot = int'(load_req.slot);
-        j = int'(load_req.step);
         ctx = space.slot_ctx[slot];
         if (!space.slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          int element;
-          element = space.load_element(ctx, j, b);
-          data[b] = (element >= 0) ? case_in[ctx_table[ctx].case_index][element] : '0;
-        end
-        load_schedule[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = data;
-        load_scheduled[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = 1'b1;
+        loads.put(cycle, space.load_words(ctx, int'(load_req.step),
+                                          case_in[ctx_table[ctx].case_index]));
         if (load_req.last) space.slot_busy[slot] = 1'b0;
       end
-      load_data <= load_scheduled[(cycle + 1) % SCHEDULE] ? load_schedule[(cycle + 1) % SCHEDULE]
-                                                          : 'x;
-      load_scheduled[(cycle + 1) % SCHEDULE] = 1'b0;
+      load_data <= loads.take(cycle);
 
       // Re-read the input of a rank fallback into a new slot
       // The context then loads again and runs as sorted QRD.
@@ -1053,7 +1002,7 @@ module um_seq_tb;
       if (start_valid && start_ready) begin
         int x;
         x = int'(start.ctx);
-        space.claim(x, ctx_table[x].order, ctx_table[x].quarter);
+        space.start(x, ctx_table[x].order, ctx_table[x].quarter, int'(start.slot));
         ctx_table[x].stored = 1'b0;
         ctx_table[x].aborted = 1'b0;
         ctx_table[x].free_seen = 1'b0;
@@ -1075,8 +1024,6 @@ module um_seq_tb;
           ctx_table[x].r_seen[e] = 'x;
           ctx_table[x].q_seen[e] = 'x;
         end
-        space.slot_busy[int'(start.slot)] = 1'b1;
-        space.slot_ctx[int'(start.slot)] = x;
         jobs_started++;
         busy_now++;
         if (ctx_table[x].phase == 2 && batch_start < 0) batch_start = cycle;
@@ -1267,13 +1214,7 @@ module um_seq_tb;
         for (int b = 0; b < NUM_BANKS; b++) begin
           int row;
           int col;
-          if (order <= 4) begin
-            row = b >> 2;
-            col = b & 3;
-          end else begin
-            row = 2 * j + (b >> 3);
-            col = ((b & 7) - row) & 7;
-          end
+          step_position(order, j, b, row, col);
           if (row < order && col < order) begin
             ctx_table[x].r_seen[row * order + col] = store_v[b];
             ctx_table[x].q_seen[row * order + col] = store_l[b];
@@ -1485,7 +1426,7 @@ module um_seq_tb;
     stream_phase.delete();
     stream_mode.delete();
     space.clear();
-    for (int s = 0; s < SCHEDULE; s++) load_scheduled[s] = 1'b0;
+    loads.clear();
     busy_now = 0;
     last_step_ctx = -1;
     for (int j = 0; j < main_jobs; j++) begin
@@ -1523,7 +1464,7 @@ module um_seq_tb;
     ring_aborting = '0;
     load_data = '0;
     space.clear();
-    for (int s = 0; s < SCHEDULE; s++) load_scheduled[s] = 1'b0;
+    loads.clear();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);

@@ -4,6 +4,34 @@ package um_seq_tb_pkg;
 
   import um_pkg::*;
 
+  typedef um_cpx_t [NUM_BANKS-1:0] um_seq_tb_words_t;
+
+  // Row and column that a bank carries in a load or store step
+  function automatic void step_position(int order, int step, int bank, output int row,
+                                        output int col);
+    if (order <= 4) begin
+      row = bank >> 2;
+      col = bank & 3;
+    end else begin
+      row = 2 * step + (bank >> 3);
+      col = ((bank & 7) - row) & 7;
+    end
+  endfunction
+
+  // Start of a job with the fields that every bench job shares
+  function automatic um_ctx_start_t bench_start(int x, int quarter, int slot, int job, int order);
+    um_ctx_start_t start;
+    start = '0;
+    start.ctx = CTX_W'(x);
+    start.quarter = QUARTER_W'(quarter);
+    start.slot = STAGE_SLOT_W'(slot);
+    start.job = JOB_ID_W'(job);
+    start.order = ORDER_W'(order);
+    start.out_fmt = OUT_B32;
+    start.out_addr = AXI_ADDR_W'(job * 4096);
+    return start;
+  endfunction
+
   // Contexts, quarters and staging slots that a bench load unit hands out
   class um_seq_tb_space;
     bit busy[NUM_CTX];
@@ -91,15 +119,55 @@ package um_seq_tb_pkg;
     function int load_element(int x, int step, int bank);
       int row;
       int col;
-      if (order[x] <= 4) begin
-        row = bank >> 2;
-        col = bank & 3;
-      end else begin
-        row = 2 * step + (bank >> 3);
-        col = ((bank & 7) - row) & 7;
-      end
+      step_position(order[x], step, bank, row, col);
       if (row >= order[x] || col >= order[x]) return -1;
       return row * order[x] + col;
+    endfunction
+
+    // Words of a load step, taken from the input matrix of the job
+    function um_seq_tb_words_t load_words(int x, int step, logic [53:0] matrix[64]);
+      um_seq_tb_words_t words;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        int element;
+        element = load_element(x, step, b);
+        words[b] = (element >= 0) ? matrix[element] : '0;
+      end
+      return words;
+    endfunction
+
+    // Take a context, its quarters and its staging slot for a job that starts
+    function void start(int x, int size, int first, int slot);
+      claim(x, size, first);
+      slot_busy[slot] = 1'b1;
+      slot_ctx[slot] = x;
+    endfunction
+  endclass
+
+  // Load data held until the cycle in which the context memory takes it
+  class um_seq_tb_loads #(int DEPTH = 64);
+    um_seq_tb_words_t words[DEPTH];
+    bit               due[DEPTH];
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (due[s]) due[s] = 1'b0;
+    endfunction
+
+    // Hold the words of a load request made in this cycle
+    function void put(longint cycle, um_seq_tb_words_t data);
+      words[(cycle + LOAD_DATA_OFFSET) % DEPTH] = data;
+      due[(cycle + LOAD_DATA_OFFSET) % DEPTH] = 1'b1;
+    endfunction
+
+    // Words for the next cycle, unknown where none are due
+    function um_seq_tb_words_t take(longint cycle);
+      um_seq_tb_words_t data;
+      data = due[(cycle + 1) % DEPTH] ? words[(cycle + 1) % DEPTH] : 'x;
+      due[(cycle + 1) % DEPTH] = 1'b0;
+      return data;
     endfunction
   endclass
 

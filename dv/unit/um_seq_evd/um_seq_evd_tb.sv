@@ -56,12 +56,6 @@ module um_seq_evd_tb;
   um_dec_rsp_t                 unit_rsp;
   logic                        model_rsp_valid = 1'b0;
   um_dec_rsp_t                 model_rsp = '0;
-  um_vpe_in_t  [NUM_VPE-1:0]   vpe_in;
-  um_vpe_out_t [NUM_VPE-1:0]   vpe_out;
-  um_dir_t     [NUM_VPE-1:0]   vpe_dir;
-  logic        [NUM_VPE-1:0]   vpe_zero;
-  um_bpe_in_t  [NUM_BPE-1:0]   bpe_in;
-  um_bpe_out_t [NUM_BPE-1:0]   bpe_out;
   logic                        resv_valid;
   logic                        resv_ready = 1'b0;
   um_store_resv_t              resv;
@@ -119,7 +113,7 @@ module um_seq_evd_tb;
     .fin_o               (fin)
   );
 
-  um_ctx u_ctx (
+  um_ctx_pe_bench u_bench (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .step_valid_i  (step_valid),
@@ -127,10 +121,6 @@ module um_seq_evd_tb;
     .wb_o          (wb),
     .wb_data_o     (wb_data),
     .load_data_i   (load_data),
-    .vpe_in_o      (vpe_in),
-    .vpe_out_i     (vpe_out),
-    .bpe_in_o      (bpe_in),
-    .bpe_out_i     (bpe_out),
     .store_valid_o (store_valid),
     .store_tag_o   (store_tag),
     .store_v_o     (store_v),
@@ -154,31 +144,6 @@ module um_seq_evd_tb;
   // Answers from um_evd, or from the model with +model_answers
   assign evd_rsp_valid = model_answers ? model_rsp_valid : unit_rsp_valid;
   assign evd_rsp = model_answers ? model_rsp : unit_rsp;
-
-  um_pev u_pev (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .in_i   (vpe_in),
-    .out_o  (vpe_out),
-    .dir_o  (vpe_dir),
-    .zero_o (vpe_zero)
-  );
-
-  um_peb u_peb (
-    .clk_i   (clk),
-    .rst_ni  (rst_n),
-    .in_i    (bpe_in),
-    .vdir_i  (vpe_dir),
-    .vzero_i (vpe_zero),
-    .out_o   (bpe_out)
-  );
-
-  um_pe_lock_check u_pe_lock_check (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .vpe_in_i (vpe_in),
-    .bpe_in_i (bpe_in)
-  );
 
   // Cases from the reference model
   logic [63:0] cases [CASE_WORDS];
@@ -223,8 +188,7 @@ module um_seq_evd_tb;
   context_t ctx_table [NUM_CTX];
   int       expect_pos [NUM_CTX][KEYS][$];
   um_seq_tb_space space = new();
-  um_cpx_t [NUM_BANKS-1:0] load_schedule [SCHEDULE];
-  bit       load_scheduled [SCHEDULE];
+  um_seq_tb_loads #(SCHEDULE) loads = new();
   int       stream [$];
 
   // Results
@@ -734,20 +698,20 @@ module um_seq_evd_tb;
               if (wb_data.value[b].im) check_write(x, 2 * element + 1, wb_data.value[b].data.im);
             end
           end
-          if (u_ctx.wr_re_q[MEM_L][b] || u_ctx.wr_im_q[MEM_L][b]) begin
-            element = space.element_of(x, b, int'(u_ctx.wr_word_q[MEM_L][b]));
+          if (u_bench.u_ctx.wr_re_q[MEM_L][b] || u_bench.u_ctx.wr_im_q[MEM_L][b]) begin
+            element = space.element_of(x, b, int'(u_bench.u_ctx.wr_word_q[MEM_L][b]));
             if (element < 0) begin
               fail($sformatf("ctx %0d: L write outside the matrix, bank %0d", x, b));
             end else begin
-              if (u_ctx.wr_re_q[MEM_L][b]) begin
-                check_write(x, KEY_L + 2 * element, u_ctx.wr_data_q[MEM_L][b].re);
+              if (u_bench.u_ctx.wr_re_q[MEM_L][b]) begin
+                check_write(x, KEY_L + 2 * element, u_bench.u_ctx.wr_data_q[MEM_L][b].re);
               end
-              if (u_ctx.wr_im_q[MEM_L][b]) begin
-                check_write(x, KEY_L + 2 * element + 1, u_ctx.wr_data_q[MEM_L][b].im);
+              if (u_bench.u_ctx.wr_im_q[MEM_L][b]) begin
+                check_write(x, KEY_L + 2 * element + 1, u_bench.u_ctx.wr_data_q[MEM_L][b].im);
               end
             end
           end
-          if (u_ctx.wr_re_q[MEM_P][b] || u_ctx.wr_im_q[MEM_P][b]) begin
+          if (u_bench.u_ctx.wr_re_q[MEM_P][b] || u_bench.u_ctx.wr_im_q[MEM_P][b]) begin
             fail($sformatf("ctx %0d: EVD step writes P", x));
           end
         end
@@ -889,24 +853,13 @@ module um_seq_evd_tb;
     if (load_req_valid) begin
       int slot;
       int x;
-      int j;
-      um_cpx_t [NUM_BANKS-1:0] data;
       slot = int'(load_req.slot);
-      j = int'(load_req.step);
       x = space.slot_ctx[slot];
       if (!space.slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        int element;
-        element = space.load_element(x, j, b);
-        data[b] = (element >= 0) ? job_in[ctx_table[x].job][element] : '0;
-      end
-      load_schedule[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = data;
-      load_scheduled[(cycle + LOAD_DATA_OFFSET) % SCHEDULE] = 1'b1;
+      loads.put(cycle, space.load_words(x, int'(load_req.step), job_in[ctx_table[x].job]));
       if (load_req.last) space.slot_busy[slot] = 1'b0;
     end
-    load_data <= load_scheduled[(cycle + 1) % SCHEDULE] ? load_schedule[(cycle + 1) % SCHEDULE]
-                                                        : 'x;
-    load_scheduled[(cycle + 1) % SCHEDULE] = 1'b0;
+    load_data <= loads.take(cycle);
 
     if (ctx_free_valid) begin
       int x;
@@ -919,9 +872,7 @@ module um_seq_evd_tb;
     if (start_valid && start_ready) begin
       int x;
       x = int'(start.ctx);
-      space.claim(x, ctx_table[x].order, ctx_table[x].quarter);
-      space.slot_busy[int'(start.slot)] = 1'b1;
-      space.slot_ctx[int'(start.slot)] = x;
+      space.start(x, ctx_table[x].order, ctx_table[x].quarter, int'(start.slot));
       jobs_started++;
       busy_now++;
       if (busy_now > busy_peak) busy_peak = busy_now;
@@ -931,6 +882,7 @@ module um_seq_evd_tb;
       int x;
       int quarter;
       int slot;
+      um_ctx_start_t job_start;
       j = stream[0];
       x = space.find_ctx();
       quarter = space.find_quarter(job_order[j]);
@@ -953,20 +905,14 @@ module um_seq_evd_tb;
         ctx_table[x].reduction_steps = 0;
         ctx_table[x].started = cycle;
         expect_job(x, j);
+        job_start = bench_start(x, quarter, slot, job_counter, job_order[j]);
+        job_start.ring = RING_W'(job_counter % 4);
+        job_start.mode = MODE_EVD;
+        job_start.shift_sel = um_shift_e'(job_shift[j]);
+        job_start.iter_cap = 7'(job_cap[j]);
+        job_start.flags = cases[job_end[j] - 1][23:16];
         start_valid <= 1'b1;
-        start <= '0;
-        start.ctx <= CTX_W'(x);
-        start.quarter <= QUARTER_W'(quarter);
-        start.slot <= STAGE_SLOT_W'(slot);
-        start.job <= JOB_ID_W'(job_counter);
-        start.ring <= RING_W'(job_counter % 4);
-        start.mode <= MODE_EVD;
-        start.order <= ORDER_W'(job_order[j]);
-        start.out_fmt <= OUT_B32;
-        start.shift_sel <= um_shift_e'(job_shift[j]);
-        start.iter_cap <= 7'(job_cap[j]);
-        start.flags <= cases[job_end[j] - 1][23:16];
-        start.out_addr <= AXI_ADDR_W'(job_counter * 4096);
+        start <= job_start;
         job_counter++;
       end
     end
@@ -1012,13 +958,7 @@ module um_seq_evd_tb;
       for (int b = 0; b < NUM_BANKS; b++) begin
         int row;
         int col;
-        if (order <= 4) begin
-          row = b >> 2;
-          col = b & 3;
-        end else begin
-          row = 2 * j + (b >> 3);
-          col = ((b & 7) - row) & 7;
-        end
+        step_position(order, j, b, row, col);
         if (row < order && col < order) begin
           ctx_table[x].v_seen[row * order + col] = store_v[b];
           ctx_table[x].l_seen[row * order + col] = store_l[b];
@@ -1098,7 +1038,7 @@ module um_seq_evd_tb;
     // Jobs through the sequencer, the context memory and the PEs
     glob_cfg.defl_shift = 6'(18);
     space.clear();
-    for (int s = 0; s < SCHEDULE; s++) load_scheduled[s] = 1'b0;
+    loads.clear();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
