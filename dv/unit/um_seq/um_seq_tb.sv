@@ -475,6 +475,25 @@ module um_seq_tb;
     else ctx_table[ctx].last_write[memory][element] = cycle + STEP_WB_OFFSET;
   endtask
 
+  // Element whose real and imaginary parts a value PE reads as x and y, or -1
+  function automatic int split_element(int ctx, int p, um_src_kind_e kind, um_mem_e memory);
+    um_step_issue_t issue;
+    issue = step.issue;
+    if (issue.vpe[p].x.kind == kind && issue.vpe[p].y.kind == kind
+        && issue.vpe[p].x.bank == issue.vpe[p].y.bank
+        && !issue.vpe[p].x.im && issue.vpe[p].y.im) begin
+      return space.element_of(ctx, issue.vpe[p].x.bank, issue.bank[memory][issue.vpe[p].x.bank].word);
+    end
+    return -1;
+  endfunction
+
+  // Row and column of a PE that takes one element of its row alone
+  function automatic void own_column(int element, output int s, output int t, output int c);
+    s = element / 8;
+    t = s;
+    c = element % 8;
+  endfunction
+
   // Class of a PE with one column of a sorted-QRD group
   // 0 magnitude of a value element, 1 pair of P elements, 2 pre-add,
   // 3 geometric mean. Returns -1 for anything else.
@@ -488,14 +507,9 @@ module um_seq_tb;
     c = -1;
     case (issue.vpe[p].ctrl.op)
       PE_CVEC: begin
-        if (issue.vpe[p].x.kind == SRC_V && issue.vpe[p].y.kind == SRC_V
-            && issue.vpe[p].x.bank == issue.vpe[p].y.bank
-            && !issue.vpe[p].x.im && issue.vpe[p].y.im) begin
-          e1 = space.element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_V][issue.vpe[p].x.bank].word);
-          if (e1 < 0) return -1;
-          s = e1 / 8;
-          t = s;
-          c = e1 % 8;
+        e1 = split_element(ctx, p, SRC_V, MEM_V);
+        if (e1 >= 0) begin
+          own_column(e1, s, t, c);
           return 0;
         end
         if (issue.vpe[p].x.kind == SRC_P && issue.vpe[p].y.kind == SRC_P
@@ -515,21 +529,14 @@ module um_seq_tb;
           e1 = space.element_of(ctx, issue.vpe[p].y.bank, issue.bank[MEM_P][issue.vpe[p].y.bank].word);
           if (e1 < 0 || int'(issue.vpe[p].x.bank) != e1 % 8) return -1;
           if (!issue.scalar[e1 % 8].en || issue.scalar[e1 % 8].hi != 0) return -1;
-          s = e1 / 8;
-          t = s;
-          c = e1 % 8;
+          own_column(e1, s, t, c);
           return 2;
         end
       end
       PE_HGM: begin
-        if (issue.vpe[p].x.kind == SRC_P && issue.vpe[p].y.kind == SRC_P
-            && issue.vpe[p].x.bank == issue.vpe[p].y.bank
-            && !issue.vpe[p].x.im && issue.vpe[p].y.im) begin
-          e1 = space.element_of(ctx, issue.vpe[p].x.bank, issue.bank[MEM_P][issue.vpe[p].x.bank].word);
-          if (e1 < 0) return -1;
-          s = e1 / 8;
-          t = s;
-          c = e1 % 8;
+        e1 = split_element(ctx, p, SRC_P, MEM_P);
+        if (e1 >= 0) begin
+          own_column(e1, s, t, c);
           return 3;
         end
       end
@@ -925,10 +932,7 @@ module um_seq_tb;
         start_valid <= 1'b1;
         start <= job_start;
         job_counter++;
-        void'(stream_case.pop_front());
-        void'(stream_ring.pop_front());
-        void'(stream_phase.pop_front());
-        void'(stream_mode.pop_front());
+        pop_job();
       end
     end
   endtask
@@ -1033,10 +1037,7 @@ module um_seq_tb;
         present_start();
       end else if (!start_valid && stream_case.size() > 0) begin
         // Jobs of an aborting ring never reach a context
-        void'(stream_case.pop_front());
-        void'(stream_ring.pop_front());
-        void'(stream_phase.pop_front());
-        void'(stream_mode.pop_front());
+        pop_job();
       end
 
       if (busy_now > busy_peak) busy_peak = busy_now;
@@ -1161,6 +1162,26 @@ module um_seq_tb;
     end
   end
 
+  // Stored elements that differ from the model's R and Q, the first three shown
+  function automatic int stored_mismatches(int x, string what, string r_name,
+                                           logic [53:0] want_r[64], logic [53:0] want_q[64]);
+    int order;
+    int mismatches;
+    order = ctx_table[x].order;
+    mismatches = 0;
+    for (int e = 0; e < order * order; e++) begin
+      if (ctx_table[x].r_seen[e] !== want_r[e] || ctx_table[x].q_seen[e] !== want_q[e]) begin
+        if (mismatches < 3) begin
+          $display("um_seq_tb: %s %0d N=%0d element %0d: %s %h expected %h, Q %h expected %h",
+                   what, ctx_table[x].case_index, order, e, r_name, ctx_table[x].r_seen[e],
+                   want_r[e], ctx_table[x].q_seen[e], want_q[e]);
+        end
+        mismatches++;
+      end
+    end
+    return mismatches;
+  endfunction
+
   // Store unit: reservation, store steps and aborted jobs
   task automatic store_unit();
     begin
@@ -1270,17 +1291,7 @@ module um_seq_tb;
             end else begin
               sorted_checked++;
             end
-            mismatches = 0;
-            for (int e = 0; e < order * order; e++) begin
-              if (ctx_table[x].r_seen[e] !== sorted_r[c][e] || ctx_table[x].q_seen[e] !== sorted_q[c][e]) begin
-                if (mismatches < 3) begin
-                  $display("um_seq_tb: sorted case %0d N=%0d element %0d: V %h expected %h, Q %h expected %h",
-                           c, order, e, ctx_table[x].r_seen[e], sorted_r[c][e],
-                           ctx_table[x].q_seen[e], sorted_q[c][e]);
-                end
-                mismatches++;
-              end
-            end
+            mismatches = stored_mismatches(x, "sorted case", "V", sorted_r[c], sorted_q[c]);
             if (mismatches != 0) begin
               fail($sformatf("sorted case %0d (N=%0d): %0d elements differ from the model", c,
                              order, mismatches));
@@ -1288,16 +1299,7 @@ module um_seq_tb;
               sorted_matched++;
             end
           end else begin
-            for (int e = 0; e < order * order; e++) begin
-              if (ctx_table[x].r_seen[e] !== case_r[c][e] || ctx_table[x].q_seen[e] !== case_q[c][e]) begin
-                if (mismatches < 3) begin
-                  $display("um_seq_tb: case %0d N=%0d element %0d: R %h expected %h, Q %h expected %h",
-                           c, order, e, ctx_table[x].r_seen[e], case_r[c][e],
-                           ctx_table[x].q_seen[e], case_q[c][e]);
-                end
-                mismatches++;
-              end
-            end
+            mismatches = stored_mismatches(x, "case", "R", case_r[c], case_q[c]);
             if (mismatches != 0) begin
               fail($sformatf("case %0d (N=%0d): %0d elements differ from the model", c, order,
                              mismatches));
@@ -1394,6 +1396,22 @@ module um_seq_tb;
     end
   end
 
+  // Add a job to the end of the stream
+  task automatic queue_job(int case_index, int ring, int phase, int mode);
+    stream_case.push_back(case_index);
+    stream_ring.push_back(ring);
+    stream_phase.push_back(phase);
+    stream_mode.push_back(mode);
+  endtask
+
+  // Take the first job off the stream
+  task automatic pop_job();
+    void'(stream_case.pop_front());
+    void'(stream_ring.pop_front());
+    void'(stream_phase.pop_front());
+    void'(stream_mode.pop_front());
+  endtask
+
   task automatic wait_idle(string what);
     while (stream_case.size() > 0 || start_valid || busy_now > 0) @(posedge clk);
     repeat (50) @(posedge clk);
@@ -1406,10 +1424,7 @@ module um_seq_tb;
   // a start presented in reset so that it meets the first cycle after it.
   task automatic reset_under_traffic(int length, bit after_last_step);
     for (int j = 0; j < main_jobs; j++) begin
-      stream_case.push_back(j);
-      stream_ring.push_back(j % 4);
-      stream_phase.push_back(4);
-      stream_mode.push_back(0);
+      queue_job(j, j % 4, 4, 0);
     end
     $display("um_seq_tb: %0d-cycle reset under traffic, %0d jobs", length, stream_case.size());
     repeat (300) @(posedge clk);
@@ -1430,10 +1445,7 @@ module um_seq_tb;
     busy_now = 0;
     last_step_ctx = -1;
     for (int j = 0; j < main_jobs; j++) begin
-      stream_case.push_back(j);
-      stream_ring.push_back(j % 4);
-      stream_phase.push_back(4);
-      stream_mode.push_back(0);
+      queue_job(j, j % 4, 4, 0);
     end
     present_in_reset = 1'b1;
     for (int c = 0; c < length; c++) begin
@@ -1475,10 +1487,7 @@ module um_seq_tb;
       for (int j = 0; j < main_jobs; j++) order_index.push_back(j);
       if (pass == 1) order_index.shuffle();
       foreach (order_index[i]) begin
-        stream_case.push_back(order_index[i]);
-        stream_ring.push_back(i % 4);
-        stream_phase.push_back(1);
-        stream_mode.push_back(0);
+        queue_job(order_index[i], i % 4, 1, 0);
       end
     end
     $display("um_seq_tb: mixed orders, %0d jobs", stream_case.size());
@@ -1490,10 +1499,7 @@ module um_seq_tb;
       for (int j = 0; j < main_jobs; j++) order_index.push_back(j);
       if (pass == 1) order_index.shuffle();
       foreach (order_index[i]) begin
-        stream_case.push_back(order_index[i]);
-        stream_ring.push_back(i % 4);
-        stream_phase.push_back(5);
-        stream_mode.push_back((pass == 0 || i % 2 == 0) ? 1 : 0);
+        queue_job(order_index[i], i % 4, 5, (pass == 0 || i % 2 == 0) ? 1 : 0);
       end
     end
     $display("um_seq_tb: sorted QRD, %0d jobs", stream_case.size());
@@ -1505,15 +1511,9 @@ module um_seq_tb;
       for (int j = 0; j < gmd_jobs; j++) order_index.push_back(gmd_base + j);
       if (pass == 1) order_index.shuffle();
       foreach (order_index[i]) begin
-        stream_case.push_back(order_index[i]);
-        stream_ring.push_back(i % 4);
-        stream_phase.push_back(6);
-        stream_mode.push_back(2);
+        queue_job(order_index[i], i % 4, 6, 2);
         if (pass == 1) begin
-          stream_case.push_back(i % main_jobs);
-          stream_ring.push_back((i + 1) % 4);
-          stream_phase.push_back(6);
-          stream_mode.push_back(i % 2);
+          queue_job(i % main_jobs, (i + 1) % 4, 6, i % 2);
         end
       end
     end
@@ -1523,10 +1523,7 @@ module um_seq_tb;
     // 4x4 batch at full rate
     for (int r = 0; r < BATCH_REPEAT; r++) begin
       for (int j = 0; j < batch_jobs; j++) begin
-        stream_case.push_back(main_jobs + j);
-        stream_ring.push_back(j % 4);
-        stream_phase.push_back(2);
-        stream_mode.push_back(0);
+        queue_job(main_jobs + j, j % 4, 2, 0);
       end
     end
     $display("um_seq_tb: 4x4 batch, %0d jobs", stream_case.size());
@@ -1534,15 +1531,9 @@ module um_seq_tb;
 
     // Abort of ring 2 under mixed traffic
     for (int j = 0; j < main_jobs; j++) begin
-      stream_case.push_back(j);
-      stream_ring.push_back(j % 4);
-      stream_phase.push_back(3);
-      stream_mode.push_back(j % 2);
+      queue_job(j, j % 4, 3, j % 2);
       if (j < gmd_jobs) begin
-        stream_case.push_back(gmd_base + j);
-        stream_ring.push_back((j + 2) % 4);
-        stream_phase.push_back(3);
-        stream_mode.push_back(2);
+        queue_job(gmd_base + j, (j + 2) % 4, 3, 2);
       end
     end
     resv_percent = 20;
@@ -1563,16 +1554,10 @@ module um_seq_tb;
     for (int pass = 0; pass < 2; pass++) begin
       for (int j = 0; j < main_jobs; j++) begin
         if (case_order[j] < 3) continue;
-        stream_case.push_back(j);
-        stream_ring.push_back((j + pass) % 4);
-        stream_phase.push_back(3);
-        stream_mode.push_back(1);
+        queue_job(j, (j + pass) % 4, 3, 1);
       end
       for (int j = 0; j < gmd_jobs; j++) begin
-        stream_case.push_back(gmd_base + j);
-        stream_ring.push_back((j + pass) % 4);
-        stream_phase.push_back(3);
-        stream_mode.push_back(2);
+        queue_job(gmd_base + j, (j + pass) % 4, 3, 2);
       end
     end
     choice_aborts = 1'b1;
