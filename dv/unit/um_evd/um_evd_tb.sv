@@ -4,6 +4,7 @@ module um_evd_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_dec_tb_pkg::*;
 
   localparam string CASE_FILE = "dv/tests/cases/evd_decisions.hex";
   localparam int MAX_WORDS = 131072;
@@ -388,7 +389,6 @@ module um_evd_tb;
   task automatic try_start(bit now);
     int lane;
     int ctx;
-    int tries;
     bit foreign;
     lane = -1;
     for (int l = 0; l < LANES; l++) begin
@@ -398,11 +398,7 @@ module um_evd_tb;
     if (lane < 0 || (!foreign && next_job >= phase_end) || (!now && $urandom_range(0, 3) == 0))
       return;
     if (now) first_after_reset++;
-    tries = 0;
-    do begin
-      ctx = $urandom_range(0, NUM_CTX - 1);
-      tries++;
-    end while (ctx_busy[ctx] && tries < 200);
+    ctx = draw_ctx(ctx_busy);
     if (ctx_busy[ctx]) return;
     start_ctx(lane, ctx, foreign);
   endtask
@@ -464,7 +460,7 @@ module um_evd_tb;
   task automatic restart_inside();
     bit         valid[7];
     um_ctx_id_t ctx  [7];
-    int         pick;
+    int         picked;
     valid = '{
         u_evd.u_copy.decide_valid_o,
         u_evd.pick_valid_q,
@@ -483,10 +479,10 @@ module um_evd_tb;
         u_evd.view_line_q[2].ctx,
         u_evd.view_line_q[3].ctx
     };
-    pick = $urandom_range(0, 6);
-    if (!valid[pick] || $urandom_range(0, 7) != 0) return;
+    picked = pick_inside(valid, ctx, 7);
+    if (picked < 0) return;
     for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && !lanes[l].foreign && lanes[l].ctx == int'(ctx[pick])) begin
+      if (lanes[l].busy && !lanes[l].foreign && lanes[l].ctx == picked) begin
         drop_job(l);
         inside_restarts++;
         return;
@@ -672,8 +668,7 @@ module um_evd_tb;
     int reset_at;
     shift = job_defl[first];
     next_job = first;
-    phase_end = first;
-    while (phase_end < job_count && job_defl[phase_end] == shift) phase_end++;
+    phase_end = run_end(job_defl, first);
     @(negedge clk);
     glob_cfg.defl_shift = 6'(shift);
     restarts_on = restarts;

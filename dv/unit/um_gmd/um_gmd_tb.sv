@@ -6,6 +6,7 @@ module um_gmd_tb;
   import um_step_pkg::*;
   import um_seq_gmd_pkg::*;
   import um_gmd_pkg::*;
+  import um_dec_tb_pkg::*;
 
   localparam string CASE_FILE = "dv/tests/cases/gmd_decisions.hex";
   localparam string FIX_FILE = "dv/tests/cases/gmd_fix.hex";
@@ -323,7 +324,6 @@ module um_gmd_tb;
   task automatic try_start();
     int lane;
     int ctx;
-    int tries;
     if (next_job >= phase_end) begin
       if (restart_ctx >= 0) ctx_busy[restart_ctx] = 1'b0;
       restart_ctx = -1;
@@ -338,11 +338,7 @@ module um_gmd_tb;
       ctx = restart_ctx;
       restart_ctx = -1;
     end else begin
-      tries = 0;
-      do begin
-        ctx = $urandom_range(0, NUM_CTX - 1);
-        tries++;
-      end while (ctx_busy[ctx] && tries < 200);
+      ctx = draw_ctx(ctx_busy);
       if (ctx_busy[ctx]) return;
     end
     ctx_abandoned[ctx] = 1'b0;
@@ -381,7 +377,7 @@ module um_gmd_tb;
   task automatic restart_inside();
     bit         valid[10];
     um_ctx_id_t ctx  [10];
-    int         pick;
+    int         picked;
     valid = '{
         u_gmd.u_track.snoop_valid_q,
         u_gmd.u_track.tol_valid_q[1],
@@ -406,10 +402,10 @@ module um_gmd_tb;
         u_gmd.rank_ctx_q[2],
         u_gmd.rank_ctx_q[3]
     };
-    pick = $urandom_range(0, 9);
-    if (!valid[pick] || $urandom_range(0, 11) != 0) return;
+    picked = pick_inside(valid, ctx, 11);
+    if (picked < 0) return;
     for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && lanes[l].ctx == int'(ctx[pick])) begin
+      if (lanes[l].busy && lanes[l].ctx == picked) begin
         drop_job(l);
         inside_restarts++;
         return;
@@ -678,8 +674,7 @@ module um_gmd_tb;
     bit busy;
     shift = job_shift[first];
     next_job = first;
-    phase_end = first;
-    while (phase_end < job_count && job_shift[phase_end] == shift) phase_end++;
+    phase_end = run_end(job_shift, first);
     @(negedge clk);
     glob_cfg.rank_shift = 6'(shift);
     restarts_on = restarts;
