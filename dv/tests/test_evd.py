@@ -15,6 +15,8 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS_ABORTING,  # noqa: E402
                  STATUS_BUSY, TOL, Bench, BenchError, conditioned, evd_errors, gaussian, job)
 from um_model import evd  # noqa: E402
+import decomp_bench  # noqa: E402
+from decomp_bench import define_rings, mode_overlaps, record_cycle, start_rings  # noqa: E402
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
@@ -407,14 +409,7 @@ def check_evd(where, case, outcome):
 
 def check_all(items, log):
     """Status of every job and the EVD rules of every EVD job that ended ST_OK."""
-    kinds = collections.Counter()
-    for where, case, outcome in items:
-        check_status(where, case, outcome)
-        kinds[f"{case.kind} {job.STATUS_NAMES[outcome.status]}"] += 1
-        if case.mode == job.MODE_EVD and outcome.status == job.ST_OK:
-            check_evd(where, case, outcome)
-    log("checked: " + ", ".join(f"{count} {name}" for name, count in sorted(kinds.items())))
-    return kinds
+    return decomp_bench.check_items(items, log, check_status, job.MODE_EVD, check_evd)
 
 
 def iteration_summary(items):
@@ -459,9 +454,7 @@ def submit(bench, cases, sq_log2=7, cq_log2=7):
     """Define the rings of the cases and queue every case."""
     if not hasattr(bench, "cases"):
         bench.cases = {}
-    for r in sorted({case.ring for case in cases}):
-        if r not in bench.rings:
-            bench.define_ring(r, sq_log2=sq_log2, cq_log2=cq_log2)
+    define_rings(bench, cases, sq_log2, cq_log2)
     for case in cases:
         index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode,
                               iter_cap=case.cap if case.mode == job.MODE_EVD else 0,
@@ -476,12 +469,7 @@ def describe(r, k, case):
 
 def bench_items(bench, count=None):
     """(where, case, outcome) of every published job; count is the number expected."""
-    items = []
-    for (r, k), case in sorted(bench.cases.items()):
-        outcome = bench.rings[r].outcomes.get(k)
-        if outcome is None:
-            raise BenchError(f"ring {r} job {k} ({case.kind}) has no record")
-        items.append((describe(r, k, case), case, outcome))
+    def cover(case, outcome):
         if case.mode == job.MODE_EVD and outcome.status == job.ST_OK:
             bench.cover.hit(f"evd_order_{case.matrix.shape[0]}")
             bench.cover.hit(f"evd_{SHIFT_NAMES[case.shift].lower()}")
@@ -489,25 +477,12 @@ def bench_items(bench, count=None):
                 bench.cover.hit("evd_iter_cap")
             if not outcome.record.iterations:
                 bench.cover.hit("evd_zero_iterations")
-    if count is not None and len(items) != count:
-        raise BenchError(f"{len(items)} records, expected {count}")
-    return items
+    return decomp_bench.bench_items(bench, describe, count, visit=cover)
 
 
 def model_items(cases):
     """The same items from the model alone."""
-    items = []
-    index = collections.Counter()
-    for case in cases:
-        items.append((describe(case.ring, index[case.ring], case), case, model_job(case)))
-        index[case.ring] += 1
-    return items
-
-
-async def start_rings(bench):
-    await bench.start()
-    for r in sorted(bench.rings):
-        await bench.setup_ring(r)
+    return decomp_bench.model_items(cases, describe, model_job)
 
 
 async def run_plan(dut, cases, watchdog, what):
@@ -592,30 +567,11 @@ async def test_asymmetry(dut):
 
 # EVD with QRD, sorted QRD and GMD
 
-def evd_overlaps(bench):
-    """Pairs of an EVD job and another job that were between input read and output at once."""
-    read_done, first_write = {}, {}
-    for burst in bench.monitor.reads:
-        if burst.id < 16 and burst.done_cycle is not None:
-            read_done.setdefault(burst.addr, burst.done_cycle)
-    for burst in bench.monitor.writes:
-        if burst.id < 16:
-            first_write.setdefault(burst.addr, burst.cycle)
-    intervals = collections.defaultdict(list)
-    for (r, k), case in bench.cases.items():
-        desc = bench.rings[r].outcomes[k].desc
-        start, end = read_done.get(desc.in_addr), first_write.get(desc.out_addr)
-        if start is not None and end is not None:
-            intervals[case.mode == job.MODE_EVD].append((start, end))
-    return sum(1 for start, end in intervals[True] for other_start, other_end in intervals[False]
-               if other_start < end and start < other_end)
-
-
 @cocotb.test()
 async def test_mixed_modes(dut):
     bench, _ = await run_plan(dut, plan_mixed(), 4_000_000,
                               "EVD, QRD, sorted QRD and GMD mixed over four rings")
-    pairs = evd_overlaps(bench)
+    pairs = mode_overlaps(bench, job.MODE_EVD)
     passed = bench.cover.points["output_out_of_ring_order"]
     bench.cover.high("evd_other_pairs_in_flight", pairs)
     bench.log.info("%d pairs of an EVD job and another job in flight together, %d output "
@@ -695,16 +651,6 @@ async def test_accuracy_set(dut):
 
 # Cycles per matrix at the specified memory latency
 
-def record_cycle(state, k):
-    """B handshake of the record burst that carries record k."""
-    for burst in state.record_bursts:
-        if burst.first <= k < burst.first + burst.count:
-            if burst.resp != 0 or burst.b_cycle is None:
-                raise BenchError(f"record {k} was carried by a burst without an OKAY B")
-            return burst.b_cycle
-    raise BenchError(f"no record burst carried record {k}")
-
-
 @cocotb.test()
 async def test_evd8_cycles(dut):
     bench = Bench(dut, read_latency=MEMORY_LATENCY, write_latency=MEMORY_LATENCY,
@@ -747,25 +693,17 @@ def model_run(names):
              "mixed": plan_mixed, "abort": lambda: plan_abort()[1:] + plan_after_abort(107),
              "accuracy": lambda: plan_accuracy(300 if LONG else 16),
              "cycles": lambda: plan_batch(evd.RAYLEIGH, 108) + plan_batch(evd.WILKINSON, 109)}
-    failed = 0
-    for name in names or list(plans):
-        print(f"{name}: building the plan", flush=True)
-        cases = plans[name]()
-        print(f"{name}: {len(cases)} jobs through the model", flush=True)
-        items = model_items(cases)
-        try:
-            if name == "accuracy":
-                misses = accuracy_misses(items, print)
-                if misses > len(items) // 100:
-                    raise BenchError(f"{misses} of {len(items)} covariances miss the bounds")
-            else:
-                check_all(items, print)
-                print(f"iterations: {iteration_summary(items)}")
-            print(f"{name}: pass", flush=True)
-        except BenchError as error:
-            failed += 1
-            print(f"{name}: FAIL {error}", flush=True)
-    return failed == 0
+
+    def check(name, items):
+        if name == "accuracy":
+            misses = accuracy_misses(items, print)
+            if misses > len(items) // 100:
+                raise BenchError(f"{misses} of {len(items)} covariances miss the bounds")
+        else:
+            check_all(items, print)
+            print(f"iterations: {iteration_summary(items)}")
+
+    return decomp_bench.run_plans(plans, names, model_items, check)
 
 
 if __name__ == "__main__":

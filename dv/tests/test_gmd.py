@@ -17,6 +17,8 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABORTING,  # noqa: E402
                  STATUS_BUSY, Bench, BenchError, conditioned, gaussian, gmd_errors, job, sqrd)
 from um_model import gmd  # noqa: E402
+import decomp_bench  # noqa: E402
+from decomp_bench import define_rings, mode_overlaps, record_cycle, start_rings  # noqa: E402
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
@@ -404,14 +406,7 @@ def check_gmd(where, case, outcome):
 
 def check_all(items, log):
     """Status of every job and the GMD rules of every GMD job that ended ST_OK."""
-    kinds = collections.Counter()
-    for where, case, outcome in items:
-        check_status(where, case, outcome)
-        kinds[f"{case.kind} {job.STATUS_NAMES[outcome.status]}"] += 1
-        if case.mode == job.MODE_GMD and outcome.status == job.ST_OK:
-            check_gmd(where, case, outcome)
-    log("checked: " + ", ".join(f"{count} {name}" for name, count in sorted(kinds.items())))
-    return kinds
+    return decomp_bench.check_items(items, log, check_status, job.MODE_GMD, check_gmd)
 
 
 def require_gmd_ran(items):
@@ -478,45 +473,25 @@ def odd_accuracy_check(items, log):
 def submit(bench, cases, sq_log2=7, cq_log2=7):
     """Define the rings of the cases and queue every case."""
     bench.cases = {}
-    for r in sorted({case.ring for case in cases}):
-        if r not in bench.rings:
-            bench.define_ring(r, sq_log2=sq_log2, cq_log2=cq_log2)
+    define_rings(bench, cases, sq_log2, cq_log2)
     for case in cases:
         index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode)
         bench.cases[(case.ring, index)] = case
 
 
+def describe(r, k, case):
+    return (f"ring {r} job {k} ({case.kind}, mode {case.mode}, N={case.matrix.shape[0]}, "
+            f"in {case.in_fmt}, out {case.out_fmt})")
+
+
 def bench_items(bench, count=None):
     """(where, case, outcome) of every published job; count is the number expected."""
-    items = []
-    for (r, k), case in sorted(bench.cases.items()):
-        outcome = bench.rings[r].outcomes.get(k)
-        if outcome is None:
-            raise BenchError(f"ring {r} job {k} ({case.kind}) has no record")
-        items.append((f"ring {r} job {k} ({case.kind}, mode {case.mode}, "
-                      f"N={case.matrix.shape[0]}, in {case.in_fmt}, out {case.out_fmt})",
-                      case, outcome))
-    if count is not None and len(items) != count:
-        raise BenchError(f"{len(items)} records, expected {count}")
-    return items
+    return decomp_bench.bench_items(bench, describe, count)
 
 
 def model_items(cases):
     """The same items from the model alone."""
-    items = []
-    index = collections.Counter()
-    for case in cases:
-        items.append((f"ring {case.ring} job {index[case.ring]} ({case.kind}, mode {case.mode}, "
-                      f"N={case.matrix.shape[0]}, in {case.in_fmt}, out {case.out_fmt})",
-                      case, model_job(case)))
-        index[case.ring] += 1
-    return items
-
-
-async def start_rings(bench):
-    await bench.start()
-    for r in sorted(bench.rings):
-        await bench.setup_ring(r)
+    return decomp_bench.model_items(cases, describe, model_job)
 
 
 def log_of(bench):
@@ -612,25 +587,6 @@ async def test_odd_special(dut):
 
 # GMD, QRD and sorted QRD together
 
-def gmd_overlaps(bench):
-    """Pairs of a GMD job and another job that were between input read and output at once."""
-    read_done, first_write = {}, {}
-    for burst in bench.monitor.reads:
-        if burst.id < 16 and burst.done_cycle is not None:
-            read_done.setdefault(burst.addr, burst.done_cycle)
-    for burst in bench.monitor.writes:
-        if burst.id < 16:
-            first_write.setdefault(burst.addr, burst.cycle)
-    intervals = collections.defaultdict(list)
-    for (r, k), case in bench.cases.items():
-        desc = bench.rings[r].outcomes[k].desc
-        start, end = read_done.get(desc.in_addr), first_write.get(desc.out_addr)
-        if start is not None and end is not None:
-            intervals[case.mode == job.MODE_GMD].append((start, end))
-    return sum(1 for start, end in intervals[True] for other_start, other_end in intervals[False]
-               if other_start < end and start < other_end)
-
-
 def overtaken_gmd(bench):
     """GMD jobs of each order whose output a younger job of their ring wrote first."""
     first_write = {}
@@ -663,7 +619,7 @@ async def test_mixed_modes(dut):
     items = bench_items(bench, len(cases))
     check_all(items, log_of(bench))
     require_gmd_ran(items)
-    pairs = gmd_overlaps(bench)
+    pairs = mode_overlaps(bench, job.MODE_GMD)
     passed = bench.cover.points["output_out_of_ring_order"]
     overtaken = overtaken_gmd(bench)
     bench.log.info("%d pairs of a GMD job and another job in flight together, %d output "
@@ -710,16 +666,6 @@ async def test_odd_accuracy(dut):
 
 
 # Rates at the specified memory latency
-
-def record_cycle(state, k):
-    """B handshake of the record burst that carries record k."""
-    for burst in state.record_bursts:
-        if burst.first <= k < burst.first + burst.count:
-            if burst.resp != 0 or burst.b_cycle is None:
-                raise BenchError(f"record {k} was carried by a burst without an OKAY B")
-            return burst.b_cycle
-    raise BenchError(f"no record burst carried record {k}")
-
 
 async def run_batch(dut, batch, sq_log2, seed, watchdog):
     """One batch of 8x8 GMD jobs behind one doorbell; returns the cycles to its last record."""
@@ -932,28 +878,20 @@ def model_run(names):
              "accuracy": lambda: plan_accuracy(300 if LONG else 16),
              "odd_accuracy": lambda: plan_odd_accuracy(100 if LONG else 8),
              "rate": lambda: plan_batch(RATE_BATCH, 91)}
-    failed = 0
-    for name in names or list(plans):
-        print(f"{name}: building the plan", flush=True)
-        cases = plans[name]()
-        print(f"{name}: {len(cases)} jobs through the model", flush=True)
-        items = model_items(cases)
-        try:
-            if name in ("orders", "odd", "odd_special", "mixed", "odd_accuracy"):
-                require_gmd_ran(items)
-            if name == "accuracy":
-                misses = accuracy_misses(items, print)
-                if misses > len(items) // 100:
-                    raise BenchError(f"{misses} of {len(items)} matrices miss the bounds")
-            elif name == "odd_accuracy":
-                odd_accuracy_check(items, print)
-            else:
-                check_all(items, print)
-            print(f"{name}: pass", flush=True)
-        except BenchError as error:
-            failed += 1
-            print(f"{name}: FAIL {error}", flush=True)
-    return failed == 0
+
+    def check(name, items):
+        if name in ("orders", "odd", "odd_special", "mixed", "odd_accuracy"):
+            require_gmd_ran(items)
+        if name == "accuracy":
+            misses = accuracy_misses(items, print)
+            if misses > len(items) // 100:
+                raise BenchError(f"{misses} of {len(items)} matrices miss the bounds")
+        elif name == "odd_accuracy":
+            odd_accuracy_check(items, print)
+        else:
+            check_all(items, print)
+
+    return decomp_bench.run_plans(plans, names, model_items, check)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,112 @@
+"""Bench helpers of the EVD and GMD tests"""
+
+import collections
+
+from mdp import BenchError, job
+
+
+# Rings and jobs
+
+def define_rings(bench, cases, sq_log2=7, cq_log2=7):
+    """Define every ring of the cases that the bench does not have yet."""
+    for r in sorted({case.ring for case in cases}):
+        if r not in bench.rings:
+            bench.define_ring(r, sq_log2=sq_log2, cq_log2=cq_log2)
+
+
+async def start_rings(bench):
+    await bench.start()
+    for r in sorted(bench.rings):
+        await bench.setup_ring(r)
+
+
+# Items to check
+
+def bench_items(bench, describe, count=None, visit=None):
+    """(where, case, outcome) of every published job; count is the number expected.
+
+    visit(case, outcome) is called on each item as it is taken."""
+    items = []
+    for (r, k), case in sorted(bench.cases.items()):
+        outcome = bench.rings[r].outcomes.get(k)
+        if outcome is None:
+            raise BenchError(f"ring {r} job {k} ({case.kind}) has no record")
+        items.append((describe(r, k, case), case, outcome))
+        if visit is not None:
+            visit(case, outcome)
+    if count is not None and len(items) != count:
+        raise BenchError(f"{len(items)} records, expected {count}")
+    return items
+
+
+def model_items(cases, describe, model_job):
+    """The same items from the model alone."""
+    items = []
+    index = collections.Counter()
+    for case in cases:
+        items.append((describe(case.ring, index[case.ring], case), case, model_job(case)))
+        index[case.ring] += 1
+    return items
+
+
+def check_items(items, log, check_status, mode, check_mode):
+    """Status of every job and the rules of the mode for every job of it that ended ST_OK."""
+    kinds = collections.Counter()
+    for where, case, outcome in items:
+        check_status(where, case, outcome)
+        kinds[f"{case.kind} {job.STATUS_NAMES[outcome.status]}"] += 1
+        if case.mode == mode and outcome.status == job.ST_OK:
+            check_mode(where, case, outcome)
+    log("checked: " + ", ".join(f"{count} {name}" for name, count in sorted(kinds.items())))
+    return kinds
+
+
+# Bus timing
+
+def mode_overlaps(bench, mode):
+    """Pairs of a job of the mode and another job that were between input read and output at
+    once."""
+    read_done, first_write = {}, {}
+    for burst in bench.monitor.reads:
+        if burst.id < 16 and burst.done_cycle is not None:
+            read_done.setdefault(burst.addr, burst.done_cycle)
+    for burst in bench.monitor.writes:
+        if burst.id < 16:
+            first_write.setdefault(burst.addr, burst.cycle)
+    intervals = collections.defaultdict(list)
+    for (r, k), case in bench.cases.items():
+        desc = bench.rings[r].outcomes[k].desc
+        start, end = read_done.get(desc.in_addr), first_write.get(desc.out_addr)
+        if start is not None and end is not None:
+            intervals[case.mode == mode].append((start, end))
+    return sum(1 for start, end in intervals[True] for other_start, other_end in intervals[False]
+               if other_start < end and start < other_end)
+
+
+def record_cycle(state, k):
+    """B handshake of the record burst that carries record k."""
+    for burst in state.record_bursts:
+        if burst.first <= k < burst.first + burst.count:
+            if burst.resp != 0 or burst.b_cycle is None:
+                raise BenchError(f"record {k} was carried by a burst without an OKAY B")
+            return burst.b_cycle
+    raise BenchError(f"no record burst carried record {k}")
+
+
+# Plans through the model alone
+
+def run_plans(plans, names, items_of, check):
+    """Build each named plan (all without names), take its items and check them."""
+    failed = 0
+    for name in names or list(plans):
+        print(f"{name}: building the plan", flush=True)
+        cases = plans[name]()
+        print(f"{name}: {len(cases)} jobs through the model", flush=True)
+        items = items_of(cases)
+        try:
+            check(name, items)
+            print(f"{name}: pass", flush=True)
+        except BenchError as error:
+            failed += 1
+            print(f"{name}: FAIL {error}", flush=True)
+    return failed == 0
