@@ -1228,7 +1228,7 @@ module um_seq_tb;
       if (store_valid) begin
         int x;
         int j;
-      int order;
+        int order;
         x = int'(store_tag.ctx);
         j = int'(store_tag.step);
         order = ctx_table[x].order;
