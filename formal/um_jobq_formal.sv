@@ -1208,41 +1208,155 @@ module um_jobq_formal
 `endif
 
 `ifdef JOBQ_PROGRESS
-  // Let the store unit stall a burst for one cycle at most, and let memory answer
-  // each burst within four cycles of the previous answer
-  localparam int unsigned STALL_MAX = 1;
-  localparam int unsigned ANSWER_MAX = 3;
+  // Bound the counted wait of each ring by a rank, the counted cycles the assembler
+  // may still spend before it issues the ring's head. A burst collects for at most
+  // 3 cycles per read it may still issue, plus the read pipeline, because a read can
+  // wait two cycles for the next descriptor to arrive.
+  localparam int unsigned WAIT_LIMIT = `JOBQ_PROGRESS_BOUND - 1;
+  localparam int unsigned COLLECT_MAX = 3 * REC_BURST_MAX + 1;
+  localparam int unsigned OWN_TURN = 1 + COLLECT_MAX;
+  localparam int unsigned OTHER_TURN = COLLECT_MAX + 4;
 
-  logic [1:0] stall_q;
-  logic [2:0] answer_q;
+  logic ok_progress;
+  logic [7:0] rank[ACTIVE_RINGS];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stall_q  <= '0;
-      answer_q <= '0;
+  // Keep SQ_PROD below the index wrap. The burst space of um_jobq_rec subtracts CQ_CONS
+  // from the issue pointer at 17 bits, so after the issue pointer wraps and until
+  // CQ_CONS wraps too, the ring gets no burst even though its completion ring has room.
+  always_comb begin
+    if (rst_ni) begin
+      for (int r = 0; r < ACTIVE_RINGS; r++) begin
+        if (doorbell_i[r]) begin
+          assume ((RING_IDX_W + 1)'(sq_prod_q[r]) + (RING_IDX_W + 1)'(doorbell_add_i[r])
+                  < ((RING_IDX_W + 1)'(1) << RING_IDX_W));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic [7:0] collect_left;
+    logic [7:0] fifo_full;
+    collect_left = '0;
+    if (ring_error[asm_ring]) begin
+      collect_left = 8'd1;
+    end else if (u_jobq.u_rec.stop_q) begin
+      collect_left = u_jobq.u_rec.p2_valid_q ? 8'd2 : 8'd1;
     end else begin
-      stall_q  <= (rec_req_valid && !rec_req_ready_i) ? stall_q + 1'b1 : '0;
-      answer_q <= ((u_jobq.u_jobq_props.flight_q != '0) && !rec_done_valid_i) ? answer_q + 1'b1 : '0;
+      collect_left = 8'd3 * 8'(u_jobq.u_rec.cur_limit_q - u_jobq.u_rec.issued_q)
+                     + (u_jobq.u_rec.p1_valid_q ? 8'd2 : (u_jobq.u_rec.p2_valid_q ? 8'd1 : 8'd0))
+                     + 8'd1;
+    end
+    fifo_full = 8'(fifo_count == 3'(FIFO_DEPTH));
+
+    ok_progress = 1'b1;
+    for (int r = 0; r < ACTIVE_RINGS; r++) begin
+      um_ring_t            other;
+      logic                first;
+      logic                passed;
+      logic [RING_IDX_W:0] size;
+      logic [RING_IDX_W:0] used_slots;
+      logic [RING_IDX_W:0] slot;
+      logic [RING_IDX_W:0] space;
+      logic [7:0]          stale;
+      logic [7:0]          stale_next;
+      logic [7:0]          wait_count;
+      logic                finished;
+
+      other = um_ring_t'(1 - r);
+      first = (r == 0) ? (u_jobq.u_rec.rr_q != 2'd1) : (u_jobq.u_rec.rr_q == 2'd1);
+      passed = first || ring_error[other];
+
+      // Cycles until the burst limit sees the room that software has freed
+      size = u_jobq.cq_size_q[r];
+      used_slots = (RING_IDX_W + 1)'(issue_ptr[r] - u_jobq.cfg_q[r].cq_cons);
+      slot = (RING_IDX_W + 1)'(issue_ptr[r]) & u_jobq.cq_mask_q[r];
+      space = (used_slots > size) ? '0 : size - used_slots;
+      if (u_jobq.u_rec.limit[r] != '0) begin
+        stale = 8'd0;
+      end else if ((space != '0) && (size != slot)) begin
+        stale = 8'd1;
+      end else begin
+        stale = 8'd2;
+      end
+      stale_next = (stale == 8'd0) ? 8'd0 : stale - 8'd1;
+
+      unique case (asm_state)
+        A_IDLE: begin
+          rank[r] = (passed && (stale == 8'd0)) ? 8'(OWN_TURN) + fifo_full
+                    : 8'(OTHER_TURN + OWN_TURN) + fifo_full + stale;
+        end
+        A_SETTLE: begin
+          rank[r] = 8'd1 + ((passed && (stale_next == 8'd0)) ? 8'(OWN_TURN) + fifo_full
+                            : 8'(OTHER_TURN + OWN_TURN) + fifo_full + stale_next);
+        end
+        A_COLLECT: begin
+          if (asm_ring != um_ring_t'(r)) begin
+            rank[r] = collect_left + 8'd2 + 8'(OWN_TURN + 1);
+          end else if (u_jobq.u_rec.stop_q && (asm_taken == '0)) begin
+            rank[r] = collect_left + 8'd1
+                      + (ring_error[other] ? 8'(OWN_TURN) : 8'(OTHER_TURN + OWN_TURN)) + fifo_full;
+          end else begin
+            rank[r] = collect_left;
+          end
+        end
+        default: begin
+          rank[r] = (asm_ring != um_ring_t'(r)) ? 8'd2 + 8'(OWN_TURN + 1) : 8'd0;
+        end
+      endcase
+
+      finished = u_jobq.u_jobq_props.head_finished[r];
+      wait_count = u_jobq.u_jobq_props.wait_q[r];
+
+      if (rst_ni) begin
+        `JOBQ_INV(ok_progress, (!finished || (16'(wait_count) + 16'(rank[r]) <= 16'(WAIT_LIMIT))));
+        // The registered space lags the configuration copy of CQ_CONS, which only grows,
+        // except in the cycle after a burst of the ring moved its issue pointer
+        if (configured_q && !ring_error[r] && !start_q[r]
+            && !((asm_state == A_SETTLE) && (asm_ring == um_ring_t'(r)))) begin
+          `JOBQ_INV(ok_progress, ((RING_IDX_W + 1)'(u_jobq.u_rec.space_q[r])
+                  <= ((space > (RING_IDX_W + 1)'(REC_BURST_MAX)) ? (RING_IDX_W + 1)'(REC_BURST_MAX) : space)));
+        end
+        // Order the ring indices without wrap, from SQ_PROD down to the registered CQ_CONS
+        if (!configured_q) begin
+          `JOBQ_INV(ok_progress, ((issue_ptr[r] == '0) && (sq_prod_q[r] == '0) && (wait_count == '0)
+                  && (u_jobq.cfg_q[r].cq_cons == '0)));
+        end
+        if (configured_q && !start_q[r]) begin
+          `JOBQ_INV(ok_progress, ((sq_cons[r] <= sq_prod_q[r]) && (issue_ptr[r] <= sq_cons[r])
+                  && (cq_prod[r] <= issue_ptr[r]) && (cq_cons_q[r] <= cq_prod[r])
+                  && (u_jobq.cfg_q[r].cq_cons <= cq_cons_q[r])));
+        end
+        if ((asm_state == A_COLLECT) && (asm_ring == um_ring_t'(r)) && u_jobq.u_rec.stop_q
+            && (asm_taken == '0)) begin
+          `JOBQ_INV(ok_progress, (wait_count == '0));
+        end
+        if ((asm_state == A_SETTLE) && (asm_ring == um_ring_t'(r))) begin
+          `JOBQ_INV(ok_progress, (wait_count <= 8'd1));
+        end
+      end
+    end
+
+    if (rst_ni) begin
+      for (int r = ACTIVE_RINGS; r < NUM_RINGS; r++) begin
+        `JOBQ_INV(ok_progress, (u_jobq.u_jobq_props.wait_q[r] == '0));
+      end
+      `JOBQ_INV(ok_progress, ((32'(asm_ring) < ACTIVE_RINGS) && (32'(u_jobq.u_rec.rr_q) <= ACTIVE_RINGS)));
+      // The round robin moves past the ring of a burst that ended without error
+      if ((asm_state == A_REQ) || ((asm_state == A_SETTLE) && !ring_error[asm_ring])) begin
+        `JOBQ_INV(ok_progress, (u_jobq.u_rec.rr_q == asm_ring + 1'b1));
+      end
+
+      // A burst is only started with a nonzero limit
+      if ((asm_state == A_COLLECT) || (asm_state == A_REQ)) begin
+        `JOBQ_INV(ok_progress, (u_jobq.u_rec.cur_limit_q != '0));
+      end
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      assume ((stall_q <= 2'(STALL_MAX)) && (answer_q <= 3'(ANSWER_MAX)));
-      if (stall_q == 2'(STALL_MAX)) begin
-        assume (!rec_req_valid || rec_req_ready_i);
-      end
-      if (answer_q == 3'(ANSWER_MAX)) begin
-        assume (rec_done_valid_i || (u_jobq.u_jobq_props.flight_q == '0));
-      end
-
-      // Software reads every record in the cycle after it is published
-      for (int r = 0; r < ACTIVE_RINGS; r++) begin
-        if (!start_q[r] && (cq_cons_q[r] != ring_status[r].cq_prod)) begin
-          assume (consume_i[r]
-                  && (RING_IDX_W'(consume_add_i[r]) == ring_status[r].cq_prod - cq_cons_q[r]));
-        end
-      end
+      holds_progress : assert (ok_progress);
     end
   end
 `endif

@@ -49,9 +49,8 @@ module um_jobq_props
   localparam int unsigned POS_W = JOB_ID_W;
   localparam int unsigned WAIT_W = 8;
 
-  // Counted cycles within which the oldest finished record of a ring is issued. Each
-  // ring may wait for one burst of every other ring, and a burst of n records holds
-  // the assembler for at most n + 6 cycles.
+  // Counted cycles within which the oldest finished record of a ring is issued. The
+  // proof sets its own bound. The default allows one burst of every other ring.
 `ifdef JOBQ_PROGRESS_BOUND
   localparam int unsigned PROGRESS_BOUND = `JOBQ_PROGRESS_BOUND;
 `else
@@ -300,6 +299,7 @@ module um_jobq_props
   // in flight and no burst waits for the store unit.
   logic [NUM_RINGS-1:0] head_finished;
   logic [NUM_RINGS-1:0] may_publish;
+  logic [NUM_RINGS-1:0] has_room;
   logic [   WAIT_W-1:0] wait_q        [NUM_RINGS];
 
   always_comb begin
@@ -310,8 +310,9 @@ module um_jobq_props
       room = ((RING_IDX_W + 1)'(1) << ring_cfg_i[r].cq_log2_size)
              - (RING_IDX_W + 1)'(RING_IDX_W'(issued_q[r] - ring_cfg_i[r].cq_cons));
       head_finished[r] = (consumed_q[r] != issued_q[r]) && done[head] && !ring_error[r];
-      may_publish[r] = head_finished[r] && !room[RING_IDX_W] && (room != '0)
-                       && (flight_q < FLIGHT_W'(BURSTS_MAX)) && !(rec_req_valid_o && !rec_req_ready_i);
+      has_room[r] = !room[RING_IDX_W] && (room != '0);
+      may_publish[r] = head_finished[r] && has_room[r] && (flight_q < FLIGHT_W'(BURSTS_MAX))
+                       && !(rec_req_valid_o && !rec_req_ready_i);
     end
   end
 
@@ -332,12 +333,23 @@ module um_jobq_props
   end
 
   logic progress_met;
+  logic progress_room;
 
+  // Check the bound, and that no cycle counts before the completion ring has room,
+  // which only grows until the head is issued. The room rule holds only while software
+  // keeps CQ_CONS within the published records.
   always_comb begin
-    progress_met = 1'b1;
+    progress_met  = 1'b1;
+    progress_room = 1'b1;
     for (int r = 0; r < NUM_RINGS; r++) begin
+      logic cq_valid;
+      cq_valid = ((RING_IDX_W + 1)'(RING_IDX_W'(ring_status_o[r].cq_prod - ring_cfg_i[r].cq_cons))
+                  <= ((RING_IDX_W + 1)'(1) << ring_cfg_i[r].cq_log2_size));
       if (wait_q[r] >= WAIT_W'(PROGRESS_BOUND)) begin
         progress_met = 1'b0;
+      end
+      if (cq_valid && head_finished[r] && !has_room[r] && (wait_q[r] != '0)) begin
+        progress_room = 1'b0;
       end
     end
   end
@@ -379,6 +391,7 @@ module um_jobq_props
       rec_of_consumed : assert (!rec_take || rec_consumed);
       rec_tag_match : assert (!rec_take || rec_tagged);
       rec_progress : assert (progress_met);
+      rec_progress_room : assert (progress_room);
       idle_nothing_lost : assert (&idle_complete);
       abort_done_empty : assert (&abort_clean);
       index_match : assert (&counts_match);
@@ -421,6 +434,8 @@ module um_jobq_props
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_take |-> rec_tagged);
   jobq_rec_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni) progress_met);
+  jobq_rec_progress_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) progress_room);
   jobq_idle_nothing_lost :
   assert property (@(posedge clk_i) disable iff (!rst_ni) &idle_complete);
   jobq_abort_done_empty :
