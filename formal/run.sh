@@ -15,8 +15,22 @@ for tool in sby yosys yosys-smtbmc timeout; do
     exit 1
   fi
 done
-if [ ! -s "$list" ]; then
+if [ ! -f "$list" ]; then
   echo "formal: task list $list not found"
+  exit 1
+fi
+
+# Count the tasks, so that an empty list never ends in a pass line
+count_tasks() {
+  grep -cv -e '^[[:space:]]*$' -e '^[[:space:]]*#' "$1"
+}
+tasks=$(count_tasks "$list")
+if [ "$tasks" -eq 0 ]; then
+  if [ "$list" = "$open_list" ]; then
+    echo "formal: $list names no open task, so no proof was run"
+    exit 0
+  fi
+  echo "formal: task list $list names no task"
   exit 1
 fi
 
@@ -71,7 +85,12 @@ done < "$list"
 echo "formal: $((count - failed)) of $count passed in $(($(date +%s) - started)) s with $jobs parallel runs"
 
 # Name the open tasks that this run does not prove
-if [ "$list" != "$open_list" ]; then
+if [ "$list" != "$open_list" ] && [ ! -f "$open_list" ]; then
+  echo "formal: open task list $open_list not found"
+  failed=$((failed + 1))
+elif [ "$list" != "$open_list" ] && [ "$(count_tasks "$open_list")" -eq 0 ]; then
+  echo "formal: $open_list names no open task"
+elif [ "$list" != "$open_list" ]; then
   echo "formal: open tasks not run here (make formal-open runs them)"
   while read -r name file task limit reason; do
     case "$name" in ''|\#*) continue ;; esac

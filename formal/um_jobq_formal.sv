@@ -1220,20 +1220,6 @@ module um_jobq_formal
   logic ok_progress;
   logic [7:0] rank[ACTIVE_RINGS];
 
-  // Keep SQ_PROD below the index wrap. The burst space of um_jobq_rec subtracts CQ_CONS
-  // from the issue pointer at 17 bits, so after the issue pointer wraps and until
-  // CQ_CONS wraps too, the ring gets no burst even though its completion ring has room.
-  always_comb begin
-    if (rst_ni) begin
-      for (int r = 0; r < ACTIVE_RINGS; r++) begin
-        if (doorbell_i[r]) begin
-          assume ((RING_IDX_W + 1)'(sq_prod_q[r]) + (RING_IDX_W + 1)'(doorbell_add_i[r])
-                  < ((RING_IDX_W + 1)'(1) << RING_IDX_W));
-        end
-      end
-    end
-  end
-
   always_comb begin
     logic [7:0] collect_left;
     logic [7:0] fifo_full;
@@ -1262,14 +1248,22 @@ module um_jobq_formal
       logic [7:0]          stale_next;
       logic [7:0]          wait_count;
       logic                finished;
+      um_ring_idx_t        flight;
+      um_ring_idx_t        published;
+      um_ring_idx_t        lag;
 
       other = um_ring_t'(1 - r);
       first = (r == 0) ? (u_jobq.u_rec.rr_q != 2'd1) : (u_jobq.u_rec.rr_q == 2'd1);
       passed = first || ring_error[other];
 
+      // Distances between the completion ring indices, each modulo 2^16
+      flight = issue_ptr[r] - cq_prod[r];
+      published = cq_prod[r] - cq_cons_q[r];
+      lag = cq_cons_q[r] - u_jobq.cfg_q[r].cq_cons;
+
       // Cycles until the burst limit sees the room that software has freed
       size = u_jobq.cq_size_q[r];
-      used_slots = (RING_IDX_W + 1)'(issue_ptr[r] - u_jobq.cfg_q[r].cq_cons);
+      used_slots = (RING_IDX_W + 1)'(RING_IDX_W'(issue_ptr[r] - u_jobq.cfg_q[r].cq_cons));
       slot = (RING_IDX_W + 1)'(issue_ptr[r]) & u_jobq.cq_mask_q[r];
       space = (used_slots > size) ? '0 : size - used_slots;
       if (u_jobq.u_rec.limit[r] != '0) begin
@@ -1317,15 +1311,15 @@ module um_jobq_formal
           `JOBQ_INV(ok_progress, ((RING_IDX_W + 1)'(u_jobq.u_rec.space_q[r])
                   <= ((space > (RING_IDX_W + 1)'(REC_BURST_MAX)) ? (RING_IDX_W + 1)'(REC_BURST_MAX) : space)));
         end
-        // Order the ring indices without wrap, from SQ_PROD down to the registered CQ_CONS
         if (!configured_q) begin
           `JOBQ_INV(ok_progress, ((issue_ptr[r] == '0) && (sq_prod_q[r] == '0) && (wait_count == '0)
                   && (u_jobq.cfg_q[r].cq_cons == '0)));
         end
-        if (configured_q && !start_q[r]) begin
-          `JOBQ_INV(ok_progress, ((sq_cons[r] <= sq_prod_q[r]) && (issue_ptr[r] <= sq_cons[r])
-                  && (cq_prod[r] <= issue_ptr[r]) && (cq_cons_q[r] <= cq_prod[r])
-                  && (u_jobq.cfg_q[r].cq_cons <= cq_cons_q[r])));
+        // Order the issue pointer, CQ_PROD, CQ_CONS and its registered copy. The sum is
+        // wide enough that no distance can wrap it.
+        if (configured_q && !start_q[r] && !ring_error[r]) begin
+          `JOBQ_INV(ok_progress, ((RING_IDX_W + 2)'(flight) + (RING_IDX_W + 2)'(published)
+                  + (RING_IDX_W + 2)'(lag) <= (RING_IDX_W + 2)'(size)));
         end
         if ((asm_state == A_COLLECT) && (asm_ring == um_ring_t'(r)) && u_jobq.u_rec.stop_q
             && (asm_taken == '0)) begin
