@@ -10,7 +10,8 @@ the ``read_slang`` front end built into Yosys, at sizes small enough for the
 solver and large enough to keep every part of the logic. The allocator
 rules are proved unbounded. The ordering rules of the job queue are proved
 unbounded at a reduced size, by an induction that is split into groups of
-invariants. The progress bound of the job queue is not proved.
+invariants. The progress bound of the job queue is proved at the same
+reduced size, with a bound of its own (see Progress).
 
 Each property is written twice. The first copy is an immediate assertion
 under ```ifdef FORMAL``, the form that the Yosys proof flow accepts. The
@@ -72,16 +73,20 @@ open task is skipped without a word. Work folders and logs go to
    * - ``um_jobq_progress``
      - ``formal/um_jobq_order.sby``, ``progress``
      - ``um_jobq`` with 4 table entries and bursts of 4 records
-     - k-induction, depth 24, ``smtbmc yices``
-     - open
+     - induction step of the ``progress`` group, depth 1, ``smtbmc yices``
+     - CI
 
-The one open task is ``um_jobq_progress``: its induction step at depth 24
-does not finish (see Progress).
+No task is open, so ``formal/open.txt`` holds only its header. ``make
+formal-open`` then prints that the list names no open task and that no proof
+was run, and exits with status 0 without a pass line. ``make formal`` ends
+with a line saying that the open list names no task. A task list other than
+``formal/open.txt`` that names no task, or a missing list, fails.
 
 A pass of ``make formal`` proves the allocator rules unbounded, proves every
 invariant group of the job queue and so its ordering properties unbounded at
 the reduced size, and shows that both environments reach their cover
-statements. ``rec_progress`` is not proved.
+statements. It also proves ``rec_progress`` with a bound of 36 counted cycles
+at the reduced size.
 
 Every ``.sby`` file names its sources relative to the top of the repository,
 so SymbiYosys is run from there. To run one task by hand:
@@ -230,8 +235,11 @@ bind. The environment keeps the state space small in other ways:
   accepted only while the ring is not busy, not aborting and not failing a
   record burst, the doorbell never makes ``SQ_PROD - SQ_CONS`` exceed the
   ring size, and software never consumes records that are not published. Two
-  control writes of one ring are at least two cycles apart, because the
-  register port answers each write before it takes the next one.
+  control writes of one ring are at least two cycles apart, and no doorbell
+  or ``CQ_CONS`` write falls in the cycle of an accepted enable or the cycle
+  after it, because the register port answers each write before it takes
+  the next one. No rule limits the index values, so the indices wrap at
+  2\ :sup:`16` as the interface defines.
 - Descriptor beats return in order within a ring and interleave freely
   between rings. Any beat may carry a read error. A descriptor is a valid
   QRD job, a QRD job of order 1 (``ST_BAD_ORDER``) or a reserved mode
@@ -388,6 +396,10 @@ freed in the last cycle. The invariants fall into these groups:
        values until the configuration is registered.
    * - ``props``
      - The properties above, except ``rec_progress``.
+   * - ``progress``
+     - ``rec_progress`` and the invariants of its proof (see Progress). This
+       group is proved only by the ``progress`` task, and no other task
+       assumes it.
 
 One induction over all of them at once did not finish in 15 minutes, and
 some single groups took more than 10 minutes until they were split further.
@@ -436,65 +448,125 @@ software hold the job queue back are therefore not counted, so in
 simulation the check does not depend on their latency.
 
 In simulation, ``PROGRESS_BOUND`` is ``NUM_RINGS * (REC_BURST_MAX + 8)``,
-64 counted cycles. By design, a burst of n records holds the record
-assembler for at most n + 6 cycles, and the round robin lets every other
-ring issue at most one burst ahead of the waiting ring. The bound adds two
-cycles per ring to that. The proof environment has two rings and bursts of
-at most four records, so its ``progress`` task states the same rule with
-its own figures, ``PROGRESS_BOUND`` = 2 * (4 + 8) = 24 counted cycles (set
-by ``JOBQ_PROGRESS_BOUND``).
+64 counted cycles, which allows one burst of every other ring ahead of the
+waiting ring. That figure is not proved (see below). The ``progress`` task
+proves the property at the reduced size with ``PROGRESS_BOUND`` = 36
+counted cycles (set by ``JOBQ_PROGRESS_BOUND``).
 
-The ``progress`` task turns every other assertion into an assumption, which
-is sound because the split tasks prove them. It adds three environment rules
-under ```ifdef JOBQ_PROGRESS``, so that stalls cannot last without end: the
-store unit stalls a burst for at most one cycle, memory answers each burst
-within four cycles of the previous answer, and software reads every record
-in the cycle after it is published. The induction depth of 24 has to cover
-the longest real wait of a ring, uncounted cycles included, because the
-counter's value is free at the start of the induction trace.
+The task is one more step of the split induction. Like the other tasks, it
+assumes that every group held in the previous cycle, and it proves the
+``progress`` group one cycle on, by induction of depth 1. The group holds
+``rec_progress`` and the invariants below. Because an uncounted cycle leaves
+the counter alone, the proof needs no fairness from the environment: the
+store unit may hold a burst or its answer, and software may leave records
+unread, for any number of cycles.
 
-This task is not proved. On the former harness its base case passed (cycles
-0 to 23 from reset), but in those cycles no counter can come near the bound.
-Its induction step was at step 15 of 24, counting down, when it was stopped
-after 10 minutes, and an earlier run reached step 13 after 17 minutes, so no
-result is claimed. On this version of the harness, run alone at a load
-average near 40, its base case passed again and its induction step had
-reached step 11 of 24, counting down, when it was stopped after 17 minutes. A proof by
-induction of depth 1 needs an invariant that bounds each counter by the
-state of the record assembler: the state, the reads issued and entries
-taken of the current burst, whether it belongs to the waiting ring, and the
-round-robin pointer. That invariant has not been written. In simulation,
-``unit/um_jobq`` checks the property against the full-size bound of 64
-counted cycles.
+The central invariant gives each waiting ring a rank, an upper bound on the
+counted cycles that the record assembler may still spend before it issues
+the ring's head, and states that the counter plus the rank is at most 35.
+The rank is built from these figures:
+
+- A burst whose limit is L collects for at most 3L + 1 cycles, 13 for the
+  bursts of 4 in the proof. After each order queue read the assembler can
+  wait two cycles for the next descriptor to arrive before it closes the
+  burst, so a burst whose descriptors arrive one by one collects for about
+  three cycles per record.
+- The waiting ring's own turn costs the pick and its collect cycles, 14.
+- A burst of the other ring ahead of it costs the pick, 13 collect
+  cycles, the request, the settle cycle and one idle cycle in which the
+  record FIFO is full and answers a burst, 17 in all.
+- The burst limit of a ring reads a registered copy of ``CQ_CONS``, so it
+  sees freed room up to two cycles late. In those cycles the other ring can
+  be picked again.
+
+The largest rank is 34. The counter plus the rank is largest, 35, in the
+settle cycle after the waiting ring's own burst or after a read of its head
+that found the job unfinished, where the round robin favours the other ring
+and the counter is at most 1. The bound is therefore 36. It is the bound the
+proof reaches, not a tight one. The former figure of 24 counted cycles
+assumed that a burst of n records holds the assembler for at most n + 6
+cycles, which the one-by-one arrival above breaks. Whether a ring can wait more than 24 counted cycles at this size
+was not checked, and neither was the full-size bound of 64.
+
+The other invariants of the group support the rank:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Statement
+   * - ``rec_progress_room``
+     - A ring whose head is finished has a zero counter while its completion
+       ring has no free slot. The room only grows until the head is issued.
+   * - read miss
+     - A ring's counter is zero while its burst ends after a read of its
+       head that found the job unfinished, and at most 1 in the settle
+       cycle after its own burst.
+   * - space
+     - The registered burst space of a ring is at most the space computed
+       from the registered ``CQ_CONS``, except in the cycle after a burst of
+       the ring moved its issue pointer.
+   * - index order
+     - On a ring outside its error state, the distances from the issue
+       pointer to ``CQ_PROD``, from ``CQ_PROD`` to ``CQ_CONS`` and from
+       ``CQ_CONS`` to its registered copy, each taken modulo 2\ :sup:`16`,
+       add up to at most the completion ring size.
+   * - round robin
+     - The assembler's ring and round-robin pointer name active rings, the
+       pointer is one past the ring of a burst that ended without error,
+       and a burst starts only with a nonzero limit.
+
+``rec_progress`` and ``rec_progress_room`` are in the property module, as an
+immediate assertion for the proof and a concurrent one for simulation, so
+``unit/um_jobq`` checks them against the full-size bound. The simulation
+copy of ``rec_progress_room`` is checked only while ``CQ_CONS`` lies within
+the published records, because the testbench writes a stale ``CQ_CONS`` on
+purpose. The rank and the other invariants of the table are in the harness
+(```ifdef JOBQ_PROGRESS``) and are checked by the proof only, because the
+rank is written for the two active rings of the proof environment and the
+other invariants name registers of ``um_jobq_rec`` and of the harness's
+register model.
+
+The proof found a real fault in ``um_jobq_rec``. The first version of the
+proof kept ``SQ_PROD`` below the 16-bit index wrap by an assumption, because
+without it the induction step failed. The used count of the completion ring, from which
+the burst limit is taken, was formed at 17 bits, so the difference of the
+issue pointer and ``CQ_CONS`` was not taken modulo 2\ :sup:`16` as the
+interface defines the indices. Once the issue pointer had wrapped past zero
+and ``CQ_CONS`` had not, the used count came out near 2\ :sup:`17`, the
+burst limit was zero, and the ring published no record, although its
+completion ring had room, until software had read every record before the
+wrap. The counterexample had an issue pointer of 0x0000 and ``CQ_CONS`` of
+0xFFFD on a ring of 4 slots. The job queue did not hang, but the wait was
+counted and had no bound. The RTL now truncates the difference to 16 bits
+before it widens it, and ``unit/um_jobq`` drives a ring past the wrap.
+
+The proof now holds for every index value. The task has no assumption of its
+own: it uses the environment rules above and the invariant groups of the
+previous cycle, like every other task. The index order invariant bounds
+distances taken modulo 2\ :sup:`16` and not the indices themselves, and
+the rank takes its used count at 16 bits, as the RTL does. On a copy of the
+RTL from before the fix, the induction step of the same task fails.
 
 Results
 -------
 
-You get the results below from ``make formal FORMAL_JOBS=3`` on the 8-core
-build machine, run once from start to end on this version of the harness
-and RTL, while other jobs kept the load average between 21 and 55. 23 of the
-25 tasks passed. ``um_jobq_tag1`` and ``um_jobq_wrap`` reached the time limit
-of 15 minutes that the list had then, so the target failed. It took 38 min
-30 s of wall time and 14 min 33 s of processor time, the two stopped tasks
-included. Both tasks were then run alone with a limit of 25 minutes, as
-``sby`` commands like the ones above, at the same load. The wrap task ran
-with a narrower environment than in the first run, in which it had reached
-step 32 of 44 without finding the wrap. ``um_jobq_tag1`` passed in 18 min 15
-s, and ``um_jobq_wrap`` reached its cover statement in step 34 after 20 min
-35 s. With them, every task of the list has passed on this version, and all
-21 invariant groups are proved. ``make formal`` as a whole has not been run
-again since.
+You get the results below from ``taskset -c 2-7 make formal FORMAL_JOBS=3``
+on the 8-core build machine, run once from start to end on six of its cores
+and on this version of the harness and RTL, while other jobs kept the load
+average between about 14 and 25. All 26 tasks passed, every cover statement
+was reached, and the target took 26 min 33 s of wall time.
 
-The wall times below stretch with the load by a factor of about five, so the
-processor time, which ``sby`` reports for each task and its solver, is the
-better guide to another machine. The processor times of the 25 tasks add
-up to 20 min 20 s. On an idle 8-core machine, ``make formal`` needs at least the
-longest task, ``um_jobq_wrap`` with 4 minutes, and about an eighth of the sum, so it should
+The wall times below stretch with the load, so the processor time, which
+``sby`` reports for each task and its solver, is the better guide to another
+machine. The processor times of the 26 tasks add up to 21 min 39 s. On an idle
+8-core machine, ``make formal`` needs at least the longest task,
+``um_jobq_wrap`` with 3 min 28 s, and about an eighth of the sum, so it should
 stay under about 10 minutes. On 2 cores, it needs at least half of the sum,
-about 10 minutes. These two figures are estimates from the processor times, not
-measurements. The time limits in ``formal/ci.txt`` are 25 minutes for a job
-queue task, to stop a task that hangs on a loaded machine, and 10 minutes for
-an allocator task.
+about 11 minutes. ``um_jobq_progress`` adds 32 s of processor time to that
+sum. These estimates come from the processor times and were not measured. The
+time limits in ``formal/ci.txt`` are 25 minutes for a job queue task, to stop
+a task that hangs on a loaded machine, and 10 minutes for an allocator task.
 
 .. list-table::
    :header-rows: 1
@@ -504,104 +576,108 @@ an allocator task.
      - Processor time
      - Result
    * - ``um_alloc``
-     - 1 min 51 s
+     - 46 s
      - 16 s
      - pass
    * - ``um_alloc_cover``
-     - 20 s
+     - 10 s
      - 2 s
      - both statements reached
    * - ``um_jobq_fetch``
-     - 3 min 27 s
-     - 32 s
-     - pass
-   * - ``um_jobq_check``
-     - 2 min 37 s
-     - 20 s
-     - pass
-   * - ``um_jobq_table``
-     - 3 min 19 s
-     - 23 s
-     - pass
-   * - ``um_jobq_queue0``
-     - 2 min 52 s
-     - 23 s
-     - pass
-   * - ``um_jobq_queue1``
-     - 3 min 25 s
-     - 26 s
-     - pass
-   * - ``um_jobq_handout``
-     - 2 min 49 s
-     - 20 s
-     - pass
-   * - ``um_jobq_window``
-     - 2 min 47 s
-     - 22 s
-     - pass
-   * - ``um_jobq_count``
-     - 3 min 48 s
+     - 1 min 57 s
      - 34 s
      - pass
-   * - ``um_jobq_hint``
-     - 1 min 29 s
-     - 18 s
+   * - ``um_jobq_check``
+     - 59 s
+     - 21 s
      - pass
-   * - ``um_jobq_order0``
-     - 2 min 41 s
-     - 25 s
-     - pass
-   * - ``um_jobq_order1``
-     - 6 min 32 s
-     - 1 min 7 s
-     - pass
-   * - ``um_jobq_tag0``
-     - 3 min 33 s
+   * - ``um_jobq_table``
+     - 1 min 30 s
      - 26 s
      - pass
-   * - ``um_jobq_tag1``
-     - 18 min 15 s (run alone)
-     - 2 min 50 s
-     - pass
-   * - ``um_jobq_fifo``
-     - 1 min 45 s
-     - 20 s
-     - pass
-   * - ``um_jobq_sums``
-     - 2 min 33 s
-     - 30 s
-     - pass
-   * - ``um_jobq_burst``
-     - 2 min 58 s
-     - 33 s
-     - pass
-   * - ``um_jobq_assembly``
-     - 10 min 55 s
-     - 1 min 53 s
-     - pass
-   * - ``um_jobq_records``
-     - 5 min 13 s
-     - 58 s
-     - pass
-   * - ``um_jobq_collect``
-     - 2 min 29 s
+   * - ``um_jobq_queue0``
+     - 1 min 22 s
      - 27 s
      - pass
+   * - ``um_jobq_queue1``
+     - 1 min 12 s
+     - 24 s
+     - pass
+   * - ``um_jobq_handout``
+     - 1 min 5 s
+     - 21 s
+     - pass
+   * - ``um_jobq_window``
+     - 1 min 24 s
+     - 25 s
+     - pass
+   * - ``um_jobq_count``
+     - 1 min 25 s
+     - 32 s
+     - pass
+   * - ``um_jobq_hint``
+     - 1 min 27 s
+     - 20 s
+     - pass
+   * - ``um_jobq_order0``
+     - 1 min 1 s
+     - 24 s
+     - pass
+   * - ``um_jobq_order1``
+     - 4 min 8 s
+     - 1 min 1 s
+     - pass
+   * - ``um_jobq_tag0``
+     - 1 min 43 s
+     - 30 s
+     - pass
+   * - ``um_jobq_tag1``
+     - 11 min 55 s
+     - 2 min 54 s
+     - pass
+   * - ``um_jobq_fifo``
+     - 1 min 15 s
+     - 21 s
+     - pass
+   * - ``um_jobq_sums``
+     - 2 min 28 s
+     - 38 s
+     - pass
+   * - ``um_jobq_burst``
+     - 2 min 14 s
+     - 40 s
+     - pass
+   * - ``um_jobq_assembly``
+     - 10 min 18 s
+     - 2 min 41 s
+     - pass
+   * - ``um_jobq_records``
+     - 3 min 53 s
+     - 56 s
+     - pass
+   * - ``um_jobq_collect``
+     - 2 min 38 s
+     - 34 s
+     - pass
    * - ``um_jobq_props``
-     - 3 min 7 s
-     - 35 s
+     - 2 min 9 s
+     - 36 s
      - pass
    * - ``um_jobq_room``
-     - 2 min 29 s
-     - 23 s
+     - 1 min 25 s
+     - 26 s
+     - pass
+   * - ``um_jobq_progress``
+     - 1 min 54 s
+     - 32 s
      - pass
    * - ``um_jobq_cover``
-     - 8 min 44 s
-     - 2 min 0 s
+     - 5 min 19 s
+     - 1 min 50 s
      - all 12 statements reached
    * - ``um_jobq_wrap``
-     - 20 min 35 s (run alone)
-     - 3 min 57 s
+     - 13 min 20 s
+     - 3 min 28 s
      - statement reached
 
 The job queue cover task reached every one of its 12 cover statements, and
@@ -656,13 +732,6 @@ reset cycle):
        toggled
      - 34
 
-Before this version, the open tasks were run on the former harness with a
-limit of 10 minutes each, as a baseline. ``um_jobq_flight`` and
-``um_jobq_burst`` reached the limit undecided. ``um_jobq_assembly`` failed
-its induction step after 93 s, on the collect state described above.
-``um_jobq_progress`` passed its base case (cycles 0 to 23) and was at step 15
-of its induction step, counting down from 24, when it was stopped.
-
 What the proofs leave out
 -------------------------
 
@@ -679,8 +748,11 @@ What the proofs leave out
 - The job queue properties are proved unbounded only at the reduced size
   above. The ring indices of the records in flight are not stated as
   invariants.
-- ``rec_progress`` is not proved. It is checked in simulation only, in
-  ``unit/um_jobq``.
+- ``rec_progress`` is proved with a bound of 36 counted cycles, at the
+  reduced size and two active rings. The simulation bound of 64 counted
+  cycles at full size is not proved, and no cover shows how close a ring
+  comes to either bound. The rank and the invariants of the harness that
+  support it are not checked in simulation.
 - The ring wrap cover (``JOBQ_WRAP_COVER``) narrows the environment so that
   the wrap is reached within its depth: ring 1 stays off, every descriptor
   has a reserved mode and finishes at the check stage, no job is handed out,
