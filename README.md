@@ -147,7 +147,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | CI time from a clean clone with no `HOME` | 25.0 minutes on 8 cores (commit fb3ab5d) and 81.6 minutes under `taskset -c 0,1` (commit efa7b23, every step passed) | at most 35 minutes on 8 cores and 80 on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 98.7% of lines and 98.0% of branches of `rtl/` (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 25 of 25 CI tasks pass (290 s on 8 cores in CI): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap). The progress bound is open (Known issues) | proved | `make formal` |
+| Formal proofs | 26 of 26 CI tasks pass (commit 0b395a4, 1,299 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap) reached | proved | `make formal` |
 | Whole-design synthesis, ASAP7 slow corner | 1,874,434 cells, 340,264 registers, 128 register-file macros, 286,928.4 µm². Worst setup slack +10 ps by synthesis's estimate and -310.0 ps in the written netlist, in the packer's use stage of `um_seq` (from -103,228 ps on the store buffer's write-mask net before the latest timing changes) | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | `um_jobq` (+163.1 and +721.6 ps setup, +49.4 and -2.7 ps hold at WC and BC) and `um_st` (+215.7 and +463.0 ps setup, -59.1 and -59.2 ps hold) route every net with no DRC and are equivalent, and miss hold. `um_seq`, `um_evd`, `um_ctx` and the PE pair were not laid out, and `um_regs`, `um_gmd` and `um_ld` were laid out on earlier RTL (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
@@ -193,17 +193,19 @@ results, and `doc/verification.rst` the test plan with its cover points.
   the netlist of `um_gmd`, from earlier RTL, passed the netlist test and
   the reset from unknown values inside the RTL of `um_mdp` (`make gate-test
   GATE_UNIT=um_gmd`).
-- The record progress bound of the job queue (`rec_progress`) is not
-  proved: its induction step had reached step 11 of 24 when stopped, and a
-  one-step proof needs an invariant that bounds each ring's wait counter.
-  It is listed in `formal/open.txt`, which `make formal-open` runs outside
-  CI. The ordering proof is unbounded only at its reduced size (4 table
-  entries, dispatch depth 4, record bursts of 4), and its ring-wrap cover
-  runs in a narrowed environment (ring 0 only, every request answered at
-  once, no aborts or errors). The earlier `assembly` invariant group was
-  false in a reachable state, so the groups that assumed it had been proved
-  under a wrong assumption; the corrected `collect` group replaced it and
-  every group was proved again.
+- The record progress bound of the job queue (`rec_progress`) is proved
+  only at the reduced size, with a bound of 36 counted cycles. The bound of
+  64 that the simulation checks at full size is not proved. The proof
+  found that the completion ring's used count was formed at 17 bits, so that a ring published no record after the 16-bit
+  index wrap until software had read every earlier one. That is fixed, and
+  `unit/um_jobq` now drives a ring past the wrap. The ordering proof is
+  unbounded only at its reduced size (4 table entries, dispatch depth 4,
+  record bursts of 4), and its ring-wrap cover runs in a narrowed
+  environment (ring 0 only, every request answered at once, no aborts or
+  errors). The earlier `assembly` invariant group was false in a reachable
+  state, so the groups that assumed it had been proved under a wrong
+  assumption; the corrected `collect` group replaced it and every group was
+  proved again.
 - CI under `taskset -c 0,1` took 81.6 minutes (4,894 s, commit efa7b23,
   every step passed), 1.6 minutes over the 80 minutes it aims at and well
   inside its two-hour limit. On 2 cores `make coverage` is the longest step
