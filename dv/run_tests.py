@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import os
 import re
@@ -46,6 +47,43 @@ class Result:
 class Outcome:
     run: Run
     results: list = field(default_factory=list)
+
+
+# Folders and files whose content decides a test's outcome
+SOURCES = ["rtl", "dv", "tools", "Makefile"]
+
+
+def fingerprint(root, top_sim):
+    """Digest of the sources and of the simulator choice of a run."""
+    digest = hashlib.sha256()
+    digest.update(f"{top_sim} {os.environ.get('RANDOM_START', '1')}\n".encode())
+    for name in SOURCES:
+        base = root / name
+        paths = [base] if base.is_file() else sorted(base.rglob("*"))
+        for path in paths:
+            if not path.is_file() or "__pycache__" in path.parts:
+                continue
+            digest.update(str(path.relative_to(root)).encode() + b"\0")
+            digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def passed_before(root, names, seed, top_sim, report_path):
+    """Whether a finished run of the same sources, seed and runs passed the named tests."""
+    if not report_path.exists():
+        return False
+    try:
+        report = json.loads(report_path.read_text())
+    except ValueError:
+        return False
+    if report.get("seed") != str(seed) or not report.get("sources") \
+            or report["sources"] != fingerprint(root, top_sim):
+        return False
+    done = {(entry["name"], entry["filter"]): entry["statuses"] for entry in report.get("runs", [])}
+    runs = select(discover(root), names)
+    return bool(runs) and all(done.get((run.name, run.test_filter))
+                              and set(done[(run.name, run.test_filter)]) == {"pass"}
+                              for run in runs)
 
 
 def discover(root):
@@ -317,13 +355,17 @@ def main():
     if any(run.group for run in runs) and args.top_sim == "compiled" and not from_x:
         top_build = build_top(root, out_dir, args.jobs, args.timeout) or ""
 
+    sources = fingerprint(root, args.top_sim)
     results = []
+    finished = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_one, run, root, out_dir, args.seed, args.timeout,
                                top_build): run
                    for run in runs}
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
+            finished.append({"name": outcome.run.name, "filter": outcome.run.test_filter,
+                             "statuses": [result.status for result in outcome.results]})
             for result in outcome.results:
                 tag = {"pass": "PASS", "fail": "FAIL", "error": "ERROR",
                        "timeout": "TIMEOUT", "skip": "SKIP"}[result.status]
@@ -347,8 +389,12 @@ def main():
     seen = {r.name for r in results}
     absent = [name for name in issues if name not in seen]
 
+    # Record the sources only when they did not change during the run, so that
+    # the mutant runs can take a pass from this report
+    if fingerprint(root, args.top_sim) != sources:
+        sources = None
     report = {"seed": args.seed, "results": [r.__dict__ for r in results],
-              "known_issues": issues}
+              "known_issues": issues, "sources": sources, "runs": finished}
     report_path.parent.mkdir(parents=True, exist_ok=True)
     report_path.write_text(json.dumps(report, indent=1))
 

@@ -287,7 +287,14 @@ def main():
         if row["test"] in ("", "-"):
             outcomes[row["id"]] = ("no test", "the row names no test")
 
+    # Take a baseline from the last make test where it ran these very sources
+    # with the same seed and passed, since a rerun would only repeat it
+    top_sim = os.environ.get("TOP_SIM", "compiled")
+    test_report = root / "build" / "test" / "report.json"
+
     def baseline(test):
+        if run_tests.passed_before(root, [test], args.seed, top_sim, test_report):
+            return "pass", f"(make test passed it on these sources, {test_report})"
         out = work_root / "baseline" / test.replace("/", "_")
         if out.exists():
             shutil.rmtree(out)
