@@ -6,6 +6,7 @@ import collections
 import concurrent.futures
 import json
 import re
+import resource
 import shutil
 import subprocess
 import sys
@@ -373,12 +374,16 @@ def build_model(root, out, args):
     sources = read_filelist(root, "dv/macros/macros.f") + read_filelist(root, args.filelist)
     print(f"coverage: building {TOP_MODULE} from {len(sources)} files", flush=True)
     start = time.monotonic()
+    before = resource.getrusage(resource.RUSAGE_CHILDREN)
     CoverageBuild().build(sources=[str(ports)] + sources, includes=[str(root / "rtl")],
                           hdl_toplevel=TOP_MODULE,
                           build_args=COVERAGE_ARGS + ["-j", str(args.jobs)]
                           + (["--hierarchical"] if blocks else []),
                           build_dir=str(out / "sim"), timescale=("1ns", "1ps"), always=True)
-    print(f"coverage: built in {time.monotonic() - start:.0f} s", flush=True)
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    spent = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+    print(f"coverage: built in {time.monotonic() - start:.0f} s, {spent:.0f} s of processor "
+          "time", flush=True)
 
 
 def run_tests(root, out, modules, args):
