@@ -103,6 +103,36 @@ def _circular_stage(x, y, z, i, d):
     return _fix(x - ty), _fix(y + tx), _fix(z - ATAN[i])
 
 
+FIX_LOW = -(1 << (FIX_W - 1))
+FIX_HIGH = (1 << (FIX_W - 1)) - 1
+ROUND = [0] + [1 << (i - 1) for i in range(1, ITERS)]
+
+
+def _circular_rotate(x, y, dirs):
+    """The twenty stages of _circular_stage on x and y alone, for the rotation paths.
+
+    The angle is left out because a rotation does not return it, and it cannot
+    wrap (the sum of ATAN is far inside FIX_W bits). The range check is inlined
+    for speed and calls _fix only on a wrap, so STRICT still raises.
+    """
+    for i in range(ITERS):
+        if i:
+            half = ROUND[i]
+            tx = (x + half) >> i
+            ty = (y + half) >> i
+        else:
+            tx, ty = x, y
+        if (dirs >> i) & 1:
+            x, y = x + ty, y - tx
+        else:
+            x, y = x - ty, y + tx
+        if not FIX_LOW <= x <= FIX_HIGH:
+            x = _fix(x)
+        if not FIX_LOW <= y <= FIX_HIGH:
+            y = _fix(y)
+    return x, y
+
+
 def _hyperbolic_stage(x, y, z, j, d):
     shift = HYP_SHIFT[j]
     tx, ty = _t(x, shift), _t(y, shift)
@@ -161,11 +191,8 @@ def _crot(x, y, dir_word, mirror):
     dirs = dir_word & DIR_MASK
     if mirror:
         dirs ^= DIR_MASK
-    fx = align(x, reference, quadrant)
-    fy = align(y, reference, quadrant)
-    z = 0
-    for i in range(ITERS):
-        fx, fy, z = _circular_stage(fx, fy, z, i, (dirs >> i) & 1)
+    fx, fy = _circular_rotate(align(x, reference, quadrant), align(y, reference, quadrant),
+                              dirs)
     return Result(norm(_gain(fx), reference), norm(_gain(fy), reference), 0, 0)
 
 
