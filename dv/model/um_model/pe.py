@@ -40,6 +40,10 @@ class FixedOverflow(ArithmeticError):
     pass
 
 
+FIX_LOW = -(1 << (FIX_W - 1))
+FIX_HIGH = (1 << (FIX_W - 1)) - 1
+
+
 def _fix(value, width=FIX_W):
     low = -(1 << (width - 1))
     high = (1 << (width - 1)) - 1
@@ -64,7 +68,8 @@ def align(word, reference, quadrant=0):
         magnitude = (scaled + (1 << (shift - 1))) >> shift
     else:
         magnitude = scaled << -shift
-    return _fix(-magnitude if sign ^ quadrant else magnitude)
+    value = -magnitude if sign ^ quadrant else magnitude
+    return value if FIX_LOW <= value <= FIX_HIGH else _fix(value)
 
 
 def norm(value, reference):
@@ -89,7 +94,8 @@ def _t(value, shift):
 
 
 def _gain(value):
-    return _fix((value * KINV + (1 << 23)) >> 24)
+    value = (value * KINV + (1 << 23)) >> 24
+    return value if FIX_LOW <= value <= FIX_HIGH else _fix(value)
 
 
 def _hgain(value):
@@ -103,8 +109,6 @@ def _circular_stage(x, y, z, i, d):
     return _fix(x - ty), _fix(y + tx), _fix(z - ATAN[i])
 
 
-FIX_LOW = -(1 << (FIX_W - 1))
-FIX_HIGH = (1 << (FIX_W - 1)) - 1
 ROUND = [0] + [1 << (i - 1) for i in range(1, ITERS)]
 
 
