@@ -49,8 +49,9 @@ class Outcome:
     results: list = field(default_factory=list)
 
 
-# Folders and files whose content decides a test's outcome
-SOURCES = ["rtl", "dv", "tools", "Makefile"]
+# Folders and files whose content decides a test's outcome (the unit
+# testbenches bind property files of formal/)
+SOURCES = ["rtl", "dv", "formal", "tools", "Makefile"]
 
 
 def fingerprint(root, top_sim):
@@ -68,22 +69,33 @@ def fingerprint(root, top_sim):
     return digest.hexdigest()
 
 
-def passed_before(root, names, seed, top_sim, report_path):
-    """Whether a finished run of the same sources, seed and runs passed the named tests."""
-    if not report_path.exists():
-        return False
+def read_passes(root, seed, top_sim, report_path):
+    """Runs that passed in a report of the same sources, seed and simulator choice.
+
+    Returns the set of (run name, test filter) and, when the report does not
+    count at all, the reason. A report that cannot be read counts as no pass.
+    """
     try:
         report = json.loads(report_path.read_text())
-    except ValueError:
-        return False
-    if report.get("seed") != str(seed) or not report.get("sources") \
-            or report["sources"] != fingerprint(root, top_sim):
-        return False
-    done = {(entry["name"], entry["filter"]): entry["statuses"] for entry in report.get("runs", [])}
-    runs = select(discover(root), names)
-    return bool(runs) and all(done.get((run.name, run.test_filter))
-                              and set(done[(run.name, run.test_filter)]) == {"pass"}
-                              for run in runs)
+        if report["seed"] != str(seed):
+            return set(), f"has seed {report['seed']}, not {seed}"
+        if not report["sources"]:
+            return set(), "records sources that changed during its run"
+        if report["sources"] != fingerprint(root, top_sim):
+            return set(), "is of other sources or another simulator choice"
+        passes = {(entry["name"], entry["filter"]) for entry in report["runs"]
+                  if entry["statuses"] and all(status == "pass" for status in entry["statuses"])}
+    except FileNotFoundError:
+        return set(), "does not exist"
+    except (OSError, ValueError, LookupError, TypeError, AttributeError) as error:
+        return set(), f"cannot be read ({type(error).__name__}: {error})"
+    return passes, ""
+
+
+def passed_before(runs, passes):
+    """Whether every one of the runs passed in a report read by read_passes."""
+    return bool(runs) and all(run.kind not in ("missing", "empty")
+                              and (run.name, run.test_filter) in passes for run in runs)
 
 
 def discover(root):
@@ -349,13 +361,15 @@ def main():
     units = sum(1 for run in runs if run.kind == "unit")
     print(f"test: {len(runs)} runs ({units} unit testbenches, "
           f"{len(runs) - units} cocotb modules or others), seed {args.seed}", flush=True)
+    # Take the digest of the sources ahead of the top-level build, which reads them
+    sources = fingerprint(root, args.top_sim)
+
     # Build the top level once, unless it starts from X, which needs the event-driven run
     top_build = None
     from_x = os.environ.get("RANDOM_START", "1") == "0"
     if any(run.group for run in runs) and args.top_sim == "compiled" and not from_x:
         top_build = build_top(root, out_dir, args.jobs, args.timeout) or ""
 
-    sources = fingerprint(root, args.top_sim)
     results = []
     finished = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:

@@ -291,15 +291,26 @@ def main():
     # with the same seed and passed, since a rerun would only repeat it
     top_sim = os.environ.get("TOP_SIM", "compiled")
     test_report = root / "build" / "test" / "report.json"
+    shown_report = os.path.relpath(test_report, root)
+    passes, unusable = run_tests.read_passes(root, args.seed, top_sim, test_report)
+    if unusable:
+        print(f"mutants: every baseline runs here, because {shown_report} {unusable}",
+              flush=True)
 
     def baseline(test):
-        if run_tests.passed_before(root, [test], args.seed, top_sim, test_report):
-            return "pass", f"(make test passed it on these sources, {test_report})"
+        runs = run_tests.select(run_tests.discover(root), [test])
+        if run_tests.passed_before(runs, passes):
+            return "pass", (f"(taken from {shown_report}, where make test passed it on the "
+                            "same sources)")
+        if not unusable:
+            print(f"mutants: baseline {test} runs here, because {shown_report} has no pass of it",
+                  flush=True)
         out = work_root / "baseline" / test.replace("/", "_")
         if out.exists():
             shutil.rmtree(out)
         out.mkdir(parents=True)
-        return run_test(root, test, out, args.timeout, args.seed)
+        status, detail = run_test(root, test, out, args.timeout, args.seed)
+        return status, detail or "(run here)"
 
     # Check that each named test passes on the unchanged design, then start
     # its rows as soon as it has passed
