@@ -78,7 +78,7 @@ def read_passes(root, seed, top_sim, report_path):
     try:
         report = json.loads(report_path.read_text())
         if report["seed"] != str(seed):
-            return set(), f"has seed {report['seed']}, not {seed}"
+            return set(), f"has seed {report['seed']!r}, not {seed!r}"
         if not report["sources"]:
             return set(), "records sources that changed during its run"
         if report["sources"] != fingerprint(root, top_sim):
