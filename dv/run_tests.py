@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import json
 import os
 import re
@@ -46,6 +47,55 @@ class Result:
 class Outcome:
     run: Run
     results: list = field(default_factory=list)
+
+
+# Folders and files whose content decides a test's outcome (the unit
+# testbenches bind property files of formal/)
+SOURCES = ["rtl", "dv", "formal", "tools", "Makefile"]
+
+
+def fingerprint(root, top_sim):
+    """Digest of the sources and of the simulator choice of a run."""
+    digest = hashlib.sha256()
+    digest.update(f"{top_sim} {os.environ.get('RANDOM_START', '1')}\n".encode())
+    for name in SOURCES:
+        base = root / name
+        paths = [base] if base.is_file() else sorted(base.rglob("*"))
+        for path in paths:
+            if not path.is_file() or "__pycache__" in path.parts:
+                continue
+            digest.update(str(path.relative_to(root)).encode() + b"\0")
+            digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def read_passes(root, seed, top_sim, report_path):
+    """Runs that passed in a report of the same sources, seed and simulator choice.
+
+    Returns the set of (run name, test filter) and, when the report does not
+    count at all, the reason. A report that cannot be read counts as no pass.
+    """
+    try:
+        report = json.loads(report_path.read_text())
+        if report["seed"] != str(seed):
+            return set(), f"has seed {report['seed']!r}, not {seed!r}"
+        if not report["sources"]:
+            return set(), "records sources that changed during its run"
+        if report["sources"] != fingerprint(root, top_sim):
+            return set(), "is of other sources or another simulator choice"
+        passes = {(entry["name"], entry["filter"]) for entry in report["runs"]
+                  if entry["statuses"] and all(status == "pass" for status in entry["statuses"])}
+    except FileNotFoundError:
+        return set(), "does not exist"
+    except (OSError, ValueError, LookupError, TypeError, AttributeError) as error:
+        return set(), f"cannot be read ({type(error).__name__}: {error})"
+    return passes, ""
+
+
+def passed_before(runs, passes):
+    """Whether every one of the runs passed in a report read by read_passes."""
+    return bool(runs) and all(run.kind not in ("missing", "empty")
+                              and (run.name, run.test_filter) in passes for run in runs)
 
 
 def discover(root):
@@ -311,6 +361,9 @@ def main():
     units = sum(1 for run in runs if run.kind == "unit")
     print(f"test: {len(runs)} runs ({units} unit testbenches, "
           f"{len(runs) - units} cocotb modules or others), seed {args.seed}", flush=True)
+    # Take the digest of the sources ahead of the top-level build, which reads them
+    sources = fingerprint(root, args.top_sim)
+
     # Build the top level once, unless it starts from X, which needs the event-driven run
     top_build = None
     from_x = os.environ.get("RANDOM_START", "1") == "0"
@@ -318,12 +371,15 @@ def main():
         top_build = build_top(root, out_dir, args.jobs, args.timeout) or ""
 
     results = []
+    finished = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = {pool.submit(run_one, run, root, out_dir, args.seed, args.timeout,
                                top_build): run
                    for run in runs}
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
+            finished.append({"name": outcome.run.name, "filter": outcome.run.test_filter,
+                             "statuses": [result.status for result in outcome.results]})
             for result in outcome.results:
                 tag = {"pass": "PASS", "fail": "FAIL", "error": "ERROR",
                        "timeout": "TIMEOUT", "skip": "SKIP"}[result.status]
@@ -347,8 +403,12 @@ def main():
     seen = {r.name for r in results}
     absent = [name for name in issues if name not in seen]
 
+    # Record the sources only when they did not change during the run, so that
+    # the mutant runs can take a pass from this report
+    if fingerprint(root, args.top_sim) != sources:
+        sources = None
     report = {"seed": args.seed, "results": [r.__dict__ for r in results],
-              "known_issues": issues}
+              "known_issues": issues, "sources": sources, "runs": finished}
     report_path.parent.mkdir(parents=True, exist_ok=True)
     report_path.write_text(json.dumps(report, indent=1))
 
