@@ -136,12 +136,12 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
 | 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2) | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
-| 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1 (commit efa7b23) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1 (commits efa7b23 and a028aad) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
-| Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit 41b3a46) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
-| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit 41b3a46. CI runs 16 of each | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
+| Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a028aad) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
+| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 of each | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit fb3ab5d | all pass | `make test` |
 | CI time from a clean clone with no `HOME` | 25.0 minutes on 8 cores (commit fb3ab5d) and 81.6 minutes under `taskset -c 0,1` (commit efa7b23, every step passed) | at most 35 minutes on 8 cores and 80 on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
@@ -244,6 +244,9 @@ results, and `doc/verification.rst` the test plan with its cover points.
   margin of 0.8 cycles at seed 3 (249.2). The sequencer's deeper issue and
   pack stages took it from 244.5 to 248.4 at seed 1, so a further stage on
   a context's turn or on a decision round trip would miss it.
+- The 16-bit ring indices are driven past their wrap only in
+  `unit/um_jobq` (65,600 jobs on one ring). The top-level tests wrap the
+  ring slots but hold at most 546 jobs a ring.
 - The random regression keeps `TOL` and the coalescing registers at their
   reset values, writes no `QUOTA` or `WEIGHT` under traffic and never fails
   a GMD re-read.
