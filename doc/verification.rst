@@ -1142,7 +1142,13 @@ commit ``41b3a46``, on the compiled build, six at a time::
       tests/test_random.test_long_seed_2101 ... tests/test_random.test_long_seed_2104 --jobs 6
 
 All nine passed, and the factors were compared bit for bit with the model in
-every run.
+every run. They were run again on commit ``a028aad``, whose RTL differs in
+the used count of the completion ring only, two at a time, together with
+``tests/test_gmd.test_gmd8_slot``. All ten passed with the same figures as
+below, and the slot took 124,569 cycles again. The wall times of that run,
+at a load average of 14 to 17, were 373 s (QRD), 505 s (sorted QRD), 895 s
+(GMD), 1,047 s (EVD), 395 s (odd-order GMD), 107 to 180 s for the long
+seeds and 1,840 s for the slot.
 
 .. list-table::
    :header-rows: 1
