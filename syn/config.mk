@@ -31,17 +31,11 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
 export MACRO_PLACE_HALO = 2 2
 
-# Some 1,100 inputs of the job queue load registers with no logic between,
-# and each of these paths takes a chain of hold buffers beside its register.
-# At the density above the rows there fill up, so that hold repair after
-# global routing undoes its own fixes and leaves input paths failing. A
-# sparser placement leaves the chains room.
-ifeq ($(DESIGN_NAME),um_jobq)
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.45
-endif
-
-# The store buffer's input registers take hold chains in the same way.
+# Many inputs of the store buffer load registers with no logic between, and
+# each of these paths takes a chain of hold buffers beside its register. At
+# the density above the rows there fill up, so that hold repair after global
+# routing undoes its own fixes and leaves input paths failing. A sparser
+# placement leaves the chains room.
 ifeq ($(DESIGN_NAME),um_st)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.45
@@ -54,14 +48,9 @@ endif
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN  = 10
 
-# Hold repair on the job queue reaches its buffer limit while it pads paths
-# to the margin above, and leaves thousands of endpoints a few ps short. A
-# 3 ps margin leaves buffers for them.
-ifeq ($(DESIGN_NAME),um_jobq)
-export HOLD_SLACK_MARGIN = 3
-endif
-
-# The store buffer's hold repair stops at the same limit.
+# Hold repair on the store buffer reaches its buffer limit while it pads
+# paths to the margin above. A 3 ps margin leaves buffers for the paths
+# that are still short.
 ifeq ($(DESIGN_NAME),um_st)
 export HOLD_SLACK_MARGIN = 3
 endif
