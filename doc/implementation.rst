@@ -483,18 +483,19 @@ Layout
 ------
 
 Each unit is laid out from its own synthesis with ``make pnr-unit-<unit>
-SYNTH_THREADS=2 PNR_CORES=2`` (see Running the flow), from the one
+PNR_CORES=3 SYNTH_THREADS=3`` (see Running the flow), from the one
 ``syn/config.mk`` and ``syn/um_mdp.sdc``. The table gives the figures of
 the final report at both corners, the router's DRC count, the verdict of
 the equivalence check of the routed netlist against the RTL, and the
-commit whose RTL was laid out. Cells are standard cells after layout (fill
-and tap cells not counted) and the area is their area. Every net was routed
-in each run: ``syn/check_layout.py`` compares the nets that the router
-finished with the nets of the final design, and they were equal. Where the
-layout check stopped ``make pnr`` before the equivalence step, ``make
-pnr-equivalence`` with the same variables ran it.
+commit that was laid out. The RTL of every unit is the same in all of
+these commits and in the current one. Cells are standard cells after
+layout (fill and tap cells not counted) and the area is their area. Every
+net was routed in each passing run: ``syn/check_layout.py`` compares the
+nets that the router finished with the nets of the final design, and they
+were equal. Each run shared the machine with other layout and simulation
+runs.
 
-.. list-table:: ``make pnr-unit-<unit> SYNTH_THREADS=2 PNR_CORES=2``
+.. list-table:: ``make pnr-unit-<unit> PNR_CORES=3 SYNTH_THREADS=3``
    :header-rows: 1
 
    * - Unit
@@ -508,88 +509,139 @@ pnr-equivalence`` with the same variables ran it.
      - DRC
      - Equivalence
      - RTL
-   * - ``um_st``
-     - 134,473
-     - 64
-     - 22,808.8
-     - +215.7
-     - -59.1
-     - +463.0
-     - -59.2
-     - 0
-     - equivalent
-     - ``efa7b23``
-   * - ``um_jobq``
-     - 229,023
-     - 0
-     - 27,910.6
-     - +163.1
-     - +49.4
-     - +721.6
-     - -2.7
-     - 0
-     - equivalent
-     - ``efa7b23``
    * - ``um_regs``
-     - 13,905
+     - 12,820
      - 0
-     - 1,738.3
-     - +69.3
-     - +75.8
-     - +647.0
-     - +9.0
+     - 1,642.4
+     - +86.6
+     - +33.3
+     - +639.7
+     - +9.3
      - 0
      - equivalent
-     - ``d6f60f5``
-   * - ``um_gmd``
-     - 105,249
+     - ``a65ee38``
+   * - ``um_jobq``
+     - 194,426
      - 0
-     - 13,344.7
-     - +128.1
-     - +71.6
-     - +697.8
+     - 25,044.1
+     - +312.5
+     - +27.0
+     - +753.2
      - +8.8
      - 0
      - equivalent
-     - ``6bc7b67``
+     - ``e772bf6``
    * - ``um_ld``
-     - 112,901
+     - 101,485
      - 16
-     - 18,249.3
-     - +154.0
-     - +54.2
-     - +483.1
-     - +2.6
+     - 17,259.5
+     - +314.3
+     - +33.2
+     - +509.9
+     - +8.8
      - 0
      - equivalent
-     - ``ee2d890``
+     - ``a028aad``
+   * - ``um_seq``
+     - 395,031
+     - 0
+     - 48,264.0
+     - +160.8
+     - +23.8
+     - +402.5
+     - +7.0
+     - 0
+     - equivalent
+     - ``a028aad``
+   * - ``um_gmd``
+     - 100,689
+     - 0
+     - 12,892.2
+     - +101.8
+     - +23.4
+     - +780.6
+     - +8.1
+     - 0
+     - equivalent
+     - ``eff22a8``
+   * - ``um_evd``
+     - 82,147
+     - 0
+     - 10,826.8
+     - +396.6
+     - +23.7
+     - +826.3
+     - +9.2
+     - 0
+     - equivalent
+     - ``eff22a8``
+   * - ``um_pe_pair``
+     - 62,728
+     - 0
+     - 8,086.4
+     - +497.6
+     - +31.0
+     - +853.5
+     - +7.3
+     - 0
+     - equivalent
+     - ``eff22a8``
+   * - ``um_st``
+     - 119,096
+     - 64
+     - 20,950.1
+     - +328.2
+     - +2.4
+     - +493.1
+     - +3.7
+     - 0
+     - equivalent
+     - ``a65ee38``
+   * - ``um_ctx``
+     - 391,248 after synthesis
+     - 48
+     - not routed
+     - none
+     - none
+     - none
+     - none
+     - none
+     - not run
+     - ``eff22a8``
 
-Only the first two rows were laid out on the current RTL, each in a second
-attempt. The store buffer's write registers took ``um_st`` from -12,552.4
-ps of setup at WC to +20.3 ps in the first attempt. Its hold misses start
-at input ports, where the 50 ps minimum input delay is shorter than the
-clock-tree insertion at the register (the worst, ``m_axi_bresp_i`` to
-``u_axi.rec_error_q``, sees the clock after 192 ps at BC, so it needs about
-255 ps of data delay with the 50 ps uncertainty, a chain of about 13
-buffers a bit). Hold repair stopped at its buffer limit in both attempts
-(22,413 buffers in the second) and took back fixes on about 15,300
-endpoints because they cost setup slack. 15,160 endpoints still fail.
+Every unit but ``um_ctx`` meets setup and hold at both corners with no DRC
+violation, and its routed netlist is equivalent to its RTL. Hold at the
+fast corner is the tightest figure in every unit, 2.4 to 9.3 ps, so a
+small change of the RTL or of the settings can bring hold misses back.
+Hold repair after the clock tree reached its buffer limit in ``um_jobq``
+(31,115 buffers), and the repair after global routing fixed the 6,791
+endpoints that were left. ``um_seq`` took 45,112 hold buffers.
 
-``um_jobq`` first failed hold on 276 input-port paths (-199.8 ps at WC).
-Its repair stopped at the default buffer limit of 20% and, after global
-routing, undid its own fixes because the rows were full where it wanted its
-cells. No flow variable raises that limit, so ``syn/config.mk`` lays
-``um_jobq`` and ``um_st`` out at a core utilization of 40% and a placement
-density of 0.45 (50% and 0.60 for the other units), and repairs their hold
-with a margin of 3 ps instead of 10. Every input-port path of ``um_jobq``
-then meets hold, and 102 register paths miss it at BC by at most 2.7 ps
-(``cfg_q`` to ``u_rec.base_high_next_q``). The first attempt, at a 10 ps
-margin, left 7,379 endpoints at up to -5.7 ps.
+``um_jobq`` and ``um_st`` first missed hold on input-port paths, because
+the minimum input delay counted from the ideal clock edge met the whole
+clock-tree insertion (see Constraints). With the port delays counted from
+a register's clock pin, ``um_jobq`` passes at the common utilization,
+density and hold margin. ``um_st`` keeps its lower core utilization (40%),
+placement density (0.45) and hold margin (3 ps), set in
+``syn/config.mk``, with which it passed.
 
-The RTL of ``um_regs``, ``um_gmd`` and ``um_ld`` has changed since their
-layouts (the counter clear of ``um_regs``, the start, pick and plan paths of
-``um_gmd``, the AR skid register of ``um_ld``), and those layouts were not
-repeated on the current RTL.
+``um_ctx`` did not route. Its 391,248 cells, 48 register-file macros and
+13,128 port bits make a die of 371.7 um a side at the common 50%
+utilization, and the macro placement left about 7,000 more wires to pass
+between the macros than the channels hold. Global placement kept the
+routing estimate at 1.5 to 1.8 times the capacity, hold repair after the
+clock tree added 50,305 buffers, and global routing stopped with an
+overflow of 1,078,632 on 555,443 nets (64.5% of the die above capacity).
+The run took 90 minutes to that point. A placement at 30% utilization and
+a density of 0.40, with timing- and routability-driven placement off and
+no clock tree, gave a die of 479.3 um, and the router's routability check
+then predicted that it routes, with 18% of the die above capacity. That
+setting has not been laid out. The operand and result crossbars of
+``um_ctx`` are full (each of 80 PE operand inputs picks from 96 bank halves
+and 8 scalars, and each of 104 written results from 80 PE outputs and the
+load path), and synthesis builds them from about 188,000 wide AND-OR cells.
+The 48 macros were placed inside the core with no overlap, every macro pin
+on a routing track, and every row tapped.
 
 The PE arrays (``um_pev`` and ``um_peb``, 16 copies of a PE each) are
 represented for layout by ``syn/um_pe_pair.sv``, one value PE and one basis
@@ -598,7 +650,7 @@ direction outputs. It leaves out the other 15 PEs of each array and the
 select of each lockstep direction bit over the 16 value PEs, so the
 lockstep path of the pair is one net shorter than in the arrays. The
 lockstep select of each PE leaves as an output port so that its registers
-stay in the netlist. The pair has not been laid out.
+stay in the netlist.
 
 Netlist simulation
 ------------------

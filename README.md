@@ -150,8 +150,31 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Formal proofs | 26 of 26 CI tasks pass (commit 0b395a4, 1,299 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap) reached | proved | `make formal` |
 | Whole-design synthesis, ASAP7 slow corner | 1,874,434 cells, 340,264 registers, 128 register-file macros, 286,928.4 µm². Worst setup slack +10 ps by synthesis's estimate and -310.0 ps in the written netlist, in the packer's use stage of `um_seq` (from -103,228 ps on the store buffer's write-mask net before the latest timing changes) | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | `um_jobq` (+163.1 and +721.6 ps setup, +49.4 and -2.7 ps hold at WC and BC) and `um_st` (+215.7 and +463.0 ps setup, -59.1 and -59.2 ps hold) route every net with no DRC and are equivalent, and miss hold. `um_seq`, `um_evd`, `um_ctx` and the PE pair were not laid out, and `um_regs`, `um_gmd` and `um_ld` were laid out on earlier RTL (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Layout | Every unit but `um_ctx` routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` does not route (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | `make gate-test GATE_UNIT=um_gmd` on the netlist of `um_gmd` from earlier RTL passed: a 4x4 QRD, an 8x8 GMD and an 8x8 EVD bit-exact to the model, and every control output known in each of the 20 cycles after a reset from unknown values. Not repeated on the current RTL, and the whole design's netlist was not simulated | whole netlist | `make gate-test` |
+
+## Layout
+
+Each unit was synthesized and laid out alone with `make pnr-unit-<unit>
+PNR_CORES=3 SYNTH_THREADS=3`, from the one `syn/config.mk` and
+`syn/um_mdp.sdc`, at 575 MHz. Every unit ran whole except the PE arrays,
+which are laid out as `um_pe_pair`: one value PE and one basis PE with the
+lockstep ports between them, leaving out the other 15 PEs of each array and
+the select of each lockstep direction bit over the 16 value PEs. Slacks are
+in ps; cells are standard cells after layout, and the area is theirs. The
+RTL of each unit is the same in the commit named and in the current one.
+
+| Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `um_regs` | 12,820 | 0 | 1,642.4 | +86.6 | +33.3 | +639.7 | +9.3 | 0 | equivalent | a65ee38 |
+| `um_jobq` | 194,426 | 0 | 25,044.1 | +312.5 | +27.0 | +753.2 | +8.8 | 0 | equivalent | e772bf6 |
+| `um_ld` | 101,485 | 16 | 17,259.5 | +314.3 | +33.2 | +509.9 | +8.8 | 0 | equivalent | a028aad |
+| `um_seq` | 395,031 | 0 | 48,264.0 | +160.8 | +23.8 | +402.5 | +7.0 | 0 | equivalent | a028aad |
+| `um_gmd` | 100,689 | 0 | 12,892.2 | +101.8 | +23.4 | +780.6 | +8.1 | 0 | equivalent | eff22a8 |
+| `um_evd` | 82,147 | 0 | 10,826.8 | +396.6 | +23.7 | +826.3 | +9.2 | 0 | equivalent | eff22a8 |
+| `um_pe_pair` (reduced PE arrays) | 62,728 | 0 | 8,086.4 | +497.6 | +31.0 | +853.5 | +7.3 | 0 | equivalent | eff22a8 |
+| `um_st` | 119,096 | 64 | 20,950.1 | +328.2 | +2.4 | +493.1 | +3.7 | 0 | equivalent | a65ee38 |
+| `um_ctx` | 391,248 after synthesis | 48 | not routed | none | none | none | none | none | not run | eff22a8 |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
 results, and `doc/verification.rst` the test plan with its cover points.
@@ -178,17 +201,18 @@ results, and `doc/verification.rst` the test plan with its cover points.
   Each unit figure comes from `make synth TOP_MODULE=<unit>`, whose
   written-netlist figure moved by up to about 100 ps between builds of the
   same RTL.
-- Layout (`make pnr-unit-<unit>`) does not pass for any unit on the
-  current RTL. `um_jobq` misses hold at the fast corner by 2.7 ps on 102
-  register paths, after its repair reached the flow's buffer limit, with
-  its core utilization, placement density and hold repair margin lowered
-  in `syn/config.mk`. `um_st` misses hold at both corners by 59 ps on
-  input-port paths (`m_axi_bresp_i` to `u_axi.rec_error_q`), where the
-  50 ps minimum input delay meets about 192 ps of clock-tree insertion and
-  each input bit would need a chain of about 13 buffers, and on 15,160
-  endpoints in all. Setup is met at both corners in both. `um_seq`, `um_evd`, `um_ctx` and the PE pair
-  were not laid out, and the passing layouts of `um_regs`, `um_gmd` and
-  `um_ld` were made on earlier RTL.
+- `um_ctx` does not route (`make pnr-unit-um_ctx`, commit eff22a8).
+  At the common 50% core utilization its 391,248 cells, 48 register-file
+  macros and 13,128 port bits make a die of 371.7 µm a side, and global
+  routing stopped with an overflow of 1,078,632 after 90 minutes, with
+  64.5% of the die above capacity. Only this one attempt ran. A placement
+  at 30% utilization and a density of 0.40, without the clock tree, was
+  predicted to route by the router's routability check, with 18% of the
+  die still above capacity; a layout at that setting, expected to take
+  more than two hours here, was not run. The full operand and result
+  crossbars (about 188,000 wide AND-OR cells after synthesis) make most of
+  the wiring. Hold at the fast corner is the tightest figure of every unit
+  that passes, 2.4 to 9.3 ps.
 - The synthesized netlist of the whole design has not been simulated. Only
   the netlist of `um_gmd`, from earlier RTL, passed the netlist test and
   the reset from unknown values inside the RTL of `um_mdp` (`make gate-test
