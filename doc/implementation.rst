@@ -152,37 +152,39 @@ Whole design
 ------------
 
 The whole design was synthesized with ``make synth BUILD=build/synth_full
-SYNTH_THREADS=3`` on commit ``efa7b23``. It took 17 minutes to write the
-netlist and 5 more to time it, on three cores of a machine that ran CI on
-two others. The later commit ``90fba5e`` changes only the counter adds of
-``um_regs`` (see Units).
+SYNTH_THREADS=3`` on commit ``2fa85e6``. It took 22 minutes in all, writing
+the netlist and timing it, on three cores of a machine that ran layout and
+netlist simulations on others, at a peak of about 11 GB of memory.
 
-.. list-table:: ``make synth`` on ``um_mdp``, commit ``efa7b23``
+.. list-table:: ``make synth`` on ``um_mdp``, commit ``2fa85e6``
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 1,874,434, of them 128 register-file macros (64 ``fakeregfile_64x64``
+     - 1,872,276, of them 128 register-file macros (64 ``fakeregfile_64x64``
        and 64 ``fakeregfile_32x46``)
    * - Registers
-     - 340,264
+     - 340,043
    * - Area
-     - 286,928.4 um²
+     - 286,406.1 um²
    * - Worst setup slack, slow corner, synthesis estimate
-     - +10 ps, from ``u_seq.u_pack.gen_group_q`` to ``u_seq.u_pack.use_usage_q``
+     - +4.0 ps
    * - Worst setup slack, slow corner, written netlist
-     - -310.0 ps, on the same path
+     - -339.8 ps, from ``u_seq.u_pack.gen_group_q`` to
+       ``u_seq.u_pack.use_usage_q``
    * - Total negative slack, written netlist
-     - -110,284.2 ps
+     - -92,323.3 ps
    * - Clock relaxed by synthesis
      - No
 
-The store buffer's write enable, which drove 1,795 macro pins and missed by
-103,228 ps in the written netlist before these changes, is gone from the
-listing. The worst written-netlist endpoint of each instance:
+The written netlist is timed with ideal clocks and unbuffered wide nets, so
+its worst path starts with an inverter of drive 1 on 62 loads (396 ps).
+The same units laid out alone meet setup at the slow corner by +101.8 ps
+(``um_gmd``) or more (see Layout), so this figure ranks paths and is no
+sign-off. The worst written-netlist endpoint of each instance:
 
-.. list-table:: Worst written-netlist endpoint of each instance, ``make synth`` on ``um_mdp``, commit ``efa7b23``
+.. list-table:: Worst written-netlist endpoint of each instance, ``make synth`` on ``um_mdp``, commit ``2fa85e6``
    :header-rows: 1
 
    * - Instance
@@ -190,56 +192,64 @@ listing. The worst written-netlist endpoint of each instance:
      - Endpoint
      - Start
    * - ``u_seq``
-     - -310.0
+     - -339.8
      - ``u_pack.use_usage_q[729]``
-     - ``u_pack.gen_group_q[232]``, the packer's use stage. ``phase_q[14]``
-       from ``phase_q[34]`` follows at -285.8.
-   * - ``u_gmd``
-     - -126.1
-     - ``u_track.g_node_copy[7].u_copy.rd_data_o[26]``
-     - ``g_wait_q[5][0]``
-   * - ``u_jobq``
-     - -119.8
-     - ``u_fetch.reserved_q[2][7]``
-     - ``u_rec.error_q[1]``
-   * - ``u_st``
-     - -53.9
-     - ``u_buf.g_bank[8].wr_word_q[46]``
-     - ``u_buf.job_q[1]``, the job look-up and the pivot select
-   * - ``u_regs``
-     - -53.2
-     - ``count_q[257]``
-     - ``count_q[256]``, the counter add that ``90fba5e`` splits
+     - ``u_pack.gen_group_q[228]``, the packer's use stage
    * - ``u_ld``
-     - +13.2
+     - -198.4
      - ``u_beat.done_zero_line_o``
-     - ``u_beat.final_slot_q[2]``
+     - ``u_beat.final_slot_q[2]``, which gave +13.2 ps in the build of
+       ``efa7b23`` with the same RTL of ``um_ld``
+   * - ``u_jobq``
+     - -87.1
+     - ``u_table.retire_mask_q[121]``
+     - ``u_table.retire_q[31]``
+   * - ``u_gmd``
+     - -49.8
+     - ``u_track.u_mean.g_flops.mem_q[0][31]``
+     - ``u_track.g_fix[0].u_fix.sign_o``
+   * - ``u_st``
+     - -43.2
+     - ``u_buf.g_bank[4].wr_word_q[7]``
+     - ``u_buf.job_q[2]``, the job look-up and the pivot select
    * - ``u_pev``
-     - +44.0
+     - +51.0
      - ``g_pe[1].u_pe.g_rot[7].u_stage.z_o[26]``
      - ``g_pe[1].u_pe.lane_q[7][0]``
+   * - ``u_regs``
+     - +72.1
+     - ``g_ring[3].u_ring.win_limit_lo_q[0]``
+     - ``u_axil.aw_addr_q[6]``
    * - ``u_pivot``
-     - +101.3
-     - ``pair_q[19]``
-     - ``u_ctx.scalar_data_q[2]``
-   * - ``u_evd``
-     - +121.2
-     - ``u_copy.g_off[5].u_copy.g_flops.mem_q[29][2]``
-     - ``u_copy.snoop_q[546]``
+     - +79.2
+     - ``pair_q[107]``
+     - ``u_ctx.scalar_data_q[165]``
    * - ``u_peb``
-     - +134.5
-     - ``g_pe[3].u_pe.u_post_y.u_gain.magnitude_o[24]``
-     - ``g_pe[3].u_pe.u_post_y.u_gain.g_gain.prod_carry_q[24]``
+     - +133.2
+     - ``g_pe[11].u_pe.u_post_y.u_gain.magnitude_o[13]``
+     - ``g_pe[11].u_pe.u_post_y.u_gain.g_gain.prod_carry_q[24]``
+   * - ``u_evd``
+     - +170.8
+     - ``u_copy.g_off[4].u_copy.g_flops.mem_q[19][0]``
+     - ``u_gmd.u_track.snoop_q[259]``
    * - ``u_ctx``
      - +223.7
      - write enable of a V bank macro
      - ``wr_re_q[0]``
 
+The build of commit ``efa7b23``, whose RTL differs in the counter adds of
+``um_regs`` and the used count of the completion ring, gave 1,874,434
+cells, 340,264 registers, 286,928.4 um², +10 ps by the estimate and -310.0
+ps in the written netlist on the same path of ``u_seq``. The store buffer's
+write enable, which drove 1,795 macro pins and missed by 103,228 ps in the
+written netlist before the store buffer's write registers, is gone from the
+listing.
+
 The paths that were worst before these changes now pass: the copy of
 ``um_evd`` (-402.7 ps before), the context-memory read address from the
 issue stage (-128.3 ps), the read engine of ``um_ld`` from
 ``m_axi_arready_i`` (-124.3 ps) and the exponential of a value PE (-107.4
-ps). The paths that still miss hold logic and are listed in the README's
+ps). The written-netlist misses that remain are listed in the README's
 known issues.
 
 Units

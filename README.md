@@ -148,7 +148,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 98.7% of lines and 98.0% of branches of `rtl/` (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 26 of 26 CI tasks pass (commit 0b395a4, 1,299 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap) reached | proved | `make formal` |
-| Whole-design synthesis, ASAP7 slow corner | 1,874,434 cells, 340,264 registers, 128 register-file macros, 286,928.4 µm². Worst setup slack +10 ps by synthesis's estimate and -310.0 ps in the written netlist, in the packer's use stage of `um_seq` (from -103,228 ps on the store buffer's write-mask net before the latest timing changes) | 575 MHz, no negative slack in either figure | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit but `um_ctx` routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` does not route (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | `make gate-test GATE_UNIT=um_gmd` on the netlist of `um_gmd` from earlier RTL passed: a 4x4 QRD, an 8x8 GMD and an 8x8 EVD bit-exact to the model, and every control output known in each of the 20 cycles after a reset from unknown values. Not repeated on the current RTL, and the whole design's netlist was not simulated | whole netlist | `make gate-test` |
@@ -181,26 +181,21 @@ results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- Timing at 575 MHz is not closed. The
-  whole design meets the clock by synthesis's estimate (+10 ps) and misses
-  it in the written netlist by -310.0 ps (`make synth`, commit efa7b23).
-  The misses there are the packer's use stage of `um_seq` (-310.0 ps, from
-  `u_pack.gen_group_q` to `u_pack.use_usage_q`, and `phase_q` at -285.8
-  ps), `um_gmd_track`'s node copy read from `g_wait_q` (-126.1 ps), the
-  job queue's `u_fetch.reserved_q` from `u_rec.error_q` (-119.8 ps), the
-  store buffer's job look-up into a bank's word register (-53.9 ps), and
-  the error counters of `um_regs` (-53.2 ps, which commit 90fba5e splits;
-  `um_regs` alone then gives +77.0 ps). Synthesized alone, `um_seq` misses
-  by -205.1 ps (+1 ps estimate) in the same use stage, which forms the PE
-  counts, bank masks and touched elements of four groups in one cycle.
-  Splitting it needs another pack cycle, which the GMD rate margin (0.8
-  cycles) does not allow as the sequencer stands. `um_jobq` (-54.7 ps,
-  register to register), `um_st` (-31.5 ps, the job look-up) and `um_ld`
-  (-29.2 ps, register to register) miss by less. `um_pev` meets by only
-  +3.8 ps, on an input path into the exponent compare of the alignment.
-  Each unit figure comes from `make synth TOP_MODULE=<unit>`, whose
-  written-netlist figure moved by up to about 100 ps between builds of the
-  same RTL.
+- The written netlist of the whole design misses the clock by -339.8 ps
+  (`make synth`, commit 2fa85e6), while synthesis's estimate meets it by
+  +4.0 ps. The written netlist is timed with ideal clocks, wire loads by
+  fan-out and wide nets unbuffered, and its figure for a path moved by up
+  to 211 ps between builds of the same RTL, so it ranks paths and is no
+  sign-off. Its misses are the packer's use stage of `um_seq` (-339.8 ps,
+  `u_pack.gen_group_q` to `u_pack.use_usage_q`), `um_ld`'s
+  `u_beat.done_zero_line_o` (-198.4 ps, +13.2 ps in the build of
+  efa7b23), the job table's retire mask (-87.1 ps), `um_gmd_track`'s mean
+  (-49.8 ps) and the store buffer's job look-up (-43.2 ps). Every one of
+  these units meets setup and hold at both corners when laid out alone
+  (see Layout). The whole design was not laid out, and the packer's use
+  stage, which forms the PE counts, bank masks and touched elements of
+  four groups in one cycle, cannot take another pack cycle within the GMD
+  rate margin of 0.8 cycles as the sequencer stands.
 - `um_ctx` does not route (`make pnr-unit-um_ctx`, commit eff22a8).
   At the common 50% core utilization its 391,248 cells, 48 register-file
   macros and 13,128 port bits make a die of 371.7 µm a side, and global
