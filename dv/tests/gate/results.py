@@ -5,6 +5,17 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+# Clock period of the top-level testbench
+PERIOD_NS = 2.0
+
+
+def cycles(case):
+    # Read the simulated time of one test from its properties
+    for prop in case.iter("property"):
+        if prop.get("name") == "sim_time_duration":
+            return float(prop.get("value")) / PERIOD_NS
+    return None
+
 
 def main():
     if len(sys.argv) != 2:
@@ -23,7 +34,9 @@ def main():
         skipped = case.find("skipped") is not None
         verdict = "FAIL" if bad or skipped else "pass"
         failed += verdict == "FAIL"
-        print(f"gate-test: {verdict} {case.get('name')} ({float(case.get('time', 0)):.0f} s)")
+        count_text = "" if cycles(case) is None else f"{cycles(case):.0f} cycles, "
+        print(f"gate-test: {verdict} {case.get('name')} "
+              f"({count_text}{float(case.get('time', 0)):.0f} s)")
     if not count:
         print(f"gate-test: FAIL no test ran in {path}")
         return 1

@@ -2,10 +2,11 @@
 
 import os
 import sys
+import time
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -18,11 +19,26 @@ CONTROL = ("s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o", "s_axil_bv
            "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o", "m_axi_rready_o", "irq_o")
 CYCLES_AFTER_RESET = 20
 
+# Cycles between progress lines, since a large netlist runs a few cycles a second
+PROGRESS_CYCLES = int(os.environ.get("UM_GATE_PROGRESS", "1000"))
+
 
 def covariance(rng, n):
     h = gaussian(rng, n)
     c = h @ h.conj().T / n
     return (c + c.conj().T) / 2
+
+
+async def report_progress(bench):
+    """Log the cycle reached and the simulated cycles per second of wall time."""
+    start_time = time.monotonic()
+    start_cycle = bench.cycle
+    while True:
+        await ClockCycles(bench.dut.clk_i, PROGRESS_CYCLES)
+        elapsed = time.monotonic() - start_time
+        rate = (bench.cycle - start_cycle) / elapsed if elapsed > 0 else 0.0
+        bench.log.info("progress: cycle %d after %.0f s, %.1f cycles/s", bench.cycle, elapsed,
+                       rate)
 
 
 async def check_known(bench):
@@ -58,6 +74,7 @@ async def test_short_job_list(dut):
     bench.add_job(0, covariance(rng, 8), mode=job.MODE_EVD, iter_cap=evd.ITER_CAP_MAX,
                   shift_sel=evd.RAYLEIGH)
     bench.log.info("4x4 QRD, 8x8 GMD and 8x8 EVD on ring 0")
+    cocotb.start_soon(report_progress(bench))
     await bench.start_rings()
     await bench.drain(cycles=150_000)
     await bench.finish()
