@@ -161,25 +161,49 @@ pnr-unit-%:
 	  $(BUILD)/units/$*/pnr/logs/asap7/$*/base | tee -a $(BUILD)/units/summary.txt; \
 	test $$verdict = pass
 
-# Run the top-level netlist test
+# Run the top-level netlist tests
 # With GATE_UNIT set, that unit's netlist from pnr-units stands in the RTL of
 # um_mdp instead of the whole design's netlist from make synth.
+# The reset from unknown values runs event-driven on the four-state cell
+# models. The job list runs compiled from random two-state values, because
+# event-driven it ran at 3 to 5 cycles a second with a 71,000-cell unit in
+# place. GATE_JOBS=four-state runs the job list event-driven as well.
 GATE_UNIT    ?=
 GATE_NETLIST ?= $(if $(GATE_UNIT),$(BUILD)/units/$(GATE_UNIT)/synth/$(GATE_UNIT).v,$(BUILD)/synth/um_mdp.v)
 GATE_MODELS  ?= -f dv/macros/macros.f
 GATE_DIR     := $(BUILD)/gate$(if $(GATE_UNIT),/$(GATE_UNIT))
+GATE_JOBS    ?= compiled
+GATE_PATH    := $(CURDIR)/dv:$(CURDIR)/dv/tests:$(CURDIR)/dv/tests/gate
+GATE_RESULTS := $(abspath $(GATE_DIR))/four-state.results.xml \
+	$(if $(filter compiled,$(GATE_JOBS)),$(abspath $(GATE_DIR))/compiled.results.xml)
 
 gate-test:
 	@test -s $(GATE_NETLIST) || { echo "gate-test: no netlist $(GATE_NETLIST)"; exit 1; }
+	@case "$(GATE_JOBS)" in compiled|four-state) ;; \
+	  *) echo "gate-test: GATE_JOBS must be compiled or four-state"; exit 1;; esac
 	@mkdir -p $(GATE_DIR)
-	@rm -f $(GATE_DIR)/results.xml
+	@rm -f $(GATE_RESULTS)
 	@{ $(if $(GATE_UNIT),grep -v -x 'rtl/$(GATE_UNIT).sv' rtl/um_mdp.f;) \
 	  printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) '$(GATE_MODELS)'; } \
 	  > $(GATE_DIR)/gate.f
-	@echo "gate-test: $(GATE_NETLIST) in um_mdp, log in $(GATE_DIR)/sim.log"
-	$(call sim_gate,$(GATE_DIR)/gate.f,um_mdp,test_gate,$(CURDIR)/dv:$(CURDIR)/dv/tests:$(CURDIR)/dv/tests/gate,$(abspath $(GATE_DIR))/results.xml,$(SEED)) \
+
+# Run the reset, and the job list unless it runs compiled
+	@echo "gate-test: $(GATE_NETLIST) in um_mdp, four-state, log in $(GATE_DIR)/sim.log"
+	$(if $(filter compiled,$(GATE_JOBS)),export COCOTB_TEST_FILTER=test_reset_from_unknown;) \
+	$(call sim_gate,$(GATE_DIR)/gate.f,um_mdp,test_gate,$(GATE_PATH),$(abspath $(GATE_DIR))/four-state.results.xml,$(SEED)) \
 	  > $(GATE_DIR)/sim.log 2>&1 || true
-	$(PYTHON) dv/tests/gate/results.py $(GATE_DIR)/results.xml
+
+# Build and run the job list compiled
+ifeq ($(GATE_JOBS),compiled)
+	@echo "gate-test: compiled build and job list, log in $(GATE_DIR)/compiled.log"
+	$(MAKE) --no-print-directory sim-top-build TOP_BUILD=$(GATE_DIR)/top \
+	  FILELIST=$(GATE_DIR)/gate.f TOPLEVEL=um_mdp > $(GATE_DIR)/compiled.log 2>&1 || true
+	$(MAKE) --no-print-directory sim-top-test TOP_BUILD=$(GATE_DIR)/top TOPLEVEL=um_mdp \
+	  MODULE=test_gate TEST_PYTHONPATH=$(GATE_PATH) TEST_FILTER=test_short_job_list \
+	  RESULTS=$(abspath $(GATE_DIR))/compiled.results.xml SEED=$(SEED) RANDOM_START=1 \
+	  >> $(GATE_DIR)/compiled.log 2>&1 || true
+endif
+	$(PYTHON) dv/tests/gate/results.py $(GATE_RESULTS)
 
 clean:
 	rm -rf $(filter-out $(VENV),$(wildcard $(BUILD)/*))

@@ -17,18 +17,15 @@ def cycles(case):
     return None
 
 
-def main():
-    if len(sys.argv) != 2:
-        print("usage: results.py RESULTS_XML")
-        return 2
-    path = Path(sys.argv[1])
+def report(path):
+    """Print a line for each test of one results file and return the failures."""
     if not path.is_file():
         print(f"gate-test: FAIL no results file {path}")
         return 1
-    cases = ElementTree.parse(path).getroot().iter("testcase")
+    mode = path.name.removesuffix(".results.xml")
     failed = 0
     count = 0
-    for case in cases:
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
         count += 1
         bad = case.find("failure") is not None or case.find("error") is not None
         skipped = case.find("skipped") is not None
@@ -36,10 +33,18 @@ def main():
         failed += verdict == "FAIL"
         count_text = "" if cycles(case) is None else f"{cycles(case):.0f} cycles, "
         print(f"gate-test: {verdict} {case.get('name')} "
-              f"({count_text}{float(case.get('time', 0)):.0f} s)")
+              f"({mode}, {count_text}{float(case.get('time', 0)):.0f} s)")
     if not count:
         print(f"gate-test: FAIL no test ran in {path}")
         return 1
+    return failed
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("usage: results.py RESULTS_XML...")
+        return 2
+    failed = sum(report(Path(name)) for name in sys.argv[1:])
     return 1 if failed else 0
 
 
