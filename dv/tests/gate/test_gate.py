@@ -1,8 +1,10 @@
 """Top-level tests of a synthesized netlist"""
 
 import os
+import re
 import sys
 import time
+from pathlib import Path
 
 import cocotb
 import numpy as np
@@ -18,6 +20,8 @@ CONTROL = ("s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o", "s_axil_bv
            "s_axil_rvalid_o", "s_axil_bresp_o", "s_axil_rresp_o", "m_axi_awvalid_o",
            "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o", "m_axi_rready_o", "irq_o")
 CYCLES_AFTER_RESET = 20
+
+RTL_DIR = Path(__file__).resolve().parents[3] / "rtl"
 
 # Cycles between progress lines, since a large netlist runs a few cycles a second
 PROGRESS_CYCLES = int(os.environ.get("UM_GATE_PROGRESS", "1000"))
@@ -41,18 +45,51 @@ async def report_progress(bench):
                        rate)
 
 
+def unit_handshakes():
+    """Valid and ready outputs of each unit that um_mdp instantiates, read from the RTL."""
+    instances = re.findall(r"^\s*(um_\w+)\s+(u_\w+)\s*\(", (RTL_DIR / "um_mdp.sv").read_text(),
+                           re.MULTILINE)
+    ports = []
+    for module, instance in instances:
+        text = (RTL_DIR / f"{module}.sv").read_text()
+        for name in re.findall(r"^\s*output\s+logic\s+(?:\[[^\]]*\]\s*)?(\w*(?:valid|ready)_o)\b",
+                               text, re.MULTILINE):
+            ports.append((instance, name))
+    return ports
+
+
+def unknown(handle, names):
+    # List the named signals under a handle that are not 0 or 1
+    found = []
+    for path in names:
+        signal = handle
+        for part in path:
+            signal = getattr(signal, part)
+        if not signal.value.is_resolvable:
+            found.append(f"{'.'.join(path)} = {signal.value}")
+    return found
+
+
 async def check_known(bench):
-    """Every control output must be 0 or 1 on each of the first cycles after reset."""
+    """Every control output, and every unit's valid and ready outputs, must be 0 or 1 on each
+    of the first cycles after reset."""
     dut = bench.dut
+    top = [(name,) for name in CONTROL]
+    units = unit_handshakes()
+    bench.log.info("checking %d top outputs and %d unit valid and ready outputs", len(top),
+                   len(units))
     while not (dut.rst_ni.value.is_resolvable and int(dut.rst_ni.value)):
         await RisingEdge(dut.clk_i)
+    failures = []
     for cycle in range(CYCLES_AFTER_RESET):
         await RisingEdge(dut.clk_i)
-        for name in CONTROL:
-            value = getattr(dut, name).value
-            if not value.is_resolvable:
-                raise BenchError(f"{name} is {value} in cycle {cycle} after reset")
-    bench.log.info("control outputs known for %d cycles after reset", CYCLES_AFTER_RESET)
+        failures += [f"cycle {cycle}: {text}" for text in unknown(dut, top + units)]
+    for text in failures[:20]:
+        bench.log.error("unknown after reset, %s", text)
+    if failures:
+        raise BenchError(f"{len(failures)} unknown values after reset, first: {failures[0]}")
+    bench.log.info("control outputs and unit valid and ready outputs known for %d cycles "
+                   "after reset", CYCLES_AFTER_RESET)
 
 
 @cocotb.test()
