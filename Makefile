@@ -162,12 +162,14 @@ pnr-unit-%:
 	test $$verdict = pass
 
 # Run the top-level netlist tests
-# With GATE_UNIT set, that unit's netlist from pnr-units stands in the RTL of
-# um_mdp instead of the whole design's netlist from make synth.
+# With GATE_UNIT set, that unit's netlist stands in its RTL inside um_mdp,
+# instead of the whole design's netlist from make synth. It is read from
+# build/units/<unit>/synth, where pnr-units leaves it, or make synth with
+# TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/units/<unit>.
 # The reset from unknown values runs event-driven on the four-state cell
 # models. The job list runs compiled from random two-state values, because
-# event-driven it ran at 3 to 5 cycles a second with a 71,000-cell unit in
-# place. GATE_JOBS=four-state runs the job list event-driven as well.
+# event-driven it took 3 to 11 times as long (51 minutes with um_pev in
+# place). GATE_JOBS=four-state runs the job list event-driven as well.
 GATE_UNIT    ?=
 GATE_NETLIST ?= $(if $(GATE_UNIT),$(BUILD)/units/$(GATE_UNIT)/synth/$(GATE_UNIT).v,$(BUILD)/synth/um_mdp.v)
 GATE_MODELS  ?= -f dv/macros/macros.f
