@@ -1,11 +1,14 @@
 """Top-level tests of a synthesized netlist"""
 
 import os
+import re
 import sys
+import time
+from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -18,6 +21,11 @@ CONTROL = ("s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o", "s_axil_bv
            "m_axi_wvalid_o", "m_axi_arvalid_o", "m_axi_bready_o", "m_axi_rready_o", "irq_o")
 CYCLES_AFTER_RESET = 20
 
+RTL_DIR = Path(__file__).resolve().parents[3] / "rtl"
+
+# Cycles between progress lines, since a large netlist runs a few cycles a second
+PROGRESS_CYCLES = int(os.environ.get("UM_GATE_PROGRESS", "1000"))
+
 
 def covariance(rng, n):
     h = gaussian(rng, n)
@@ -25,18 +33,63 @@ def covariance(rng, n):
     return (c + c.conj().T) / 2
 
 
+async def report_progress(bench):
+    """Log the cycle reached and the simulated cycles per second of wall time."""
+    start_time = time.monotonic()
+    start_cycle = bench.cycle
+    while True:
+        await ClockCycles(bench.dut.clk_i, PROGRESS_CYCLES)
+        elapsed = time.monotonic() - start_time
+        rate = (bench.cycle - start_cycle) / elapsed if elapsed > 0 else 0.0
+        bench.log.info("progress: cycle %d after %.0f s, %.1f cycles/s", bench.cycle, elapsed,
+                       rate)
+
+
+def unit_handshakes():
+    """Valid and ready outputs of each unit that um_mdp instantiates, read from the RTL."""
+    instances = re.findall(r"^\s*(um_\w+)\s+(u_\w+)\s*\(", (RTL_DIR / "um_mdp.sv").read_text(),
+                           re.MULTILINE)
+    ports = []
+    for module, instance in instances:
+        text = (RTL_DIR / f"{module}.sv").read_text()
+        for name in re.findall(r"^\s*output\s+logic\s+(?:\[[^\]]*\]\s*)?(\w*(?:valid|ready)_o)\b",
+                               text, re.MULTILINE):
+            ports.append((instance, name))
+    return ports
+
+
+def unknown(handle, names):
+    # List the named signals under a handle that are not 0 or 1
+    found = []
+    for path in names:
+        signal = handle
+        for part in path:
+            signal = getattr(signal, part)
+        if not signal.value.is_resolvable:
+            found.append(f"{'.'.join(path)} = {signal.value}")
+    return found
+
+
 async def check_known(bench):
-    """Every control output must be 0 or 1 on each of the first cycles after reset."""
+    """Every control output, and every unit's valid and ready outputs, must be 0 or 1 on each
+    of the first cycles after reset."""
     dut = bench.dut
+    top = [(name,) for name in CONTROL]
+    units = unit_handshakes()
+    bench.log.info("checking %d top outputs and %d unit valid and ready outputs", len(top),
+                   len(units))
     while not (dut.rst_ni.value.is_resolvable and int(dut.rst_ni.value)):
         await RisingEdge(dut.clk_i)
+    failures = []
     for cycle in range(CYCLES_AFTER_RESET):
         await RisingEdge(dut.clk_i)
-        for name in CONTROL:
-            value = getattr(dut, name).value
-            if not value.is_resolvable:
-                raise BenchError(f"{name} is {value} in cycle {cycle} after reset")
-    bench.log.info("control outputs known for %d cycles after reset", CYCLES_AFTER_RESET)
+        failures += [f"cycle {cycle}: {text}" for text in unknown(dut, top + units)]
+    for text in failures[:20]:
+        bench.log.error("unknown after reset, %s", text)
+    if failures:
+        raise BenchError(f"{len(failures)} unknown values after reset, first: {failures[0]}")
+    bench.log.info("control outputs and unit valid and ready outputs known for %d cycles "
+                   "after reset", CYCLES_AFTER_RESET)
 
 
 @cocotb.test()
@@ -58,6 +111,7 @@ async def test_short_job_list(dut):
     bench.add_job(0, covariance(rng, 8), mode=job.MODE_EVD, iter_cap=evd.ITER_CAP_MAX,
                   shift_sel=evd.RAYLEIGH)
     bench.log.info("4x4 QRD, 8x8 GMD and 8x8 EVD on ring 0")
+    cocotb.start_soon(report_progress(bench))
     await bench.start_rings()
     await bench.drain(cycles=150_000)
     await bench.finish()
