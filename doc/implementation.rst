@@ -667,39 +667,103 @@ Netlist simulation
 
 ``make gate-test`` runs ``dv/tests/gate/test_gate.py`` on a synthesized
 netlist in the simulator, with the PDK's cell models and the register-file
-macro models of ``dv/macros/``. Every register starts unknown, since the
-netlist gets no random start. It holds two tests:
+macro models of ``dv/macros/``. It holds two tests:
 
-- ``test_reset_from_unknown`` resets the block and requires every AXI valid
-  and ready output, both AXI4-Lite responses and the four interrupt lines to
-  be 0 or 1 on each of the 20 cycles after reset.
+- ``test_reset_from_unknown`` starts every register unknown, resets the
+  block and requires every AXI valid and ready output, both AXI4-Lite
+  responses, the four interrupt lines and the 37 one-bit valid and ready
+  outputs of the units inside ``um_mdp`` to be 0 or 1 on each of the 20
+  cycles after reset. It runs event-driven on the four-state cell models.
 - ``test_short_job_list`` runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD from one
-  ring and compares every output region with the model.
+  ring (8,105 cycles) and compares every output region and record with the
+  model. By default it runs on the compiled build from random two-state
+  values, because event-driven it took 3 to 11 times as long.
+  ``GATE_JOBS=four-state`` runs it event-driven from unknown values as well.
 
-By default it takes the whole design's netlist from ``make synth``. With
-``GATE_UNIT=<unit>`` it takes that unit's netlist from ``make
-pnr-unit-<unit>`` in place of the unit's RTL in ``um_mdp``, so a unit's
-netlist can be checked at the top level without the whole design's. The
-normal ``make test`` does not pick these tests up.
+By default the test takes the whole design's netlist from ``make synth``.
+With ``GATE_UNIT=<unit>`` it takes that unit's netlist from
+``build/units/<unit>/synth`` (left there by ``make pnr-unit-<unit>`` or by
+``make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f
+BUILD=build/units/<unit>``) in place of the unit's RTL in ``um_mdp``, so a
+unit's netlist can be checked at the top level without the whole design's.
+The normal ``make test`` does not pick these tests up.
 
-``make gate-test GATE_UNIT=um_gmd`` was last run with the netlist of
-``um_gmd`` from the RTL of ``6bc7b67`` in the RTL of ``um_mdp`` from before
-the register-file macros, and both tests passed. Every control output was
-known on each of the 20 cycles after reset, and the three jobs ended OK
-with all three output regions equal to the model. The run took 81 minutes
-on a shared machine. ``um_gmd`` has changed since, and the test was not
-repeated. The whole design's netlist was not simulated, and no other unit's
-netlist was.
+Each unit was synthesized alone from the current RTL and run both ways.
+Every netlist passed both tests in both modes: every control output was
+known after reset, and the three jobs ended OK with every output region
+and record equal to the model. The times below are wall times on a machine
+shared with layout runs, at load averages of 9 to 25.
+
+.. list-table:: ``make gate-test GATE_UNIT=<unit>`` and ``GATE_JOBS=four-state``, commit ``3c51095``
+   :header-rows: 1
+
+   * - Unit netlist
+     - Cells
+     - Job list, compiled
+     - Job list, event-driven from unknown values
+   * - ``um_regs``
+     - 9,462
+     - 39 s
+     - 497 s
+   * - ``um_jobq``
+     - 138,458
+     - 153 s
+     - 1,017 s
+   * - ``um_gmd``
+     - 71,312
+     - 45 s
+     - 1,437 s
+   * - ``um_evd``
+     - 53,127
+     - 50 s
+     - 393 s
+   * - ``um_ld``
+     - 71,176
+     - 165 s
+     - 585 s
+   * - ``um_st``
+     - 72,739
+     - 44 s
+     - 460 s
+   * - ``um_ctx``
+     - 391,248
+     - 81 s
+     - 1,482 s
+   * - ``um_seq``
+     - 315,334
+     - 274 s
+     - 1,858 s
+   * - ``um_pev``
+     - 540,328
+     - 277 s
+     - 3,052 s
+   * - ``um_peb``
+     - 287,550
+     - 95 s
+     - 1,214 s
+
+Two faults planted in copies of the ``um_gmd`` netlist, which were not
+committed, were caught: a register without its reset failed the reset
+test, and one response bit tied to 0 failed the job list at its first
+record. The unit check of the reset test reads one-bit ports only, so it
+misses valid bits inside struct ports (``wb_o``, ``vpe_in_o`` and
+``bpe_in_o`` of ``um_ctx`` and the PE array outputs). Each netlist runs
+inside otherwise RTL, so no path between two netlists is simulated, and the
+netlists carry no delays.
+
+The whole design's netlist (1,872,276 cells) was not simulated. From the
+run of ``um_pev`` (540,328 cells, 2.66 cycles a second and 7.6 GB
+event-driven), the job list would take some 2.5 to 3 hours event-driven and
+more memory than the machine had free beside the other runs. Compiled, the
+same scaling gives a build of about 11 GB and about 15 minutes of
+simulation, after the 22 minutes of ``make synth``. That run was not made.
 
 Not run
 -------
 
 - The whole design was not laid out. It is far above the 40,000 cells at
-  which the layout is taken unit by unit.
-- ``um_seq``, ``um_evd``, ``um_ctx`` and the PE pair (``um_pe_pair``) have
-  not been laid out on their current RTL. ``make pnr-units`` lists them, and
-  ``make pnr-unit-<unit>`` runs each.
-- ``um_regs``, ``um_gmd`` and ``um_ld`` were laid out on earlier RTL and not
-  again on the current RTL.
-- The whole design's netlist was not simulated, and no unit's netlist was
-  simulated on the current RTL.
+  which the layout is taken unit by unit, and the PE arrays are laid out as
+  ``um_pe_pair``.
+- ``um_ctx`` did not route, and a second layout attempt was not run (see
+  Layout).
+- The whole design's netlist was not simulated (see Netlist simulation).

@@ -1198,8 +1198,9 @@ Checks not yet run
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
 - The synthesized netlist of the whole design has not been run against
-  these tests. Only the netlist of ``um_gmd``, inside the RTL of
-  ``um_mdp``, ran the netlist test (``make gate-test GATE_UNIT=um_gmd``).
+  these tests. The netlist of each unit, inside the RTL of ``um_mdp``,
+  passed the netlist tests (``make gate-test GATE_UNIT=<unit>``, see
+  ``doc/implementation.rst``).
 - The random regression keeps ``TOL``, ``COAL_COUNT`` and ``COAL_TIMER`` at
   their reset values, writes no ``QUOTA`` or ``WEIGHT`` under traffic, and
   fails no GMD re-read, because its read faults are set before the first
