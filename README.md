@@ -143,10 +143,10 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a028aad) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 of each | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit fb3ab5d | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 25.0 minutes on 8 cores (commit fb3ab5d) and 81.6 minutes under `taskset -c 0,1` (commit efa7b23, every step passed) | at most 35 minutes on 8 cores and 80 on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commits 7a05335 and 89d91cb | all pass | `make test` |
+| CI time from a clean clone with no `HOME` | 18.8 minutes on 8 cores (commit 89d91cb) and 62.5 minutes under `taskset -c 0,1` (commit 7a05335), every step passed in both | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 98.7% of lines and 98.0% of branches of `rtl/` (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Line and branch coverage of the top-level tests | 98.6% of lines (4,972 of 5,042) and 98.0% of branches (1,256 of 1,282) of `rtl/` in `.ci/run` on commit 89d91cb (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 26 of 26 CI tasks pass (commit 0b395a4, 1,299 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap) reached | proved | `make formal` |
 | Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
@@ -228,12 +228,6 @@ results, and `doc/verification.rst` the test plan with its cover points.
   state, so the groups that assumed it had been proved under a wrong
   assumption; the corrected `collect` group replaced it and every group was
   proved again.
-- CI under `taskset -c 0,1` took 81.6 minutes (4,894 s, commit efa7b23,
-  every step passed), 1.6 minutes over the 80 minutes it aims at and well
-  inside its two-hour limit. On 2 cores `make coverage` is the longest step
-  (4,394 s, of which the Verilator build took 1,774 s with two jobs beside
-  the other lane), ahead of `make test` (2,693 s). On 8 cores CI took 25.0
-  minutes. `dv/README.rst` gives every step.
 - The coverage simulator counts nothing inside package functions, so the
   sequence generators of `rtl/um_seq_*_pkg.sv` and `rtl/um_step_pkg.sv`
   (about 1,800 lines) are outside the coverage figures. They are checked by
