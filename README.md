@@ -119,8 +119,9 @@ make gate-test # a short job list on a synthesized netlist (GATE_UNIT=um_gmd for
 ```
 
 CI runs `bash .ci/run`, which installs what it needs and runs `make test
-coverage mutants lint formal model-test elab`, longest first, in two lanes
-that share the cores. The top-level tests run on one compiled build of
+coverage formal lint mutants model-test elab`, longest first, in two lanes
+that share the cores, with `make mutants` after `make test` so that it can
+take its baselines from the test report. The top-level tests run on one compiled build of
 `um_mdp` per `make test`. `dv/README.rst` describes the test layout, the
 known-issues list, the top-level harness, the simulation speed and the time
 each CI step took.
