@@ -219,8 +219,9 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - The record progress bound of the job queue (`rec_progress`) is proved
   only at the reduced size, with a bound of 36 counted cycles. The bound of
   64 that the simulation checks at full size is not proved. The proof
-  found that the completion ring's used count was formed at 17 bits, so that a ring published no record after the 16-bit
-  index wrap until software had read every earlier one. That is fixed, and
+  found that the completion ring's used count was formed at 17 bits, so
+  that a ring published no record after the 16-bit index wrap until
+  software had read every earlier one. That is fixed, and
   `unit/um_jobq` now drives a ring past the wrap. The ordering proof is
   unbounded only at its reduced size (4 table entries, dispatch depth 4,
   record bursts of 4), and its ring-wrap cover runs in a narrowed
