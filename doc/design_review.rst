@@ -3,49 +3,55 @@ Design review
 
 Before design work, the architecture was reviewed by working concrete cases
 through it: requests that meet on the same state, full queues, errors and
-resets in mid-operation, and the budgets recomputed. Each row below is a case
-that the plan failed, with the fix now in the architecture and the interface
-specification. The last column names a test or run only once it exists.
+resets in mid-operation, and the budgets recomputed. Each row below is a
+case that the plan failed, with the fix now in the architecture and the
+interface specification. The last column names a test or run only once it
+exists.
 
-The changes made to close the design (register-file macros for the
-memories, the completion-ring room rule for job-table entries, and the
-timing fixes) were reviewed in the same way before they were built. Rows R20
-to R23 come from that review. No fault was shown in the macro change,
-because a dependent step reads a word one edge after its write, store steps
-wait until the context has no step in flight, and a freed context is
-written again at least 36 cycles after its last write, so no macro word is
-read and written in the same cycle.
+The changes made to close the design (register-file macros for the memories,
+the completion-ring room rule for job-table entries, and the timing fixes)
+were reviewed in the same way before they were built. Rows R20 to R23 come
+from that review. No fault was shown in the macro change, because a
+dependent step reads a word one edge after its write, store steps wait until
+the context has no step in flight, and a freed context is written again at
+least 36 cycles after its last write, so no macro word is read and written
+in the same cycle.
 
 The second round of timing changes was reviewed in the same way, case by
-case, and showed no fault, so it adds no row. The store buffer now writes
-each bank from its own register one cycle after the row look-up. A job is
-still handed on in the look-up cycle of its last step, and the beat
-generator's first read of it comes two cycles after that write lands. The
-cases worked were steps of two contexts in consecutive cycles, a row freed
-and reserved again with a step in the next cycle, and write errors and
-aborts in flight (``unit/um_st`` and its ``buf_read_landed`` assertion,
-``tests/test_errors``, ``tests/test_abort``). The sequencer now registers
-the ring abort levels and reads the banks one stage later, so the select
-leads the issue by four cycles and a pack takes eight. The pending bits
-clear four cycles before the write, so T stays 34 cycles. An abort that
-rises in the cycle in which a context is picked for its store reservation
-now lets the job end with its own status instead of ``ST_ABORTED``, which
-the interface allows, because it leaves free the outcome of an abort that
-meets a job's final status. The last step of an aborted context issues up
-to five cycles after the abort rises instead of three (``unit/um_seq``,
-``tests/test_abort``, ``tests/test_gmd.test_reread_abort``). ``um_gmd`` no
-longer clears a context's waits at its start, because the answer at the
-rank point sets every one of them before they are read. A restart after
-an abort in mid-round, a start in the cycle of an old answer or of a copied
-write, and a restart as another mode were worked through
-(``unit/um_gmd``, which drops 419 jobs, and
-``tests/test_gmd.test_reread_abort``). The read engine of ``um_ld`` now has
-a skid register behind its AR register and no longer splits descriptor
-requests, which ``um_jobq`` already ends at each 4 KB boundary. AR
-back-pressure with bursts waiting, input reads across 4 KB, a ring wrap,
-read errors in flight and aborts in mid-traffic were worked through
-(``dv/unit/um_ld`` with its skid and page assertions, ``tests/test_rings``,
-``tests/test_errors``, ``tests/test_abort``).
+case, and showed no fault, so it adds no row.
+
+The store buffer now writes each bank from its own register one cycle after
+the row look-up. A job is still handed on in the look-up cycle of its last
+step, and the beat generator's first read of it comes two cycles after that
+write lands. The cases worked were steps of two contexts in consecutive
+cycles, a row freed and reserved again with a step in the next cycle, and
+write errors and aborts in flight (``unit/um_st`` and its
+``buf_read_landed`` assertion, ``tests/test_errors``, ``tests/test_abort``).
+
+The sequencer now registers the ring abort levels and reads the banks one
+stage later, so the select leads the issue by four cycles and a pack takes
+eight. The pending bits clear four cycles before the write, so T stays 34
+cycles. An abort that rises in the cycle in which a context is picked for
+its store reservation now lets the job end with its own status instead of
+``ST_ABORTED``, which the interface allows, because it leaves free the
+outcome of an abort that meets a job's final status. The last step of an
+aborted context issues up to five cycles after the abort rises instead of
+three (``unit/um_seq``, ``tests/test_abort``,
+``tests/test_gmd.test_reread_abort``).
+
+``um_gmd`` no longer clears a context's waits at its start, because the
+answer at the rank point sets every one of them before they are read. A
+restart after an abort in mid-round, a start in the cycle of an old answer
+or of a copied write, and a restart as another mode were worked through
+(``unit/um_gmd``, which drops and restarts jobs at random, and
+``tests/test_gmd.test_reread_abort``).
+
+The read engine of ``um_ld`` now has a skid register behind its AR register
+and no longer splits descriptor requests, which ``um_jobq`` already ends at
+each 4 KB boundary. AR back-pressure with bursts waiting, input reads across
+4 KB, a ring wrap, read errors in flight and aborts in mid-traffic were
+worked through (``unit/um_ld`` with the skid and page assertions,
+``tests/test_rings``, ``tests/test_errors``, ``tests/test_abort``).
 
 .. list-table::
    :header-rows: 1
@@ -68,8 +74,11 @@ read errors in flight and aborts in mid-traffic were worked through
        slot and its ID, context) is freed before the transaction's last
        response. A failing or rejected re-read completes the job and frees
        its context like any other failure.
-     - ``tests/test_errors.test_read_error_in_flight`` (SLVERR with 36 to
-       43 jobs in flight) and ``tests/test_abort.test_abort_mid_traffic``,
+     - ``tests/test_errors.test_read_error_in_flight`` (SLVERR and DECERR
+       on three input reads, and ``make coverage`` requires 31 or more other
+       jobs in flight at one of them),
+       ``tests/test_sqrd_robust.test_read_error_sorted`` (fails with fewer
+       than 31 in flight) and ``tests/test_abort.test_abort_mid_traffic``,
        with the bench's ID-reuse check in every test. ``make formal`` proves
        that the allocator never holds an ID or quarter twice. The re-read
        cases are covered by ``tests/test_gmd.test_reread_abort`` and
@@ -86,7 +95,9 @@ read errors in flight and aborts in mid-traffic were worked through
      - critical
      - ``rst_ni`` is ARESETn of both AXI interfaces, so the interconnect and
        the subordinates are reset with the block.
-     - ``tests/test_reset.test_reset_mid_traffic``
+     - ``tests/test_reset.test_reset_mid_traffic``,
+       ``tests/test_reset.test_one_cycle_reset`` and
+       ``tests/test_sqrd_robust.test_reset_sorted_in_flight``
    * - R3
      - A completion-record write returns DECERR. The ring stops, its later
        jobs hold job-table entries for ever, an abort would have to write
@@ -132,9 +143,11 @@ read errors in flight and aborts in mid-traffic were worked through
      - critical
      - A store step issues only when its context has no step in flight,
        tracked by a per-context counter.
-     - ``tests/test_qrd.test_orders_and_formats`` (Q of every order compared bit for
-       bit with the model), ``unit/um_seq``, and an assertion in ``um_seq``
-       that no store step issues with steps in flight
+     - ``tests/test_qrd.test_orders_and_formats`` and
+       ``tests/test_gmd.test_orders_and_formats`` (Q of every order compared
+       bit for bit with the model), ``unit/um_seq``, and the assertion
+       ``seq_store_idle`` in ``um_seq`` that no store step issues with steps
+       in flight
    * - R7
      - C2R of an element with a negative real part (-0.8 + 0.2j, for
        example) starts at 166 degrees, beyond the 99.9 degrees that 20
@@ -173,10 +186,11 @@ read errors in flight and aborts in mid-traffic were worked through
      - One burst per job output, up to eight records per burst, a 128-entry
        job table, and a stated memory latency of 100 cycles at which the
        targets are measured.
-     - ``tests/test_rate.test_qrd4_rate``: 11.63, 11.44, 11.75 and 11.46
-       cycles per matrix at seeds 1 to 4 between the records of jobs 64 and
-       192 at 100 cycles of memory latency, and
-       ``tests/test_rate.test_record_rate``: 7.00 cycles per record
+     - ``tests/test_rate.test_qrd4_rate`` (``make test SEED=N``): 11.59,
+       11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 between the
+       records of jobs 64 and 192 at 100 cycles of memory latency, and
+       ``tests/test_rate.test_record_rate``: 7.00 cycles per record (see
+       ``doc/verification.rst``, Results)
    * - R10
      - The GMD diagonal moves by (1/N) Re tr(H^-1 dH), about 12.8 times the
        bidiagonalization's backward error at condition 1,000, so an error of
@@ -186,10 +200,11 @@ read errors in flight and aborts in mid-traffic were worked through
        accuracy set and matrices of condition 1,000 before the PE arithmetic
        is frozen. A shortfall is reported, and the word widths change only
        by decision.
-     - ``dv/model/studies/gmd_diag.py``: 300 of 300 matrices within 2^-11 (99th
-       percentile 2^-16.58), and 50 of 50 at condition 1,000, and the same
-       study through equalization (``make gmd-study``). At the top level,
-       ``tests/test_gmd.test_accuracy_set`` with ``UM_LONG=1``: 300 of 300
+     - ``make gmd-study`` (``dv/model/studies/gmd_diag.py``) runs the
+       bit-exact model through bidiagonalization, the geometric mean and
+       equalization: 300 of 300 matrices within 2^-11, and 50 of 50 at
+       condition exactly 1,000 (``dv/model/studies/README.rst``). At the
+       top level, ``tests/test_gmd.test_accuracy_set`` with ``UM_LONG=1``: 300 of 300
        matrices with every diagonal element within 2^-11, worst 2^-12.44.
        For orders 3, 5, 6 and 7, ``dv/model/studies/gmd_odd.py`` runs the
        model and ``tests/test_gmd.test_odd_accuracy`` the RTL (8 matrices
@@ -199,13 +214,15 @@ read errors in flight and aborts in mid-traffic were worked through
        against 1,739 ps. At two cycles per issue, 4x4 QRD needs 20 cycles per
        matrix and 8x8 GMD 290.
      - major
-     - Issue is split over registered stages (select, then three cycles to
-       issue in this release), with a pre-packed next step and a registered
-       ready bit per context. The select masks the context picked in the
-       previous cycle. T stays at 34 cycles, because the pending bits clear
+     - Issue is split over registered stages (select, describe, place and
+       read, so that the select leads the issue by four cycles), with a
+       pre-packed next step and a registered ready bit per context. The
+       select masks the context picked in the previous cycle. T stays at 34 cycles, because the pending bits clear
        as many cycles before the write as the select leads the issue.
-     - ``tests/test_rate.test_qrd4_rate`` and the synthesis of ``um_seq`` alone
-       (``doc/implementation.rst``)
+     - ``tests/test_rate.test_qrd4_rate``, and the synthesis and layout of
+       ``um_seq`` alone (``doc/implementation.rst``). Synthesis meets the
+       clock by its own estimate but not in the written netlist, and the
+       layout meets setup and hold at both corners.
    * - R12
      - A naive equalization round is 11 T deep, and an odd round of four
        pairs needs 21 scalar entries where a context has 16. Four rounds
@@ -213,9 +230,11 @@ read errors in flight and aborts in mid-traffic were worked through
      - major
      - A pair operation with a composed right angle and one left R2Z, about
        6.5 T per round, and 32 scalar entries per context.
-     - ``tests/test_gmd`` runs every equalization round within the 32
-       scalar entries of the specification, and
-       ``tests/test_gmd.test_odd_orders`` runs up to 6 rounds at order 7.
+     - The scalar index is five bits wide, so a round cannot use more than
+       the 32 entries. ``tests/test_gmd`` compares every GMD job of orders 2
+       to 8 bit for bit with the model, which uses the entry layout of
+       ``doc/decompositions.rst``, and ``tests/test_gmd.test_odd_orders``
+       runs up to 6 rounds at order 7.
        A round is about 8 T deep in the sequence of
        ``doc/decompositions.rst``, and ``tests/test_gmd.test_gmd8_rate``
        measures 248.4 cycles per matrix against 250.

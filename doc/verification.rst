@@ -109,13 +109,12 @@ holds ``rst_ni`` low for half a clock period before the first edge.
 Set ``UM_LONG=1`` in the environment for the longer sweeps: four matrices
 per order and format pair instead of one, the accuracy set of 300 matrices
 instead of 16, and four times the jobs in most ring, error, abort, flow and
-reset tests. CI does not set it. The default suite is sized to run in a few
-minutes on two cores.
+reset tests. CI does not set it.
 
 Test plan
 ---------
 
-The Covers column names the rows (R1 to R19) of the design review table
+The Covers column names the rows (R1 to R23) of the design review table
 where a test covers one.
 
 Registers (``test_regs``)
@@ -414,12 +413,12 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        from the B handshake of the ``SQ_PROD`` write to that of the record
        burst that carries the last record, divided by 64, must be at most
        250. The test prints the figure and the rounds per job.
-     - GMD rate
+     - GMD rate, R12, R14, R18, R20
    * - ``test_gmd8_slot``
      - 546 8x8 GMD jobs measured in the same way, which must complete
        within 136,500 cycles. It runs only with ``UM_LONG=1`` because of its
        length, and is reported as skipped otherwise.
-     - GMD slot
+     - GMD slot, R18
    * - ``test_reread_abort``
      - A rank-deficient 8x8 GMD job at the head of ring 0, with 24 jobs of
        orders 2 to 8 on ring 1. Once its first read has returned, the read
@@ -712,7 +711,7 @@ Flow control (``test_flow``)
        to 3 complete every job while ring 0 fetches at most 4 descriptors,
        publishes 4 records and then holds no job-table entry (``BUSY`` 0). Ring 0 is then consumed and completes all
        160 in order. The completion-ring room check is on.
-     - Completion-ring room with a shared table
+     - Completion-ring room with a shared table, R4, R23
    * - ``test_stale_cq_cons``
      - Ring 0 runs 24 jobs, is disabled and enabled again (indices cleared),
        and then gets ``CQ_CONS`` 0x0100 with 16 new jobs, while rings 1 to 3
@@ -720,14 +719,14 @@ Flow control (``test_flow``)
        fetches nothing and is not busy, and ``CNT_INDEX_ERROR`` counts the
        stale write exactly once. After ``CQ_CONS`` is written with 0, ring 0
        completes its jobs in order and the counter does not move again.
-     - Stale ``CQ_CONS``, index error
+     - Stale ``CQ_CONS``, index error, R22
    * - ``test_small_cq_rate``
      - 128 4x4 QRD jobs with binary32 output on one ring with a completion
        ring of 32 records, at 100 cycles of memory latency, consumed every
        few cycles. The time between the records of jobs 32 and 96, divided
        by 64, must be at least the 23 cycles per matrix that the interface
        states for a completion ring of 32 records.
-     - Rate limit of a small completion ring
+     - Rate limit of a small completion ring, R21
 
 Reset (``test_reset``)
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -777,7 +776,7 @@ Rate (``test_rate``)
        record bursts that carry them), divided by 128, must be at most 12.
        Also prints the time from the doorbell's B handshake to the last
        record, divided by 256.
-     - R9, rate target
+     - R9, R11, R21, rate target
    * - ``test_record_rate``
      - 512 jobs with order 9 on one ring, so that only descriptors and
        records move, at 100 cycles of read and write latency. The time
@@ -806,7 +805,7 @@ Host side (``test_host``)
        came within 8 slots of its room in that period. Prints each ring's
        share of the records published in the same period, after the first
        64
-     - Weighted arbitration, share bound and completion-ring room
+     - Weighted arbitration, share bound and completion-ring room, R23
    * - ``test_quota_under_traffic``
      - Four rings with quota 32 each and 140 4x4 and 8x8 QRD jobs each.
        Every 500 cycles a ``QUOTA`` write lowers or raises one ring,
@@ -1007,11 +1006,11 @@ The bench prints its cover points at the end of each test.
 Results
 -------
 
-CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) ran every
-top-level and unit test with seed 1 and a random start on the design of
-this release, six simulator runs at a time, in 19 minutes on a loaded
-machine. 89 tests passed, none failed, and ``test_gmd8_slot`` was skipped
-by its own test because it runs only with ``UM_LONG=1``.
+CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) runs every
+top-level and unit test with seed 1 from a random start. In the CI runs of
+commits ``7a05335`` and ``89d91cb``, 99 tests passed, none failed, and 5
+were skipped by the tests themselves because they run only with
+``UM_LONG=1``. ``dv/README.rst`` gives the time of each CI step.
 
 .. list-table::
    :header-rows: 1
@@ -1021,6 +1020,9 @@ by its own test because it runs only with ``UM_LONG=1``.
      - Result
    * - ``test_regs``
      - 7
+     - pass
+   * - ``test_counters``
+     - 2
      - pass
    * - ``test_qrd``
      - 3
@@ -1050,10 +1052,10 @@ by its own test because it runs only with ``UM_LONG=1``.
      - 3
      - pass
    * - ``test_flow``
-     - 2
+     - 5
      - pass
    * - ``test_reset``
-     - 2
+     - 3
      - pass
    * - ``test_rate``
      - 2
@@ -1061,10 +1063,13 @@ by its own test because it runs only with ``UM_LONG=1``.
    * - ``test_host``
      - 2
      - pass
-   * - Unit testbenches (``um_regs``, ``um_jobq``, ``um_alloc``, ``um_ld``,
-       ``um_seq``, ``um_seq_pack``, ``um_seq_evd``, ``um_evd``, ``um_gmd``,
-       ``um_st``, ``um_pe``)
-     - 28
+   * - ``test_random``
+     - 7
+     - 3 pass, the four long seeds skipped without ``UM_LONG=1``
+   * - Unit testbenches (``um_regs``, ``um_jobq``, ``um_alloc``, ``um_seq``,
+       ``um_seq_pack``, ``um_seq_evd``, ``um_evd``, ``um_gmd``, ``um_st``)
+       and cocotb unit tests (6 of ``um_ld``, 14 of ``um_pe``)
+     - 29
      - pass
 
 Figures measured by the ``test`` target (through ``dv/run_tests.py``), at
@@ -1187,13 +1192,8 @@ seeds and 1,840 s for the slot.
 Checks not yet run
 ------------------
 
-- GMD of every order and EVD are tested at the top level. ``test_gmd8_rate``
-  measures 248.4 cycles per 8x8 GMD over 64 jobs against 250
-  (``make test``), and ``test_evd8_cycles`` prints 571.0 cycles per 8x8 EVD
-  with the Rayleigh shift, for which there is no target.
 - ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
-  because of its length (about 20 minutes of simulation). It took 124,569
-  cycles for 546 jobs against 136,500.
+  because of its length (about 20 minutes of simulation).
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
@@ -1275,23 +1275,19 @@ the figures as misses.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-``make coverage`` ran in the CI run of commit ``fb3ab5d`` (8 cores, two jobs
-of four). The build with the two PEs as hierarchical blocks and the 70
-tests that run without ``UM_LONG=1`` took 733 s in all. All 70 passed and
-every cover property and plan point was hit. The five tests that skip
-themselves without ``UM_LONG=1`` then crashed at time 0 in that build
-(exit -11) and failed the run. ``dv/coverage.py`` now counts a run whose
-tests all skipped themselves as skipped, and rerunning those five on the
-same build with ``--reuse-build --modules`` passed with the figures below.
+``make coverage`` ran in the CI runs of commits ``89d91cb`` and
+``7a05335``, whose RTL and tests are the same. Every test passed, and every
+cover property of the RTL and every plan point was hit. The table gives the
+figures of the run on ``7a05335``.
 
-.. list-table:: Line and branch coverage from ``make coverage``, commit ``fb3ab5d``
+.. list-table:: Line and branch coverage from ``make coverage``, commit ``7a05335``
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - ``um_regs``
-     - 356 of 356 (100.0%)
+     - 357 of 360 (99.2%)
      - 97 of 100 (97.0%)
    * - ``um_jobq``
      - 830 of 840 (98.8%)
@@ -1327,13 +1323,14 @@ same build with ``--reuse-build --modules`` passed with the figures below.
      - 8 of 8 (100.0%)
      - 2 of 2 (100.0%)
    * - Total
-     - 4,971 of 5,038 (98.7%)
+     - 4,972 of 5,042 (98.6%)
      - 1,256 of 1,282 (98.0%)
 
 Line and branch coverage met the goal. The misses below were classified on
 an earlier run of the design before the register-file macros (67 lines and
-24 branch arms missed). The current run's misses are listed in
-``build/coverage/missed.txt`` and were not classified again.
+24 branch arms missed), and the file names and line numbers are those of
+that design. The 70 lines and 26 branch arms that this run missed are
+listed in ``build/coverage/missed.txt`` and were not classified again.
 
 Misses
 ~~~~~~
@@ -1399,40 +1396,19 @@ The remaining 18 lines and 15 arms are logic that no test reaches.
 Cover points reached
 ~~~~~~~~~~~~~~~~~~~~
 
-The last full run hit six of the eight cover properties of the RTL:
-``WriteSameCycle`` (4,133 times), ``WriteAddressFirst`` (13),
-``WriteDataFirst`` (22), ``EnableRefused`` (2), ``QuotaRefused`` (6) and
-``TimerEvent`` (1). ``ClearMeetsIncrement`` (``um_regs``) and
-``ClearMeetsCause`` (``um_regs_ring``) were never hit, because no test
-cleared a counter or a cause in the cycle in which it counts. It also
-missed 24 plan points, because ``test_errors``, ``test_sqrd`` and
-``test_evd`` record them after ``bench.finish()`` has printed the report:
-``contexts_in_flight_at_read_error``, the sorted-QRD permutation and
-special-input points, and some of the EVD points.
+The run on ``7a05335`` hit all eight cover properties of the RTL:
+``WriteSameCycle`` (5,221 times), ``WriteAddressFirst`` (22),
+``WriteDataFirst`` (14), ``EnableRefused`` (2), ``QuotaRefused`` (6),
+``ClearMeetsIncrement`` (1), ``ClearMeetsCause`` (1) and ``TimerEvent``
+(1). ``test_counters`` hits the two clear points. It moves a ``CNT_CLEAR``
+write and an ``INT_STATUS`` write-one-to-clear over the counted event of a
+rejected job, one cycle at a time by bisection, until two clears one cycle
+apart fall on either side of it, and checks that the outcome falls once
+from 1 to 0 as the clear moves later.
 
-``test_counters`` now moves a ``CNT_CLEAR`` write and an ``INT_STATUS``
-write-one-to-clear over the counted event of a rejected job, one cycle at a
-time by bisection, until two clears one cycle apart fall on either side of
-it. It checks that the outcome falls once from 1 to 0 as the clear moves
-later, so the clear in the event cycle keeps the event. The bench now
-prints a point recorded after its report at once. On this release the
-coverage model (built from the design before the macros) ran these tests
-of ``dv/coverage.py --reuse-build --modules``: both tests of
-``test_counters``, ``test_errors.test_read_error_in_flight``,
-``test_sqrd.test_orders_and_formats`` and ``test_ties_zeros_and_rank``, and
-``test_evd.test_orders_and_formats``, ``test_special_inputs`` and
-``test_iteration_cap``. All eight passed. ``ClearMeetsIncrement`` and
-``ClearMeetsCause`` were hit once each, and all 24 points were reported,
-``contexts_in_flight_at_read_error`` with a largest value of 37. The other
-tests were not run in that model, so this run gives no line or branch
-figures.
-
-In the last full run, every burst, boundary, error and status point of the
-table was reported,
-``status_ST_NOT_HERMITIAN`` included (10 records). So were
-``sqrd_first_pivot_0`` to ``sqrd_first_pivot_7``, the five ``sqrd_abort``
-points, ``evd_rayleigh``, ``evd_wilkinson``, ``evd_iter_cap``,
-``evd_capped``, ``evd_deflated`` and ``evd_aborted_computing``. The
+Every burst, boundary, error, status and mode point of the plan was
+reported. A point that a test records after ``bench.finish()`` has printed
+its report is printed at once, so the coverage run finds it in the log. The
 highest counts reported were the following.
 
 .. list-table::
@@ -1443,43 +1419,18 @@ highest counts reported were the following.
    * - ``reads_outstanding``, ``writes_outstanding``
      - 16, 16
    * - ``entries_held``
-     - 124
-   * - ``output_bursts_started_in_stall``
-     - 3
+     - 127
+   * - ``contexts_in_flight_at_read_error``
+     - 36
    * - ``sqrd_in_flight_at_read_error``
-     - 35
+     - 36
    * - ``sqrd_computing_at_reset``
      - 23
+   * - ``output_bursts_started_in_stall``
+     - 3
+   * - ``descriptors_ahead_of_cq_cons``
+     - 32
+   * - ``sqrd_qrd_pairs_in_flight``, ``evd_other_pairs_in_flight``
+     - 2,047, 840
    * - ``worst_recon_log2``, ``worst_unitarity_log2``
-     - -11, -11
-
-The points below are recorded by their tests after the bench has printed
-its report, so they never reach the log and ``make coverage`` fails on
-them. The tests' own log lines show the events. ``evd_order_N`` and
-``evd_zero_iterations`` reach the report only from
-``test_abort_at_decision``, which is why orders 6 and 7 are missing.
-
-.. list-table:: Plan points recorded after the report
-   :header-rows: 1
-
-   * - Point
-     - Test
-     - Seen in the test's log
-   * - ``contexts_in_flight_at_read_error``
-     - ``test_errors.test_read_error_in_flight``
-     - 31, 33 and 37 jobs at the three read errors
-   * - ``sqrd_perm_moved_nN``
-     - ``test_sqrd``
-     - 78 of 84 jobs moved a column (orders not logged)
-   * - ``sqrd_copy`` to ``sqrd_rank`` (11 kinds)
-     - ``test_sqrd.test_ties_zeros_and_rank``
-     - each job checked, kinds not counted in the log
-   * - ``sqrd_qrd_pairs_in_flight``
-     - ``test_sqrd.test_mixed_with_qrd``
-     - 2,014 pairs
-   * - ``evd_other_pairs_in_flight``
-     - ``test_evd.test_mixed_modes``
-     - 840 pairs
-   * - ``evd_order_6``, ``evd_order_7``, ``evd_zero_iterations``
-     - ``test_evd``
-     - iteration counts from 0 per test, orders not counted in the log
+     - -11, -11 (binary16 outputs, whose bound is 2^-7)
