@@ -171,17 +171,17 @@ QRD (``test_qrd``)
    * - ``test_orders_and_formats``
      - Every order 2 to 8 in binary16, binary32 and fixed I/Q input and both
        output formats, at random scales, over four rings, some areas across a
-       4 KB boundary; bit-exact and within the bounds
+       4 KB boundary. Bit-exact and within the bounds
      - R6, R7, input and output conversion
    * - ``test_special_inputs``
      - All-zero matrices, zero rows and columns, one nonzero element, the
        largest and smallest binary32 and binary16 parts with subnormals,
        parts 2^200 apart, block exponents 127 and -128, reserved descriptor
-       bits set, high addresses; requires ``FLAG_ZERO_LINE``,
+       bits set, high addresses. Requires ``FLAG_ZERO_LINE``,
        ``FLAG_SATURATED`` and ``FLAG_UNDERFLOW`` to be raised
      - Block exponent, flags
    * - ``test_accuracy_set``
-     - Complex 8x8 matrices with condition numbers up to 1,000; at least 99%
+     - Complex 8x8 matrices with condition numbers up to 1,000. At least 99%
        within both bounds, misses printed
      - Accuracy requirement
 
@@ -201,7 +201,7 @@ A P from the record's ``perm`` before it applies the bounds.
    * - ``test_orders_and_formats``
      - Every order 2 to 8 in binary16, binary32 and fixed I/Q input and both
        output formats, two jobs each (four with ``UM_LONG=1``) at random
-       scales over four rings, some areas across a 4 KB boundary; ``perm``
+       scales over four rings, some areas across a 4 KB boundary. ``perm``
        a permutation of N columns with zero above, and at least one job
        whose columns move
      - Sorted QRD, pivot order
@@ -218,12 +218,12 @@ A P from the record's ``perm`` before it applies the bounds.
      - Ties, zero lines, rank deficiency
    * - ``test_mixed_with_qrd``
      - QRD and sorted-QRD jobs of random order and format mixed on four
-       rings, alternating on ring 0; at least one QRD and one sorted-QRD job
+       rings, alternating on ring 0. At least one QRD and one sorted-QRD job
        between input read and output write at the same time
      - Modes sharing the contexts
    * - ``test_accuracy_set``
      - The matrices of the QRD accuracy set (the same generator and seed),
-       16 of them or 300 with ``UM_LONG=1``; at least 99% with
+       16 of them or 300 with ``UM_LONG=1``. At least 99% with
        ||A P - Q R|| / ||A|| and the largest unitarity error of Q at most
        2^-12, misses printed
      - Accuracy requirement
@@ -342,9 +342,9 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
    * - ``test_special_inputs``
      - For orders 2, 4 and 8: a scaled unitary matrix (all singular values
        equal) in binary32 and fixed I/Q, which must end without flags and
-       with zero ``iterations``; the zero matrix in every input format,
-       with both fallback flags, a zero R and P = I; a zero row and a zero
-       column, with ``FLAG_ZERO_LINE`` and ``FLAG_RANK_FALLBACK``; rank
+       with zero ``iterations``. The zero matrix in every input format,
+       with both fallback flags, a zero R and P = I. A zero row and a zero
+       column, with ``FLAG_ZERO_LINE`` and ``FLAG_RANK_FALLBACK``. Rank
        N - 1 and N - 2 in binary32, with ``FLAG_RANK_FALLBACK`` alone and,
        with binary32 output, the last N - rank diagonal elements of R at
        most 2^-12 of the input norm. Two near-singular matrices (order 2 at
@@ -401,7 +401,7 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
      - Accuracy requirement at orders 3, 5, 6 and 7
    * - ``test_accuracy_set``
      - The matrices of the QRD accuracy set (the same generator and seed),
-       16 of them or 300 with ``UM_LONG=1``; at least 99% with
+       16 of them or 300 with ``UM_LONG=1``. At least 99% with
        ||H - Q R P^H|| / ||H|| and the largest unitarity errors of Q and P
        at most 2^-12, and every diagonal element of R within 2^-11
        (relative) of the geometric mean of SciPy's singular values of H,
@@ -481,7 +481,7 @@ pass the screen unless a test skews them on purpose.
        and in binary32 with a cap of 64, diag(-1, ..., -8) with a cap of 1,
        diag(3, -2, 0.5), a five-element indefinite diagonal and the 8x8
        identity, each with zero ``iterations``, no flag, U the identity and V
-       equal to the input; indefinite and negative-definite matrices of
+       equal to the input. Indefinite and negative-definite matrices of
        orders 3, 5 and 8 and two inputs with repeated eigenvalues, with
        eigenvalues within 2^-14 of SciPy's ``eigh`` (relative to the
        largest) and, for repeated eigenvalues, a deflation at the first
@@ -495,8 +495,8 @@ pass the screen unless a test skews them on purpose.
      - Two equal 4x4 tridiagonal Toeplitz blocks: with the Rayleigh shift
        and a cap of 64 in binary32 and in fixed I/Q input, ``FLAG_ITER_CAP``,
        64 ``iterations`` and a V with undeflated elements (the last
-       iterate); with the Wilkinson shift in binary32 and binary16 input, no
-       flag and 12 ``iterations``; with the Rayleigh shift and a cap of 5,
+       iterate). With the Wilkinson shift in binary32 and binary16 input, no
+       flag and 12 ``iterations``. With the Rayleigh shift and a cap of 5,
        the flag and 5 ``iterations``. Covariances of orders 3, 5 and 8 with a
        cap of 1 and both shifts, with the flag and one iteration.
      - Iteration cap
@@ -513,7 +513,7 @@ pass the screen unless a test skews them on purpose.
    * - ``test_mixed_modes``
      - EVD, QRD, sorted-QRD and GMD (orders 2, 4 and 8) jobs of random
        order, format and shift on four rings (16 per ring, 48 with
-       ``UM_LONG=1``); at least one EVD job between input read and output
+       ``UM_LONG=1``). At least one EVD job between input read and output
        write together with another job, and at least one output region
        written before that of an older job of its ring
      - Modes sharing the contexts, completion reordering
@@ -530,7 +530,7 @@ pass the screen unless a test skews them on purpose.
    * - ``test_accuracy_set``
      - Covariances C = H H^H of the matrices H of the QRD accuracy set (the
        same generator and seed), 16 of them or 300 with ``UM_LONG=1``, the
-       shift alternating in pairs; at least 99% without a flag and with
+       shift alternating in pairs. At least 99% without a flag and with
        ||C - U V U^H|| / ||C|| and the unitarity error of U at most 2^-12,
        misses printed, with the worst eigenvalue error against ``eigh``
      - Accuracy requirement
@@ -580,7 +580,7 @@ Rings (``test_rings``)
    * - ``test_mixed_rings``
      - Four rings with different weights and quotas, mixed orders and
        formats, long jobs ahead of short ones so that outputs are written out
-       of ring order while records stay in order; quota rule
+       of ring order while records stay in order. Quota rule
      - Completion reordering, R4
    * - ``test_backpressure``
      - Mixed traffic on four rings with every channel of both ports paused
@@ -588,7 +588,7 @@ Rings (``test_rings``)
      - Handshakes under backpressure
    * - ``test_ring_wrap``
      - A ring of 4 descriptors and 2 records, and a ring whose submission and
-       completion rings cross a 4 KB boundary; requires rewritten slots, a
+       completion rings cross a 4 KB boundary. Requires rewritten slots, a
        wrapped completion ring and a record burst ending at the wrap
      - Ring wrap, 4 KB splits
 
@@ -616,7 +616,7 @@ Rejections (``test_reject``)
    * - ``test_nonfinite``
      - NaN and infinity patterns of both float formats at the first, an
        imaginary and the last part, ``ST_NONFINITE`` with each input read
-       once and no output; NaN patterns in the padding ignored; fixed input
+       once and no output. NaN patterns in the padding ignored. Fixed input
        never rejected
      - Screening
 
@@ -631,25 +631,25 @@ Errors (``test_errors``)
      - Covers
    * - ``test_read_error_in_flight``
      - SLVERR and DECERR on three input reads among 128 4x4 jobs at a memory
-       latency of 100; only those jobs end ``ST_READ_ERROR``. Cover point:
+       latency of 100. Only those jobs end ``ST_READ_ERROR``. Cover point:
        jobs between their input read and their output write when the error
        arrives (aim 31 or more).
      - Read error with many contexts in flight, R1
    * - ``test_desc_error``
      - DECERR on descriptor slots 8 to 15 of one ring and SLVERR on one slot
-       of another; every descriptor of a failed burst ends
+       of another. Every descriptor of a failed burst ends
        ``ST_DESC_ERROR`` with tag 0 and no other does
      - Descriptor errors
    * - ``test_write_error``
      - Errors on a whole region, on the Q half of one and on the second burst
-       of a split one; those jobs end ``ST_WRITE_ERROR`` and every other job
+       of a split one. Those jobs end ``ST_WRITE_ERROR`` and every other job
        is bit-exact
      - Write errors
    * - ``test_record_error``
      - DECERR on a record burst of a ring with 8x8 jobs in flight while three
-       rings run; error state, ``ERR_INDEX``, ``ERR`` interrupt, no record
+       rings run. Error state, ``ERR_INDEX``, ``ERR`` interrupt, no record
        after the error, re-enable refused while busy, other rings complete
-       every job, ``CNT_REC_ERROR``; after the re-enable the indices are 0,
+       every job, ``CNT_REC_ERROR``. After the re-enable the indices are 0,
        ``CQ_PROD`` stays 0 with stale records in memory, and a new pass
        completes
      - R3, R16, R19
@@ -666,7 +666,7 @@ Abort (``test_abort``)
    * - ``test_abort_mid_traffic``
      - Abort (written with ``ENABLE`` set too) of a ring with jobs rejected,
        screened out and failing their reads among its traffic, while another
-       ring runs; no fetch after the abort, at least one job ends
+       ring runs. No fetch after the abort, at least one job ends
        ``ST_ABORTED``, ``ABORT_DONE`` and its interrupt, no aborted job writes
        output, the other ring loses nothing, re-enable
      - Abort, R1
@@ -702,7 +702,7 @@ Flow control (``test_flow``)
    * - ``test_store_stall``
      - Order-8 jobs on four rings with the write data channel stalled for
        4,000 cycles once storing begins, then write address and data stalled
-       together; no deadlock, every output bit-exact
+       together. No deadlock, every output bit-exact
      - R17
    * - ``test_full_cq_shared_table``
      - Every quota 0. Ring 0 has 160 2x2 jobs behind a completion ring of 4
@@ -748,7 +748,7 @@ Reset (``test_reset``)
    * - ``test_reset_mid_traffic``
      - Reset asserted in the middle of a cycle while a write burst is half
        sent and reads are outstanding, memory model and register master
-       reset together; quiet outputs, accesses in the first cycle after
+       reset together. Quiet outputs, accesses in the first cycle after
        reset, reset values, then traffic on four rings again
      - R2
    * - ``test_one_cycle_reset``
