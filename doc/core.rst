@@ -821,8 +821,8 @@ unit for its input again with ``reread``. Jobs that wait for a context
 the 16 staging slots, and a re-read is taken ahead of a new job. A re-read
 therefore finds a free slot at once, or waits only until a job that already
 has its context has read its last load step. A slot reserved for re-reads
-alone would leave 15 slots to new jobs, and ``tests/test_rate`` then
-measured 12.9 cycles per 4x4 QRD against the target of 12. Only one re-read
+alone would leave 15 slots to new jobs, and ``tests/test_rate`` (``make
+test``) then measured 12.9 cycles per 4x4 QRD against the target of 12. Only one re-read
 is in flight at a time. The input is screened as for a sorted-QRD job (read
 error, then non-finite parts), and ``reread_done`` returns the outcome.
 

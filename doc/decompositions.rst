@@ -446,7 +446,7 @@ shift.
 Accuracy and schedule
 ~~~~~~~~~~~~~~~~~~~~~
 
-The EVD accuracy study (``dv/model/studies/evd_accuracy.py``, described in
+The EVD accuracy study (``make evd-study``, described in
 ``dv/model/studies/README.rst``) runs this specification on the bit-exact
 model. On the covariances C = H H^H of the 300 Gaussian 8 x 8 channels of
 the requirements (H of condition 1,000 at most), every matrix meets the
@@ -457,10 +457,14 @@ shift, and no eigenvalue differs from SciPy's by more than 2^-16.07 of the
 largest one. The Rayleigh shift takes 11 to 19 iterations (mean 13.6) and
 the Wilkinson shift 9 to 15 (mean 11.1).
 
-An order-8 reduction packs into 74 compute steps with a dependency depth of
-42 T. A whole order-8 job takes 226 compute steps and 176 T on average with
-the Rayleigh shift, and 220 steps and 173 T with the Wilkinson shift, about
-6,000 cycles for one job alone.
+In the study's own packing, an order-8 reduction takes 74 compute steps
+with a dependency depth of 42 T. A whole order-8 job takes 226 compute steps
+and 176 T on average with the Rayleigh shift, and 220 steps and 173 T with
+the Wilkinson shift, about 6,000 cycles for one job alone. The sequencer
+packs the reduction into more steps than this, because a left-basis element
+shares the pending bit of the value element with the same row and column,
+which orders consecutive reduction groups. ``unit/um_seq_evd`` prints the
+compute steps of each order-8 case run alone.
 
 GMD
 ---

@@ -1429,7 +1429,5 @@ Each batch runs on one ring with a completion ring of at least 128 records
 (256 for 4x4 QRD), and the testbench consumes records as it sees them
 published, so that completion-ring room does not limit the rate.
 
-This build meets both GMD targets. ``make test`` measures 248.4 cycles per
-matrix over 64 jobs (``tests/test_gmd.test_gmd8_rate``), and the 546-job
-batch took 124,569 cycles (``tests/test_gmd.test_gmd8_slot``, run with
-``UM_LONG=1``).
+The rates that ``make test`` measured on this build are given under Results
+in ``doc/verification.rst``.
