@@ -331,7 +331,8 @@ worked through (``unit/um_ld`` with the skid and page assertions,
        249.2 cycles per matrix against 250, with the deeper sequencer
        stages), ``tests/test_rate.test_qrd4_rate`` at seeds 1 to 4, and the
        synthesis of ``um_pev`` and ``um_peb`` alone
-       (``doc/implementation.rst``, Units)
+       (``doc/implementation.rst``, Units). The 546-job slot
+       (``tests/test_gmd.test_gmd8_slot``) ran at seed 1 only.
    * - R21
      - A ring with quota 0 runs 4x4 QRD at 100 cycles of memory latency. A
        job-table entry lives 750 to 900 cycles, so the ring needs 63 to 75
