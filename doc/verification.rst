@@ -1077,8 +1077,8 @@ seed 1 in the CI run of commit ``fb3ab5d`` unless a seed is named (seeds 2 to 4
 of ``test_qrd4_rate`` ran on commit ``efa7b23``, which changes no RTL). Two
 later RTL changes (the error counters' carry select and the completion
 ring's used count) came after these runs. The CI runs of ``7a05335`` and
-``89d91cb`` passed every test with a target below at seed 1 on the current
-RTL, and their figures are not recorded here.
+``89d91cb`` passed all of these tests at seed 1 on the current RTL, and
+their figures are not recorded here.
 
 .. list-table::
    :header-rows: 1
