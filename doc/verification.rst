@@ -1117,8 +1117,8 @@ their figures are not recorded here.
      - at most 176
    * - Jobs between input read and output write at a read error
      - ``test_read_error_in_flight``
-     - 28 to 36
-     - 31 or more
+     - 28 to 36 at the three read errors
+     - 31 or more at one of them
    * - 4x4 QRD behind a completion ring of 32 records, records 32 to 96
        over 64
      - ``test_small_cq_rate``
