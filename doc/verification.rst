@@ -1235,9 +1235,12 @@ it ran. ``make coverage`` fails unless all of these are met:
 
 - 90% of the lines and 90% of the branch arms of ``rtl/`` are hit;
 - every cover property of the RTL is hit;
-- every point of the cover-point table above is reported in the test logs,
-  with ``contexts_in_flight_at_read_error`` and
-  ``sqrd_in_flight_at_read_error`` at 31 or more;
+- every plan point (``PLAN_POINTS`` and ``PLAN_MAXIMA`` in
+  ``dv/coverage.py``) is reported in the test logs, with
+  ``contexts_in_flight_at_read_error`` and ``sqrd_in_flight_at_read_error``
+  at 31 or more. The plan points are the points of the table above except
+  ``descriptors_ahead_of_cq_cons`` and the ``random_`` points, which are
+  printed but not required;
 - every test passes or is listed in ``dv/known_issues.txt``.
 
 The status points take every status except ``ST_UNSUPPORTED``. This build
