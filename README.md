@@ -142,7 +142,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a028aad) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
-| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 of each | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
+| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commits 7a05335 and 89d91cb | all pass | `make test` |
 | CI time from a clean clone with no `HOME` | 18.8 minutes on 8 cores (commit 89d91cb) and 62.5 minutes under `taskset -c 0,1` (commit 7a05335), every step passed in both | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
@@ -280,10 +280,10 @@ results, and `doc/verification.rst` the test plan with its cover points.
   of any mode reaches it.
 - An 8x8 EVD job alone needs more compute steps than
   `doc/decompositions.rst` estimates: the reduction packs into 86 steps
-  against 74, because a left-basis element takes the pending bit of the
+  against 74 (`unit/um_seq_evd`, run by `make test`, prints the count), because a left-basis element takes the pending bit of the
   value element with the same row and column, which orders consecutive
   reduction groups. Results are not affected.
-- In the GMD model, 9 of 20 stress matrices of condition 1,000 with seven
+- In the GMD model, 11 of 20 stress matrices of condition 1,000 with seven
   equal singular values miss the 2^-11 diagonal bound, because the rounding
   of each pair operation collects in the last diagonal element. The
   300-matrix set of the requirements is not affected.
