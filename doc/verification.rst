@@ -1072,13 +1072,14 @@ were skipped by the tests themselves because they run only with
      - 29
      - pass
 
-Figures measured by the ``test`` target (through ``dv/run_tests.py``), at
-seed 1 in the CI run of commit ``fb3ab5d`` unless a seed is named (seeds 2 to 4
-of ``test_qrd4_rate`` ran on commit ``efa7b23``, which changes no RTL). Two
-later RTL changes (the error counters' carry select and the completion
-ring's used count) came after these runs. The CI runs of ``7a05335`` and
-``89d91cb`` passed all of these tests at seed 1 on the current RTL, and
-their figures are not recorded here.
+Figures measured by the ``test`` target (through ``dv/run_tests.py``, one
+test a run) on commit ``cf07a39``, whose RTL is the current one, at seed 1
+unless a seed is named, for the rate and cycle rows (``test_qrd4_rate``,
+``test_record_rate``, ``test_gmd8_rate``, ``test_sqrd.test_cycles`` and
+``test_evd8_cycles``). Each of these came out the same as in the earlier runs
+on ``fb3ab5d`` and ``efa7b23``, before the error counters' carry select and
+the completion ring's used count were changed. The last four rows come from
+the CI run of ``fb3ab5d`` at seed 1 and were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -1132,8 +1133,9 @@ their figures are not recorded here.
 The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 124,569
 cycles against 136,500 on commit ``efa7b23``, in 20 minutes on the compiled
 build on one core. ``test_gmd8_rate`` gave 247.6 and 249.2 cycles per matrix
-at seeds 2 and 3 on the same commit. The three CI seeds of ``test_random`` passed on the design with the
-completion-ring room rule, with the room and quota checks on, in 174 to 216
+at seeds 2 and 3 on the same commit, and the same on ``cf07a39``. The three
+CI seeds of ``test_random`` passed on the design with the completion-ring
+room rule, with the room and quota checks on, in 174 to 216
 s each (one simulation beside another on a loaded machine). Two earlier
 runs of the same seeds, with other job draws and the room check off on the
 design without the rule, passed as well. One run of seed 1103 failed in

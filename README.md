@@ -134,12 +134,12 @@ cycles of read and write latency, answering out of order across AXI IDs.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
-| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
-| Completion records from one ring, records 64 to 448 | 7.00 cycles per record | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2) | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
+| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), commit cf07a39 | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
+| Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit cf07a39 | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2), commit cf07a39 | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
 | 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1 (commits efa7b23 and a028aad) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
-| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
-| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix | none | `make test` (`tests/test_sqrd.test_cycles`) |
+| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
+| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a028aad) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
