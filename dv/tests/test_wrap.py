@@ -1,0 +1,407 @@
+"""Ring index wrap at the top level"""
+
+import bisect
+import collections
+
+import cocotb
+import numpy as np
+import pytest
+
+from mdp import (CQ_CONS, CQ_PROD, COAL_COUNT, INDEX_MASK, INT_CPL, INT_ENABLE, INT_STATUS, LONG,
+                 SQ_CONS, SQ_PROD, Bench, BenchError, gaussian, job, ring, status_name)
+
+WRAP = 1 << 16
+SQ_LOG2 = 10
+CQ_LOG2 = 8
+CQ_SIZE = 1 << CQ_LOG2
+TAIL = 1024
+TOTAL = WRAP + TAIL
+RING = 0
+
+# Doorbells rung one at a time on both sides of the wrap, SQ_PROD = 0 among them
+SQ_STEPS = (WRAP - 3, WRAP - 1, WRAP, WRAP + 1, WRAP + 6)
+
+# CQ_CONS is held here until the completion ring is full across the wrap, then written
+# with each of CQ_STEPS in turn
+PAUSE = WRAP - 100
+CQ_STEPS = (WRAP - 1, WRAP, WRAP + 3)
+
+# Decompositions of order 2 checked against the model, the rest rejected at validation
+REAL_JOBS = {WRAP - 160: job.MODE_QRD, WRAP - 80: job.MODE_SQRD, WRAP - 2: job.MODE_EVD,
+             WRAP - 1: job.MODE_GMD, WRAP: job.MODE_QRD, WRAP + 1: job.MODE_SQRD,
+             WRAP + 80: job.MODE_EVD, WRAP + 300: job.MODE_GMD, WRAP + 600: job.MODE_QRD}
+REJECTED = (job.ST_BAD_MODE, job.ST_BAD_ORDER, job.ST_BAD_ITER_CAP, job.ST_MISALIGNED,
+            job.ST_WINDOW)
+REAL_TAG = 0x5B00_0000
+REJECTED_TAG = 0x5A00_0000
+
+COAL = 100
+INTERVAL = 100
+STEP_IDLE = 200
+HOLD = 1_000
+# Cycles allowed between a record burst's B handshake and the CQ_PROD that a read returns,
+# because the interface gives no exact figure
+PROD_LAG = 16
+# Cycles from a record burst's B handshake to the rise of irq_o that its CPL event causes
+IRQ_DELAY = range(3, PROD_LAG + 4)
+
+
+class WrapBench(Bench):
+    """Bench that counts every index in full, so that the checks hold past 2^16."""
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.consumed = collections.Counter()
+        self.doorbells = collections.defaultdict(list)
+        self.published_at = collections.defaultdict(list)
+        self.clears = collections.defaultdict(list)
+        self.coalesce = {}
+
+    def define_ring(self, r, setup=None, **kwargs):
+        state = super().define_ring(r, setup, **kwargs)
+        model_doorbell = state.model.doorbell
+
+        # Note each doorbell before its write starts, the earliest the block could see it
+        def doorbell(sq_prod):
+            self.doorbells[r].append((self.cycle, state.written))
+            model_doorbell(sq_prod)
+
+        state.model.doorbell = doorbell
+        return state
+
+    def on_read_issue(self, burst):
+        super().on_read_issue(burst)
+        r = self.ring_of_id(burst.id)
+        if r is None:
+            return
+
+        # Fetch only what a doorbell started before the AR handshake covers
+        history = self.doorbells[r]
+        position = bisect.bisect_left(history, (burst.cycle, -1))
+        rung = history[position - 1][1] if position else 0
+        if self.rings[r].fetched > rung:
+            self.fail(f"ring {r}: descriptor burst in cycle {burst.cycle} fetches up to "
+                      f"descriptor {self.rings[r].fetched - 1}, doorbells cover {rung}")
+
+    def on_write_done(self, burst):
+        super().on_write_done(burst)
+        if burst.ring is not None:
+            self.published_at[burst.ring].append((burst.b_cycle,
+                                                  self.rings[burst.ring].published))
+
+    def on_irq(self, r, cycle):
+        super().on_irq(r, cycle)
+        if r in self.coalesce:
+            cocotb.start_soon(self.clear_cpl(r))
+
+    async def clear_cpl(self, r):
+        await self.rwrite(r, INT_STATUS, INT_CPL)
+        self.clears[r].append(self.cycle)
+
+    def published_between(self, r, first, last):
+        """Records published, in full, at any cycle from first to last."""
+        history = self.published_at[r]
+        position = bisect.bisect_right(history, (first, float("inf")))
+        values = {history[position - 1][1] if position else 0}
+        while position < len(history) and history[position][0] <= last:
+            values.add(history[position][1])
+            position += 1
+        return values
+
+    async def read_cq_prod(self, r):
+        """CQ_PROD, checked against the records published around the read."""
+        start = self.cycle
+        prod = await self.rread(r, CQ_PROD)
+        values = self.published_between(r, start - PROD_LAG, self.cycle)
+        matches = [value for value in values if value & INDEX_MASK == prod]
+        if not matches:
+            raise BenchError(f"ring {r}: CQ_PROD reads {prod} in cycle {self.cycle}, records "
+                             f"published meanwhile {sorted(values)}")
+        return prod, max(matches)
+
+    async def consume(self, r, upto=None):
+        """Read CQ_PROD, check the valid records in memory and free them, up to record upto."""
+        state = self.rings[r]
+        size = state.config.cq_size
+        prod, _ = await self.read_cq_prod(r)
+        occupancy = (prod - state.cq_cons) & INDEX_MASK
+        if occupancy > size:
+            raise BenchError(f"ring {r}: CQ_PROD {prod} and CQ_CONS {state.cq_cons} give "
+                             f"occupancy {occupancy}, ring of {size}")
+        first = self.consumed[r]
+        count = occupancy if upto is None else max(0, min(occupancy, upto - first))
+        for k in range(first, first + count):
+            if not ring.record_valid(k, prod, size):
+                raise BenchError(f"ring {r}: record {k} read below CQ_PROD {prod} is not valid")
+            self.check_record_memory(r, k)
+        if count:
+            self.consumed[r] += count
+            state.cq_cons = self.consumed[r] & INDEX_MASK
+            await self.rwrite(r, CQ_CONS, state.cq_cons)
+            state.cq_cons_writes.append((self.last_axil_b(), state.cq_cons))
+        return count
+
+
+def plan(bench):
+    rng = np.random.default_rng(71)
+    state = bench.define_ring(RING, sq_log2=SQ_LOG2, cq_log2=CQ_LOG2)
+    setup = state.setup
+    shared_input = bench.alloc(RING, 64)
+    shared_output = bench.alloc(RING, 128)
+    expected = []
+    for k in range(TOTAL):
+        mode = REAL_JOBS.get(k)
+        if mode is not None:
+            add_real(bench, rng, k, mode)
+            expected.append(job.ST_OK)
+            continue
+
+        # Reject with every validation status in turn, with no memory access of the job
+        status = REJECTED[k % len(REJECTED)]
+        desc = job.Descriptor(in_addr=shared_input, out_addr=shared_output,
+                              tag=REJECTED_TAG | k, mode=job.MODE_QRD, order=2,
+                              in_fmt=job.IN_B32, out_fmt=job.OUT_B32)
+        if status == job.ST_BAD_MODE:
+            desc.mode = 4 + k % 12
+        elif status == job.ST_BAD_ORDER:
+            desc.order = (0, 1, 9, 15)[k // 5 % 4]
+        elif status == job.ST_BAD_ITER_CAP:
+            desc.mode = job.MODE_EVD
+            desc.iter_cap = (0, 65, 127)[k // 5 % 3]
+        elif status == job.ST_MISALIGNED:
+            if k // 5 % 2:
+                desc.in_addr += 16
+            else:
+                desc.out_addr += 8
+        else:
+            if k // 5 % 2:
+                desc.in_addr = setup.win_base - 64
+            else:
+                desc.out_addr = setup.win_limit - 32
+        bench.add_descriptor(RING, desc)
+        expected.append(status)
+    return expected
+
+
+def add_real(bench, rng, k, mode):
+    matrix = gaussian(rng, 2)
+    fields = {}
+    if mode == job.MODE_EVD:
+        matrix = (matrix + matrix.conj().T) / 2
+        fields = {"iter_cap": 16, "shift_sel": k % 2}
+    bench.add_job(RING, matrix, job.IN_B32, job.OUT_B32, tag=REAL_TAG | k, mode=mode, **fields)
+
+
+async def service(bench, done, what, push_to, consume_to, cycles=400_000):
+    """Feed descriptors up to push_to and consume records up to consume_to until done()."""
+    state = bench.rings[RING]
+    limit = bench.cycle + cycles
+    report = bench.cycle + 10_000
+    while True:
+        if state.written < push_to:
+            await bench.push(RING, limit=push_to - state.written)
+        if bench.consumed[RING] < consume_to:
+            await bench.consume(RING, upto=consume_to)
+        if await done():
+            return
+        if bench.cycle >= limit:
+            raise BenchError(f"{what}: not reached within {cycles} cycles, {state.written} "
+                             f"descriptors written, {state.fetched} fetched, "
+                             f"{state.published} records published, "
+                             f"{bench.consumed[RING]} consumed")
+        if bench.cycle >= report:
+            report = bench.cycle + 10_000
+            bench.log.info("cycle %d: %d descriptors written, %d fetched, %d records published, "
+                           "%d consumed", bench.cycle, state.written, state.fetched,
+                           state.published, bench.consumed[RING])
+        await bench.clocks(INTERVAL)
+
+
+async def step_doorbell(bench, target):
+    """Ring the doorbell up to target and check that fetching stops exactly there."""
+    state = bench.rings[RING]
+    count = await bench.push(RING, limit=target - state.written)
+    if state.written != target:
+        raise BenchError(f"doorbell step to {target}: {count} descriptors fit, "
+                         f"{state.written} written")
+
+    async def fetched():
+        return await bench.rread(RING, SQ_CONS) == target & INDEX_MASK
+
+    await service(bench, fetched, f"SQ_CONS {target & INDEX_MASK}", target, PAUSE, 20_000)
+    await bench.clocks(STEP_IDLE)
+    sq_cons = await bench.rread(RING, SQ_CONS)
+    if state.fetched != target or sq_cons != target & INDEX_MASK:
+        raise BenchError(f"SQ_PROD {target & INDEX_MASK}: {state.fetched} descriptors fetched "
+                         f"and SQ_CONS {sq_cons}, {STEP_IDLE} cycles after SQ_CONS reached it")
+    bench.log.info("SQ_PROD %d: fetched up to it and no further, SQ_CONS %d in cycle %d",
+                   target & INDEX_MASK, sq_cons, bench.cycle)
+
+
+async def full_ring(bench):
+    """Hold CQ_CONS before the wrap until the completion ring is full across it."""
+    state = bench.rings[RING]
+    full = (PAUSE + CQ_SIZE) & INDEX_MASK
+
+    async def filled():
+        prod, _ = await bench.read_cq_prod(RING)
+        return prod == full and bench.consumed[RING] == PAUSE
+
+    await service(bench, filled, f"full completion ring at CQ_PROD {full}", TOTAL, PAUSE)
+
+    # Hold and check that neither fetching nor records move
+    fetched, bursts = state.fetched, len(state.record_bursts)
+    await bench.clocks(HOLD)
+    prod, _ = await bench.read_cq_prod(RING)
+    sq_cons = await bench.rread(RING, SQ_CONS)
+    cq_cons = await bench.rread(RING, CQ_CONS)
+    occupancy = (prod - cq_cons) & INDEX_MASK
+    if (prod, sq_cons, cq_cons) != (full, full, PAUSE & INDEX_MASK) or occupancy != CQ_SIZE:
+        raise BenchError(f"full completion ring: CQ_PROD {prod}, SQ_CONS {sq_cons}, CQ_CONS "
+                         f"{cq_cons}, expected {full}, {full} and {PAUSE & INDEX_MASK}")
+    if state.fetched != fetched or len(state.record_bursts) != bursts:
+        raise BenchError(f"full completion ring: {state.fetched - fetched} descriptors fetched "
+                         f"and {len(state.record_bursts) - bursts} record bursts sent in "
+                         f"{HOLD} cycles")
+    bench.log.info("completion ring full for %d cycles with CQ_CONS %d and CQ_PROD %d",
+                   HOLD, cq_cons, prod)
+
+
+async def step_consumer(bench, target):
+    """Free records up to target and check that the ring fills exactly to the new room."""
+    await bench.consume(RING, upto=target)
+    if bench.consumed[RING] != target:
+        raise BenchError(f"CQ_CONS step to {target}: {bench.consumed[RING]} records consumed")
+    full = (target + CQ_SIZE) & INDEX_MASK
+
+    async def refilled():
+        prod, _ = await bench.read_cq_prod(RING)
+        return prod == full and await bench.rread(RING, SQ_CONS) == full
+
+    await service(bench, refilled, f"CQ_PROD and SQ_CONS {full}", TOTAL, target, 20_000)
+    bench.log.info("CQ_CONS %d: CQ_PROD and SQ_CONS reached %d in cycle %d",
+                   target & INDEX_MASK, full, bench.cycle)
+
+
+def check_statuses(bench, expected):
+    state = bench.rings[RING]
+    if state.published != TOTAL or len(state.outcomes) != TOTAL:
+        raise BenchError(f"{state.published} records published, {len(state.outcomes)} checked, "
+                         f"expected {TOTAL}")
+    for k, status in enumerate(expected):
+        outcome = state.outcomes[k]
+        if outcome.status != status or outcome.record.index != k & INDEX_MASK:
+            raise BenchError(f"record {k}: index {outcome.record.index} "
+                             f"{status_name(outcome.status)}, expected {status_name(status)}")
+    counts = collections.Counter(status_name(status) for status in expected)
+    bench.log.info("records: %s", dict(sorted(counts.items())))
+    for k in sorted(REAL_JOBS):
+        bench.log.info("record %d (index %d): %s", k, k & INDEX_MASK, state.outcomes[k].record)
+
+
+def coalescing_events(bench):
+    """B handshake of the record burst that completes each COAL_COUNT of records."""
+    events = []
+    pending = 0
+    for burst in bench.rings[RING].record_bursts:
+        if burst.resp != 0:
+            continue
+        pending += burst.count
+        if pending >= COAL:
+            events.append((burst.b_cycle, burst.first + burst.count))
+            pending = 0
+    return events
+
+
+def check_coalescing(bench):
+    """One irq_o rise for each CPL event, a fixed delay after the B that caused it.
+
+    An event that comes before the clear of the previous one is written merges with it.
+    """
+    events = coalescing_events(bench)
+    rises = bench.monitor.irq_rises[RING]
+    clears = bench.clears[RING]
+    if not events or not rises:
+        raise BenchError(f"{len(events)} CPL events expected and {len(rises)} irq_o rises seen")
+    delay = rises[0] - events[0][0]
+    if delay not in IRQ_DELAY:
+        raise BenchError(f"first irq_o rise in cycle {rises[0]}, {delay} cycles after the B of "
+                         f"record {events[0][1] - 1}")
+    seen = set(rises)
+    merged = 0
+    for number, (cycle, records) in enumerate(events):
+        if cycle + delay in seen:
+            seen.discard(cycle + delay)
+            continue
+        previous = bisect.bisect_left(rises, cycle + delay) - 1
+        cleared = clears[previous] if 0 <= previous < len(clears) else None
+        if cleared is not None and cycle + delay <= cleared + 1:
+            merged += 1
+            continue
+        raise BenchError(f"CPL event {number} after {records} records (B in cycle {cycle}): no "
+                         f"irq_o rise in cycle {cycle + delay}")
+    if seen:
+        raise BenchError(f"irq_o rises in cycles {sorted(seen)[:8]} match no CPL event")
+    across = [records for _, records in events if WRAP - COAL < records <= WRAP + COAL]
+    bench.log.info("coalescing: %d CPL events of %d records, irq_o %d cycles after the B, %d "
+                   "merged with the one before; events at records %s around the wrap",
+                   len(events), COAL, delay, merged, across)
+
+
+@cocotb.test()
+async def test_index_wrap(dut):
+    # Skip from inside, because a test that the runner names alone would run despite a skip mark
+    if not LONG:
+        pytest.skip("the index wrap runs only with UM_LONG=1")
+    bench = WrapBench(dut, read_latency=2, write_latency=2, watchdog=600_000)
+    bench.mem.spread = 0
+    bench.check_room = True
+    expected = plan(bench)
+    bench.log.info("%d jobs on ring %d, %d-descriptor submission ring, %d-record completion "
+                   "ring, decompositions at %s", TOTAL, RING, 1 << SQ_LOG2, CQ_SIZE,
+                   sorted(REAL_JOBS))
+
+    # Enable completion interrupts with a count that does not divide the wrap
+    await bench.start()
+    await bench.setup_ring(RING, enable=False)
+    await bench.rwrite(RING, INT_ENABLE, INT_CPL)
+    await bench.rwrite(RING, COAL_COUNT, COAL)
+    bench.coalesce[RING] = COAL
+    await bench.enable(RING)
+
+    # Run up to the first doorbell step, consuming only up to the pause
+    state = bench.rings[RING]
+
+    async def first_step_fetched():
+        return state.written == SQ_STEPS[0] and \
+            await bench.rread(RING, SQ_CONS) == SQ_STEPS[0] & INDEX_MASK
+
+    await service(bench, first_step_fetched, "first doorbell step", SQ_STEPS[0], PAUSE)
+    bench.log.info("cycle %d: %d descriptors fetched, %d records consumed", bench.cycle,
+                   state.fetched, bench.consumed[RING])
+
+    # Step the doorbell over the wrap
+    for target in SQ_STEPS:
+        await step_doorbell(bench, target)
+
+    # Fill the completion ring across the wrap, then free it in steps over the wrap
+    await full_ring(bench)
+    for target in CQ_STEPS:
+        await step_consumer(bench, target)
+
+    # Run to the end
+    async def drained():
+        return bench.consumed[RING] == TOTAL
+
+    await service(bench, drained, "last record", TOTAL, TOTAL)
+    indices = [await bench.rread(RING, offset) for offset in (SQ_PROD, SQ_CONS, CQ_PROD,
+                                                               CQ_CONS)]
+    if indices != [TOTAL & INDEX_MASK] * 4:
+        raise BenchError(f"SQ_PROD, SQ_CONS, CQ_PROD and CQ_CONS read {indices}, expected "
+                         f"{TOTAL & INDEX_MASK}")
+    bench.log.info("all %d records consumed in cycle %d, every index reads %d", TOTAL,
+                   bench.cycle, TOTAL & INDEX_MASK)
+
+    await bench.finish()
+    check_statuses(bench, expected)
+    check_coalescing(bench)
