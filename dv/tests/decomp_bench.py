@@ -1,4 +1,4 @@
-"""Bench helpers of the EVD and GMD tests"""
+"""Bench helpers of the decomposition and rate tests"""
 
 import collections
 

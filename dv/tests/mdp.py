@@ -82,6 +82,7 @@ TARGET_QRD4_CYCLES = 12
 ACCURACY_BOUND = 2.0 ** -12
 # Sanity bound for binary16 factors, whose own rounding is 2^-11 per part
 HALF_BOUND = 2.0 ** -7
+ACCURACY_SEED = 4242
 
 
 def ring_reg(r, offset):
@@ -98,6 +99,31 @@ def conditioned(rng, n, cond):
     v, _ = np.linalg.qr(gaussian(rng, n))
     s = np.logspace(0, -math.log10(cond), n)
     return (u * s) @ v.conj().T
+
+
+def scaled(rng, n, in_fmt):
+    """Gaussian matrix at a random scale that the input format can carry."""
+    if in_fmt == job.IN_B32:
+        exponent = int(rng.integers(-40, 40))
+    elif in_fmt == job.IN_B16:
+        exponent = int(rng.integers(-5, 6))
+    else:
+        exponent = int(rng.integers(-30, 30))
+    return gaussian(rng, n, 2.0 ** exponent)
+
+
+def rank_deficient(rng, n, rank):
+    left = rng.standard_normal((n, rank)) + 1j * rng.standard_normal((n, rank))
+    right = rng.standard_normal((rank, n)) + 1j * rng.standard_normal((rank, n))
+    return left @ right / math.sqrt(2 * rank)
+
+
+def accuracy_matrices(count):
+    """The accuracy set of the QRD test: seeded 8x8 matrices with condition numbers up to 1,000."""
+    rng = np.random.default_rng(ACCURACY_SEED)
+    for _ in range(count):
+        cond = 10.0 ** rng.uniform(0, 3)
+        yield conditioned(rng, 8, cond)
 
 
 def status_name(status):

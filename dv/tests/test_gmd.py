@@ -15,7 +15,8 @@ from scipy.linalg import svdvals
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABORTING,  # noqa: E402
-                 STATUS_BUSY, Bench, BenchError, conditioned, gaussian, gmd_errors, job, sqrd)
+                 STATUS_BUSY, Bench, BenchError, accuracy_matrices, conditioned, gaussian,
+                 gmd_errors, job, rank_deficient, scaled, sqrd)
 from um_model import gmd  # noqa: E402
 import decomp_bench  # noqa: E402
 from decomp_bench import define_rings, mode_overlaps, record_cycle, start_rings  # noqa: E402
@@ -28,7 +29,6 @@ POWER_ORDERS = (2, 4, 8)
 FULL_ORDERS = (5, 8)
 # Orders whose mean tree ends in SCALE
 SCALE_ORDERS = (3, 5, 6, 7)
-ACCURACY_SEED = 4242
 # Seed of the GMD study, whose order sets the odd-order accuracy test draws again
 STUDY_SEED = 20261220
 COND_LIMIT = 1000.0
@@ -68,31 +68,6 @@ class Case:
     mode: int = job.MODE_GMD
     kind: str = "gaussian"
     detail: dict = field(default_factory=dict)
-
-
-def scaled(rng, n, in_fmt):
-    """Gaussian matrix at a random scale that the input format can carry."""
-    if in_fmt == job.IN_B32:
-        exponent = int(rng.integers(-40, 40))
-    elif in_fmt == job.IN_B16:
-        exponent = int(rng.integers(-5, 6))
-    else:
-        exponent = int(rng.integers(-30, 30))
-    return gaussian(rng, n, 2.0 ** exponent)
-
-
-def rank_deficient(rng, n, rank):
-    left = rng.standard_normal((n, rank)) + 1j * rng.standard_normal((n, rank))
-    right = rng.standard_normal((rank, n)) + 1j * rng.standard_normal((rank, n))
-    return left @ right / math.sqrt(2 * rank)
-
-
-def accuracy_matrices(count):
-    """The accuracy set of the QRD test: seeded 8x8 matrices with condition numbers up to 1,000."""
-    rng = np.random.default_rng(ACCURACY_SEED)
-    for _ in range(count):
-        cond = 10.0 ** rng.uniform(0, 3)
-        yield conditioned(rng, 8, cond)
 
 
 def odd_accuracy_matrices(n, count):

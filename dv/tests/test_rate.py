@@ -3,6 +3,7 @@
 import cocotb
 import numpy as np
 
+from decomp_bench import record_cycle
 from mdp import TARGET_QRD4_CYCLES, Bench, BenchError, gaussian, job
 
 MEMORY_LATENCY = 100
@@ -42,16 +43,6 @@ def rate_bench(dut):
                   watchdog=2_000_000)
     bench.mem.spread = 0
     return bench
-
-
-def record_cycle(state, k):
-    """B handshake of the record burst that carries record k."""
-    for burst in state.record_bursts:
-        if burst.first <= k < burst.first + burst.count:
-            if burst.resp != 0 or burst.b_cycle is None:
-                raise BenchError(f"record {k} was carried by a burst without an OKAY B")
-            return burst.b_cycle
-    raise BenchError(f"no record burst carried record {k}")
 
 
 def window_slope(state, first, last):

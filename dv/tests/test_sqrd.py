@@ -6,41 +6,16 @@ import sys
 import cocotb
 import numpy as np
 
-from mdp import (ACCURACY_BOUND, LONG, NUM_RINGS, Bench, BenchError, conditioned, fp, gaussian,
-                 job, sqrd)
+from decomp_bench import record_cycle
+from mdp import (ACCURACY_BOUND, LONG, NUM_RINGS, Bench, BenchError, accuracy_matrices, fp,
+                 gaussian, job, rank_deficient, scaled, sqrd)
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
-ACCURACY_SEED = 4242
 MEMORY_LATENCY = 100
 CYCLE_BATCHES = ((4, 256), (8, 64))
 # Diagonal elements that rank deficiency makes zero, relative to the input norm
 RANK_BOUND = 2.0 ** -12
-
-
-def scaled(rng, n, in_fmt):
-    """Gaussian matrix at a random scale that the input format can carry."""
-    if in_fmt == job.IN_B32:
-        exponent = int(rng.integers(-40, 40))
-    elif in_fmt == job.IN_B16:
-        exponent = int(rng.integers(-5, 6))
-    else:
-        exponent = int(rng.integers(-30, 30))
-    return gaussian(rng, n, 2.0 ** exponent)
-
-
-def rank_deficient(rng, n, rank):
-    left = rng.standard_normal((n, rank)) + 1j * rng.standard_normal((n, rank))
-    right = rng.standard_normal((rank, n)) + 1j * rng.standard_normal((rank, n))
-    return left @ right / math.sqrt(2 * rank)
-
-
-def accuracy_matrices(count):
-    """The accuracy set of the QRD test: seeded 8x8 matrices with condition numbers up to 1,000."""
-    rng = np.random.default_rng(ACCURACY_SEED)
-    for _ in range(count):
-        cond = 10.0 ** rng.uniform(0, 3)
-        yield conditioned(rng, 8, cond)
 
 
 def sorted_errors(region, words, scale, perm, n):
@@ -351,16 +326,6 @@ async def test_accuracy_set(dut):
 
 
 # Cycles per matrix
-
-def record_cycle(state, k):
-    """B handshake of the record burst that carries record k."""
-    for burst in state.record_bursts:
-        if burst.first <= k < burst.first + burst.count:
-            if burst.resp != 0 or burst.b_cycle is None:
-                raise BenchError(f"record {k} was carried by a burst without an OKAY B")
-            return burst.b_cycle
-    raise BenchError(f"no record burst carried record {k}")
-
 
 @cocotb.test()
 async def test_cycles(dut):
