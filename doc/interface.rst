@@ -807,7 +807,9 @@ Up to 4 record bursts, of one ring or of several, can be in flight at once,
 so the next burst is sent before the B response of the previous one has
 returned. The bursts of one ring are sent in ring order and cover disjoint,
 consecutive slots of its completion ring. ``CQ_PROD`` advances by a burst's
-count when its B response returns with OKAY. The B responses of record
+count when its B response returns with OKAY. The new value holds from the
+third cycle after the B handshake at the earliest, and later when the B
+response of an earlier record burst has not returned yet. The B responses of record
 bursts are handled in the order in which the bursts were sent, over all
 rings, so ``CQ_PROD`` of a ring always moves in ring order.
 
