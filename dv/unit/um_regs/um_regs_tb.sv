@@ -557,6 +557,79 @@ module um_regs_tb;
     write(ring_reg(0, RING_INT_STATUS), 32'h1);
   endtask
 
+  // Counter and coalescing limits
+  // The counters and the coalescing registers are preloaded near their limits
+  // with force and release, because counting up to them takes 2^16 to 2^32 events.
+  logic [CNT_W-1:0] preload;
+
+  task automatic preload_counters(logic [CNT_W-1:0] value);
+    @(negedge clk);
+    preload = value;
+    force dut.count_q = {(CNT_LAST - CNT_FIRST + 1) {preload}};
+    @(negedge clk);
+    release dut.count_q;
+  endtask
+
+  task automatic count_events(um_status_e status, int count);
+    for (int k = 0; k < count; k++) begin
+      @(negedge clk);
+      cpl_event_valid = 1'b1;
+      cpl_event.status = status;
+    end
+    @(negedge clk);
+    cpl_event_valid = 1'b0;
+  endtask
+
+  task automatic test_limits;
+    $display("um_regs_tb: counter carry and saturation, coalescing limits");
+
+    // Carry from the low half of a counter into the high half
+    preload_counters(32'h0000_FFFF);
+    count_events(ST_BAD_MODE, 1);
+    expect_reg(REG_CNT_BASE + 4 * ST_BAD_MODE, 32'h0001_0000);
+    expect_reg(REG_CNT_BASE + 4 * ST_BAD_ORDER, 32'h0000_FFFF);
+
+    // Saturate at all ones and stay there
+    preload_counters(32'hFFFF_FFFE);
+    count_events(ST_BAD_MODE, 3);
+    expect_reg(REG_CNT_BASE + 4 * ST_BAD_MODE, 32'hFFFF_FFFF);
+    expect_reg(REG_CNT_BASE + 4 * ST_BAD_ORDER, 32'hFFFF_FFFE);
+    write(REG_CNT_CLEAR, 32'h0000_FFFE);
+    expect_reg(REG_CNT_BASE + 4 * ST_BAD_MODE, 0);
+
+    // Saturate the pending count with both coalescing paths off
+    write(ring_reg(0, RING_COAL_COUNT), 0);
+    write(ring_reg(0, RING_COAL_TIMER), 0);
+    @(negedge clk);
+    force dut.g_ring[0].u_ring.pending_q = 16'hFFF8;
+    @(negedge clk);
+    release dut.g_ring[0].u_ring.pending_q;
+    publish(0, 15);
+    repeat (3) @(negedge clk);
+    check("pending saturated", 32'(dut.g_ring[0].u_ring.pending_q), 32'h0000_FFFF);
+    check("no cpl with coalescing off", 32'(dut.g_ring[0].u_ring.int_status_q[INT_CPL_BIT]), 0);
+    write(ring_reg(0, RING_COAL_COUNT), 1);
+    @(negedge clk);
+    check("cpl from the saturated count", 32'(dut.g_ring[0].u_ring.int_status_q[INT_CPL_BIT]),
+          1);
+    write(ring_reg(0, RING_INT_STATUS), 32'h1);
+
+    // Hold the elapsed time at all ones, then meet a timer of all ones
+    write(ring_reg(0, RING_COAL_COUNT), 0);
+    publish(0, 1);
+    @(negedge clk);
+    force dut.g_ring[0].u_ring.elapsed_q = 24'hFF_FFFD;
+    @(negedge clk);
+    release dut.g_ring[0].u_ring.elapsed_q;
+    repeat (4) @(negedge clk);
+    check("elapsed held at all ones", 32'(dut.g_ring[0].u_ring.elapsed_q), 32'h00FF_FFFF);
+    check("no cpl with the timer off", 32'(dut.g_ring[0].u_ring.int_status_q[INT_CPL_BIT]), 0);
+    write(ring_reg(0, RING_COAL_TIMER), 32'h00FF_FFFF);
+    repeat (2) @(negedge clk);
+    check("cpl at the longest timer", 32'(dut.g_ring[0].u_ring.int_status_q[INT_CPL_BIT]), 1);
+    write(ring_reg(0, RING_INT_STATUS), 32'h1);
+  endtask
+
   // Run
   initial begin
     cycle = 0;
@@ -587,6 +660,7 @@ module um_regs_tb;
     test_error();
     test_index_error();
     test_coalescing();
+    test_limits();
 
     if (errors == 0) begin
       $display("um_regs_tb: 1 passed, 0 failed");
