@@ -33,8 +33,64 @@ UNIT_OF_FILE = {"um_pev": "um_pe", "um_peb": "um_pe", "um_fifo": "shared",
                 "um_ram_1r1w": "shared", "um_ram_1r1w_mask": "shared", "um_mdp": "top"}
 
 # Points left out of the figures, each with its reason: file name, a regular
-# expression on the point's source line, and the reason.
-EXCLUSIONS = []
+# expression searched in the whole file, the branch arm (None for every point
+# on the lines), and the reason. A point is left out when its line lies within
+# a match. An entry that matches nothing fails the run, so that it cannot
+# outlive the code it was written for.
+# Verilator counts no branch of a function that ends in return, because it
+# places the counter after the return. Such points show as missed even where
+# they run, and they stay in the figures.
+UNREACHABLE = "unreachable in this design"
+ELABORATION = "not run-time logic"
+EXCLUSIONS = [
+    ("um_ld_ctl.sv", r"default: begin\n\s*state_q\[s\] <= SLOT_FREE;", None,
+     f"{UNREACHABLE}: a slot state takes only the seven named values of its 3-bit "
+     "enum, from reset and from every arm of the case, so its default arm never runs"),
+    ("um_ld_herm.sv", r"default: begin\n\s*state_q <= HERM_IDLE;", None,
+     f"{UNREACHABLE}: the 2-bit state has four named values and the case lists all four"),
+    ("um_jobq_rec.sv", r"A_REQ: begin\n\s*if \(rec_req_ready_i\) begin", "else",
+     f"{UNREACHABLE}: the collector starts only while its four-entry burst FIFO has room "
+     "and pushes to it only when the store unit accepts. The store unit releases each "
+     "burst no later than the FIFO does, so it always has room for the request"),
+    ("um_ld_ctl.sv", r"end else if \(start_free\) begin", "else",
+     f"{UNREACHABLE}: a claimed context comes from a free that the sequencer sends two "
+     "cycles after it has set the context idle, and the sequencer takes starts from the "
+     "first cycle after reset, so start_ready_i is high whenever start_valid_o is"),
+    ("um_pe_norm.sv", r"end else if \(high\) begin\n.*?exponent: '1, fraction: '1};", None,
+     f"{UNREACHABLE}: it needs a result of 2^128 or more. The load unit scales each "
+     "matrix below 2, so values, norms and logs stay below 2^7. Only HEXP goes further, "
+     "and its GMD argument stays below ln 23 + 1.5 x 63 ln 2 < 69, because the rank test "
+     "(RANK_SHIFT at most 63) bounds the spread of the diagonal and equalization never "
+     "raises |S_k|"),
+    ("um_pe_rot_stage.sv", r"assign next_z = angle_dir_i \? z_i \+ step : z_i - step;",
+     "cond_then",
+     f"{UNREACHABLE}: this angle arm is built only for an ANGLE_W of 2 or less, which "
+     "only the basis PE instantiates, and the basis PE ties angle_dir_i low"),
+    ("um_pe_basis.sv", r"\? \(in_i\.dir \^ \(in_i\.ctrl\.mirror \? MIRROR_MASK : '0\)\)",
+     "cond_then",
+     f"{UNREACHABLE}: every step generator gives a basis lane DSRC_LOCK, so a valid "
+     "basis operation never replays a stored word, mirrored or not"),
+    ("um_pe_hexp.sv",
+     r"if \(saturate\) begin\n\s*magnitude = x_i\.sign \? WIDE_W'\(64'd1 << \(WIDE_W - 1\)\)",
+     None,
+     f"{UNREACHABLE}: it needs an x operand of magnitude 2^9 or more. The load unit "
+     "scales each matrix below 2, so no value, norm or eigenvalue reaches 2^9, and the "
+     "logs of internal floats and their GMD sums stay below 2^8"),
+    ("um_gmd_fix.sv", r"assign magnitude = saturate_q \?", "cond_then",
+     f"{UNREACHABLE}: it needs a scalar of magnitude 2^9 or more, which no GMD scalar "
+     "reaches for the reason given for um_pe_hexp"),
+    ("um_pe_csa_tree.sv",
+     r"function automatic int unsigned rows_after\(.*?endfunction", None,
+     f"{ELABORATION}: a constant function called only for localparams, so the "
+     "simulator runs it at elaboration and never counts it"),
+    ("um_pe_csa_tree.sv",
+     r"function automatic int unsigned level_count\(.*?endfunction", None,
+     f"{ELABORATION}: a constant function called only for localparams, so the "
+     "simulator runs it at elaboration and never counts it"),
+    ("um_pe_gain.sv", r"function automatic logic \[PROD_W-1:0\] base_row\(.*?endfunction", None,
+     f"{ELABORATION}: a constant function called only for localparams, so the "
+     "simulator runs it at elaboration and never counts it"),
+]
 
 # Bench cover points of the test plan, and the aims it sets
 # ST_UNSUPPORTED is left out because this build runs every mode and order, so
@@ -165,18 +221,34 @@ def checker_lines(lines):
     return marked
 
 
-def excluded(ident, texts):
-    _, source, line, _, _ = ident
+def excluded_lines(text):
+    # Lines spanned by the matches of each exclusion of a file, by entry number
+    name_lines = {}
+    for number, (_, pattern, _, _) in enumerate(EXCLUSIONS):
+        lines = set()
+        for match in re.finditer(pattern, text, re.DOTALL):
+            first = text.count("\n", 0, match.start()) + 1
+            last = text.count("\n", 0, max(match.start(), match.end() - 1)) + 1
+            lines.update(range(first, last + 1))
+        name_lines[number] = lines
+    return name_lines
+
+
+def excluded(ident, texts, used):
+    _, source, line, _, arm = ident
     name = Path(source).name
     if source not in texts:
-        lines = Path(source).read_text().splitlines()
-        texts[source] = (lines, checker_lines(lines))
-    lines, checker = texts[source]
+        text = Path(source).read_text()
+        lines = text.splitlines()
+        texts[source] = (checker_lines(lines), excluded_lines(text))
+    checker, matched = texts[source]
     if line in checker:
         return CHECKER_REASON
-    code = lines[line - 1] if 0 < line <= len(lines) else ""
-    for file_name, pattern, reason in EXCLUSIONS:
-        if file_name == name and re.search(pattern, code):
+    for number, (file_name, _, only_arm, reason) in enumerate(EXCLUSIONS):
+        if file_name != name or line not in matched[number]:
+            continue
+        if only_arm is None or only_arm == arm:
+            used.add(number)
             return reason
     return None
 
@@ -268,6 +340,7 @@ def main():
     points, fields = read_points(data_files)
     merged = merge_instances(points, fields, str((root / "rtl").resolve()))
     texts = {}
+    used = set()
     reasons = collections.Counter()
     table = collections.defaultdict(lambda: {"line": [0, 0], "branch": [0, 0]})
     missed = []
@@ -277,7 +350,7 @@ def main():
         if kind == "user":
             covers.append((Path(source).name, line, comment, count))
             continue
-        reason = excluded(ident, texts)
+        reason = excluded(ident, texts, used)
         if reason:
             reasons[reason] += 1
             continue
@@ -321,6 +394,10 @@ def main():
     print(f"coverage: lines {line_hit}/{line_total} ({line_percent:.1f}%), "
           f"branches {branch_hit}/{branch_total} ({branch_percent:.1f}%), goal {args.goal:.0f}%")
     problems = list(failed)
+    for number, (file_name, pattern, arm, _) in enumerate(EXCLUSIONS):
+        if number not in used:
+            problems.append(f"exclusion {pattern!r} ({arm or 'every point'}) matches no point "
+                            f"of {file_name}")
     if not line_total:
         problems.append("no line coverage points in rtl/")
     if not branch_total:
