@@ -660,13 +660,29 @@ module um_jobq_tb;
     return count;
   endfunction
 
+  // Hold a failed burst until the collector takes its second record of the same ring,
+  // so that the failure arrives within that collection. A full queue releases it,
+  // because the collector waits for room before it starts.
+  bit          fail_on_take;
+  int unsigned abandons;
+
+  function automatic bit hold_failure();
+    return fail_on_take && rec_queue[0].error && rec_queue.size() < REC_IN_FLIGHT
+           && !(u_dut.u_rec.take && u_dut.u_rec.cur_q == um_ring_t'(rec_queue[0].ring)
+                && u_dut.u_rec.taken_q != '0);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_rec.abandon) abandons++;
+  end
+
   // Report record bursts in acceptance order. Each burst draws its own write latency,
   // so a later burst may finish first and then waits for the earlier ones.
   task automatic send_rec_done();
     int unsigned r;
     rec_burst_t  burst;
     rec_done_valid <= 1'b0;
-    if (rec_queue.size() != 0 && rec_queue[0].due <= cycle) begin
+    if (rec_queue.size() != 0 && rec_queue[0].due <= cycle && !hold_failure()) begin
       for (int i = 1; i < rec_queue.size(); i++) begin
         if (rec_queue[i].due < rec_queue[0].due) begin
           rec_out_of_turn++;
@@ -1236,6 +1252,31 @@ module um_jobq_tb;
     for (int r = 0; r < RINGS; r++) if (r != 1) check_ring(r);
   endtask
 
+  // Fail a record burst of ring 1 while the collector takes records of ring 1
+  task automatic failure_in_collection();
+    set_knobs(0);
+    submit_pct = 100;
+    consume_pct = 100;
+    bad_desc_pct = 0;
+    fin_latency = 20;
+    fin_window = 32;
+    rec_latency = 10;
+    abandons = 0;
+    to_submit[1] = 300;
+    wait_cycles(600);
+    fail_on_take = 1'b1;
+    inject_rec_error[1] = 1;
+    while (!error_state[1] && cycle - last_progress < WATCHDOG_CYCLES) @(negedge clk_i);
+    fail_on_take = 1'b0;
+    to_submit[1] = 0;
+    wait_idle('1);
+    $display("um_jobq_tb: %0d collections met a failed record burst", abandons);
+    if (abandons == 0) fail("no collection met a failed record burst of its ring");
+    if (!error_state[1]) fail("ring 1 did not enter its error state");
+    check_ring(1);
+    start_ring(1);
+  endtask
+
   // Wait until a ring with descriptors left has filled its completion ring and ended
   // every job
   task automatic wait_room_idle(int unsigned r);
@@ -1653,6 +1694,10 @@ module um_jobq_tb;
 
     begin_phase("record bursts in flight");
     record_bursts();
+    end_phase();
+
+    begin_phase("record burst failing during a collection");
+    failure_in_collection();
     end_phase();
 
     // Abort a ring with many long jobs out, so that outcomes gather on all three ports
