@@ -53,9 +53,10 @@ EXCLUSIONS = [
      "and pushes to it only when the store unit accepts. The store unit releases each "
      "burst no later than the FIFO does, so it always has room for the request"),
     ("um_ld_ctl.sv", r"end else if \(start_free\) begin", "else",
-     f"{UNREACHABLE}: a claimed context comes from a free that the sequencer sends two "
-     "cycles after it has set the context idle, and the sequencer takes starts from the "
-     "first cycle after reset, so start_ready_i is high whenever start_valid_o is"),
+     f"{UNREACHABLE}: a claimed context comes from a free that the sequencer sends a "
+     "cycle after it has set the context idle, and the sequencer takes starts from the "
+     "second cycle after reset, long before a job can be loaded. So start_ready_i is high "
+     "whenever start_valid_o is"),
     ("um_pe_norm.sv", r"end else if \(high\) begin\n.*?exponent: '1, fraction: '1};", None,
      f"{UNREACHABLE}: it needs a result of 2^128 or more. The load unit scales each "
      "matrix below 2, so values, norms and logs stay below 2^7. Only HEXP goes further, "
