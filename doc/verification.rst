@@ -760,6 +760,52 @@ Reset (``test_reset``)
        with ``UM_LONG=1``) checked bit-exact.
      - Reset of one cycle, R2
 
+Corner cases (``test_corners``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_failures_in_flight``
+     - 40 jobs each on rings 0 and 2 with 600 cycles of write latency, so
+       that several record bursts of a ring wait for their B responses.
+       Every record burst of ring 2 from record 12 on returns SLVERR. At
+       least one failed burst must come behind the first failure, on a ring
+       already in its error state, and ring 0 must finish bit-exact
+     - Record write errors in flight
+   * - ``test_abort_in_check``
+     - Twelve 8x8 EVD jobs on ring 0, aborted once three inputs have been
+       read and later ones still wait for the Hermitian check. ``ABORT_DONE``
+       must rise, at least one job must end ``ST_ABORTED``, and every record
+       must match the model
+     - Abort during the Hermitian check
+
+Ring index wrap (``test_wrap``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_index_wrap``
+     - 66,560 jobs on ring 0 (1,024 descriptors, 256 records, 2 cycles of
+       memory latency), so that all four indices pass the 16-bit wrap. Nine
+       order-2 QRD, sorted-QRD, EVD and GMD jobs around the wrap are checked
+       against the model, and every other job is rejected with one of five
+       statuses and a tag of its own. ``SQ_PROD`` steps across the wrap
+       (65533, 65535, 0, 1, 6) with no fetch beyond it, and a full
+       completion ring is held across the wrap and refilled by ``CQ_CONS``
+       writes of 65535, 0 and 3. Every record's index is its number modulo
+       2^16, every record read meets the validity rule, the occupancy never
+       exceeds 256, and the coalesced CPL interrupt (``COAL_COUNT`` 100)
+       rises 6 cycles after each predicted record burst's B response
+     - Index wrap at the top level
+
 Rate (``test_rate``)
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1256,8 +1302,48 @@ Exclusions and tool limits
 
 Lines inside ``ifndef SYNTHESIS`` blocks are excluded (295 points), because
 they are checker logic that feeds an assertion, is not synthesized, and
-takes its error branch only when the design is wrong. No other point is
-excluded.
+takes its error branch only when the design is wrong. The other exclusions
+are listed in ``EXCLUSIONS`` of ``dv/coverage.py``, each with its reason,
+and ``make coverage`` prints the number of points each one removed. An
+exclusion that matches no line fails the run.
+
+.. list-table:: Exclusions besides checker logic
+   :header-rows: 1
+
+   * - Source
+     - Points
+     - Reason
+   * - ``um_pe_csa_tree.sv`` (``rows_after``, ``level_count``),
+       ``um_pe_gain.sv`` (``base_row``)
+     - 24
+     - Constant functions called only for parameters, which run at
+       elaboration and are never counted
+   * - ``um_ld_ctl.sv``, ``um_ld_herm.sv``
+     - 4
+     - Default arms of state cases that name every value of the state
+   * - ``um_ld_ctl.sv`` (start held)
+     - 1
+     - The sequencer always takes a context start, because a claimed context
+       comes from a free that it sends after setting the context idle
+   * - ``um_jobq_rec.sv`` (record request held)
+     - 1
+     - The collector starts only while its burst FIFO has room, and the
+       store unit releases each burst no later than that FIFO
+   * - ``um_pe_rot_stage.sv`` (short angle add arm)
+     - 1
+     - Built only in the basis PE, which ties the angle direction low
+   * - ``um_pe_basis.sv`` (mirrored replay)
+     - 1
+     - Every step generator gives a basis lane a lock source, so no stored
+       direction is replayed
+   * - ``um_pe_hexp.sv``, ``um_gmd_fix.sv``, ``um_pe_norm.sv`` (saturation)
+     - 7
+     - Operands of 2^9 or more and results of 2^128 or more do not occur,
+       because the load unit scales each matrix below 2 and the rank test
+       bounds the spread of the GMD diagonal
+
+The reasons of the last five rows are argued from the design and are not
+proved. The saturation row rests on the value bounds given in its reason.
 
 Two limits of Verilator 5.052 shape the figures. It writes no point for a
 function declared in a package, so the functions of the ``*_pkg.sv`` files
@@ -1284,12 +1370,11 @@ the figures as misses.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-``make coverage`` ran in the CI runs of commits ``89d91cb`` and
-``7a05335``, whose RTL and tests are the same. Every test passed, and every
-cover property of the RTL and every plan point was hit. The table gives the
-figures of the run on ``7a05335``.
+The table gives the figures of ``make coverage JOBS=3`` on commit
+``3d8c49b``. Every test passed, and every cover property of the RTL and
+every plan point was hit.
 
-.. list-table:: Line and branch coverage from ``make coverage``, commit ``7a05335``
+.. list-table:: Line and branch coverage from ``make coverage``, commit ``3d8c49b``
    :header-rows: 1
 
    * - Unit
@@ -1300,13 +1385,13 @@ figures of the run on ``7a05335``.
      - 97 of 100 (97.0%)
    * - ``um_jobq``
      - 830 of 840 (98.8%)
-     - 188 of 194 (96.9%)
+     - 189 of 193 (97.9%)
    * - ``um_alloc``
      - 76 of 76 (100.0%)
      - 28 of 28 (100.0%)
    * - ``um_ld``
-     - 1,083 of 1,091 (99.3%)
-     - 302 of 304 (99.3%)
+     - 1,085 of 1,087 (99.8%)
+     - 302 of 303 (99.7%)
    * - ``um_st``
      - 540 of 540 (100.0%)
      - 174 of 174 (100.0%)
@@ -1314,8 +1399,8 @@ figures of the run on ``7a05335``.
      - 178 of 181 (98.3%)
      - 18 of 18 (100.0%)
    * - ``um_pe``
-     - 453 of 481 (94.2%)
-     - 122 of 132 (92.4%)
+     - 453 of 459 (98.7%)
+     - 122 of 122 (100.0%)
    * - ``um_seq``
      - 981 of 991 (99.0%)
      - 170 of 172 (98.8%)
@@ -1324,7 +1409,7 @@ figures of the run on ``7a05335``.
      - 56 of 56 (100.0%)
    * - ``um_gmd``
      - 276 of 284 (97.2%)
-     - 83 of 86 (96.5%)
+     - 83 of 85 (97.6%)
    * - FIFO and RAM wrappers
      - 20 of 20 (100.0%)
      - 16 of 16 (100.0%)
@@ -1332,31 +1417,26 @@ figures of the run on ``7a05335``.
      - 8 of 8 (100.0%)
      - 2 of 2 (100.0%)
    * - Total
-     - 4,972 of 5,042 (98.6%)
-     - 1,256 of 1,282 (98.0%)
-
-Line and branch coverage met the goal. The misses below were classified on
-an earlier run of the design before the register-file macros (67 lines and
-24 branch arms missed), and the file names and line numbers are those of
-that design. The 70 lines and 26 branch arms that this run missed are
-listed in ``build/coverage/missed.txt`` and were not classified again.
+     - 4,974 of 5,016 (99.2%)
+     - 1,257 of 1,269 (99.1%)
 
 Misses
 ~~~~~~
 
-Of the 67 lines and 24 branch arms missed, 33 lines and 5 arms are
-function arms that end in ``return`` and that Verilator cannot count, and
-12 lines and 4 arms are the functions ``rows_after`` and ``level_count`` of
-``um_pe_csa_tree``, which size the tree at elaboration and never run in
-simulation. The ``return`` arms are in ``pick_operand`` and ``pick_result``
-(``um_ctx``), ``merge`` and ``float_greater`` (``um_gmd``), ``place``
-(``um_ld_herm``), ``gain_coef`` (``um_pe_value``), ``rr_pick``
-(``um_seq``), ``src_in_mem`` (``um_seq_issue``), ``dest_in_mem``
-(``um_seq_write``) and ``least`` (``um_seq_pivot``). Two more pairs of
-lines are the default arms of fully decoded state cases in ``um_ld_ctl``
-(line 394) and ``um_ld_herm`` (line 198), which cannot be reached.
+Of the 42 lines and 12 branch arms missed, 31 lines and 6 arms are function
+arms that end in ``return``, which Verilator does not count even when they
+run. They are in ``pick_operand`` (``um_ctx``), ``merge`` and
+``float_greater`` (``um_gmd``), ``place`` (``um_ld_herm``), ``gain_coef``
+(``um_pe_value``), ``rr_pick`` (``um_seq``), ``src_in_mem``
+(``um_seq_issue``), ``dest_in_mem`` (``um_seq_write``), ``least``
+(``um_seq_pivot``) and the ring check of ``um_jobq_check``. Whether each of
+them runs is argued, not measured. ``rr_pick`` runs on every context pick
+and ``place`` on every EVD load of order 4 or less. No step generator
+produces the ``SRC_ONE`` operand of ``pick_operand``, so that arm may be
+unreachable.
 
-The remaining 18 lines and 15 arms are logic that no test reaches.
+The remaining 11 lines and 6 arms are logic that the top-level tests do not
+reach. Each is reached by a unit testbench.
 
 .. list-table:: Logic not reached by the top-level tests
    :header-rows: 1
@@ -1364,43 +1444,20 @@ The remaining 18 lines and 15 arms are logic that no test reaches.
    * - Unit
      - Source
      - Logic
+     - Reached by
    * - ``um_jobq``
-     - ``um_jobq_rec.sv`` 278 to 281, 337 to 340
-     - Abandoning a record collection and clearing its in-record bits
-   * - ``um_jobq``
-     - ``um_jobq_rec.sv`` 347
-     - A record request held while ``rec_req_ready`` is low
-   * - ``um_jobq``
-     - ``um_jobq_rec.sv`` 454
-     - A record write error on a ring that is already in error
-   * - ``um_ld``
-     - ``um_ld_ctl.sv`` 366
-     - An abort of a slot while its input is checked
-   * - ``um_ld``
-     - ``um_ld_ctl.sv`` 537
-     - A context start held because the sequencer has not taken the last one
-   * - ``um_pe``
-     - ``um_pe_angle.sv`` 51, 78
-     - A left shift past the angle width, and the fold by +pi
-   * - ``um_pe``
-     - ``um_pe_basis.sv`` 74
-     - Mirrored replay of stored directions
-   * - ``um_pe``
-     - ``um_pe_hexp.sv`` 43, 44
-     - Saturation of the hyperbolic input at a large exponent
-   * - ``um_pe``
-     - ``um_pe_norm.sv`` 83
-     - Exponent overflow to the largest internal float
-   * - ``um_pe``
-     - ``um_pe_rot_stage.sv`` 192
-     - The add arm of the short angle update (``g_angle``)
-   * - ``um_gmd``
-     - ``um_gmd_fix.sv`` 54
-     - Saturation of the fixed-point conversion
+     - ``um_jobq_rec.sv`` 304 to 307, 363 to 366
+     - Abandoning a record collection when a record burst of the same ring
+       fails, and clearing its in-record bits
+     - ``unit/um_jobq``, phase "record burst failing during a collection".
+       One coverage run of the top-level tests hit it, the next did not,
+       because it depends on cycle timing
    * - ``um_regs``
-     - ``um_regs.sv`` 247, ``um_regs_ring.sv`` 312, 338
+     - ``um_regs.sv`` 265, 274, 275, ``um_regs_ring.sv`` 353, 379
      - Saturation of an event counter, of the pending record count and of
-       the coalescing timer
+       the coalescing timer, which takes 2^16 to 2^32 events
+     - ``unit/um_regs``, ``test_limits``, which loads the counters near
+       their limits
 
 Cover points reached
 ~~~~~~~~~~~~~~~~~~~~
