@@ -147,7 +147,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commits 7a05335 and 89d91cb | all pass | `make test` |
 | CI time from a clean clone with no `HOME` | 18.8 minutes on 8 cores (commit 89d91cb) and 62.5 minutes under `taskset -c 0,1` (commit 7a05335), every step passed in both | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 98.6% of lines (4,972 of 5,042) and 98.0% of branches (1,256 of 1,282) of `rtl/` in `.ci/run` on commit 89d91cb (exclusions with their reasons in `dv/coverage.py`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Line and branch coverage of the top-level tests | 99.2% of lines (4,974 of 5,016) and 99.1% of branches (1,257 of 1,269) of `rtl/` on commit 3d8c49b (`make coverage JOBS=3`; exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 26 of 26 CI tasks pass (commit 0b395a4, 1,299 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap) reached | proved | `make formal` |
 | Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
