@@ -419,6 +419,8 @@ class RingState:
         """Start counting from index 0, keeping the jobs not yet given to the block."""
         self.model.enable()
         self.specs = self.specs[self.written:] if hasattr(self, "specs") else []
+
+        # Count descriptors and records in full, because the 16-bit registers wrap
         self.written = 0
         self.sq_prod = 0
         self.cq_cons = 0
@@ -768,9 +770,9 @@ class Bench:
             if index >= size:
                 self.cover.hit("sq_slot_rewritten")
             state.written += 1
-        state.sq_prod = state.written & INDEX_MASK
+        state.sq_prod = state.written
         state.model.doorbell(state.sq_prod)
-        await self.rwrite(r, SQ_PROD, state.sq_prod)
+        await self.rwrite(r, SQ_PROD, state.sq_prod & INDEX_MASK)
         state.doorbell_cycle = self.last_axil_b()
         return count
 
@@ -785,23 +787,30 @@ class Bench:
             if state.written < state.submitted:
                 await self.clocks(interval)
 
-    async def consume(self, r):
-        """Read CQ_PROD like software, check the records in memory and free the slots."""
+    async def read_cq_prod(self, r):
+        return await self.rread(r, CQ_PROD)
+
+    async def consume(self, r, upto=None):
+        """Read CQ_PROD like software, check the records in memory and free the slots.
+
+        With upto, no record from number upto on is freed.
+        """
         state = self.rings[r]
-        prod = await self.rread(r, CQ_PROD)
+        prod = await self.read_cq_prod(r)
         if (state.published - prod) & INDEX_MASK > 64:
             raise BenchError(f"ring {r}: CQ_PROD {prod} beyond the {state.published} records "
                              f"written with OKAY")
-        if (prod - state.cq_cons) & INDEX_MASK > state.config.cq_size:
-            raise BenchError(f"ring {r}: CQ_PROD {prod} more than the ring size past "
-                             f"CQ_CONS {state.cq_cons}")
         count = (prod - state.cq_cons) & INDEX_MASK
-        for offset in range(count):
-            k = state.cq_cons + offset
+        if count > state.config.cq_size:
+            raise BenchError(f"ring {r}: CQ_PROD {prod} more than the ring size past "
+                             f"CQ_CONS {state.cq_cons & INDEX_MASK}")
+        if upto is not None:
+            count = max(0, min(count, upto - state.cq_cons))
+        for k in range(state.cq_cons, state.cq_cons + count):
             self.check_record_memory(r, k)
         if count:
-            state.cq_cons = (state.cq_cons + count) & INDEX_MASK
-            await self.rwrite(r, CQ_CONS, state.cq_cons)
+            state.cq_cons += count
+            await self.rwrite(r, CQ_CONS, state.cq_cons & INDEX_MASK)
             state.cq_cons_writes.append((self.last_axil_b(), state.cq_cons))
         return count
 

@@ -8,7 +8,7 @@ import numpy as np
 import pytest
 
 from mdp import (CQ_CONS, CQ_PROD, COAL_COUNT, INDEX_MASK, INT_CPL, INT_ENABLE, INT_STATUS, LONG,
-                 SQ_CONS, SQ_PROD, Bench, BenchError, gaussian, job, ring, status_name)
+                 SQ_CONS, SQ_PROD, Bench, BenchError, gaussian, job, status_name)
 
 WRAP = 1 << 16
 SQ_LOG2 = 10
@@ -47,11 +47,10 @@ IRQ_DELAY = range(3, PROD_LAG + 4)
 
 
 class WrapBench(Bench):
-    """Bench that counts every index in full, so that the checks hold past 2^16."""
+    """Bench that also checks fetches against doorbells and CQ_PROD against published records."""
 
     def __init__(self, dut, **kwargs):
         super().__init__(dut, **kwargs)
-        self.consumed = collections.Counter()
         self.doorbells = collections.defaultdict(list)
         self.published_at = collections.defaultdict(list)
         self.clears = collections.defaultdict(list)
@@ -111,35 +110,12 @@ class WrapBench(Bench):
     async def read_cq_prod(self, r):
         """CQ_PROD, checked against the records published around the read."""
         start = self.cycle
-        prod = await self.rread(r, CQ_PROD)
+        prod = await super().read_cq_prod(r)
         values = self.published_between(r, start - PROD_LAG, self.cycle)
-        matches = [value for value in values if value & INDEX_MASK == prod]
-        if not matches:
+        if not any(value & INDEX_MASK == prod for value in values):
             raise BenchError(f"ring {r}: CQ_PROD reads {prod} in cycle {self.cycle}, records "
                              f"published meanwhile {sorted(values)}")
-        return prod, max(matches)
-
-    async def consume(self, r, upto=None):
-        """Read CQ_PROD, check the valid records in memory and free them, up to record upto."""
-        state = self.rings[r]
-        size = state.config.cq_size
-        prod, _ = await self.read_cq_prod(r)
-        occupancy = (prod - state.cq_cons) & INDEX_MASK
-        if occupancy > size:
-            raise BenchError(f"ring {r}: CQ_PROD {prod} and CQ_CONS {state.cq_cons} give "
-                             f"occupancy {occupancy}, ring of {size}")
-        first = self.consumed[r]
-        count = occupancy if upto is None else max(0, min(occupancy, upto - first))
-        for k in range(first, first + count):
-            if not ring.record_valid(k, prod, size):
-                raise BenchError(f"ring {r}: record {k} read below CQ_PROD {prod} is not valid")
-            self.check_record_memory(r, k)
-        if count:
-            self.consumed[r] += count
-            state.cq_cons = self.consumed[r] & INDEX_MASK
-            await self.rwrite(r, CQ_CONS, state.cq_cons)
-            state.cq_cons_writes.append((self.last_axil_b(), state.cq_cons))
-        return count
+        return prod
 
 
 def plan(bench):
@@ -200,7 +176,7 @@ async def service(bench, done, what, push_to, consume_to, cycles=400_000):
     while True:
         if state.written < push_to:
             await bench.push(RING, limit=push_to - state.written)
-        if bench.consumed[RING] < consume_to:
+        if state.cq_cons < consume_to:
             await bench.consume(RING, upto=consume_to)
         if await done():
             return
@@ -208,12 +184,12 @@ async def service(bench, done, what, push_to, consume_to, cycles=400_000):
             raise BenchError(f"{what}: not reached within {cycles} cycles, {state.written} "
                              f"descriptors written, {state.fetched} fetched, "
                              f"{state.published} records published, "
-                             f"{bench.consumed[RING]} consumed")
+                             f"{state.cq_cons} consumed")
         if bench.cycle >= report:
             report = bench.cycle + 10_000
             bench.log.info("cycle %d: %d descriptors written, %d fetched, %d records published, "
                            "%d consumed", bench.cycle, state.written, state.fetched,
-                           state.published, bench.consumed[RING])
+                           state.published, state.cq_cons)
         await bench.clocks(INTERVAL)
 
 
@@ -244,15 +220,15 @@ async def full_ring(bench):
     full = (PAUSE + CQ_SIZE) & INDEX_MASK
 
     async def filled():
-        prod, _ = await bench.read_cq_prod(RING)
-        return prod == full and bench.consumed[RING] == PAUSE
+        prod = await bench.read_cq_prod(RING)
+        return prod == full and state.cq_cons == PAUSE
 
     await service(bench, filled, f"full completion ring at CQ_PROD {full}", TOTAL, PAUSE)
 
     # Hold and check that neither fetching nor records move
     fetched, bursts = state.fetched, len(state.record_bursts)
     await bench.clocks(HOLD)
-    prod, _ = await bench.read_cq_prod(RING)
+    prod = await bench.read_cq_prod(RING)
     sq_cons = await bench.rread(RING, SQ_CONS)
     cq_cons = await bench.rread(RING, CQ_CONS)
     occupancy = (prod - cq_cons) & INDEX_MASK
@@ -269,13 +245,14 @@ async def full_ring(bench):
 
 async def step_consumer(bench, target):
     """Free records up to target and check that the ring fills exactly to the new room."""
+    state = bench.rings[RING]
     await bench.consume(RING, upto=target)
-    if bench.consumed[RING] != target:
-        raise BenchError(f"CQ_CONS step to {target}: {bench.consumed[RING]} records consumed")
+    if state.cq_cons != target:
+        raise BenchError(f"CQ_CONS step to {target}: {state.cq_cons} records consumed")
     full = (target + CQ_SIZE) & INDEX_MASK
 
     async def refilled():
-        prod, _ = await bench.read_cq_prod(RING)
+        prod = await bench.read_cq_prod(RING)
         return prod == full and await bench.rread(RING, SQ_CONS) == full
 
     await service(bench, refilled, f"CQ_PROD and SQ_CONS {full}", TOTAL, target, 20_000)
@@ -378,7 +355,7 @@ async def test_index_wrap(dut):
 
     await service(bench, first_step_fetched, "first doorbell step", SQ_STEPS[0], PAUSE)
     bench.log.info("cycle %d: %d descriptors fetched, %d records consumed", bench.cycle,
-                   state.fetched, bench.consumed[RING])
+                   state.fetched, state.cq_cons)
 
     # Step the doorbell over the wrap
     for target in SQ_STEPS:
@@ -390,10 +367,9 @@ async def test_index_wrap(dut):
         await step_consumer(bench, target)
 
     # Run to the end
-    async def drained():
-        return bench.consumed[RING] == TOTAL
-
-    await service(bench, drained, "last record", TOTAL, TOTAL)
+    await bench.drain([RING], cycles=400_000, interval=INTERVAL)
+    if state.cq_cons != TOTAL:
+        raise BenchError(f"{state.cq_cons} records consumed, expected {TOTAL}")
     indices = [await bench.rread(RING, offset) for offset in (SQ_PROD, SQ_CONS, CQ_PROD,
                                                                CQ_CONS)]
     if indices != [TOTAL & INDEX_MASK] * 4:
