@@ -5,9 +5,8 @@ import collections
 
 import cocotb
 import numpy as np
-import pytest
 
-from mdp import (CQ_CONS, CQ_PROD, COAL_COUNT, INDEX_MASK, INT_CPL, INT_ENABLE, INT_STATUS, LONG,
+from mdp import (CQ_CONS, CQ_PROD, COAL_COUNT, INDEX_MASK, INT_CPL, INT_ENABLE, INT_STATUS,
                  SQ_CONS, SQ_PROD, Bench, BenchError, gaussian, job, status_name)
 
 WRAP = 1 << 16
@@ -327,9 +326,6 @@ def check_coalescing(bench):
 
 @cocotb.test()
 async def test_index_wrap(dut):
-    # Skip from inside, because a test that the runner names alone would run despite a skip mark
-    if not LONG:
-        pytest.skip("the index wrap runs only with UM_LONG=1")
     bench = WrapBench(dut, read_latency=2, write_latency=2, watchdog=600_000)
     bench.mem.spread = 0
     bench.check_room = True
