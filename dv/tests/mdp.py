@@ -112,6 +112,23 @@ def scaled(rng, n, in_fmt):
     return gaussian(rng, n, 2.0 ** exponent)
 
 
+def add_every_format(bench, rng, per_case, mode=job.MODE_QRD):
+    """Define four rings and queue per_case jobs of every order and format pair over them."""
+    for r in range(NUM_RINGS):
+        bench.define_ring(r, sq_log2=7, cq_log2=7)
+
+    # Spread every order and format pair over the rings
+    slot = 0
+    for n in range(2, 9):
+        for in_fmt in (job.IN_B16, job.IN_B32, job.IN_FIXED):
+            for out_fmt in (job.OUT_B16, job.OUT_B32):
+                for _ in range(per_case):
+                    bench.add_job(slot % NUM_RINGS, scaled(rng, n, in_fmt), in_fmt, out_fmt,
+                                  page_cross=slot % 7 == 3, mode=mode)
+                    slot += 1
+    return slot
+
+
 def rank_deficient(rng, n, rank):
     left = rng.standard_normal((n, rank)) + 1j * rng.standard_normal((n, rank))
     right = rng.standard_normal((rank, n)) + 1j * rng.standard_normal((rank, n))

@@ -5,22 +5,10 @@ import math
 import cocotb
 import numpy as np
 
-from mdp import (ACCURACY_BOUND, LONG, NUM_RINGS, Bench, BenchError, conditioned, gaussian, job)
+from mdp import (ACCURACY_BOUND, LONG, Bench, BenchError, add_every_format, conditioned, gaussian,
+                 job)
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
-FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
-IN_NAMES = {job.IN_B16: "binary16", job.IN_B32: "binary32", job.IN_FIXED: "fixed"}
-
-
-def scaled(rng, n, in_fmt):
-    """Gaussian matrix at a random scale that the input format can carry."""
-    if in_fmt == job.IN_B32:
-        exponent = int(rng.integers(-40, 40))
-    elif in_fmt == job.IN_B16:
-        exponent = int(rng.integers(-5, 6))
-    else:
-        exponent = int(rng.integers(-30, 30))
-    return gaussian(rng, n, 2.0 ** exponent)
 
 
 def b32_matrix(n, parts):
@@ -35,21 +23,7 @@ def b16_matrix(n, parts):
 
 
 def plan_orders(bench):
-    rng = np.random.default_rng(21)
-    per_case = 4 if LONG else 1
-    for r in range(NUM_RINGS):
-        bench.define_ring(r, sq_log2=7, cq_log2=7)
-
-    # Spread every order and format pair over the rings
-    slot = 0
-    for n in range(2, 9):
-        for in_fmt in FORMATS_IN:
-            for out_fmt in FORMATS_OUT:
-                for _ in range(per_case):
-                    bench.add_job(slot % NUM_RINGS, scaled(rng, n, in_fmt), in_fmt, out_fmt,
-                                  page_cross=slot % 7 == 3)
-                    slot += 1
-    return slot
+    return add_every_format(bench, np.random.default_rng(21), 4 if LONG else 1)
 
 
 def require_ok(bench):
@@ -59,17 +33,11 @@ def require_ok(bench):
                 raise BenchError(f"ring {r} job {k}: {job.STATUS_NAMES[outcome.status]}")
 
 
-async def start_rings(bench):
-    await bench.start()
-    for r in sorted(bench.rings):
-        await bench.setup_ring(r)
-
-
 @cocotb.test()
 async def test_orders_and_formats(dut):
     bench = Bench(dut, read_latency=40, write_latency=40, watchdog=2_000_000)
     count = plan_orders(bench)
-    await start_rings(bench)
+    await bench.start_rings()
     bench.log.info("%d jobs over orders 2 to 8, 3 input and 2 output formats", count)
     await bench.drain(cycles=1_500_000)
     await bench.finish()
@@ -147,7 +115,7 @@ def special_flags(bench):
 async def test_special_inputs(dut):
     bench = Bench(dut, read_latency=20, write_latency=20, watchdog=1_000_000)
     plan_special(bench)
-    await start_rings(bench)
+    await bench.start_rings()
     bench.log.info("%d special jobs", sum(len(s.specs) for s in bench.rings.values()))
     await bench.drain(cycles=800_000)
     await bench.finish()
@@ -193,7 +161,7 @@ def accuracy_misses(bench, count):
 async def test_accuracy_set(dut):
     bench = Bench(dut, read_latency=40, write_latency=40, watchdog=4_000_000)
     count = plan_accuracy(bench)
-    await start_rings(bench)
+    await bench.start_rings()
     await bench.drain(cycles=3_000_000)
     await bench.finish(numeric=False)
     accuracy_misses(bench, count)

@@ -7,8 +7,8 @@ import cocotb
 import numpy as np
 
 from decomp_bench import record_cycle
-from mdp import (ACCURACY_BOUND, LONG, NUM_RINGS, Bench, BenchError, accuracy_matrices, fp,
-                 gaussian, job, rank_deficient, scaled, sqrd)
+from mdp import (ACCURACY_BOUND, LONG, NUM_RINGS, Bench, BenchError, accuracy_matrices,
+                 add_every_format, fp, gaussian, job, rank_deficient, scaled, sqrd)
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
@@ -50,30 +50,10 @@ def column_map(outcome):
     return sqrd.decode_perm(outcome.record.perm, outcome.desc.order)
 
 
-async def start_rings(bench):
-    await bench.start()
-    for r in sorted(bench.rings):
-        await bench.setup_ring(r)
-
-
 # Orders and formats
 
 def plan_orders(bench):
-    rng = np.random.default_rng(61)
-    per_case = 4 if LONG else 2
-    for r in range(NUM_RINGS):
-        bench.define_ring(r, sq_log2=7, cq_log2=7)
-
-    # Spread every order and format pair over the rings
-    slot = 0
-    for n in range(2, 9):
-        for in_fmt in FORMATS_IN:
-            for out_fmt in FORMATS_OUT:
-                for _ in range(per_case):
-                    bench.add_job(slot % NUM_RINGS, scaled(rng, n, in_fmt), in_fmt, out_fmt,
-                                  page_cross=slot % 7 == 3, mode=job.MODE_SQRD)
-                    slot += 1
-    return slot
+    return add_every_format(bench, np.random.default_rng(61), 4 if LONG else 2, job.MODE_SQRD)
 
 
 def check_permutations(bench):
@@ -98,7 +78,7 @@ def check_permutations(bench):
 async def test_orders_and_formats(dut):
     bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
     count = plan_orders(bench)
-    await start_rings(bench)
+    await bench.start_rings()
     bench.log.info("%d sorted QRD jobs over orders 2 to 8, 3 input and 2 output formats", count)
     await bench.drain(cycles=2_500_000)
     await bench.finish()
@@ -218,7 +198,7 @@ def check_special(bench):
 async def test_ties_zeros_and_rank(dut):
     bench = Bench(dut, read_latency=20, write_latency=20, watchdog=2_000_000)
     count = plan_special(bench)
-    await start_rings(bench)
+    await bench.start_rings()
     bench.log.info("%d sorted QRD jobs with ties, zero lines, zero matrices and rank deficiency",
                    count)
     await bench.drain(cycles=1_500_000)
@@ -275,7 +255,7 @@ def overlaps(bench):
 async def test_mixed_with_qrd(dut):
     bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
     count = plan_mixed(bench)
-    await start_rings(bench)
+    await bench.start_rings()
     bench.log.info("%d QRD and sorted QRD jobs mixed on each of %d rings", count, NUM_RINGS)
     await bench.drain(cycles=2_500_000)
     await bench.finish()
@@ -313,7 +293,7 @@ async def test_accuracy_set(dut):
         bench.define_ring(r, sq_log2=8, cq_log2=8)
     for index, matrix in enumerate(accuracy_matrices(count)):
         bench.add_job(index % 2, matrix, job.IN_B32, job.OUT_B32, mode=job.MODE_SQRD)
-    await start_rings(bench)
+    await bench.start_rings()
     await bench.drain(cycles=5_000_000)
     await bench.finish(numeric=False)
     require_ok(bench, count)
@@ -334,7 +314,7 @@ async def test_cycles(dut):
     rng = np.random.default_rng(64)
     for r in range(len(CYCLE_BATCHES)):
         bench.define_ring(r, sq_log2=8, cq_log2=8)
-    await start_rings(bench)
+    await bench.start_rings()
 
     # Run each batch alone, with one doorbell
     figures = []
