@@ -448,6 +448,7 @@ def odd_accuracy_check(items, log):
 def submit(bench, cases, sq_log2=7, cq_log2=7):
     """Define the rings of the cases and queue every case."""
     bench.cases = {}
+    bench.covered = {}
     define_rings(bench, cases, sq_log2, cq_log2)
     for case in cases:
         index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode)
@@ -459,9 +460,35 @@ def describe(r, k, case):
             f"in {case.in_fmt}, out {case.out_fmt})")
 
 
+def cover_gmd(bench, case, outcome):
+    """Plan cover points of a GMD job that ended ST_OK, counted once per record."""
+    if case.mode != job.MODE_GMD or outcome.status != job.ST_OK or id(outcome) in bench.covered:
+        return
+    bench.covered[id(outcome)] = outcome
+    n = case.matrix.shape[0]
+    flags = outcome.flags & ~STORE_FLAGS
+    iterations = outcome.record.iterations
+    if flags & ZERO_LINE:
+        bench.cover.hit("gmd_zero_line")
+        return
+    if flags & FALLBACK:
+        bench.cover.hit(f"gmd_rank_fallback_n{n}")
+        return
+    bench.cover.hit(f"gmd_order_{n}")
+    if flags & ROUND_CAP:
+        bench.cover.hit(f"gmd_round_cap_n{n}")
+    elif iterations == 2 * n:
+        bench.cover.hit("gmd_last_round")
+    if not iterations:
+        bench.cover.hit("gmd_zero_iterations")
+    if case.kind == "lone" and n % 2:
+        bench.cover.hit("gmd_odd_lone_" + ("first" if case.detail["position"] == 0 else "last"))
+
+
 def bench_items(bench, count=None):
     """(where, case, outcome) of every published job; count is the number expected."""
-    return decomp_bench.bench_items(bench, describe, count)
+    return decomp_bench.bench_items(bench, describe, count,
+                                    visit=lambda case, outcome: cover_gmd(bench, case, outcome))
 
 
 def model_items(cases):
@@ -597,6 +624,9 @@ async def test_mixed_modes(dut):
     pairs = mode_overlaps(bench, job.MODE_GMD)
     passed = bench.cover.points["output_out_of_ring_order"]
     overtaken = overtaken_gmd(bench)
+    bench.cover.hit("gmd_beside_other_modes", pairs)
+    for n in SCALE_ORDERS:
+        bench.cover.hit(f"gmd_overtaken_n{n}", overtaken[n])
     bench.log.info("%d pairs of a GMD job and another job in flight together, %d output "
                    "regions written ahead of an older job of their ring", pairs, passed)
     bench.log.info("GMD jobs overtaken by a younger job of their ring, by order: %s",
@@ -769,6 +799,7 @@ async def test_reread_abort(dut):
     seen = job.STATUS_NAMES.get(outcome.status) if outcome else "without a record"
     if seen != "ST_ABORTED":
         raise BenchError(f"job 0, aborted during its re-read, ended {seen}")
+    bench.cover.hit("gmd_aborted_at_reread")
     for where, case, result in bench_items(bench):
         if case.ring == 1:
             check_status(where, case, result)
@@ -838,6 +869,7 @@ async def test_reread_error(dut):
             raise BenchError(f"ring {r} job {k} with SLVERR on its re-read ended "
                              f"{job.STATUS_NAMES.get(outcome.status)}, {hits} bursts faulted")
     bench.log.info("%d jobs ended ST_READ_ERROR on their re-read", victims)
+    bench.cover.hit("gmd_reread_error", victims)
 
     # Fill every order-8 context, which a leaked context would stall
     await more_jobs(bench, 0, 98, 24)
