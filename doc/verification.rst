@@ -1048,6 +1048,26 @@ The bench prints its cover points at the end of each test.
    * - ``sqrd_in_flight_at_read_error``
      - Jobs between input read and output write when the input read of a
        sorted-QRD job failed (aim 31 or more)
+   * - ``gmd_order_N``
+     - GMD jobs of order N that ended ``ST_OK`` after equalization
+   * - ``gmd_rank_fallback_nN``, ``gmd_zero_line``
+     - GMD jobs of order N that failed the rank test, and jobs sent to the
+       sorted QRD by a zero row or column
+   * - ``gmd_round_cap_nN`` (N = 2, 3, 4, 5, 7), ``gmd_last_round``,
+       ``gmd_zero_iterations``
+     - GMD jobs that ended with ``FLAG_ROUND_CAP``, jobs that ended after
+       round 2N without the flag, and jobs that needed no round
+   * - ``gmd_odd_lone_first``, ``gmd_odd_lone_last``
+     - Odd-order diagonal inputs with the outlier first or last
+   * - ``gmd_beside_other_modes``
+     - Pairs of a GMD job and a job of another mode between input read and
+       output write at the same time
+   * - ``gmd_overtaken_nN`` (N = 3, 5, 6, 7)
+     - GMD jobs whose output a younger job of their ring wrote first
+   * - ``gmd_aborted_at_reread``, ``gmd_reread_error``
+     - A fallback job aborted with its re-read outstanding, which ended
+       ``ST_ABORTED``, and jobs whose re-read failed and ended
+       ``ST_READ_ERROR``
 
 Results
 -------

@@ -262,9 +262,12 @@ results, and `doc/verification.rst` the test plan with its cover points.
   margin of 0.8 cycles at seed 3 (249.2). The sequencer's deeper issue and
   pack stages took it from 244.5 to 248.4 at seed 1, so a further stage on
   a context's turn or on a decision round trip would miss it.
-- The 16-bit ring indices are driven past their wrap only in
-  `unit/um_jobq` (65,600 jobs on one ring). The top-level tests wrap the
-  ring slots but hold at most 546 jobs a ring.
+- The 16-bit ring indices pass their wrap at the top level on one ring
+  only (`tests/test_wrap`, 66,560 jobs, all but nine of them rejected), and
+  two rings are never wrapped at the same time.
+- No test aims an abort at a GMD job during its equalization rounds. The
+  GMD abort tests abort a job in its fallback re-read, and the random
+  regression's aborts may meet GMD jobs in any phase without counting it.
 - The random regression keeps `TOL` and the coalescing registers at their
   reset values, writes no `QUOTA` or `WEIGHT` under traffic and never fails
   a GMD re-read.
