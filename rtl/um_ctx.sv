@@ -37,6 +37,12 @@ module um_ctx
   localparam int unsigned SCALAR_ADDR_W = CTX_W + SCALAR_HI_W;
   localparam int unsigned DIR_ADDR_W = CTX_W + DIR_HI_W;
 
+  // Stop on unequal PE arrays
+  // pick_result reads the basis PE results with the value PE index.
+  if (NUM_BPE != NUM_VPE) begin : g_pe_count_check
+    $fatal(1, "um_ctx: NUM_BPE (%0d) must equal NUM_VPE (%0d)", NUM_BPE, NUM_VPE);
+  end
+
   um_step_issue_t issue;
   um_step_write_t write;
 
