@@ -43,12 +43,14 @@ sim_speed = $(SIMULATOR) sim $(SIM_INCLUDES) -f dv/tb/um_mdp.f dv/tb/um_mdp_cloc
 	$(SIM_FLAGS) +cycles=$(SPEED_CYCLES)
 
 # Top level compiled once a run and shared by every top-level test
-#   make sim-top-build TOP_BUILD=DIR FILELIST=F TOPLEVEL=T
+#   make sim-top-build TOP_BUILD=DIR FILELIST=F TOPLEVEL=T [TOP_PUBLIC=PATTERNS]
 #   make sim-top-test TOP_BUILD=DIR TOPLEVEL=T MODULE=M TEST_PYTHONPATH=P RESULTS=R SEED=N
 # Each run starts the design from random two-state values drawn from the seed.
 TOP_BUILD_JOBS ?= 2
+# TOP_PUBLIC limits the public names of the top module. A flat netlist needs
+# it, because every one of its nets is a name of the top module.
 sim_top_build = $(PYTHON) tools/sim_top.py build --dir $(1) --filelist $(2) --top $(3) \
-	--jobs $(TOP_BUILD_JOBS)
+	--jobs $(TOP_BUILD_JOBS) $(if $(TOP_PUBLIC),--public $(foreach p,$(TOP_PUBLIC),'$(p)'))
 sim_top_test = COCOTB_ANSI_OUTPUT=0 $(PYTHON) tools/sim_top.py test --dir $(1) --top $(2) \
 	--module $(3) --pythonpath $(4) --results $(5) --seed $(6) \
 	$(if $(TEST_FILTER),--filter '$(TEST_FILTER)') --random-start $(if $(filter 1,$(RANDOM_START)),1,0)

@@ -47,7 +47,8 @@ def build(args):
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = max(1, args.jobs)
 
     ports = build_dir / "ports.vlt"
-    ports.write_text(f'`verilator_config\npublic_flat_rw -module "{args.top}" -var "*"\n')
+    ports.write_text("`verilator_config\n" + "".join(
+        f'public_flat_rw -module "{args.top}" -var "{pattern}"\n' for pattern in args.public))
     sources = [str(ports)] + read_filelist(root, args.filelist)
     print(f"sim-top: building {args.top} from {len(sources) - 1} files in {build_dir}",
           flush=True)
@@ -88,6 +89,8 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--filelist", default="")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--public", nargs="+", default=["*"],
+                        help="names in the top module to make public, with wildcards")
     parser.add_argument("--module", default="")
     parser.add_argument("--filter", default="")
     parser.add_argument("--pythonpath", default="")
