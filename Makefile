@@ -167,15 +167,21 @@ pnr-unit-%:
 # build/units/<unit>/synth, where pnr-units leaves it, or make synth with
 # TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/units/<unit>.
 # The reset from unknown values runs event-driven on the four-state cell
-# models. The job list runs compiled from random two-state values, because
-# event-driven it took 3 to 11 times as long (51 minutes with um_pev in
-# place). GATE_JOBS=four-state runs the job list event-driven as well.
+# models. It checks the top control outputs and, with GATE_UNIT, every unit's
+# one-bit valid and ready outputs and the valid and ready bits inside the
+# struct output ports of the unit in place. The whole netlist is flat, so
+# there it checks the top outputs alone. The job list runs compiled from
+# random two-state values, because event-driven it took 3 to 11 times as long
+# (51 minutes with um_pev in place). GATE_JOBS=four-state runs the job list
+# event-driven as well.
 GATE_UNIT    ?=
 GATE_NETLIST ?= $(if $(GATE_UNIT),$(BUILD)/units/$(GATE_UNIT)/synth/$(GATE_UNIT).v,$(BUILD)/synth/um_mdp.v)
 GATE_MODELS  ?= -f dv/macros/macros.f
 GATE_DIR     := $(BUILD)/gate$(if $(GATE_UNIT),/$(GATE_UNIT))
 GATE_JOBS    ?= compiled
 GATE_PATH    := $(CURDIR)/dv:$(CURDIR)/dv/tests:$(CURDIR)/dv/tests/gate
+# Make only the top ports public in the compiled build, not the nets of a flat netlist
+GATE_PUBLIC  := *_i *_o rst_ni
 GATE_RESULTS := $(abspath $(GATE_DIR))/four-state.results.xml \
 	$(if $(filter compiled,$(GATE_JOBS)),$(abspath $(GATE_DIR))/compiled.results.xml)
 
@@ -189,8 +195,17 @@ gate-test:
 	  printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) '$(GATE_MODELS)'; } \
 	  > $(GATE_DIR)/gate.f
 
+# List the valid and ready bits inside the struct output ports of the unit
+ifneq ($(GATE_UNIT),)
+	$(PYTHON) dv/tests/gate/port_valids.py --unit $(GATE_UNIT) \
+	  --filelist $(call unit_filelist,$(GATE_UNIT)) --extra $(MACRO_STUBS) \
+	  --out $(GATE_DIR)/port_valids.json
+endif
+
 # Run the reset, and the job list unless it runs compiled
 	@echo "gate-test: $(GATE_NETLIST) in um_mdp, four-state, log in $(GATE_DIR)/sim.log"
+	export UM_GATE_UNIT=$(GATE_UNIT) \
+	  $(if $(GATE_UNIT),UM_GATE_PORT_VALIDS=$(abspath $(GATE_DIR))/port_valids.json); \
 	$(if $(filter compiled,$(GATE_JOBS)),export COCOTB_TEST_FILTER=test_reset_from_unknown;) \
 	$(call sim_gate,$(GATE_DIR)/gate.f,um_mdp,test_gate,$(GATE_PATH),$(abspath $(GATE_DIR))/four-state.results.xml,$(SEED)) \
 	  > $(GATE_DIR)/sim.log 2>&1 || true
@@ -199,7 +214,8 @@ gate-test:
 ifeq ($(GATE_JOBS),compiled)
 	@echo "gate-test: compiled build and job list, log in $(GATE_DIR)/compiled.log"
 	$(MAKE) --no-print-directory sim-top-build TOP_BUILD=$(GATE_DIR)/top \
-	  FILELIST=$(GATE_DIR)/gate.f TOPLEVEL=um_mdp > $(GATE_DIR)/compiled.log 2>&1 || true
+	  FILELIST=$(GATE_DIR)/gate.f TOPLEVEL=um_mdp TOP_PUBLIC='$(GATE_PUBLIC)' \
+	  > $(GATE_DIR)/compiled.log 2>&1 || true
 	$(MAKE) --no-print-directory sim-top-test TOP_BUILD=$(GATE_DIR)/top TOPLEVEL=um_mdp \
 	  MODULE=test_gate TEST_PYTHONPATH=$(GATE_PATH) TEST_FILTER=test_short_job_list \
 	  RESULTS=$(abspath $(GATE_DIR))/compiled.results.xml SEED=$(SEED) RANDOM_START=1 \

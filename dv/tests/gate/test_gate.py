@@ -1,5 +1,6 @@
 """Top-level tests of a synthesized netlist"""
 
+import json
 import os
 import re
 import sys
@@ -22,6 +23,11 @@ CONTROL = ("s_axil_awready_o", "s_axil_wready_o", "s_axil_arready_o", "s_axil_bv
 CYCLES_AFTER_RESET = 20
 
 RTL_DIR = Path(__file__).resolve().parents[3] / "rtl"
+
+# Unit whose netlist stands in its RTL, empty for the whole design's netlist, and the
+# valid and ready bits inside its struct output ports (written by port_valids.py)
+GATE_UNIT = os.environ.get("UM_GATE_UNIT", "")
+PORT_VALIDS = os.environ.get("UM_GATE_PORT_VALIDS", "")
 
 # Cycles between progress lines, since a large netlist runs a few cycles a second
 PROGRESS_CYCLES = int(os.environ.get("UM_GATE_PROGRESS", "1000"))
@@ -58,15 +64,47 @@ def unit_handshakes():
     return ports
 
 
+def unit_struct_flags():
+    """Valid and ready bits inside the struct output ports of the unit under test."""
+    if not PORT_VALIDS:
+        raise BenchError(f"no list of struct valid bits for {GATE_UNIT} (UM_GATE_PORT_VALIDS)")
+    ports = json.loads(Path(PORT_VALIDS).read_text())
+    instances = dict(re.findall(r"^\s*(um_\w+)\s+(u_\w+)\s*\(",
+                                (RTL_DIR / "um_mdp.sv").read_text(), re.MULTILINE))
+    if GATE_UNIT not in instances:
+        raise BenchError(f"{GATE_UNIT} is not instantiated in um_mdp")
+    return [((instances[GATE_UNIT], name), port["width"], port["bits"])
+            for name, port in ports.items()]
+
+
+def lookup(handle, path):
+    signal = handle
+    for part in path:
+        signal = getattr(signal, part)
+    return signal
+
+
 def unknown(handle, names):
     # List the named signals under a handle that are not 0 or 1
     found = []
     for path in names:
-        signal = handle
-        for part in path:
-            signal = getattr(signal, part)
+        signal = lookup(handle, path)
         if not signal.value.is_resolvable:
             found.append(f"{'.'.join(path)} = {signal.value}")
+    return found
+
+
+def unknown_bits(handle, ports):
+    # List the named bits of wide ports that are not 0 or 1
+    found = []
+    for path, width, bits in ports:
+        text = str(lookup(handle, path).value)
+        if len(text) != width:
+            raise BenchError(f"{'.'.join(path)} has {len(text)} bits, the RTL has {width}")
+        for field, bit in bits:
+            if text[width - 1 - bit] not in "01":
+                found.append(f"{'.'.join(path)}{'' if field.startswith('[') else '.'}{field} "
+                             f"(bit {bit}) = {text[width - 1 - bit]}")
     return found
 
 
@@ -75,21 +113,32 @@ async def check_known(bench):
     of the first cycles after reset."""
     dut = bench.dut
     top = [(name,) for name in CONTROL]
-    units = unit_handshakes()
-    bench.log.info("checking %d top outputs and %d unit valid and ready outputs", len(top),
-                   len(units))
+
+    # Read unit ports only where um_mdp is RTL, since the whole netlist is flat
+    if GATE_UNIT:
+        units = unit_handshakes()
+        struct_ports = unit_struct_flags()
+    else:
+        units = []
+        struct_ports = []
+        bench.log.info("whole-design netlist: unit ports are not visible, top outputs only")
+    struct_bits = sum(len(bits) for _, _, bits in struct_ports)
+    bench.log.info("checking %d top outputs, %d unit valid and ready outputs and %d valid "
+                   "and ready bits in %d struct ports of %s", len(top), len(units),
+                   struct_bits, len(struct_ports), GATE_UNIT or "um_mdp")
     while not (dut.rst_ni.value.is_resolvable and int(dut.rst_ni.value)):
         await RisingEdge(dut.clk_i)
     failures = []
     for cycle in range(CYCLES_AFTER_RESET):
         await RisingEdge(dut.clk_i)
-        failures += [f"cycle {cycle}: {text}" for text in unknown(dut, top + units)]
+        found = unknown(dut, top + units) + unknown_bits(dut, struct_ports)
+        failures += [f"cycle {cycle}: {text}" for text in found]
     for text in failures[:20]:
         bench.log.error("unknown after reset, %s", text)
     if failures:
         raise BenchError(f"{len(failures)} unknown values after reset, first: {failures[0]}")
-    bench.log.info("control outputs and unit valid and ready outputs known for %d cycles "
-                   "after reset", CYCLES_AFTER_RESET)
+    bench.log.info("all %d checked outputs and bits known for %d cycles after reset",
+                   len(top) + len(units) + struct_bits, CYCLES_AFTER_RESET)
 
 
 @cocotb.test()
