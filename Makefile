@@ -174,6 +174,10 @@ pnr-unit-%:
 # random two-state values, because event-driven it took 3 to 11 times as long
 # (51 minutes with um_pev in place). GATE_JOBS=four-state runs the job list
 # event-driven as well.
+# The whole design's netlist (1.87 million cells) has not been simulated. Its
+# four-state build and its compiled build each passed 12 GB before they were
+# ready and were stopped, to leave room for a layout run on the same 24 GB
+# machine.
 GATE_UNIT    ?=
 GATE_NETLIST ?= $(if $(GATE_UNIT),$(BUILD)/units/$(GATE_UNIT)/synth/$(GATE_UNIT).v,$(BUILD)/synth/um_mdp.v)
 GATE_MODELS  ?= -f dv/macros/macros.f
