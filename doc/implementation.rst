@@ -745,18 +745,31 @@ shared with layout runs, at load averages of 9 to 25.
 Two faults planted in copies of the ``um_gmd`` netlist, which were not
 committed, were caught: a register without its reset failed the reset
 test, and one response bit tied to 0 failed the job list at its first
-record. The unit check of the reset test reads one-bit ports only, so it
-misses valid bits inside struct ports (``wb_o``, ``vpe_in_o`` and
-``bpe_in_o`` of ``um_ctx`` and the PE array outputs). Each netlist runs
-inside otherwise RTL, so no path between two netlists is simulated, and the
-netlists carry no delays.
+record. Each netlist runs inside otherwise RTL, so no path between two
+netlists is simulated, and the netlists carry no delays.
 
-The whole design's netlist (1,872,276 cells) was not simulated. From the
-run of ``um_pev`` (540,328 cells, 2.66 cycles a second and 7.6 GB
-event-driven), the job list would take some 2.5 to 3 hours event-driven and
-more memory than the machine had free beside the other runs. Compiled, the
-same scaling gives a build of about 11 GB and about 15 minutes of
-simulation, after the 22 minutes of ``make synth``. That run was not made.
+The reset test also reads the one-bit valid and ready fields inside the
+struct output ports of the unit in place, which ``dv/tests/gate/port_valids.py``
+lists from the unit's RTL. This check ran on commit ``b7fb81a`` with the
+current netlists of ``um_regs``, ``um_jobq`` and ``um_ld`` (which have no
+such field), ``um_ctx`` (34 bits in 4 ports) and ``um_peb`` (16 bits), and
+every bit was known after reset. The other units ran before the check was
+added. Data bit 0 of two ports of ``um_ctx``, added to the list in a trial
+that was not committed, was reported unknown and failed the test, so the
+check reads the bits it names.
+
+The whole design's netlist (1,872,276 cells, flat) was not simulated,
+because it does not fit this 24 GB machine. ``make gate-test`` was started
+on the netlist of ``make synth`` (58 minutes at a load of about 31, 11.4 GB
+at its peak). The event-driven build for the reset test passed 12.3 GB
+after about 3 minutes, and the compiled build for the job list 12.2 GB
+after about 4 minutes, each still building with a layout run beside it, and
+both were stopped. Builds with one thread, without the path delays of the
+cell models, and with the simulator's lighter settings were stopped at
+10.5 GB within 3.5 minutes. A straight-line estimate from the unit runs
+puts the event-driven build at about 14 GB and the compiled build at about
+23 GB. The compiled build now makes only the top ports public, which a flat
+netlist of this size needs.
 
 Not run
 -------
