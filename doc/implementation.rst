@@ -765,8 +765,9 @@ at its peak). The event-driven build for the reset test passed 12.3 GB
 after about 3 minutes, and the compiled build for the job list 12.2 GB
 after about 4 minutes, each still building with a layout run beside it, and
 both were stopped. Builds with one thread, without the path delays of the
-cell models, and with the simulator's lighter settings were stopped at
-10.5 GB within 3.5 minutes. A straight-line estimate from the unit runs
+cell models and with the simulator's lighter settings, and builds with
+Icarus Verilog and with Verilator, were stopped at 10.5 GB within 3.5
+minutes. A straight-line estimate from the unit runs
 puts the event-driven build at about 14 GB and the compiled build at about
 23 GB. The compiled build now makes only the top ports public, which a flat
 netlist of this size needs.
