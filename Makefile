@@ -38,10 +38,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal formal-open synth pnr pnr-units gate-test clean
+.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean
 
 help:
-	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal formal-open synth pnr pnr-units gate-test clean venv format"
+	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -114,6 +114,10 @@ formal:
 # Run the open proof tasks, which CI leaves out
 formal-open:
 	@bash formal/run.sh formal/open.txt $(BUILD)/formal-open $(FORMAL_JOBS)
+
+# Run the job queue proof tasks on copies of the RTL with deliberate test bugs
+formal-mutants:
+	$(PYTHON) formal/mutants/run.py formal/mutants/mutants.tsv $(BUILD)/formal-mut --jobs $(FORMAL_JOBS)
 
 # Synthesize, then time the written netlist and report both slacks
 synth: $(SDC_FILE)
