@@ -63,7 +63,9 @@ def classify(log_text, group, bounded):
     if status == "PASS":
         return ("not reached" if bounded else "survived"), status
     if status == "FAIL" and own and "trace:" in log_text:
-        return "killed from reset", status
+        steps = re.findall(r"failed assertion \S+ at \S+ step (\d+)", log_text)
+        result = f"killed from reset in cycle {steps[-1]}" if steps else "killed from reset"
+        return result, status
     if status == "UNKNOWN" and own and "trace [induction]" in log_text:
         return "killed in the induction step", status
     return "no result", status
