@@ -5,13 +5,17 @@ Two units have properties that simulation misses most easily: the context
 allocator (``um_alloc``), which must never hand out a context ID or a memory
 quarter twice, and the job queue (``um_jobq``), which must complete every
 consumed descriptor exactly once and in ring order, and must publish a
-finished record within a bound. Both are checked with SymbiYosys, using
+finished record within a bound. The job queue must also keep every
+descriptor request inside a 4 KB page, which the read engine of the load
+unit relies on. All of these are checked with SymbiYosys, using
 the ``read_slang`` front end built into Yosys, at sizes small enough for the
 solver and large enough to keep every part of the logic. The allocator
 rules are proved unbounded. The ordering rules of the job queue are proved
 unbounded at a reduced size, by an induction that is split into groups of
 invariants. The progress bound of the job queue is proved at the same
-reduced size, with a bound of its own (see Progress).
+reduced size, with a bound of its own (see Progress). The rules of the
+descriptor requests are proved unbounded at the reduced size and at full
+size.
 
 Each property is written twice. The first copy is an immediate assertion
 under ```ifdef FORMAL``, the form that the Yosys proof flow accepts. The
@@ -25,7 +29,9 @@ Running the proofs
 The tasks are split into two lists. ``make formal`` runs the tasks of
 ``formal/ci.txt``, and CI runs that target. ``make formal-open`` runs the
 open tasks of ``formal/open.txt``, which do not pass yet, and CI does not run
-it. Both targets go through ``formal/run.sh``, which runs as many tasks at
+it. ``make formal-mutants`` runs the job queue tasks against deliberate
+test bugs (see Deliberate test bugs). ``make formal`` and ``make
+formal-open`` go through ``formal/run.sh``, which runs as many tasks at
 once as there are cores (``FORMAL_JOBS`` overrides the count). It prints a
 line as each task starts and ends, and fails unless every task of its list
 ends with a pass. A failed, undecided (``UNKNOWN``), timed-out or crashed
@@ -75,6 +81,23 @@ open task is skipped without a word. Work folders and logs go to
      - ``um_jobq`` with 4 table entries and bursts of 4 records
      - induction step of the ``progress`` group, depth 1, ``smtbmc yices``
      - CI
+   * - ``um_jobq_desc``
+     - ``formal/um_jobq_desc.sby``, ``prove``
+     - ``um_jobq`` with 4 table entries and bursts of 4 records, free
+       environment
+     - k-induction, depth 1, ``smtbmc yices``
+     - CI
+   * - ``um_jobq_desc_full``
+     - ``formal/um_jobq_desc.sby``, ``full``
+     - ``um_jobq`` at full size, free environment
+     - k-induction, depth 1, ``smtbmc yices``
+     - CI
+   * - ``um_jobq_desc_cover``
+     - ``formal/um_jobq_desc.sby``, ``cover``
+     - ``um_jobq`` with 4 table entries and bursts of 4 records, free
+       environment
+     - cover, depth 12, ``smtbmc yices``
+     - CI
 
 No task is open, so ``formal/open.txt`` holds only its header. ``make
 formal-open`` then prints that the list names no open task and that no proof
@@ -84,9 +107,10 @@ with a line saying that the open list names no task. A task list other than
 
 A pass of ``make formal`` proves the allocator rules unbounded, proves every
 invariant group of the job queue and so its ordering properties unbounded at
-the reduced size, and shows that both environments reach their cover
+the reduced size, and shows that every environment reaches its cover
 statements. It also proves ``rec_progress`` with a bound of 36 counted cycles
-at the reduced size.
+at the reduced size, and the four rules of the descriptor requests
+unbounded at the reduced and at the full size.
 
 Every ``.sby`` file names its sources relative to the top of the repository,
 so SymbiYosys is run from there. To run one task by hand:
@@ -548,25 +572,80 @@ distances taken modulo 2\ :sup:`16` and not the indices themselves, and
 the rank takes its used count at 16 bits, as the RTL does. On a copy of the
 RTL from before the fix, the induction step of the same task fails.
 
+Descriptor requests
+~~~~~~~~~~~~~~~~~~~
+
+The read engine of ``um_ld`` issues each descriptor request as one AXI burst,
+and it relies on the job queue to end every request at a 4 KB boundary. It
+checks the request rules in simulation with ``rd_desc_req_beats``,
+``rd_desc_req_aligned``, ``rd_desc_req_page`` and ``rd_desc_req_stable`` of
+``um_ld_rd``. The tasks of ``formal/um_jobq_desc.sby`` prove the same rules on
+the request output of ``um_jobq``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``desc_beats``
+     - A request asks for 1 to 8 descriptors (``DESC_BURST_MAX``).
+   * - ``desc_aligned``
+     - The request address is a multiple of 32 bytes.
+   * - ``desc_page``
+     - The last descriptor of a request ends at or before the next 4 KB
+       boundary, so address bits 11:5 plus the descriptor count are at most
+       128.
+   * - ``desc_stable``
+     - A request that is not accepted is presented again, unchanged, in the
+       next cycle, unless reset is asserted in either cycle.
+
+The harness (``formal/um_jobq_desc_formal.sv``) drives every input of
+``um_jobq`` freely in every cycle. It assumes only that reset is asserted in
+the first cycle and that bits 4:0 of every submission ring base are zero,
+because the register file stores ``SQ_BASE_LO`` from bit 5 up and returns
+bits 4:0 as 0. Reset may be asserted again in any cycle. Ring bases, sizes,
+indices, weights, quotas, enables and aborts may change in any cycle,
+including the changes that the register file refuses while a ring is
+enabled or busy, and beats, fins and record answers need not answer
+anything. The rules therefore hold for every register value and for every
+behaviour of the other units.
+
+The request is loaded from the fourth of the sizing stages of
+``um_jobq_fetch``, and each stage carries the address and the burst length
+that were sized from the same fetch pointer. The invariant ``desc_stages``
+states that the registered ring bases and the address of every stage are
+aligned, that the 4 KB offset kept by stage 1 equals bits 11:5 of its
+address, and that the lengths of stages 1 to 4 are at most 8 and, from stage
+2 on, fit in the page of their address. With it the induction closes at
+depth 1.
+
+The ``prove`` task runs at the reduced size of the other job queue tasks
+(the same copy of ``um_pkg`` and a dispatch depth of 4). The ``full`` task
+reads ``um_pkg`` as built, with 128 table entries, a dispatch depth of 32 and
+record bursts of 8. The ``cover`` task reaches a request of more than one
+descriptor that ends exactly at a 4 KB boundary in cycle 7, and a request
+that the load unit holds for a cycle in cycle 8.
+
 Results
 -------
 
-You get the results below from ``taskset -c 2-7 make formal FORMAL_JOBS=3``
-on the 8-core build machine, run once from start to end on six of its cores
-and on this version of the harness and RTL, while other jobs kept the load
-average between about 14 and 25. All 26 tasks passed, every cover statement
-was reached, and the target took 26 min 33 s of wall time.
+You get the results below from ``nice -n 10 make formal FORMAL_JOBS=3`` on
+the 8-core build machine, run once from start to end on commit 9aca839 of
+the harness and RTL, while other jobs kept the load average between about
+17 and 32. All 29 tasks passed, every cover statement was reached, and the
+target took 20 min 18 s of wall time.
 
 The wall times below stretch with the load, so the processor time, which
 ``sby`` reports for each task and its solver, is the better guide to another
-machine. The processor times of the 26 tasks add up to 21 min 39 s. On an idle
-8-core machine, ``make formal`` needs at least the longest task,
-``um_jobq_wrap`` with 3 min 28 s, and about an eighth of the sum, so it should
-stay under about 10 minutes. On 2 cores, it needs at least half of the sum,
-about 11 minutes. ``um_jobq_progress`` adds 32 s of processor time to that
-sum. These estimates come from the processor times and were not measured. The
-time limits in ``formal/ci.txt`` are 25 minutes for a job queue task, to stop
-a task that hangs on a loaded machine, and 10 minutes for an allocator task.
+machine. The processor times of the 29 tasks add up to 19 min 3 s, of which
+the three descriptor request tasks take 1 min 10 s. On an idle 8-core
+machine, ``make formal`` needs at least the longest task, ``um_jobq_wrap``
+with 2 min 43 s, and about an eighth of the sum, so it should stay under about
+10 minutes. On 2 cores, it needs at least half of the sum, about 10
+minutes. These estimates come from the processor times and were not
+measured. The time limits in ``formal/ci.txt`` are 25 minutes for a job
+queue task, to stop a task that hangs on a loaded machine, and 10 minutes
+for an allocator task.
 
 .. list-table::
    :header-rows: 1
@@ -576,109 +655,121 @@ a task that hangs on a loaded machine, and 10 minutes for an allocator task.
      - Processor time
      - Result
    * - ``um_alloc``
-     - 46 s
-     - 16 s
+     - 59 s
+     - 17 s
      - pass
    * - ``um_alloc_cover``
-     - 10 s
-     - 2 s
+     - 6 s
+     - 3 s
      - both statements reached
    * - ``um_jobq_fetch``
-     - 1 min 57 s
-     - 34 s
+     - 1 min 53 s
+     - 37 s
      - pass
    * - ``um_jobq_check``
-     - 59 s
-     - 21 s
+     - 1 min 11 s
+     - 19 s
      - pass
    * - ``um_jobq_table``
-     - 1 min 30 s
-     - 26 s
+     - 1 min 32 s
+     - 23 s
      - pass
    * - ``um_jobq_queue0``
-     - 1 min 22 s
-     - 27 s
+     - 1 min 13 s
+     - 26 s
      - pass
    * - ``um_jobq_queue1``
-     - 1 min 12 s
-     - 24 s
+     - 1 min 15 s
+     - 22 s
      - pass
    * - ``um_jobq_handout``
-     - 1 min 5 s
-     - 21 s
+     - 1 min 25 s
+     - 20 s
      - pass
    * - ``um_jobq_window``
-     - 1 min 24 s
-     - 25 s
+     - 1 min 36 s
+     - 23 s
      - pass
    * - ``um_jobq_count``
-     - 1 min 25 s
+     - 1 min 57 s
      - 32 s
      - pass
    * - ``um_jobq_hint``
-     - 1 min 27 s
-     - 20 s
+     - 44 s
+     - 15 s
      - pass
    * - ``um_jobq_order0``
-     - 1 min 1 s
+     - 1 min 16 s
      - 24 s
      - pass
    * - ``um_jobq_order1``
-     - 4 min 8 s
-     - 1 min 1 s
+     - 1 min 49 s
+     - 39 s
      - pass
    * - ``um_jobq_tag0``
-     - 1 min 43 s
-     - 30 s
+     - 1 min 51 s
+     - 28 s
      - pass
    * - ``um_jobq_tag1``
-     - 11 min 55 s
-     - 2 min 54 s
+     - 6 min 32 s
+     - 2 min 3 s
      - pass
    * - ``um_jobq_fifo``
-     - 1 min 15 s
+     - 1 min 0 s
      - 21 s
      - pass
    * - ``um_jobq_sums``
-     - 2 min 28 s
-     - 38 s
+     - 1 min 24 s
+     - 27 s
      - pass
    * - ``um_jobq_burst``
-     - 2 min 14 s
-     - 40 s
+     - 1 min 26 s
+     - 29 s
      - pass
    * - ``um_jobq_assembly``
-     - 10 min 18 s
-     - 2 min 41 s
+     - 7 min 31 s
+     - 2 min 20 s
      - pass
    * - ``um_jobq_records``
-     - 3 min 53 s
-     - 56 s
+     - 2 min 1 s
+     - 37 s
      - pass
    * - ``um_jobq_collect``
-     - 2 min 38 s
-     - 34 s
-     - pass
-   * - ``um_jobq_props``
-     - 2 min 9 s
-     - 36 s
-     - pass
-   * - ``um_jobq_room``
-     - 1 min 25 s
+     - 1 min 23 s
      - 26 s
      - pass
-   * - ``um_jobq_progress``
-     - 1 min 54 s
+   * - ``um_jobq_props``
+     - 1 min 27 s
      - 32 s
      - pass
+   * - ``um_jobq_room``
+     - 1 min 23 s
+     - 29 s
+     - pass
+   * - ``um_jobq_progress``
+     - 1 min 15 s
+     - 23 s
+     - pass
    * - ``um_jobq_cover``
-     - 5 min 19 s
-     - 1 min 50 s
+     - 3 min 53 s
+     - 1 min 35 s
      - all 12 statements reached
    * - ``um_jobq_wrap``
-     - 13 min 20 s
-     - 3 min 28 s
+     - 8 min 17 s
+     - 2 min 43 s
      - statement reached
+   * - ``um_jobq_desc``
+     - 21 s
+     - 6 s
+     - pass
+   * - ``um_jobq_desc_full``
+     - 2 min 37 s
+     - 53 s
+     - pass
+   * - ``um_jobq_desc_cover``
+     - 35 s
+     - 11 s
+     - both statements reached
 
 The job queue cover task reached every one of its 12 cover statements, and
 the wrap task its one, each counted in cycles from reset (cycle 0 is the
@@ -732,17 +823,208 @@ reset cycle):
        toggled
      - 34
 
+Deliberate test bugs
+--------------------
+
+Every invariant group of the split proof and the descriptor request proof
+were run against deliberate test bugs. Each bug is a one-line edit of a
+copy of the RTL, listed with its file, line and text in
+``formal/mutants/mutants.tsv``. The design never contains them. ``make
+formal-mutants``, which CI does not run, copies ``rtl/`` and ``formal/``
+into ``build/formal-mut/<id>/``, applies one edit and runs on the copy the
+task of the named group (``prove`` of ``formal/um_jobq_desc.sby`` for the
+descriptor request bugs). It prints each result as it comes, writes them to
+``build/formal-mut/results.tsv`` and fails unless every bug is killed.
+
+A bug is killed when its task fails with a counterexample and the failed
+assertion is the group's own. An edit that no longer matches its line, a
+build error, a crash or a time-out is no kill. The tasks prove with depth 1,
+so their base case covers only the reset cycle, and a kill is then a
+counterexample to the induction step: a state in which every group held,
+followed by one in which the named group does not. It shows that the proof
+fails on the faulty copy, but not that the fault can be reached from reset.
+For that, ``formal/mutants/run.py`` takes ``--bounded N``, which turns each
+task into a bounded check of N cycles from reset, with every group assumed
+in the cycle before as in the proof. A bounded check that passes shows only
+that the fault does not break the group within N cycles.
+
+The proof results below come from ``python3 formal/mutants/run.py
+formal/mutants/mutants.tsv build/formal-mut --jobs 2``, the command of
+``make formal-mutants FORMAL_JOBS=2``, run for F01 to F22 and then with
+``--only`` for F23 and F24 and for F25. All 25 bugs were killed in the induction step,
+each task taking between 5 and 34 s of processor time. The bounded checks
+from reset were run with ``--bounded 20 --limit 1200`` for every bug, and
+with ``--bounded 30 --limit 1500`` for the bugs not reached in 20 cycles,
+except F24. The
+column gives the cycle of the first failure, counted from the reset cycle
+(cycle 0), and the bound of the run where it is not 20.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Group
+     - Edit
+     - Proof
+     - Bounded check from reset
+   * - F01
+     - ``fetch``
+     - ``um_jobq_fetch``: a grant moves the fetch pointer one descriptor past the burst.
+     - killed in the induction step
+     - cycle 10
+   * - F02
+     - ``check``
+     - ``um_jobq_check``: the check stage registers the inverse of the burst parity.
+     - killed in the induction step
+     - cycle 12
+   * - F03
+     - ``table``
+     - ``um_jobq_table``: a freed entry is taken off the held count of every ring except its own.
+     - killed in the induction step
+     - cycle 22 (30 cycles)
+   * - F04
+     - ``queue0``
+     - ``um_jobq_dispq``: the head is read up to the write pointer instead of the commit pointer, so a job of an open burst can be dispatched.
+     - killed in the induction step
+     - cycle 14
+   * - F05
+     - ``queue1``
+     - ``um_jobq_dispq``: a rollback keeps the write pointer, so the jobs of a failed burst stay queued.
+     - killed in the induction step
+     - cycle 14
+   * - F06
+     - ``handout``
+     - ``um_jobq``: the dispatch register names the ring after the picked one.
+     - killed in the induction step
+     - cycle 15
+   * - F07
+     - ``window``
+     - ``um_jobq_rec``: an acknowledged burst moves ``CQ_PROD`` one record too far.
+     - killed in the induction step
+     - cycle 20 (30 cycles)
+   * - F08
+     - ``count``
+     - ``um_jobq_table``: the entries of an acknowledged burst are not marked for retirement.
+     - killed in the induction step
+     - cycle 20 (30 cycles)
+   * - F09
+     - ``hint``
+     - ``um_jobq_rec``: a ring keeps its unfinished-head hint when it is picked.
+     - killed in the induction step
+     - cycle 17
+   * - F10
+     - ``order0``
+     - ``um_jobq_rec``: the order queue is written at the ``SQ_CONS`` of ring 1 for every ring.
+     - killed in the induction step
+     - cycle 13
+   * - F11
+     - ``order1``
+     - ``um_jobq_rec``: the order queue is written at the ``SQ_CONS`` of ring 0 for every ring.
+     - killed in the induction step
+     - cycle 13
+   * - F12
+     - ``tag0``
+     - ``um_jobq``: the tags of ring 0 are stored as zero.
+     - killed in the induction step
+     - cycle 12
+   * - F13
+     - ``tag1``
+     - ``um_jobq``: the tags of ring 1 are stored as zero.
+     - killed in the induction step
+     - cycle 12
+   * - F14
+     - ``fifo``
+     - ``um_jobq_rec``: a burst enters the record FIFO with one record more than it carries.
+     - killed in the induction step
+     - cycle 18
+   * - F15
+     - ``sums``
+     - ``um_jobq_rec``: an issued burst adds one record less to the records in flight, unless a burst of the ring returns in the same cycle.
+     - killed in the induction step
+     - cycle 18
+   * - F16
+     - ``burst``
+     - ``um_jobq_rec``: an acknowledged burst also marks the entry named after its last record for retirement.
+     - killed in the induction step
+     - cycle 25 (30 cycles)
+   * - F17
+     - ``assembly``
+     - ``um_jobq_rec``: the burst limit is taken one record too large.
+     - killed in the induction step
+     - not reached in 20 cycles, and the 30-cycle run was stopped at its 25-minute limit in cycle 26
+   * - F18
+     - ``records``
+     - ``um_jobq_rec``: a record takes the ring index one place past its own.
+     - killed in the induction step
+     - cycle 16
+   * - F19
+     - ``collect``
+     - ``um_jobq_rec``: the assembler issues one order queue read more than its limit.
+     - killed in the induction step
+     - not reached in 30 cycles
+   * - F20
+     - ``props``
+     - ``um_jobq``: an abort ends once the record path is idle, while jobs may still be held.
+     - killed in the induction step
+     - cycle 11
+   * - F21
+     - ``room``
+     - ``um_jobq_fetch``: the completion room of the fetch counts one slot more than is free.
+     - killed in the induction step
+     - cycle 5
+   * - F22
+     - ``progress``
+     - ``um_jobq_rec``: the round robin of the record assembler stays on the ring it has just served.
+     - killed in the induction step
+     - cycle 15
+   * - F23
+     - ``um_jobq_desc``
+     - ``um_jobq_fetch``: the room left in the 4 KB page is taken one descriptor too large.
+     - killed in the induction step
+     - cycle 4
+   * - F24
+     - ``um_jobq_desc``
+     - ``um_jobq_fetch``: the 4 KB offset of stage 1 drops bit 6 of the ring slot.
+     - killed in the induction step
+     - not reached in 20 cycles
+   * - F25
+     - ``assembly``
+     - ``um_jobq_rec``: the assembler takes a job into the burst before its fin.
+     - killed in the induction step
+     - cycle 15
+
+The counterexample to the induction step of F17 starts from a burst limit of
+4 on ring 1. The fixed bases and sizes of the environment never give a limit
+above 2, because ring 0 has two completion slots and the completion ring of
+ring 1 starts two slots below a 4 KB boundary. The kill of F17 therefore
+does not show that the ``assembly`` group catches it in a reachable state,
+and no bounded check reached it. F25 was added to the group for that reason.
+
+The counterexample of F19 starts in the collect state with a burst limit of
+0. That state is not reachable, because a burst starts only with a nonzero
+limit, which is an invariant of the ``progress`` group and is not assumed by
+the ``collect`` task. By reading, F19 breaks the group in a reachable state
+once a ring waits with more consumed descriptors than its burst limit, but
+the bounded check of 30 cycles did not reach such a state.
+
+F23 and F24 fail at the stage invariant ``desc_stages``, before the request
+is loaded. F24 changes the page offset only at ring slots of 64 and more, so
+it needs at least 64 fetched descriptors, in bursts of at most 8 with four
+quiet cycles after each grant. No bounded check of that length was run.
+
 What the proofs leave out
 -------------------------
 
 - The job table has 4 entries instead of 128, the dispatch queues 4 slots
   instead of 32 and a record burst 4 records instead of 8. The group search of the free entry and of the retire
   pick runs in one group, so the choice between groups is not exercised.
-- Only rings 0 and 1 are used, with fixed sizes, bases, weights and quotas.
+- The ordering and progress tasks use only rings 0 and 1, with fixed sizes,
+  bases, weights and quotas.
   Weighted round robin, quota writes and their refusal are not checked. The
   unit testbench covers quota writes under traffic and the weight shares.
-- Reset is applied only in the first cycle of the job queue tasks. The
-  allocator proof allows reset in any cycle.
+- Reset is applied only in the first cycle of the ordering and progress
+  tasks. The allocator proof and the descriptor request proof allow reset
+  in any cycle.
 - The descriptor contents are fixed apart from the mode, order and tag, so
   validation and window checks are not checked here.
 - The job queue properties are proved unbounded only at the reduced size
@@ -764,9 +1046,16 @@ What the proofs leave out
 - The allocator's claim order and the staging order of the load unit are not
   proved.
 - The pending re-read rule is not proved (see above).
-- The split proof of the job queue has not been run against deliberate test
-  bugs, so it is not shown here that each group fails on a faulty copy of
-  the RTL.
+- The descriptor request rules are proved at the output of ``um_jobq``.
+  How ``um_ld_rd`` turns a request into AXI bursts is not proved.
+- Each invariant group was run against one deliberate test bug (the
+  ``assembly`` group against two), and the descriptor request proof against
+  two (see Deliberate test bugs). One bug per group shows that the group
+  can fail, not that it catches every fault it states. A kill in the
+  induction step can start from a state that is not reachable, as those of
+  F17 and F19 do. F17, F19 and F24 were not reached by a bounded check from
+  reset. The ``holds_handout`` assertion, which also covers rings 2
+  and 3, was run against a bug of rings 0 and 1 only.
 
 Binding the properties in simulation
 ------------------------------------
