@@ -113,6 +113,7 @@ make elab      # synthesis reads the whole design: no latch, loop, undriven or m
 make mutants   # the enabled rows of the mutant table
 make coverage  # line and branch coverage of the top-level tests
 make formal    # SymbiYosys proofs that CI runs (make formal-open runs the open ones)
+make formal-mutants  # the job queue proofs against deliberate test bugs, outside CI
 make synth     # ASAP7 synthesis at the slow corner
 make pnr-units # synthesis, layout and equivalence of every unit, one build folder each
 make gate-test # a short job list on a synthesized netlist (GATE_UNIT=um_gmd for one unit)
@@ -148,7 +149,8 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | CI time from a clean clone with no `HOME` | 18.8 minutes on 8 cores (commit 89d91cb) and 62.5 minutes under `taskset -c 0,1` (commit 7a05335), every step passed in both | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 99.2% of lines (4,974 of 5,016) and 99.1% of branches (1,257 of 1,269) of `rtl/` on commit 3d8c49b (`make coverage JOBS=3`; exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 26 of 26 CI tasks pass (commit 0b395a4, 1,299 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, and the covers (full table, aborts, a completion-ring wrap) reached | proved | `make formal` |
+| Formal proofs | 29 of 29 CI tasks pass (commit 9aca839, 1,143 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
+| Formal proofs against deliberate test bugs | 25 of 25 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests). A bounded check from reset reached 21 of them within 30 cycles, not F17, F19 or F24 | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit but `um_ctx` routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` does not route (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
@@ -237,6 +239,12 @@ results, and `doc/verification.rst` the test plan with its cover points.
   state, so the groups that assumed it had been proved under a wrong
   assumption; the corrected `collect` group replaced it and every group was
   proved again.
+- Two of the planted bugs of the job queue proof (F17 of `assembly` and F19
+  of `collect`) fail the induction step only from states that the design
+  cannot reach, so they do not show that their group catches the bug in a
+  real run. `assembly` has a second bug (F25) that a bounded check reaches
+  from reset. Each group has one or two planted bugs, which shows that it
+  can fail, not that it catches every fault it describes.
 - The coverage simulator counts nothing inside package functions, so the
   sequence generators of `rtl/um_seq_*_pkg.sv` and `rtl/um_step_pkg.sv`
   (about 1,800 lines) are outside the coverage figures. They are checked by
@@ -249,10 +257,10 @@ results, and `doc/verification.rst` the test plan with its cover points.
   check the sequence operators `or`, `within` and `[->N]` (the RTL uses
   none) and in which `$isunknown` checks cannot fire inside the design.
   `RANDOM_START=0` runs them event-driven from X instead.
-- `pick_result` in `um_ctx` assumes as many basis PEs as value PEs (16
-  each) and no assertion checks it. The read engine of `um_ld` relies on
-  `um_jobq` to end every descriptor burst at a 4 KB boundary, which the
-  assertion `rd_desc_req_page` checks in simulation only.
+- The read engine of `um_ld` relies on
+  `um_jobq` to end every descriptor burst at a 4 KB boundary. That is
+  proved at the output of `um_jobq`, and the read engine's own bursts are
+  checked in simulation only.
 - The enables and write masks of the register-file macros are taken as
   active high, because the platform's Liberty files give no polarity and
   its Verilog views disagree with their LEF. The one Liberty file of each
