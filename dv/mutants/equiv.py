@@ -59,7 +59,8 @@ def prove(root, row, work, timeout):
         command = ["eqy", "-f", "-d", "eqy", str(job)]
     else:
         rename_module(work / "tree" / row["file"])
-        command = ["sby", "-f", "-d", "sby", str(job)]
+        # A job of several tasks runs each in a folder of its own
+        command = ["sby", "-f", "--prefix", "sby", str(job)]
     try:
         with open(log, "w") as output:
             code = subprocess.run(command, cwd=work, stdout=output, stderr=subprocess.STDOUT,
@@ -70,7 +71,8 @@ def prove(root, row, work, timeout):
     if job.suffix == ".eqy":
         proved = code == 0 and "Successfully proved designs equivalent" in text
     else:
-        proved = code == 0 and re.search(r"DONE \(PASS", text) is not None
+        verdicts = re.findall(r"DONE \((\w+)", text)
+        proved = code == 0 and bool(verdicts) and all(verdict == "PASS" for verdict in verdicts)
     if proved:
         return "equivalent", f"{job.suffix[1:]} {job.name}"
     return "not proved", f"see {log}"
