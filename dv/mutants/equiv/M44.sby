@@ -1,4 +1,10 @@
 # Context memory with the scalars argument of pick_operand two entries wider
+#
+# pick_operand forms only vpe_in_d and bpe_in_d, so each version is cut down
+# to the logic that forms them (operand_cut.ys), and the two cuts make a
+# combinational miter. The macro models are read as black boxes, so that
+# their outputs become free inputs of both cuts. Optimization merges the
+# logic that both sides share before the solver runs.
 
 [options]
 mode prove
