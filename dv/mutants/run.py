@@ -198,13 +198,13 @@ def run_unit(root, run, out, timeout, seed):
     return "fail", f"{run.name}: {first_error or f'make exit {code}'}"
 
 
-def mutate_one(root, row, work_root, timeout, seed):
+def mutate_one(root, row, work_root, timeout, seed, proof_timeout):
     start = time.monotonic()
-    ident, status, detail = mutate(root, row, work_root, timeout, seed)
+    ident, status, detail = mutate(root, row, work_root, timeout, seed, proof_timeout)
     return ident, status, detail, time.monotonic() - start
 
 
-def mutate(root, row, work_root, timeout, seed):
+def mutate(root, row, work_root, timeout, seed, proof_timeout):
     ident = row["id"]
     work = work_root / ident
     test = row["test"]
@@ -227,7 +227,7 @@ def mutate(root, row, work_root, timeout, seed):
         import equiv
         if equiv.job_for(ident) is None:
             return ident, "survived", ""
-        proof, detail = equiv.prove(root, row, work_root / "equiv" / ident, timeout)
+        proof, detail = equiv.prove(root, row, work_root / "equiv" / ident, proof_timeout)
         if proof == "equivalent":
             return ident, "equivalent", f"proved by {detail}"
         return ident, "survived", f"equivalence {proof}: {detail}"
@@ -247,6 +247,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", default="1")
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--proof-timeout", type=int, default=1800,
+                        help="wall-clock limit of an equivalence proof")
     parser.add_argument("--work", default="build/mutants", help="folder for the copies")
     parser.add_argument("--results", default=None, help="write the outcome of each row here")
     parser.add_argument("--test", default=None,
@@ -334,7 +336,7 @@ def main():
                                   f"without it", flush=True)
                         else:
                             pending[pool.submit(mutate_one, root, row, work_root, args.timeout,
-                                                args.seed)] = ("row", row["id"])
+                                                args.seed, args.proof_timeout)] = ("row", row["id"])
                     continue
                 ident, status, detail, spent = future.result()
                 outcomes[ident] = (status, detail)
