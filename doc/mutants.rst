@@ -101,8 +101,10 @@ A row that survives is run through its proof when
 lays out ``gold/`` (``rtl/`` as it is), ``gate/`` (the mutated copy) and
 ``equiv/`` (the proof files), then runs eqy or SymbiYosys in that folder.
 For a SymbiYosys miter the mutated module is renamed with the suffix
-``_mutant`` so that both versions can be instantiated side by side. You can
-run a proof alone::
+``_mutant`` so that both versions can be instantiated side by side. A
+SymbiYosys job can hold several tasks, each of which runs in a folder
+``sby_TASK`` of its own, and the row counts as equivalent only when every
+task ends in PASS. You can run a proof alone::
 
    python3 dv/mutants/equiv.py M26 --work build/mut/equiv
 
@@ -115,14 +117,18 @@ Units in CI
 ``unit/um_seq``. Every unit of the table is therefore in
 ``dv/mutants/enabled.txt``.
 
-The CI run time was not measured with the command of ``make mutants``. It
-is estimated from the runs below, which shared the machine at a load of 20
-to 30. The baselines and rows of the enabled units add up to about 2,300 s
-of single runs, the proofs of M19, M26 and M38 included, which is about 6
-to 7 minutes with the six jobs of ``make mutants`` at that load. Most of it
-is taken by the rows of ``um_seq`` (about 580 s) and of ``um_pe`` (about
-500 s, because each of M19, M36 and M37 runs the whole of
-``unit/um_pe/test_pe``).
+Each named test first needs a baseline on the unchanged design.
+``run.py`` takes it from ``build/test/report.json`` when ``make test``
+passed that test there on the same sources, with the same seed and the same
+simulator choice, and otherwise runs the test itself. CI runs ``make
+mutants`` after ``make test`` for that reason. A test has a wall-clock limit
+of 900 s (``--timeout``) and a proof one of 1,800 s (``--proof-timeout``),
+and reaching either is never a kill or a proof.
+
+``make mutants JOBS=2`` took 561 s wall with every baseline run here (see
+the results below). The longest rows are the proofs of M43 (about 230 s
+for its two tasks, which run side by side) and M44, and the rows of
+``um_pe``, whose M37 runs the whole of ``unit/um_pe/test_pe``.
 
 Changes since the draw
 ----------------------
@@ -199,14 +205,16 @@ um_seq_write.sv um_seq_pack.sv``. The second draw found no line of
 ``um_seq_pack.sv``. The rows of ``um_ctx`` name ``unit/um_seq``, whose
 testbench holds the context memory. M44 sits on the last line of a
 function header, which the draw took for code because the line holds no
-keyword of a declaration. It stays in the table as drawn.
+keyword of a declaration. It stays in the table as drawn. The line of M43
+later moved from 130 to 147 of ``um_ctx.sv``, where its text is the only
+match in the file, so the row now points to line 147.
 
 Results
 -------
 
 ``dv/mutants/results.tsv`` holds the outcome of every row against the test
-named in the table. It was put together from these runs on this RTL, all
-with seed 1:
+named in the table, as the last run below gave it. The earlier runs on this
+RTL, all with seed 1, were these:
 
 * ``run.py --all --jobs 3`` with the tests the table named then (2,086 s at a load
   of 20 to 30). It killed 28 rows, proved M19 and M26 equivalent and left
@@ -246,6 +254,26 @@ Later runs, after the macro change and the redraw:
   its baseline). The single test killed M36 in 39 s, where the whole of
   ``unit/um_pe/test_pe`` had taken 161 s, and M36 now names it. M37 stays on
   the whole module, because it is equivalent.
+* ``equiv.py M44 --work build/mut/equiv`` with the proof of M44 as it now
+  stands (273 s wall and 122 s of processor time at a load of about 25),
+  and the same script with the gate copy that takes the next bank, which
+  failed as it should.
+* ``equiv.py M43 --work build/mut/equiv --timeout 1500``. The ctx task
+  passed (253 s wall for the job). The issue task of that run used a cut of
+  the issue stage that did not keep the issue register, failed, and was
+  dropped. The issue task as it now stands had passed in an earlier run of
+  the same command (896 s wall and 331 s of processor time at a load of
+  about 25, most of it reading the issue stage). The ctx task with the
+  assumption on the steps removed (``sby ... M43.sby ctx`` on a copy) failed
+  at step 3 on a scalar operand of a basis PE (98 s). With the solvers
+  yices or boolector in place of bitwuzla, or with ``abc pdr``, the ctx task
+  had not finished when it was stopped after 5 to 7 minutes.
+* ``make mutants JOBS=2`` on commit ``c5e7c9e`` (561 s wall, 29 minutes of
+  processor time, at a load of about 10 on 8 cores). Every baseline ran
+  here, because the worktree had no test report. It killed 31 rows and
+  proved 6 equivalent, M43 in 266 s and M44 in 124 s, each with its test.
+  In the job of M43 the issue task took 221 s wall and the ctx task 230 s,
+  side by side. ``dv/mutants/results.tsv`` holds the outcome of this run.
 
 M19 left the table, because the PE retiming rewrote its line of
 ``um_pe_norm.sv``. M32, M33, M48, M49 and M51 left it later, because the
@@ -254,8 +282,8 @@ read stage of ``um_seq_issue.sv`` renamed the registers on their lines
 became the registers ``vpe_q`` and ``bpe_q``), so their lines are gone. The
 proof of M48 and its miter went with it. No row was drawn in their place.
 
-Of the 37 rows, 31 are killed, 4 are proved equivalent (M26, M37, M38 and
-M45) and 2 are survivors with a waiver (M43 and M44). 19 rows are control
+Of the 37 rows, 31 are killed and 6 are proved equivalent (M26, M37, M38,
+M43, M44 and M45). No survivor is waived. 19 rows are control
 logic by the rule above (M01 to M15 of the first draw as far as they
 remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
 
@@ -457,16 +485,16 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - killed
    * - M43
      - um_ctx
-     - ``um_ctx.sv:130``
+     - ``um_ctx.sv:147``
      - and-to-or
      - ``unit/um_seq``
-     - survived, waived
+     - equivalent (SymbiYosys miter and issue-stage proof)
    * - M44
      - um_ctx
      - ``um_ctx.sv:94``
      - minus-to-plus
      - ``unit/um_seq``
-     - survived, waived
+     - equivalent (SymbiYosys, combinational miter)
    * - M45
      - um_ctx
      - ``um_ctx.sv:325``
@@ -526,24 +554,61 @@ M09 (``um_seq``)
    step is selected and kills it (257 s), so the row now names
    ``unit/um_seq``, and its waiver is gone.
 
-M43 (``um_ctx``), waived
-   The mutant enables the scalar-file reads without ``step_valid_i``. The
-   issue stage keeps its last step in ``issue_o`` while no step is valid, so
-   the mutant reads the scalar file again at the last step's addresses. The
-   PE inputs take scalar data only in the cycle after a valid step's read,
-   so the extra reads look harmless. A step that relies on read data held
-   from an earlier step could see a word written in between, and that was
-   not ruled out, so the waiver says believed equivalent. No proof was
-   tried. M43 survives ``unit/um_seq`` and ``unit/um_seq_evd``.
+M43 (``um_ctx``)
+   The mutant reads a scalar bank when the step is valid or names the bank,
+   where the design needs both. It reads banks that a valid step leaves
+   off, and banks that a step without ``step_valid_i`` names, so a bank's
+   read register can hold another word than in the design. That word
+   reaches a PE only if a valid lane takes a scalar from a bank that its
+   step does not read. The issue stage rules this out: ``um_seq_issue``
+   sets the read of each scalar bank from the OR over every operand of
+   every placed lane that names it (the decode loop of its bank, scalar and
+   direction reads), so each scalar operand of a step names a bank that the
+   step reads, and both versions read that bank in that cycle.
 
-M44 (``um_ctx``), waived
+   ``equiv/M43.sby`` has two tasks, and both must pass. The issue task
+   (``issue_scalar_check.sv``) proves by k-induction (depth 3) that every
+   scalar operand on the output of ``um_seq_issue`` names a bank whose read
+   is set, for every lane and in every cycle. The ctx task (miter
+   ``ctx_pe_miter.sv``) starts both versions of ``um_ctx`` in reset, assumes
+   that the valid lanes of each valid compute step take scalars only from
+   banks the step reads, and proves with the solver bitwuzla by k-induction
+   (depth 4) that the PE inputs agree in their valid bits and, while valid
+   is set, in their controls and operands. In the ctx task the memories are read models
+   (``ctx_read_model.sv``): each read port gives a free word, and the proof
+   script ties the word of the mutant's port to the same port of the
+   design. Both copies see the same writes and read the same address, so
+   every run of the real pair is also a run of the models. The direction
+   word of a lane is not compared, because the mutated line does not reach
+   it and the models start the two copies' direction registers at
+   different values. With the assumption on the steps removed, the ctx
+   task fails at step 3 on a scalar operand of a basis PE, which was checked
+   by hand.
+
+   The operands of lanes whose valid is clear can still differ. After a
+   reset shorter than the issue pipeline, the placed lanes of
+   ``um_seq_issue`` have no reset and can name a scalar bank while
+   ``step_valid_i`` is low, and the mutant then reads where the design
+   holds. The PEs are meant to take operands only together with valid,
+   which was not proved here.
+
+M44 (``um_ctx``)
    The mutant widens the ``scalars`` argument of ``pick_operand`` by two
    entries. The caller's eight entries fill the low ones, and the function
    indexes the array with three bits, which cannot reach the added entries.
-   An eqy proof of the PE input registers, cut out of ``um_ctx`` as for
-   M38, did not finish: as one partition it was stopped after 15 minutes,
-   and split into 3,520 partitions it took about 9 s a partition. The
-   waiver in ``dv/mutants/waivers.txt`` gives the reason.
+   ``pick_operand`` is called only where ``vpe_in_d`` and ``bpe_in_d`` are
+   formed, so ``equiv/operand_cut.ys`` cuts each version of ``um_ctx`` down
+   to the logic that forms these two signals. The registers and macro
+   outputs that feed it become free inputs. The register-file macros are
+   read as black boxes from their port stubs in ``rtl/lint`` for that. ``equiv/M44.sby`` joins the two cuts in a
+   combinational miter, whose outputs are the two signals. Optimization
+   merges the logic that both sides share, which leaves the mismatch output
+   constant, and the solver then proves it at once. The same job with a gate copy
+   that takes the scalar from the next bank (index plus one) keeps the
+   mismatch logic and fails, which was checked with Yosys's ``sat`` on the
+   same script. An eqy proof of the PE input registers had not finished
+   before: as one partition it was stopped after 15 minutes, and split into
+   3,520 partitions it took about 9 s a partition.
 
 M45 (``um_ctx``)
    The mutant resets ``wb_decide_q`` to 1. It drives only
