@@ -147,7 +147,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commits 7a05335 and 89d91cb | all pass | `make test` |
 | CI time from a clean clone with no `HOME` | 18.8 minutes on 8 cores (commit 89d91cb) and 62.5 minutes under `taskset -c 0,1` (commit 7a05335), every step passed in both | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 37 rows: 31 killed, 4 proved equivalent (M26, M37, M38, M45), 2 waived (M43, M44) | at most 2 waived | `make mutants` |
+| Mutant table | 37 rows: 31 killed, 6 proved equivalent (M26, M37, M38, M43, M44, M45), none waived (commit c5e7c9e) | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 99.2% of lines (4,974 of 5,016) and 99.1% of branches (1,257 of 1,269) of `rtl/` on commit 3d8c49b (`make coverage JOBS=3`; exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 29 of 29 CI tasks pass (commit 9aca839, 1,143 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 25 of 25 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests). A bounded check from reset reached 21 of them within 30 cycles, not F17, F19 or F24 | every bug caught | `make formal-mutants` |
@@ -266,11 +266,13 @@ results, and `doc/verification.rst` the test plan with its cover points.
   its Verilog views disagree with their LEF. The one Liberty file of each
   macro serves both corners. The store buffer's 32x46 macros use 16 of
   their 32 words.
-- Two mutant survivors are waived. M44 is equivalent by reading, and its
-  eqy proof did not finish. M43 (scalar-file reads without the step's valid
-  bit) is believed equivalent but not proved, because a step that reused
-  read data held from an earlier step across a write was not ruled out.
-  M32, M33, M48, M49 and M51 left the table when the read stage of the
+- M43 (scalar-file reads of `um_ctx` without the step's valid bit) is
+  proved equivalent only on the steps that the issue stage builds and only
+  for lanes whose valid bit is set. That the PEs ignore the operands of
+  invalid lanes was not proved, and neither was the case of a reset shorter
+  than the issue pipeline. The design's assertion `ctx_operand_bank_read`
+  checks the scalar operands of value PEs only, not of basis PEs. M32,
+  M33, M48, M49 and M51 left the mutant table when the read stage of the
   issue expansion renamed their lines, and no rows were drawn in their
   place, so the table has 37 rows.
 - The 8x8 GMD rate meets 250 cycles per matrix at seeds 1 to 3 with a
