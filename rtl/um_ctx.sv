@@ -428,6 +428,9 @@ module um_ctx
         if (issue.bpe[p].ctrl.valid && kind inside {SRC_V, SRC_L, SRC_P}) begin
           operand_bank_off |= !issue.bank[kind-SRC_V][bank].en;
         end
+        if (issue.bpe[p].ctrl.valid && kind == SRC_SCALAR) begin
+          operand_bank_off |= !issue.scalar[bank[SCALAR_BANK_W-1:0]].en;
+        end
       end
     end
   end
