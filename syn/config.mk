@@ -41,6 +41,15 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.45
 endif
 
+# The operand and result crossbars of the context unit and its 13,128 port
+# bits need far more routing tracks than logic area. At the common
+# utilization global routing overflowed over most of the die, so the unit
+# gets a larger die and a sparser placement.
+ifeq ($(DESIGN_NAME),um_ctx)
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.40
+endif
+
 # Repair margins, in ps
 # Hold buffers go on endpoints that long paths share, and routing then costs
 # those paths some 40 ps, so repair keeps setup slack in hand and fixes hold
