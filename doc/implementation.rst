@@ -611,13 +611,13 @@ runs.
      - 391,248 after synthesis
      - 48
      - not routed
-     - none
+     - +51.6 after the clock tree
      - none
      - none
      - none
      - none
      - not run
-     - ``eff22a8``
+     - ``39d5c3b``
 
 Every unit but ``um_ctx`` meets setup and hold at both corners with no DRC
 violation, and its routed netlist is equivalent to its RTL. Hold at the
@@ -635,21 +635,39 @@ density and hold margin. ``um_st`` keeps its lower core utilization (40%),
 placement density (0.45) and hold margin (3 ps), set in
 ``syn/config.mk``, with which it passed.
 
-``um_ctx`` did not route. Its 391,248 cells, 48 register-file macros and
-13,128 port bits make a die of 371.7 um a side at the common 50%
-utilization, and the macro placement left about 7,000 more wires to pass
-between the macros than the channels hold. Global placement kept the
+``um_ctx`` did not route in two attempts. Its 391,248 cells, 48
+register-file macros and 13,128 port bits made a die of 371.7 um a side at
+the common 50% utilization (commit ``eff22a8``). Global placement kept the
 routing estimate at 1.5 to 1.8 times the capacity, hold repair after the
 clock tree added 50,305 buffers, and global routing stopped with an
-overflow of 1,078,632 on 555,443 nets (64.5% of the die above capacity).
-The run took 90 minutes to that point. A placement at 30% utilization and
-a density of 0.40, with timing- and routability-driven placement off and
-no clock tree, gave a die of 479.3 um, and the router's routability check
-then predicted that it routes, with 18% of the die above capacity. That
-setting has not been laid out. The operand and result crossbars of
-``um_ctx`` are full (each of 80 PE operand inputs picks from 96 bank halves
-and 8 scalars, and each of 104 written results from 80 PE outputs and the
-load path), and synthesis builds them from about 188,000 wide AND-OR cells.
+overflow of 1,078,632 on 555,443 nets, with 64.5% of the die above
+capacity, after 90 minutes. The second attempt (commit ``39d5c3b``) used a
+core utilization of 30% and a placement density of 0.40, set for
+``um_ctx`` alone in ``syn/config.mk``, which gave a die of 479.3 um a side.
+Placement and the clock tree passed, with a worst setup slack of +51.6 ps
+at the slow corner and no hold violation after the clock tree (estimated
+wires). Global routing then stopped with an overflow of 143,419 tracks on
+579,429 nets, with 27.8% of the die above capacity and 153% of the
+capacity at the tightest spot, after 101 minutes. No further attempt was
+made.
+
+The operand and result crossbars of ``um_ctx`` are full (each of 80 PE
+operand inputs picks from 96 bank halves and 8 scalars, and each of 104
+written results from 80 PE outputs and the load path), and synthesis
+builds them from about 188,000 wide AND-OR cells, which make most of the
+wiring. The step generators give each input only part of its sources: the
+z operand of a value PE takes only scalars, a basis PE takes only L and P,
+a value PE never takes L, no input takes the constant one, and the scalar
+entries are written only from value PEs. A version of ``um_ctx`` built
+only for these sources, with assertions on the restriction, passed the
+sequencer's unit tests and the top-level tests of every mode and
+synthesized to 276,696 cells (51,171.6 um2, against 68,113.2 um2). Its
+written netlist missed the clock by 211 ps on the read registers of the
+scalar file and direction store, which had +128 ps or more before, so it
+was not taken, and it was not laid out. The bank select of each input
+cannot be narrowed as the sequencer stands, because a PE's bank follows
+from how groups are packed into a step, not from the PE's index.
+
 The 48 macros were placed inside the core with no overlap, every macro pin
 on a routing track, and every row tapped.
 
@@ -778,6 +796,5 @@ Not run
 - The whole design was not laid out. It is far above the 40,000 cells at
   which the layout is taken unit by unit, and the PE arrays are laid out as
   ``um_pe_pair``.
-- ``um_ctx`` did not route, and a second layout attempt was not run (see
-  Layout).
+- ``um_ctx`` did not route in two attempts (see Layout).
 - The whole design's netlist was not simulated (see Netlist simulation).

@@ -44,7 +44,8 @@ endif
 # The operand and result crossbars of the context unit and its 13,128 port
 # bits need far more routing tracks than logic area. At the common
 # utilization global routing overflowed over most of the die, so the unit
-# gets a larger die and a sparser placement.
+# gets a larger die and a sparser placement. Global routing still overflows
+# over about a quarter of this die.
 ifeq ($(DESIGN_NAME),um_ctx)
 export CORE_UTILIZATION = 30
 export PLACE_DENSITY    = 0.40

@@ -153,7 +153,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Formal proofs against deliberate test bugs | 25 of 25 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests). A bounded check from reset reached 21 of them within 30 cycles, not F17, F19 or F24 | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | Every unit but `um_ctx` routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` does not route (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Layout | Every unit but `um_ctx` routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` does not route in two attempts (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized from the current RTL and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commit b7fb81a). The whole design's netlist was not simulated, because its builds passed 12 GB (Known issues) | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
 ## Layout
@@ -177,7 +177,7 @@ RTL of each unit is the same in the commit named and in the current one.
 | `um_evd` | 82,147 | 0 | 10,826.8 | +396.6 | +23.7 | +826.3 | +9.2 | 0 | equivalent | eff22a8 |
 | `um_pe_pair` (reduced PE arrays) | 62,728 | 0 | 8,086.4 | +497.6 | +31.0 | +853.5 | +7.3 | 0 | equivalent | eff22a8 |
 | `um_st` | 119,096 | 64 | 20,950.1 | +328.2 | +2.4 | +493.1 | +3.7 | 0 | equivalent | a65ee38 |
-| `um_ctx` | 391,248 after synthesis | 48 | not routed | none | none | none | none | none | not run | eff22a8 |
+| `um_ctx` | 391,248 after synthesis | 48 | not routed | +51.6 after the clock tree | none | none | none | none | not run | 39d5c3b |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
 results, and `doc/verification.rst` the test plan with its cover points.
@@ -199,18 +199,23 @@ results, and `doc/verification.rst` the test plan with its cover points.
   stage, which forms the PE counts, bank masks and touched elements of
   four groups in one cycle, cannot take another pack cycle within the GMD
   rate margin of 0.8 cycles as the sequencer stands.
-- `um_ctx` does not route (`make pnr-unit-um_ctx`, commit eff22a8).
-  At the common 50% core utilization its 391,248 cells, 48 register-file
-  macros and 13,128 port bits make a die of 371.7 µm a side, and global
-  routing stopped with an overflow of 1,078,632 after 90 minutes, with
-  64.5% of the die above capacity. Only this one attempt ran. A placement
-  at 30% utilization and a density of 0.40, without the clock tree, was
-  predicted to route by the router's routability check, with 18% of the
-  die still above capacity; a layout at that setting, expected to take
-  more than two hours here, was not run. The full operand and result
-  crossbars (about 188,000 wide AND-OR cells after synthesis) make most of
-  the wiring. Hold at the fast corner is the tightest figure of every unit
-  that passes, 2.4 to 9.3 ps.
+- `um_ctx` does not route (`make pnr-unit-um_ctx`), after two attempts.
+  At the common 50% core utilization (commit eff22a8) its 391,248 cells,
+  48 register-file macros and 13,128 port bits made a die of 371.7 µm a
+  side, and global routing stopped with an overflow of 1,078,632, with
+  64.5% of the die above capacity. At 30% utilization and a placement
+  density of 0.40 (commit 39d5c3b, now in `syn/config.mk`) the die is
+  479.3 µm, placement and the clock tree pass with +51.6 ps of setup slack
+  at WC and no hold violation, and global routing stopped with an overflow
+  of 143,419, with 27.8% of the die above capacity, after 101 minutes.
+  The full operand and result crossbars (about 188,000 wide AND-OR cells)
+  make most of the wiring. The step generators use only part of them (for
+  example, no basis PE reads V or a scalar and no value PE reads L), and a
+  version built only for the sources used synthesized to 276,696 cells,
+  but its written netlist missed the clock by 211 ps on the scalar-file
+  read registers, so it was not taken or laid out (`doc/implementation.rst`).
+  Hold at the fast corner is the tightest figure of every unit that
+  passes, 2.4 to 9.3 ps.
 - The synthesized netlist of the whole design has not been simulated,
   because it does not fit this 24 GB machine. The netlist of `make synth`
   (1,872,276 cells, 11.4 GB at the peak of synthesis) was built for
