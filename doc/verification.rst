@@ -1073,9 +1073,8 @@ Results
 -------
 
 CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) runs every
-top-level and unit test with seed 1 from a random start. In the CI runs of
-commits ``7a05335`` and ``89d91cb``, 99 tests passed, none failed, and 5
-were skipped by the tests themselves because they run only with
+top-level and unit test with seed 1 from a random start. In the CI run of
+commit ``44e1ea3``, 102 tests passed, none failed, and 5 were skipped by the tests themselves because they run only with
 ``UM_LONG=1``. ``dv/README.rst`` gives the time of each CI step.
 
 .. list-table::
@@ -1392,7 +1391,9 @@ Measured coverage
 
 The table gives the figures of ``make coverage JOBS=3`` on commit
 ``3d8c49b``. Every test passed, and every cover property of the RTL and
-every plan point was hit.
+every plan point was hit. The CI run of commit ``44e1ea3``, with the GMD
+plan points added, gave the same totals and the same missed points, the
+lines of ``um_ctx`` six lines further down.
 
 .. list-table:: Line and branch coverage from ``make coverage``, commit ``3d8c49b``
    :header-rows: 1

@@ -145,10 +145,10 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a028aad) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| Top-level and unit tests | 99 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commits 7a05335 and 89d91cb | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 18.8 minutes on 8 cores (commit 89d91cb) and 62.5 minutes under `taskset -c 0,1` (commit 7a05335), every step passed in both | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 37 rows: 31 killed, 6 proved equivalent (M26, M37, M38, M43, M44, M45), none waived (commit c5e7c9e) | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 99.2% of lines (4,974 of 5,016) and 99.1% of branches (1,257 of 1,269) of `rtl/` on commit 3d8c49b (`make coverage JOBS=3`; exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Top-level and unit tests | 102 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 44e1ea3 | all pass | `make test` |
+| CI time from a clean clone with no `HOME` | 24.7 minutes on 8 cores (commit 44e1ea3), every step passed. The 2-core figure of the current steps is in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Mutant table | 37 rows: 31 killed, 6 proved equivalent (M26, M37, M38, M43, M44, M45), none waived (`.ci/run` on commit 44e1ea3) | at most 2 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | 99.2% of lines (4,974 of 5,016) and 99.1% of branches (1,257 of 1,269) of `rtl/` in `.ci/run` on commit 44e1ea3 and in `make coverage JOBS=3` on 3d8c49b (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 31 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 29 of 29 CI tasks pass (commit 9aca839, 1,143 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 25 of 25 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests). A bounded check from reset reached 21 of them within 30 cycles, not F17, F19 or F24 | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
