@@ -165,7 +165,9 @@ which are laid out as `um_pe_pair`: one value PE and one basis PE with the
 lockstep ports between them, leaving out the other 15 PEs of each array and
 the select of each lockstep direction bit over the 16 value PEs. Slacks are
 in ps; cells are standard cells after layout, and the area is theirs. The
-RTL of each unit is the same in the commit named and in the current one.
+RTL of each unit is the same in the commit named and in the current one,
+except that `um_ctx` has since gained an elaboration check of its PE counts
+and one more simulation check, which leave its synthesized logic as it was.
 
 | Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
