@@ -776,19 +776,26 @@ added. Data bit 0 of two ports of ``um_ctx``, added to the list in a trial
 that was not committed, was reported unknown and failed the test, so the
 check reads the bits it names.
 
-The whole design's netlist (1,872,276 cells, flat) was not simulated,
-because it does not fit this 24 GB machine. ``make gate-test`` was started
-on the netlist of ``make synth`` (58 minutes at a load of about 31, 11.4 GB
-at its peak). The event-driven build for the reset test passed 12.3 GB
-after about 3 minutes, and the compiled build for the job list 12.2 GB
-after about 4 minutes, each still building with a layout run beside it, and
-both were stopped. Builds with one thread, without the path delays of the
-cell models and with the simulator's lighter settings, and builds with
-Icarus Verilog and with Verilator, were stopped at 10.5 GB within 3.5
-minutes. A straight-line estimate from the unit runs
-puts the event-driven build at about 14 GB and the compiled build at about
-23 GB. The compiled build now makes only the top ports public, which a flat
-netlist of this size needs.
+The whole design's netlist (1,872,276 cells, flat, from ``make synth`` on
+commit ``f6c5cc3``, whose synthesized logic is the current one) passed the
+reset test (``make gate-test``, test code of commit ``388a2d4``). Every
+one of the 13 control outputs of ``test_gate`` (the AXI valid and ready
+signals, the AXI4-Lite ready, valid and response signals and ``irq_o``)
+was known on each of the 20 cycles after reset, event-driven from unknown
+values. The four-state build peaked at 16 GB, and the run took 20 minutes,
+most of it before the first cycle. Neither unit ports nor struct ports are
+visible in the flat netlist, so only the top outputs are read.
+
+The job list was not run on the whole netlist. Its compiled build passed
+12.2 GB after about 4 minutes, still building with a layout run beside it,
+and was stopped, and a straight-line estimate from the unit runs puts it at
+about 23 GB, more than this 24 GB machine has beside other work. Builds
+with the simulator's lighter settings, with Icarus Verilog and with
+Verilator were stopped at 10.5 GB within 3.5 minutes. Event-driven, the
+8,105 cycles of the job list would take some three hours at the rate of
+``um_pev`` scaled to the whole netlist, which was not run. The compiled
+build now makes only the top ports public, which a flat netlist of this
+size needs.
 
 Not run
 -------
@@ -797,4 +804,5 @@ Not run
   which the layout is taken unit by unit, and the PE arrays are laid out as
   ``um_pe_pair``.
 - ``um_ctx`` did not route in two attempts (see Layout).
-- The whole design's netlist was not simulated (see Netlist simulation).
+- The job list was not run on the whole design's netlist (see Netlist
+  simulation).

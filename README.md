@@ -154,7 +154,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit but `um_ctx` routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` does not route in two attempts (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
-| Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized from the current RTL and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commit b7fb81a). The whole design's netlist was not simulated, because its builds passed 12 GB (Known issues) | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
+| Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized from the current RTL and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commit b7fb81a). The whole design's netlist (`make synth`, 1,872,276 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (netlist synthesized from commit f6c5cc3, whose logic is the current one, test code of commit 388a2d4; 20 minutes, 16 GB); the job list was not run on it (Known issues) | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
 
 ## Layout
 
@@ -218,20 +218,20 @@ results, and `doc/verification.rst` the test plan with its cover points.
   read registers, so it was not taken or laid out (`doc/implementation.rst`).
   Hold at the fast corner is the tightest figure of every unit that
   passes, 2.4 to 9.3 ps.
-- The synthesized netlist of the whole design has not been simulated,
-  because it does not fit this 24 GB machine. The netlist of `make synth`
-  (1,872,276 cells, 11.4 GB at the peak of synthesis) was built for
-  `make gate-test` event-driven from unknown values and compiled, and each
-  build passed 12 GB before it was ready and was stopped, with the layout
-  of `um_ctx` running beside it. A straight-line estimate from the unit
-  runs puts the event-driven build at about 14 GB and the compiled one at
-  about 23 GB. Each unit's netlist passed the netlist tests inside the RTL
-  of `um_mdp` (`make gate-test GATE_UNIT=<unit>`), so no path between two
-  netlists was simulated. The reset check of a unit netlist reads its
-  one-bit valid and ready ports and the valid bits inside its struct
-  ports (34 bits of `um_ctx`, 16 of `um_peb`, checked on the current
-  netlists of `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb`; the
-  other units ran before this check was added).
+- The short job list has not run on the synthesized netlist of the whole
+  design, because its builds do not fit this 24 GB machine beside other
+  work. The compiled build passed 12 GB before it was ready and was
+  stopped, and a straight-line estimate from the unit runs puts it at about
+  23 GB. The event-driven build fits (16 GB) and passed the reset check,
+  but at the rate of the largest unit netlist the 8,105 cycles of the job
+  list would take some three hours event-driven, which was not run. Each
+  unit's netlist passed the job list inside the RTL of `um_mdp`
+  (`make gate-test GATE_UNIT=<unit>`), so no path between two netlists ran
+  a job. The reset check of a unit netlist reads its one-bit valid and
+  ready ports and the valid bits inside its struct ports (34 bits of
+  `um_ctx`, 16 of `um_peb`, checked on the current netlists of `um_regs`,
+  `um_jobq`, `um_ld`, `um_ctx` and `um_peb`; the other units ran before
+  this check was added).
 - The record progress bound of the job queue (`rec_progress`) is proved
   only at the reduced size, with a bound of 36 counted cycles. The bound of
   64 that the simulation checks at full size is not proved. The proof
