@@ -277,8 +277,7 @@ results, and `doc/verification.rst` the test plan with its cover points.
   proved equivalent only on the steps that the issue stage builds and only
   for lanes whose valid bit is set. That the PEs ignore the operands of
   invalid lanes was not proved, and neither was the case of a reset shorter
-  than the issue pipeline. The design's assertion `ctx_operand_bank_read`
-  checks the scalar operands of value PEs only, not of basis PEs. M32,
+  than the issue pipeline. M32,
   M33, M48, M49 and M51 left the mutant table when the read stage of the
   issue expansion renamed their lines, and no rows were drawn in their
   place, so the table has 37 rows.
