@@ -1272,12 +1272,17 @@ Checks not yet run
   these tests. The netlist of each unit, inside the RTL of ``um_mdp``,
   passed the netlist tests (``make gate-test GATE_UNIT=<unit>``, see
   ``doc/implementation.rst``).
-- The random regression keeps ``TOL``, ``COAL_COUNT`` and ``COAL_TIMER`` at
-  their reset values, writes no ``QUOTA`` or ``WEIGHT`` under traffic, and
-  fails no GMD re-read, because its read faults are set before the first
-  read. Jobs in flight at its reset are checked only through the bursts
-  they issued, and the CI seeds complete about 30 jobs each after the
-  reset.
+- The random regression writes ``TOL`` and the coalescing registers only
+  before the first doorbell of each phase, never with jobs in flight. With
+  the timer off it checks only that no CPL rises before enough records were
+  published, not the exact record at which the count is reached, and it
+  allows 48 cycles beyond the earliest publication of a record, because the
+  interface gives no latest time. A record whose window opens while
+  ``irq_o`` is still high from an earlier event counts as signalled, because
+  the sticky ``CPL`` bit hides the new event. It does not measure the
+  arbitration share after its ``WEIGHT`` writes. Jobs in flight at its reset
+  are checked only through the bursts they issued, and the CI seeds complete
+  about 30 jobs each after the reset.
 - The completion-ring room check takes the last ``CQ_CONS`` that the bench
   wrote, which can be one consumer step newer than the register at the
   descriptor's AR handshake, so it is looser than the interface's rule by
