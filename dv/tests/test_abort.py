@@ -459,9 +459,9 @@ async def eq_finish(bench):
     bench.cover.log = None
 
 
-async def eq_start_pass(bench, first):
+async def eq_start_pass(bench, initial):
     """Reset, set up the rings of the plan and ring the doorbells at their offsets."""
-    if first:
+    if initial:
         await bench.start()
     else:
         await bench.env.reset()
@@ -505,7 +505,7 @@ def eq_choose(targets, start, end, taken):
 
 async def eq_calibrate(bench):
     """Run the plan without an abort and time every GMD job of rings 0 and 1."""
-    origin, targets = await eq_start_pass(bench, first=True)
+    origin, targets = await eq_start_pass(bench, initial=True)
     await bench.wait_until(lambda: all(job_window(bench, t)[1] is not None for t in targets),
                            60_000, "first output AW of every GMD job on rings 0 and 1")
     await bench.drain(cycles=100_000)
@@ -557,7 +557,7 @@ async def eq_abort_pass(bench, offset, reference, counts, later):
 
     With later, the aborted rings are then enabled again and run more GMD jobs.
     """
-    origin, targets = await eq_start_pass(bench, first=False)
+    origin, targets = await eq_start_pass(bench, initial=False)
     for target, timed in zip(targets, reference[0]):
         target.loaded, target.stored = timed.loaded, timed.stored
     await bench.wait_until(lambda: bench.cycle >= origin + offset - 1, offset + 2_000,
