@@ -683,6 +683,19 @@ Abort (``test_abort``)
      - Abort of a ring in its error state with jobs in flight writes no
        record, ``ABORT_DONE`` is raised, ``CQ_PROD`` stays, re-enable
      - R3
+   * - ``test_abort_gmd_equalization``
+     - Three 8x8 GMD jobs and a QRD job on ring 0, a 7x7 and a 5x5 GMD job on
+       ring 1, with QRD, sorted QRD and GMD jobs on rings 2 and 3. A first
+       pass without abort times each job's input and output at the ports.
+       Two repeats after a reset, which must match the first pass at the
+       ports up to the abort, abort rings 0 and 1 at offsets that the
+       model's group sequence and the step rules of ``doc/core.rst`` place
+       in the first, a middle and the last equalization round. Jobs that
+       cannot have finished end ``ST_ABORTED``, records stay in ring order,
+       ``ST_OK`` outputs are bit-exact, aborted outputs are not written,
+       the counters match, rings 2 and 3 lose nothing, and both rings run
+       new jobs once enabled again
+     - Abort, GMD equalization, R1
 
 Flow control (``test_flow``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -897,6 +910,19 @@ Records and outputs published before the reset are checked at that point.
 The second phase runs new rings and jobs to the end, and every check of the
 bench is made, the completion-ring room and quota rules included.
 
+A second random stream of each seed draws, without changing its rings, jobs
+and events, the ``TOL`` fields of each phase, one coalescing setting of each
+kind for the four rings (count alone, timer alone, both and neither), two
+``QUOTA`` and two ``WEIGHT`` writes under traffic in each phase, and SLVERR or
+DECERR on the re-reads of GMD jobs that may fall back, armed once the job's
+first read has returned. The bench checks that no ``irq_o`` rise comes
+without a published record burst, that the count and timer rules hold, and
+that every record burst is signalled within ``COAL_TIMER`` plus 53 cycles
+(see ``dv/README.rst``). After the reset, four jobs of known outcome run on
+rings that no event strikes: EVD inputs exactly at and just beyond the
+asymmetry tolerance, a rank-deficient GMD job whose re-read fails and a GMD
+job with a zero line, which must not read its input again.
+
 .. list-table::
    :header-rows: 1
 
@@ -909,7 +935,7 @@ bench is made, the completion-ring room and quota rules included.
        mode and order between them, each pair running as a plain job after
        the reset, so that every mode of every order completes, and share
        the 14 special kinds in the same way, one job of each (order 2 to
-       4).
+       4), and run the four jobs of known outcome.
      - Invariants of the requirements under random traffic, R1 to R5
    * - ``test_long_seed_2101`` to ``test_long_seed_2104``
      - Four more seeds, each with all 28 pairs and all 14 special kinds
@@ -1068,6 +1094,9 @@ The bench prints its cover points at the end of each test.
      - A fallback job aborted with its re-read outstanding, which ended
        ``ST_ABORTED``, and jobs whose re-read failed and ended
        ``ST_READ_ERROR``
+   * - ``gmd_aborted_in_equalization``
+     - A GMD job that ended ``ST_ABORTED`` after its first equalization
+       group had surely issued
 
 Results
 -------
@@ -1258,7 +1287,7 @@ seeds and 1,840 s for the slot.
    * - ``test_random.test_long_seed_2101`` to ``2104``
      - pass
      - every output and record bit-exact
-     - 65 to 146 s each
+     - 71 to 133 s each, on commit ``a1f797a`` with the widened draws
 
 Checks not yet run
 ------------------

@@ -142,7 +142,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
-| Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a028aad) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
+| Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 102 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 44e1ea3 | all pass | `make test` |
@@ -288,12 +288,20 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - The 16-bit ring indices pass their wrap at the top level on one ring
   only (`tests/test_wrap`, 66,560 jobs, all but nine of them rejected), and
   two rings are never wrapped at the same time.
-- No test aims an abort at a GMD job during its equalization rounds. The
-  GMD abort tests abort a job in its fallback re-read, and the random
-  regression's aborts may meet GMD jobs in any phase without counting it.
-- The random regression keeps `TOL` and the coalescing registers at their
-  reset values, writes no `QUOTA` or `WEIGHT` under traffic and never fails
-  a GMD re-read.
+- `tests/test_abort.test_abort_gmd_equalization` places GMD jobs in their
+  equalization rounds from the ports alone, with bounds from the model's
+  group sequence and the step rules of `doc/core.rst`. It allows 16 cycles
+  from the B handshake of a `CTRL` write until the abort reaches the
+  sequencer, which the interface does not state, needs the block to repeat
+  a pass cycle for cycle after a reset, runs with the memory answering in
+  order, and does not show that every order-8 context is free after the
+  aborts. The random regression's aborts are not counted by GMD phase.
+- The random regression writes `TOL` and the coalescing registers only
+  before the traffic of each phase. It checks the completion interrupt's
+  timing with a 48-cycle allowance of its own, because the interface gives
+  no latest time for publishing a record, and it does not measure the
+  arbitration shares after its `WEIGHT` writes. Its re-read faults fall in
+  the first 4 KB burst of the input only.
 - A stale `CQ_CONS` stalls only its own ring for new entries, but the
   entries that ring held before the stale write stay held until software
   writes a valid value, and with every quota 0 they are lost to the other
