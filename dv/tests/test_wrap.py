@@ -17,6 +17,16 @@ TAIL = 1024
 TOTAL = WRAP + TAIL
 RING = 0
 
+# Ring 1 runs beside ring 0 and wraps while ring 0 runs in bulk. It fetches LEAD descriptors
+# before ring 0 starts, and its tail keeps it busy until ring 0 has passed every wrap step.
+OTHER = 1
+OTHER_SQ_LOG2 = 9
+OTHER_CQ_LOG2 = 7
+OTHER_TOTAL = WRAP + 4096
+LEAD = 512
+OTHER_INTERVAL = 150
+OTHER_COAL = 48
+
 # Doorbells rung one at a time on both sides of the wrap, SQ_PROD = 0 among them
 SQ_STEPS = (WRAP - 3, WRAP - 1, WRAP, WRAP + 1, WRAP + 6)
 
@@ -31,8 +41,12 @@ REAL_JOBS = {WRAP - 160: job.MODE_QRD, WRAP - 80: job.MODE_SQRD, WRAP - 2: job.M
              WRAP + 80: job.MODE_EVD, WRAP + 300: job.MODE_GMD, WRAP + 600: job.MODE_QRD}
 REJECTED = (job.ST_BAD_MODE, job.ST_BAD_ORDER, job.ST_BAD_ITER_CAP, job.ST_MISALIGNED,
             job.ST_WINDOW)
+OTHER_REAL_JOBS = {WRAP - 2: job.MODE_GMD, WRAP - 1: job.MODE_QRD, WRAP: job.MODE_SQRD,
+                   WRAP + 1: job.MODE_EVD, WRAP + 2000: job.MODE_QRD}
 REAL_TAG = 0x5B00_0000
 REJECTED_TAG = 0x5A00_0000
+OTHER_REAL_TAG = 0x5D00_0000
+OTHER_REJECTED_TAG = 0x5C00_0000
 
 COAL = 100
 INTERVAL = 100
@@ -54,6 +68,7 @@ class WrapBench(Bench):
         self.published_at = collections.defaultdict(list)
         self.clears = collections.defaultdict(list)
         self.coalesce = {}
+        self.crossings = []
 
     def define_ring(self, r, setup=None, **kwargs):
         state = super().define_ring(r, setup, **kwargs)
@@ -67,11 +82,32 @@ class WrapBench(Bench):
         state.model.doorbell = doorbell
         return state
 
+    def pending(self, r):
+        """Descriptors given to ring r whose records are not yet published."""
+        state = self.rings[r]
+        return state.written - state.published
+
+    def note_crossing(self, r, index, before, after):
+        """Keep the jobs that the other rings hold when an index of ring r passes the wrap."""
+        if before < WRAP <= after:
+            others = {s: self.pending(s) for s in self.rings if s != r}
+            self.crossings.append((r, index, self.cycle, others))
+            self.log.info("ring %d: %s passes the wrap in cycle %d, other rings with %s jobs "
+                          "pending", r, index, self.cycle, others)
+
+    async def consume(self, r, upto=None):
+        before = self.rings[r].cq_cons
+        count = await super().consume(r, upto)
+        self.note_crossing(r, "CQ_CONS", before, self.rings[r].cq_cons)
+        return count
+
     def on_read_issue(self, burst):
-        super().on_read_issue(burst)
         r = self.ring_of_id(burst.id)
+        before = self.rings[r].fetched if r is not None and r in self.rings else None
+        super().on_read_issue(burst)
         if r is None:
             return
+        self.note_crossing(r, "SQ_CONS", before, self.rings[r].fetched)
 
         # Fetch only what a doorbell started before the AR handshake covers
         history = self.doorbells[r]
@@ -82,8 +118,10 @@ class WrapBench(Bench):
                       f"descriptor {self.rings[r].fetched - 1}, doorbells cover {rung}")
 
     def on_write_done(self, burst):
+        before = self.rings[burst.ring].published if burst.ring is not None else None
         super().on_write_done(burst)
         if burst.ring is not None:
+            self.note_crossing(burst.ring, "CQ_PROD", before, self.rings[burst.ring].published)
             self.published_at[burst.ring].append((burst.b_cycle,
                                                   self.rings[burst.ring].published))
 
@@ -117,24 +155,25 @@ class WrapBench(Bench):
         return prod
 
 
-def plan(bench):
-    rng = np.random.default_rng(71)
-    state = bench.define_ring(RING, sq_log2=SQ_LOG2, cq_log2=CQ_LOG2)
+def plan(bench, r, total, real_jobs, seed, tags, **sizes):
+    rng = np.random.default_rng(seed)
+    real_tag, rejected_tag = tags
+    state = bench.define_ring(r, **sizes)
     setup = state.setup
-    shared_input = bench.alloc(RING, 64)
-    shared_output = bench.alloc(RING, 128)
+    shared_input = bench.alloc(r, 64)
+    shared_output = bench.alloc(r, 128)
     expected = []
-    for k in range(TOTAL):
-        mode = REAL_JOBS.get(k)
+    for k in range(total):
+        mode = real_jobs.get(k)
         if mode is not None:
-            add_real(bench, rng, k, mode)
+            add_real(bench, rng, r, k, mode, real_tag)
             expected.append(job.ST_OK)
             continue
 
         # Reject with every validation status in turn, with no memory access of the job
         status = REJECTED[k % len(REJECTED)]
         desc = job.Descriptor(in_addr=shared_input, out_addr=shared_output,
-                              tag=REJECTED_TAG | k, mode=job.MODE_QRD, order=2,
+                              tag=rejected_tag | k, mode=job.MODE_QRD, order=2,
                               in_fmt=job.IN_B32, out_fmt=job.OUT_B32)
         if status == job.ST_BAD_MODE:
             desc.mode = 4 + k % 12
@@ -153,18 +192,18 @@ def plan(bench):
                 desc.in_addr = setup.win_base - 64
             else:
                 desc.out_addr = setup.win_limit - 32
-        bench.add_descriptor(RING, desc)
+        bench.add_descriptor(r, desc)
         expected.append(status)
     return expected
 
 
-def add_real(bench, rng, k, mode):
+def add_real(bench, rng, r, k, mode, tag):
     matrix = gaussian(rng, 2)
     fields = {}
     if mode == job.MODE_EVD:
         matrix = (matrix + matrix.conj().T) / 2
         fields = {"iter_cap": 16, "shift_sel": k % 2}
-    bench.add_job(RING, matrix, job.IN_B32, job.OUT_B32, tag=REAL_TAG | k, mode=mode, **fields)
+    bench.add_job(r, matrix, job.IN_B32, job.OUT_B32, tag=tag | k, mode=mode, **fields)
 
 
 async def service(bench, done, what, push_to, consume_to, cycles=400_000):
@@ -259,50 +298,53 @@ async def step_consumer(bench, target):
                    target & INDEX_MASK, full, bench.cycle)
 
 
-def check_statuses(bench, expected):
-    state = bench.rings[RING]
-    if state.published != TOTAL or len(state.outcomes) != TOTAL:
-        raise BenchError(f"{state.published} records published, {len(state.outcomes)} checked, "
-                         f"expected {TOTAL}")
+def check_statuses(bench, r, expected, real_jobs):
+    state = bench.rings[r]
+    total = len(expected)
+    if state.published != total or len(state.outcomes) != total:
+        raise BenchError(f"ring {r}: {state.published} records published, "
+                         f"{len(state.outcomes)} checked, expected {total}")
     for k, status in enumerate(expected):
         outcome = state.outcomes[k]
         if outcome.status != status or outcome.record.index != k & INDEX_MASK:
-            raise BenchError(f"record {k}: index {outcome.record.index} "
+            raise BenchError(f"ring {r} record {k}: index {outcome.record.index} "
                              f"{status_name(outcome.status)}, expected {status_name(status)}")
     counts = collections.Counter(status_name(status) for status in expected)
-    bench.log.info("records: %s", dict(sorted(counts.items())))
-    for k in sorted(REAL_JOBS):
-        bench.log.info("record %d (index %d): %s", k, k & INDEX_MASK, state.outcomes[k].record)
+    bench.log.info("ring %d records: %s", r, dict(sorted(counts.items())))
+    for k in sorted(real_jobs):
+        bench.log.info("ring %d record %d (index %d): %s", r, k, k & INDEX_MASK,
+                       state.outcomes[k].record)
 
 
-def coalescing_events(bench):
+def coalescing_events(bench, r, coal):
     """B handshake of the record burst that completes each COAL_COUNT of records."""
     events = []
     pending = 0
-    for burst in bench.rings[RING].record_bursts:
+    for burst in bench.rings[r].record_bursts:
         if burst.resp != 0:
             continue
         pending += burst.count
-        if pending >= COAL:
+        if pending >= coal:
             events.append((burst.b_cycle, burst.first + burst.count))
             pending = 0
     return events
 
 
-def check_coalescing(bench):
+def check_coalescing(bench, r, coal):
     """One irq_o rise for each CPL event, a fixed delay after the B that caused it.
 
     An event that comes before the clear of the previous one is written merges with it.
     """
-    events = coalescing_events(bench)
-    rises = bench.monitor.irq_rises[RING]
-    clears = bench.clears[RING]
+    events = coalescing_events(bench, r, coal)
+    rises = bench.monitor.irq_rises[r]
+    clears = bench.clears[r]
     if not events or not rises:
-        raise BenchError(f"{len(events)} CPL events expected and {len(rises)} irq_o rises seen")
+        raise BenchError(f"ring {r}: {len(events)} CPL events expected and {len(rises)} irq_o "
+                         f"rises seen")
     delay = rises[0] - events[0][0]
     if delay not in IRQ_DELAY:
-        raise BenchError(f"first irq_o rise in cycle {rises[0]}, {delay} cycles after the B of "
-                         f"record {events[0][1] - 1}")
+        raise BenchError(f"ring {r}: first irq_o rise in cycle {rises[0]}, {delay} cycles after "
+                         f"the B of record {events[0][1] - 1}")
     seen = set(rises)
     merged = 0
     for number, (cycle, records) in enumerate(events):
@@ -314,32 +356,81 @@ def check_coalescing(bench):
         if cleared is not None and cycle + delay <= cleared + 1:
             merged += 1
             continue
-        raise BenchError(f"CPL event {number} after {records} records (B in cycle {cycle}): no "
-                         f"irq_o rise in cycle {cycle + delay}")
+        raise BenchError(f"ring {r}: CPL event {number} after {records} records (B in cycle "
+                         f"{cycle}): no irq_o rise in cycle {cycle + delay}")
     if seen:
-        raise BenchError(f"irq_o rises in cycles {sorted(seen)[:8]} match no CPL event")
-    across = [records for _, records in events if WRAP - COAL < records <= WRAP + COAL]
-    bench.log.info("coalescing: %d CPL events of %d records, irq_o %d cycles after the B, %d "
-                   "merged with the one before; events at records %s around the wrap",
-                   len(events), COAL, delay, merged, across)
+        raise BenchError(f"ring {r}: irq_o rises in cycles {sorted(seen)[:8]} match no CPL "
+                         f"event")
+    across = [records for _, records in events if WRAP - coal < records <= WRAP + coal]
+    bench.log.info("ring %d coalescing: %d CPL events of %d records, irq_o %d cycles after the "
+                   "B, %d merged with the one before; events at records %s around the wrap",
+                   r, len(events), coal, delay, merged, across)
+
+
+async def run_other(bench):
+    """Keep ring 1 fed and consumed until every one of its records is consumed."""
+    state = bench.rings[OTHER]
+    limit = bench.cycle + 500_000
+    report = bench.cycle + 10_000
+    while state.cq_cons < OTHER_TOTAL:
+        if state.written < OTHER_TOTAL:
+            await bench.push(OTHER)
+        await bench.consume(OTHER)
+        if bench.cycle >= limit:
+            raise BenchError(f"ring {OTHER}: {state.cq_cons} of {OTHER_TOTAL} records consumed "
+                             f"by cycle {bench.cycle}")
+        if bench.cycle >= report:
+            report = bench.cycle + 10_000
+            bench.log.info("cycle %d: ring %d with %d descriptors written, %d fetched, %d "
+                           "records published", bench.cycle, OTHER, state.written, state.fetched,
+                           state.published)
+        await bench.clocks(OTHER_INTERVAL)
+
+
+def check_crossings(bench):
+    """Each ring passed the wrap of SQ_CONS, CQ_PROD and CQ_CONS with the other ring busy."""
+    seen = {(r, index): others for r, index, _, others in bench.crossings}
+    for r in (RING, OTHER):
+        for index in ("SQ_CONS", "CQ_PROD", "CQ_CONS"):
+            others = seen.get((r, index))
+            if others is None:
+                raise BenchError(f"ring {r}: {index} never passed the wrap")
+            idle = [s for s, count in others.items() if count == 0]
+            if idle:
+                raise BenchError(f"ring {r}: {index} passed the wrap while ring {idle[0]} had "
+                                 f"no job pending")
 
 
 @cocotb.test()
 async def test_index_wrap(dut):
-    bench = WrapBench(dut, read_latency=2, write_latency=2, watchdog=600_000)
+    bench = WrapBench(dut, read_latency=2, write_latency=2, watchdog=900_000)
     bench.mem.spread = 0
     bench.check_room = True
-    expected = plan(bench)
+    expected = plan(bench, RING, TOTAL, REAL_JOBS, 71, (REAL_TAG, REJECTED_TAG),
+                    sq_log2=SQ_LOG2, cq_log2=CQ_LOG2)
+    other_expected = plan(bench, OTHER, OTHER_TOTAL, OTHER_REAL_JOBS, 72,
+                          (OTHER_REAL_TAG, OTHER_REJECTED_TAG), sq_log2=OTHER_SQ_LOG2,
+                          cq_log2=OTHER_CQ_LOG2)
     bench.log.info("%d jobs on ring %d, %d-descriptor submission ring, %d-record completion "
                    "ring, decompositions at %s", TOTAL, RING, 1 << SQ_LOG2, CQ_SIZE,
                    sorted(REAL_JOBS))
+    bench.log.info("%d jobs on ring %d beside it, %d descriptors and %d records, "
+                   "decompositions at %s", OTHER_TOTAL, OTHER, 1 << OTHER_SQ_LOG2,
+                   1 << OTHER_CQ_LOG2, sorted(OTHER_REAL_JOBS))
 
-    # Enable completion interrupts with a count that does not divide the wrap
+    # Enable completion interrupts with counts that do not divide the wrap
     await bench.start()
-    await bench.setup_ring(RING, enable=False)
-    await bench.rwrite(RING, INT_ENABLE, INT_CPL)
-    await bench.rwrite(RING, COAL_COUNT, COAL)
-    bench.coalesce[RING] = COAL
+    for r, coal in ((RING, COAL), (OTHER, OTHER_COAL)):
+        await bench.setup_ring(r, enable=False)
+        await bench.rwrite(r, INT_ENABLE, INT_CPL)
+        await bench.rwrite(r, COAL_COUNT, coal)
+        bench.coalesce[r] = coal
+
+    # Start ring 1 ahead of ring 0, so that it wraps while ring 0 runs in bulk
+    other = bench.rings[OTHER]
+    await bench.enable(OTHER)
+    companion = cocotb.start_soon(run_other(bench))
+    await bench.wait_until(lambda: other.fetched >= LEAD, 20_000, f"ring {OTHER} lead")
     await bench.enable(RING)
 
     # Run up to the first doorbell step, consuming only up to the pause
@@ -362,18 +453,24 @@ async def test_index_wrap(dut):
     for target in CQ_STEPS:
         await step_consumer(bench, target)
 
-    # Run to the end
+    # Run both rings to the end
     await bench.drain([RING], cycles=400_000, interval=INTERVAL)
-    if state.cq_cons != TOTAL:
-        raise BenchError(f"{state.cq_cons} records consumed, expected {TOTAL}")
-    indices = [await bench.rread(RING, offset) for offset in (SQ_PROD, SQ_CONS, CQ_PROD,
-                                                               CQ_CONS)]
-    if indices != [TOTAL & INDEX_MASK] * 4:
-        raise BenchError(f"SQ_PROD, SQ_CONS, CQ_PROD and CQ_CONS read {indices}, expected "
-                         f"{TOTAL & INDEX_MASK}")
-    bench.log.info("all %d records consumed in cycle %d, every index reads %d", TOTAL,
-                   bench.cycle, TOTAL & INDEX_MASK)
+    await companion
+    for r, total in ((RING, TOTAL), (OTHER, OTHER_TOTAL)):
+        if bench.rings[r].cq_cons != total:
+            raise BenchError(f"ring {r}: {bench.rings[r].cq_cons} records consumed, expected "
+                             f"{total}")
+        indices = [await bench.rread(r, offset) for offset in (SQ_PROD, SQ_CONS, CQ_PROD,
+                                                                CQ_CONS)]
+        if indices != [total & INDEX_MASK] * 4:
+            raise BenchError(f"ring {r}: SQ_PROD, SQ_CONS, CQ_PROD and CQ_CONS read {indices}, "
+                             f"expected {total & INDEX_MASK}")
+        bench.log.info("ring %d: all %d records consumed by cycle %d, every index reads %d", r,
+                       total, bench.cycle, total & INDEX_MASK)
 
     await bench.finish()
-    check_statuses(bench, expected)
-    check_coalescing(bench)
+    check_statuses(bench, RING, expected, REAL_JOBS)
+    check_statuses(bench, OTHER, other_expected, OTHER_REAL_JOBS)
+    check_coalescing(bench, RING, COAL)
+    check_coalescing(bench, OTHER, OTHER_COAL)
+    check_crossings(bench)
