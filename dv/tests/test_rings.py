@@ -3,7 +3,9 @@
 import cocotb
 import numpy as np
 
-from mdp import NUM_RINGS, SCALE, WEIGHT, Bench, BenchError, RingSetup, gaussian, job
+from mdp import (CNT_INDEX_ERROR, CQ_CONS, CQ_PROD, INT_ABORT_DONE, INT_ENABLE, INT_STATUS,
+                 JOB_ENTRIES, NUM_RINGS, SCALE, STATUS, STATUS_ABORTING, STATUS_BUSY,
+                 STATUS_ENABLED, WEIGHT, Bench, BenchError, RingSetup, gaussian, job)
 
 FORMATS = [(i, o) for i in (job.IN_B16, job.IN_B32, job.IN_FIXED)
            for o in (job.OUT_B16, job.OUT_B32)]
@@ -17,6 +19,16 @@ FIRST_PHASE = 800
 # Descriptors left out after the change, because the round in progress keeps its credit
 SETTLE = 360
 DESC_BURST = 8
+
+# Abort of a ring behind a stale CQ_CONS: the ring, its first pass, and the cycles it is held
+STALE_RING = 2
+FIRST_PASS = 20
+STALE_HOLD = 3_000
+# Short jobs added to the held pass, so that the other rings run out of shared entries
+STALE_EXTRA = 31
+STALE_BATCH = 48 * SCALE
+# Read latency while the other rings run, long enough for them to fill the shared entries
+STALE_LATENCY = 400
 
 
 def mixed_jobs(bench, r, rng, count, orders=range(2, 9)):
@@ -314,3 +326,193 @@ async def test_ring_wrap(dut):
     for point in ("sq_slot_rewritten", "cq_wrapped", "record_burst_to_cq_wrap"):
         if not bench.cover.points[point]:
             raise BenchError(f"wrap test missed cover point {point}")
+
+
+
+def capped_evd():
+    """Two equal tridiagonal Toeplitz blocks, whose repeated eigenvalues keep EVD to its cap."""
+    block = 2 * np.eye(4) + np.eye(4, k=1) + np.eye(4, k=-1)
+    return np.kron(np.eye(2), block).astype(complex)
+
+
+def plan_stale_abort(bench, rng):
+    """Jobs of the stale ring's new pass, with the statuses decided before the abort.
+
+    The long EVD job at the head keeps every record of the pass back, so that the stale
+    CQ_CONS is written before any record is published.
+    """
+    r = STALE_RING
+    bench.add_job(r, capped_evd(), mode=job.MODE_EVD, iter_cap=64, shift_sel=0)
+    bench.add_job(r, gaussian(rng, 2))
+    index = bench.add_job(r, gaussian(rng, 4))
+    desc = bench.rings[r].specs[index].desc
+    bench.read_fault(desc.in_addr, desc.in_addr + 32)
+    bench.add_raw(r, b"\x00\x7c" * 64, job.IN_B16, 5)
+    bench.add_job(r, gaussian(rng, 3), order=1)
+    for n in (2, 3, 2, 2):
+        bench.add_job(r, gaussian(rng, n))
+    for _ in range(STALE_EXTRA):
+        bench.add_job(r, gaussian(rng, 2), job.IN_B16, job.OUT_B16)
+    short = (1,) + tuple(range(5, bench.rings[r].submitted))
+    return {2: job.ST_READ_ERROR, 3: job.ST_NONFINITE, 4: job.ST_BAD_ORDER}, short
+
+
+def job_stored(bench, desc):
+    bursts = [b for b in bench.monitor.writes if b.id < 16 and b.addr == desc.out_addr]
+    return bool(bursts) and all(b.b_cycle is not None for b in bursts)
+
+
+def input_read(bench, desc):
+    return any(b.id < 16 and b.addr == desc.in_addr and b.done_cycle is not None
+               for b in bench.monitor.reads)
+
+
+async def check_held(bench, r, what):
+    """The ring still aborting, holding its jobs and publishing nothing."""
+    state = bench.rings[r]
+    status = await bench.rread(r, STATUS)
+    prod = await bench.rread(r, CQ_PROD)
+    int_status = await bench.rread(r, INT_STATUS)
+    if not status & STATUS_ABORTING or not status & STATUS_BUSY or status & STATUS_ENABLED:
+        raise BenchError(f"ring {r} {what}: STATUS 0x{status:x}, expected aborting and busy")
+    if prod or state.published or state.record_bursts or int_status & INT_ABORT_DONE or \
+            bench.env.irq(r):
+        raise BenchError(f"ring {r} {what}: CQ_PROD {prod}, {len(state.record_bursts)} record "
+                         f"bursts, INT_STATUS 0x{int_status:x}, irq_o {bench.env.irq(r)}")
+    bench.log.info("ring %d %s: STATUS 0x%x, CQ_PROD 0, no record burst and no ABORT_DONE", r,
+                   what, status)
+
+
+@cocotb.test()
+async def test_abort_stale_cq_cons(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=2_000_000)
+    rng = np.random.default_rng(37)
+    r = STALE_RING
+    others = (0, 1, 3)
+    bench.define_ring(r, sq_log2=6, cq_log2=6)
+    for other in others:
+        bench.define_ring(other, sq_log2=6, cq_log2=6, weight=other + 1)
+    bench.check_quotas = True
+    bench.check_room = True
+    await bench.start_rings()
+    await bench.rwrite(r, INT_ENABLE, INT_ABORT_DONE)
+    state = bench.rings[r]
+
+    # Run a first pass, then disable and enable the ring, which clears its indices
+    for _ in range(FIRST_PASS):
+        bench.add_job(r, gaussian(rng, 2), job.IN_B16, job.OUT_B16)
+    await bench.drain([r], interval=50)
+    stale = state.cq_cons
+    await bench.disable(r)
+    await bench.wait_status(r, STATUS_BUSY, 0, what="idle after the first pass")
+    await bench.enable(r)
+    errors_before = await bench.read(CNT_INDEX_ERROR)
+
+    # Fetch the new pass, then write back the CQ_CONS of the first pass
+    decided, short = plan_stale_abort(bench, rng)
+    specs = state.specs
+    await bench.push(r)
+    await bench.wait_until(lambda: state.fetched == state.written, 20_000,
+                           f"ring {r} new pass fetched")
+    if state.published:
+        raise BenchError(f"ring {r} published {state.published} records before the stale write")
+    await bench.rwrite(r, CQ_CONS, stale)
+    state.cq_cons = stale
+    bench.index_errors += 1
+    held = state.fetched
+    bench.log.info("ring %d: CQ_CONS %d written in cycle %d, with CQ_PROD 0 and %d jobs "
+                   "fetched", r, stale, bench.last_axil_b(), held)
+
+    # Let the short jobs store and the screened ones finish their reads, then abort
+    def settled():
+        return all(job_stored(bench, specs[k].desc) for k in short) and \
+            all(input_read(bench, specs[k].desc) for k, status in decided.items()
+                if status != job.ST_BAD_ORDER)
+
+    await bench.wait_until(settled, 200_000, f"ring {r} short jobs stored")
+    await bench.clocks(200)
+    head = specs[0].desc
+    if any(b.id < 16 and b.addr == head.out_addr for b in bench.monitor.writes):
+        raise BenchError(f"ring {r}: the head job began storing before the abort")
+    await bench.abort(r)
+    await check_held(bench, r, "after the abort")
+    errors = await bench.read(CNT_INDEX_ERROR) - errors_before
+    if errors != 1:
+        raise BenchError(f"the stale CQ_CONS counted {errors} times in CNT_INDEX_ERROR")
+
+    # Run the other rings at a long read latency, so that they fill the shared entries while
+    # the aborted ring holds its own
+    add_stale_batch(bench, rng, others)
+    bench.mem.read_latency = STALE_LATENCY
+    await bench.drain(list(others), cycles=1_500_000, interval=50)
+    bench.mem.read_latency = 40
+    await bench.clocks(STALE_HOLD)
+    await check_held(bench, r, f"{STALE_HOLD} cycles after the other rings drained")
+    if state.fetched != held:
+        raise BenchError(f"ring {r} fetched {state.fetched - held} descriptors after the abort")
+    most = bench.cover.maxima.get("entries_held", 0)
+    bench.log.info("rings %s completed %s jobs while ring %d held %d jobs, at most %d "
+                   "job-table entries held in all", others,
+                   [bench.rings[other].published for other in others], r, held, most)
+
+    # The ports show an entry from its descriptor beat to its record's B handshake, so they
+    # lag the table by up to a burst at either end. Coming within a burst of the table shows
+    # that the other rings ran out of shared entries while the held ones were missing.
+    if most < JOB_ENTRIES - DESC_BURST:
+        raise BenchError(f"at most {most} of {JOB_ENTRIES} job-table entries held, so the other "
+                         f"rings did not press on the shared entries beside the {held} held ones")
+
+    # Write a valid CQ_CONS, which lets the records out and ends the abort
+    await bench.rwrite(r, CQ_CONS, 0)
+    state.cq_cons = 0
+    commit = max(bench.monitor.axil["aw"][-1], bench.monitor.axil["w"][-1]) + 1
+    await bench.drain([r], cycles=200_000, interval=20)
+    await bench.wait_until(lambda: bench.env.irq(r), 20_000, f"ABORT_DONE on ring {r}")
+    done_cycle = bench.monitor.irq_rises[r][-1]
+    first_record = state.record_bursts[0].cycle
+    status = await bench.rread(r, STATUS)
+    if status & (STATUS_ABORTING | STATUS_BUSY | STATUS_ENABLED):
+        raise BenchError(f"ring {r} STATUS 0x{status:x} after ABORT_DONE")
+    if not await bench.rread(r, INT_STATUS) & INT_ABORT_DONE:
+        raise BenchError(f"ring {r} INT_STATUS.ABORT_DONE not set with irq_o high")
+    if first_record < commit + 2 or done_cycle <= first_record:
+        raise BenchError(f"ring {r}: first record burst in cycle {first_record} and ABORT_DONE "
+                         f"on irq_o in cycle {done_cycle}, valid CQ_CONS committed in cycle "
+                         f"{commit}")
+    await bench.rwrite(r, INT_STATUS, INT_ABORT_DONE)
+    bench.log.info("ring %d: CQ_CONS 0 committed in cycle %d, first record burst in cycle %d, "
+                   "ABORT_DONE on irq_o in cycle %d", r, commit, first_record, done_cycle)
+
+    # Check every held job's status in ring order
+    await bench.finish()
+    if state.published != held:
+        raise BenchError(f"ring {r} published {state.published} of {held} records")
+    for k, expected in decided.items():
+        if state.outcomes[k].status != expected:
+            raise BenchError(f"ring {r} job {k}: {job.STATUS_NAMES[state.outcomes[k].status]} "
+                             f"after the abort, decided {job.STATUS_NAMES[expected]}")
+    for k in short:
+        if state.outcomes[k].status != job.ST_OK:
+            raise BenchError(f"ring {r} job {k} had stored before the abort and ended "
+                             f"{job.STATUS_NAMES[state.outcomes[k].status]}")
+    if state.outcomes[0].status != job.ST_ABORTED:
+        raise BenchError(f"ring {r}: the head job, computing at the abort, ended "
+                         f"{job.STATUS_NAMES[state.outcomes[0].status]}")
+
+    # Enable the ring again and run a short pass
+    await bench.enable(r)
+    for n in (2, 4, 8, 3):
+        bench.add_job(r, gaussian(rng, n))
+    await bench.drain([r])
+    await bench.finish()
+    bench.log.info("ring %d enabled again and completed %d jobs", r, state.published)
+
+
+def add_stale_batch(bench, rng, rings):
+    """Small jobs for the rings beside the held one."""
+    for r in rings:
+        for _ in range(STALE_BATCH):
+            n = int(rng.integers(2, 5))
+            mode = int(rng.choice((job.MODE_QRD, job.MODE_SQRD)))
+            in_fmt, out_fmt = FORMATS[int(rng.integers(len(FORMATS)))]
+            bench.add_job(r, gaussian(rng, n), in_fmt, out_fmt, mode=mode)
