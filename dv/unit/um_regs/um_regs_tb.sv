@@ -473,6 +473,102 @@ module um_regs_tb;
     join
   endtask
 
+  // Clear a counter with events placed around the commit cycle
+  // Inputs set at the j-th falling edge of the loop are sampled in cycle j. The commit cycle
+  // is taken from the AW and W handshakes at the ports, not from inside the design.
+  task automatic clear_around_events(int counter, int ring, int aw_cycle, int w_cycle,
+                                     int offsets[$]);
+    int commit;
+    int bvalid_cycle;
+    int expected;
+    bit event_now;
+    logic [31:0] count;
+    string placed;
+
+    // Load a count for the clear to remove
+    write(REG_CNT_CLEAR, 32'(1) << counter);
+    for (int k = 0; k < 3; k++) begin
+      drive_counter_event(counter, ring, 1'b1);
+      @(negedge clk);
+      drive_counter_event(counter, ring, 1'b0);
+    end
+    expect_reg(REG_CNT_BASE + um_reg_addr_t'(4 * counter), 3);
+
+    // Drive AW, W and the events cycle by cycle, and note the rise of BVALID
+    commit = ((aw_cycle > w_cycle) ? aw_cycle : w_cycle) + 1;
+    bvalid_cycle = -1;
+    expected = 0;
+    foreach (offsets[i]) begin
+      if (offsets[i] >= 0) expected++;
+    end
+    for (int j = 0; j <= commit + 4; j++) begin
+      @(negedge clk);
+      awvalid = (j == aw_cycle);
+      awaddr = REG_CNT_CLEAR;
+      wvalid = (j == w_cycle);
+      wdata = 32'(1) << counter;
+      wstrb = 4'hF;
+      event_now = 1'b0;
+      foreach (offsets[i]) begin
+        if (j == commit + offsets[i]) event_now = 1'b1;
+      end
+      drive_counter_event(counter, ring, event_now);
+      #1;
+      if (j == aw_cycle && !awready) begin
+        errors++;
+        $error("um_regs_tb: cycle %0d of the clear: AWREADY low on an idle port", j);
+      end
+      if (j == w_cycle && !wready) begin
+        errors++;
+        $error("um_regs_tb: cycle %0d of the clear: WREADY low on an idle port", j);
+      end
+      if (bvalid && bvalid_cycle < 0) bvalid_cycle = j;
+    end
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    drive_counter_event(counter, ring, 1'b0);
+
+    // Check BVALID and the count left by the clear
+    check($sformatf("BVALID cycle of a clear with AW in %0d and W in %0d", aw_cycle, w_cycle),
+          32'(bvalid_cycle), 32'(commit + 1));
+    placed = "";
+    foreach (offsets[i]) placed = {placed, $sformatf(" %0d", offsets[i])};
+    read(REG_CNT_BASE + um_reg_addr_t'(4 * counter), count);
+    check($sformatf("counter %0d after a clear with events at%s cycles from its commit cycle",
+                    counter, placed), count, 32'(expected));
+  endtask
+
+  task automatic drive_counter_event(int counter, int ring, bit active);
+    if (counter == CNT_REC_ERROR) begin
+      rec_error[ring] = active;
+    end else begin
+      cpl_event_valid = active;
+      cpl_event.status = um_status_e'(counter);
+      cpl_event.ring = um_ring_t'(ring);
+    end
+  endtask
+
+  task automatic test_clear_alignment;
+    int orders[3][2] = '{'{3, 3}, '{3, 5}, '{5, 3}};
+    int counters[2] = '{int'(ST_WINDOW), CNT_REC_ERROR};
+    $display("um_regs_tb: counter clear against events before, in and after its commit cycle");
+    foreach (orders[i]) begin
+      foreach (counters[c]) begin
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{-2});
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{-1});
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{0});
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{1});
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{2});
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{-1, 0});
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{0, 1});
+        clear_around_events(counters[c], 2, orders[i][0], orders[i][1], '{-2, -1, 0, 1, 2});
+      end
+    end
+    write(ring_reg(2, RING_INT_STATUS), 32'h7);
+    expect_reg(ring_reg(2, RING_INT_STATUS), 0);
+  endtask
+
   task automatic test_index_error;
     $display("um_regs_tb: completion consumer index errors");
 
@@ -658,6 +754,7 @@ module um_regs_tb;
     test_quota();
     test_enable();
     test_error();
+    test_clear_alignment();
     test_index_error();
     test_coalescing();
     test_limits();
