@@ -591,6 +591,16 @@ Rings (``test_rings``)
        completion rings cross a 4 KB boundary. Requires rewritten slots, a
        wrapped completion ring and a record burst ending at the wrap
      - Ring wrap, 4 KB splits
+   * - ``test_abort_stale_cq_cons``
+     - Ring 2 fetches 40 jobs behind a long EVD job, software writes back
+       an old ``CQ_CONS`` with every quota 0, and the ring is aborted.
+       ``CNT_INDEX_ERROR`` counts the write once, and while the value is
+       stale the ring stays aborting and busy, publishes and fetches
+       nothing and raises no ``ABORT_DONE``, while rings 0, 1 and 3 complete
+       all 144 jobs. After a valid ``CQ_CONS`` the held records come out in
+       ring order, then ``ABORT_DONE`` rises, and after a re-enable the ring
+       runs four more jobs
+     - Stale ``CQ_CONS``, abort, R1, R3
 
 Rejections (``test_reject``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -806,17 +816,20 @@ Ring index wrap (``test_wrap``)
      - What it checks
      - Covers
    * - ``test_index_wrap``
-     - 66,560 jobs on ring 0 (1,024 descriptors, 256 records, 2 cycles of
-       memory latency), so that all four indices pass the 16-bit wrap. Nine
-       order-2 QRD, sorted-QRD, EVD and GMD jobs around the wrap are checked
-       against the model, and every other job is rejected with one of five
-       statuses and a tag of its own. ``SQ_PROD`` steps across the wrap
+     - 66,560 jobs on ring 0 (1,024 descriptors, 256 records) and 69,632 on
+       ring 1 (512 descriptors, 128 records) at 2 cycles of memory latency,
+       so that all four indices of both rings pass the 16-bit wrap, each
+       while the other ring has jobs pending. Nine order-2 QRD, sorted-QRD,
+       EVD and GMD jobs of ring 0 and five of ring 1 around the wrap are
+       checked against the model, and every other job is rejected with one
+       of five statuses and a tag of its own. ``SQ_PROD`` steps across the wrap
        (65533, 65535, 0, 1, 6) with no fetch beyond it, and a full
        completion ring is held across the wrap and refilled by ``CQ_CONS``
        writes of 65535, 0 and 3. Every record's index is its number modulo
        2^16, every record read meets the validity rule, the occupancy never
-       exceeds 256, and the coalesced CPL interrupt (``COAL_COUNT`` 100)
-       rises 6 cycles after each predicted record burst's B response
+       exceeds the ring's size, and the coalesced CPL interrupt
+       (``COAL_COUNT`` 100 and 48) rises 6 cycles after each predicted
+       record burst's B response
      - Index wrap at the top level
 
 Rate (``test_rate``)

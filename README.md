@@ -285,9 +285,6 @@ results, and `doc/verification.rst` the test plan with its cover points.
   margin of 0.8 cycles at seed 3 (249.2). The sequencer's deeper issue and
   pack stages took it from 244.5 to 248.4 at seed 1, so a further stage on
   a context's turn or on a decision round trip would miss it.
-- The 16-bit ring indices pass their wrap at the top level on one ring
-  only (`tests/test_wrap`, 66,560 jobs, all but nine of them rejected), and
-  two rings are never wrapped at the same time.
 - `tests/test_abort.test_abort_gmd_equalization` places GMD jobs in their
   equalization rounds from the ports alone, with bounds from the model's
   group sequence and the step rules of `doc/core.rst`. It allows 16 cycles
@@ -305,10 +302,16 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - A stale `CQ_CONS` stalls only its own ring for new entries, but the
   entries that ring held before the stale write stay held until software
   writes a valid value, and with every quota 0 they are lost to the other
-  rings until then. An abort of a ring in that state was not tested.
+  rings until then. `tests/test_rings.test_abort_stale_cq_cons` aborts a
+  ring in that state, whose abort ends only after a valid write. The test
+  saw the other rings take up to 125 of the 128 job-table entries, not a
+  full table.
 - `tests/test_counters` moves a counter clear across its event by one-cycle
-  steps at the ports, so it cannot tell a clear that keeps the increment of
-  its own cycle from a design that counts one cycle later.
+  steps at the ports. `unit/um_regs` places events around the clear's
+  commit cycle at the unit's ports and fails a design that counts one
+  cycle later. It cannot tell such a design from one that also drops the
+  increment of the clear's own cycle, because the interface leaves free
+  the cycle in which a count becomes readable.
 - The packer's rule that stops a step on a direction bank or entry alone is
   checked on crafted candidates in `unit/um_seq_pack`, because no sequence
   of any mode reaches it.
