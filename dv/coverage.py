@@ -14,7 +14,7 @@ import time
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-from run_tests import TEST_PATTERN
+from run_tests import TEST_PATTERN, long_rank
 
 TOP_MODULE = "um_mdp"
 # Verilator takes the carry-save tree's level array for a combinational loop,
@@ -505,10 +505,11 @@ def run_tests(root, out, modules, args):
         if path.is_dir():
             shutil.rmtree(path)
 
-    # Start the longest of the last run first, then the ones never timed
+    # Start the longest of the last run first, then the ones never timed, the
+    # known long runs of the test step ahead of the others
     times_path = out / "times.json"
     times = json.loads(times_path.read_text()) if times_path.exists() else {}
-    runs.sort(key=lambda run: -times.get(run_name(*run), 1e9))
+    runs.sort(key=lambda run: (-times.get(run_name(*run), 1e9), long_rank(run_name(*run))))
 
     failed = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:

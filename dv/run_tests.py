@@ -17,6 +17,16 @@ from pathlib import Path
 
 TOP_MODULE = "um_mdp"
 TOP_FILELIST = "dv/tb/um_mdp.f"
+# Runs that take several times longer than the rest, started first so that
+# none of them is left running alone at the end of a step
+LONG_RUNS = ("test_wrap.test_index_wrap", "test_host.test_quota_under_traffic",
+             "test_sqrd.test_cycles", "test_gmd.test_gmd8_rate")
+
+
+def long_rank(name):
+    return LONG_RUNS.index(name) if name in LONG_RUNS else len(LONG_RUNS)
+
+
 TEST_PATTERN = re.compile(r"^@cocotb\.test\([^)]*\)\s*\nasync def (test_\w+)", re.MULTILINE)
 
 
@@ -135,6 +145,7 @@ def discover(root):
             pattern = rf"^{re.escape(module.stem)}\.{re.escape(test)}\b"
             top_runs.append(Run(**{**base.__dict__, "name": f"{group}.{test}",
                                     "test_filter": pattern, "test": test}))
+    top_runs.sort(key=lambda run: long_rank(run.name.removeprefix("tests/")))
     return top_runs + runs
 
 
