@@ -29,6 +29,7 @@ rtl/um_ld_stage.sv
 rtl/um_ld_ctl.sv
 rtl/um_ld.sv
 rtl/um_seq_pack.sv
+rtl/um_seq_place.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv

@@ -4,6 +4,7 @@ rtl/um_seq_gmd_pkg.sv
 rtl/um_seq_evd_pkg.sv
 rtl/um_seq_gen_pkg.sv
 rtl/um_seq_pack.sv
+rtl/um_seq_place.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv

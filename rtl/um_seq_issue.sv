@@ -100,51 +100,45 @@ module um_seq_issue
   end
 
   // Place the lanes of each group from its PE bases
-  // The packer gives every group its own PE range, so each PE takes the OR
-  // of the lanes that land on it, and no group needs a priority over another.
+  logic [MAX_GROUPS-1:0][NUM_VPE-1:0] vlive;
+  logic [MAX_GROUPS-1:0][NUM_BPE-1:0] blive;
+  logic                               vconflict;
+  logic                               bconflict;
+
   always_comb begin
-    um_vpe_lane_t [  NUM_VPE-1:0] vshift;
-    um_bpe_lane_t [  NUM_BPE-1:0] bshift;
-    logic         [2*NUM_VPE-1:0] vhit;
-    logic         [2*NUM_BPE-1:0] bhit;
-    logic         [  NUM_VPE-1:0] vtaken;
-    logic         [  NUM_BPE-1:0] btaken;
-    vpe = '0;
-    bpe = '0;
-    vtaken = '0;
-    btaken = '0;
-    place_conflict = 1'b0;
     for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      vshift = vlane_q[g];
-      bshift = blane_q[g];
-      vhit   = '0;
-      bhit   = '0;
       for (int unsigned l = 0; l < NUM_VPE; l++) begin
-        vhit[l] = vshift[l].ctrl.valid;
-        bhit[l] = bshift[l].ctrl.valid;
+        vlive[g][l] = vlane_q[g][l].ctrl.valid;
       end
-
-      // Shift by one bit of the base per level
-      for (int unsigned i = 0; i < PE_COUNT_W; i++) begin
-        if (vbase_q[g][i]) begin
-          vshift = vshift << ($bits(um_vpe_lane_t) << i);
-          vhit   = vhit << (1 << i);
-        end
-        if (bbase_q[g][i]) begin
-          bshift = bshift << ($bits(um_bpe_lane_t) << i);
-          bhit   = bhit << (1 << i);
-        end
+      for (int unsigned l = 0; l < NUM_BPE; l++) begin
+        blive[g][l] = blane_q[g][l].ctrl.valid;
       end
-      vpe |= vshift;
-      bpe |= bshift;
-
-      // Flag a PE taken twice or a lane past the last PE
-      place_conflict |= ((vhit[NUM_VPE-1:0] & vtaken) != '0) || (vhit[2*NUM_VPE-1:NUM_VPE] != '0)
-                     || ((bhit[NUM_BPE-1:0] & btaken) != '0) || (bhit[2*NUM_BPE-1:NUM_BPE] != '0);
-      vtaken |= vhit[NUM_VPE-1:0];
-      btaken |= bhit[NUM_BPE-1:0];
     end
   end
+
+  um_seq_place #(
+      .lane_t(um_vpe_lane_t),
+      .LANES (NUM_VPE)
+  ) u_vplace (
+      .lane_i    (vlane_q),
+      .live_i    (vlive),
+      .base_i    (vbase_q),
+      .pe_o      (vpe),
+      .conflict_o(vconflict)
+  );
+
+  um_seq_place #(
+      .lane_t(um_bpe_lane_t),
+      .LANES (NUM_BPE)
+  ) u_bplace (
+      .lane_i    (blane_q),
+      .live_i    (blive),
+      .base_i    (bbase_q),
+      .pe_o      (bpe),
+      .conflict_o(bconflict)
+  );
+
+  assign place_conflict = vconflict || bconflict;
 
   // Register the placed PEs
   // The base bits steer every lane of their group, so the read decode gets a

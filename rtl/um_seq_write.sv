@@ -128,41 +128,35 @@ module um_seq_write
   end
 
   // Place the destinations of each group from its PE bases
-  always_comb begin
-    um_vpe_dest_t [  NUM_VPE-1:0] vshift;
-    um_bpe_dest_t [  NUM_BPE-1:0] bshift;
-    logic         [2*NUM_VPE-1:0] vhit;
-    logic         [2*NUM_BPE-1:0] bhit;
-    logic         [  NUM_VPE-1:0] vtaken;
-    logic         [  NUM_BPE-1:0] btaken;
-    vpe_d = '0;
-    bpe_d = '0;
-    vtaken = '0;
-    btaken = '0;
-    place_conflict_d = 1'b0;
-    for (int unsigned g = 0; g < MAX_GROUPS; g++) begin
-      vshift = vdest_q[g];
-      bshift = bdest_q[g];
-      vhit   = {{NUM_VPE{1'b0}}, vlive_q[g]};
-      bhit   = {{NUM_BPE{1'b0}}, blive_q[g]};
+  logic vconflict;
+  logic bconflict;
 
-      // Shift by one bit of the base per level
-      for (int unsigned i = 0; i < PE_COUNT_W; i++) begin
-        if (vbase_q[g][i]) begin
-          vshift = vshift << ($bits(um_vpe_dest_t) << i);
-          vhit   = vhit << (1 << i);
-        end
-        if (bbase_q[g][i]) begin
-          bshift = bshift << ($bits(um_bpe_dest_t) << i);
-          bhit   = bhit << (1 << i);
-        end
-      end
-      vpe_d |= vshift;
-      bpe_d |= bshift;
-      place_conflict_d |= ((vhit[NUM_VPE-1:0] & vtaken) != '0) || (vhit[2*NUM_VPE-1:NUM_VPE] != '0)
-                       || ((bhit[NUM_BPE-1:0] & btaken) != '0) || (bhit[2*NUM_BPE-1:NUM_BPE] != '0);
-      vtaken |= vhit[NUM_VPE-1:0];
-      btaken |= bhit[NUM_BPE-1:0];
+  um_seq_place #(
+      .lane_t(um_vpe_dest_t),
+      .LANES (NUM_VPE)
+  ) u_vplace (
+      .lane_i    (vdest_q),
+      .live_i    (vlive_q),
+      .base_i    (vbase_q),
+      .pe_o      (vpe_d),
+      .conflict_o(vconflict)
+  );
+
+  um_seq_place #(
+      .lane_t(um_bpe_dest_t),
+      .LANES (NUM_BPE)
+  ) u_bplace (
+      .lane_i    (bdest_q),
+      .live_i    (blive_q),
+      .base_i    (bbase_q),
+      .pe_o      (bpe_d),
+      .conflict_o(bconflict)
+  );
+
+  always_comb begin
+    place_conflict_d = 1'b0;
+    if (vconflict || bconflict) begin
+      place_conflict_d = 1'b1;
     end
   end
 

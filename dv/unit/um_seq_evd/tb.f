@@ -10,6 +10,7 @@ rtl/um_ram_1r1w_mask.sv
 rtl/um_ctx_mem.sv
 rtl/um_ctx.sv
 rtl/um_seq_pack.sv
+rtl/um_seq_place.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv
