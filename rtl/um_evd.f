@@ -4,4 +4,5 @@ rtl/um_evd_pkg.sv
 rtl/um_ram_1r1w.sv
 rtl/um_evd_copy.sv
 rtl/um_evd_defl.sv
+rtl/um_dec_port.sv
 rtl/um_evd.sv

@@ -30,9 +30,9 @@ module um_evd
   typedef logic [NUM_CTX-1:0] ctx_vec_t;
 
   // Per-context state
-  ctx_vec_t      known_q;
-  ctx_vec_t      asked_q;
-  ctx_vec_t      waiting_q;
+  ctx_vec_t      known;
+  ctx_vec_t      asked;
+  ctx_vec_t      waiting;
   ctx_vec_t      written_q;
   um_evd_mask_t  range_q   [NUM_CTX];
   um_evd_count_t cap_q     [NUM_CTX];
@@ -68,7 +68,7 @@ module um_evd
   logic       pick;
   um_ctx_id_t pick_ctx;
 
-  assign ready = waiting_q & written_q;
+  assign ready = waiting & written_q;
 
   always_comb begin
     pick = 1'b0;
@@ -211,54 +211,44 @@ module um_evd
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_o <= 1'b0;
-    end else begin
-      rsp_valid_o <= answer;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rsp_o <= rsp;
-  end
-
-  // Update the context state
+  // Answer and update the context state
   logic take_req;
 
   assign take_req = req_valid_i && req_i.mode == MODE_EVD && req_i.point == DEC_WINDOW;
 
+  um_dec_port u_port (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_valid_i (start_valid_i),
+      .start_ctx_i   (start_i.ctx),
+      .start_own_i   (start_i.mode == MODE_EVD),
+      .req_valid_i   (take_req),
+      .req_ctx_i     (req_i.ctx),
+      .pick_valid_i  (pick),
+      .pick_ctx_i    (pick_ctx),
+      .answer_valid_i(answer),
+      .answer_ctx_i  (answer_ctx),
+      .answer_end_i  (ending),
+      .rsp_valid_i   (answer),
+      .rsp_i         (rsp),
+      .rsp_valid_o   (rsp_valid_o),
+      .rsp_o         (rsp_o),
+      .known_o       (known),
+      .asked_o       (asked),
+      .waiting_o     (waiting)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      known_q   <= '0;
-      asked_q   <= '0;
-      waiting_q <= '0;
       written_q <= '0;
     end else begin
       for (int unsigned x = 0; x < NUM_CTX; x++) begin
         if (start_valid_i && start_i.ctx == CTX_W'(x)) begin
-          known_q[x]   <= start_i.mode == MODE_EVD;
-          asked_q[x]   <= 1'b0;
-          waiting_q[x] <= 1'b0;
           written_q[x] <= 1'b0;
-        end else begin
-          if (take_req && req_i.ctx == CTX_W'(x)) begin
-            asked_q[x]   <= 1'b1;
-            waiting_q[x] <= 1'b1;
-          end else if (pick && pick_ctx == CTX_W'(x)) begin
-            waiting_q[x] <= 1'b0;
-          end
-          if (decide_valid && decide_ctx == CTX_W'(x)) begin
-            written_q[x] <= 1'b1;
-          end else if (pick && pick_ctx == CTX_W'(x)) begin
-            written_q[x] <= 1'b0;
-          end
-          if (answer && answer_ctx == CTX_W'(x)) begin
-            asked_q[x] <= 1'b0;
-            if (ending) begin
-              known_q[x] <= 1'b0;
-            end
-          end
+        end else if (decide_valid && decide_ctx == CTX_W'(x)) begin
+          written_q[x] <= 1'b1;
+        end else if (pick && pick_ctx == CTX_W'(x)) begin
+          written_q[x] <= 1'b0;
         end
       end
     end
@@ -282,18 +272,15 @@ module um_evd
   assign unused_inputs = ^{req_i.order, req_i.k, req_i.pair, start_i, glob_cfg_i.herm_shift,
                            glob_cfg_i.rank_shift};
 
+  logic unused_asked;
+  assign unused_asked = ^asked;
+
   // Handshakes
-  `UM_ASSERT(evd_req_known, take_req |-> known_q[req_i.ctx])
-  `UM_ASSERT(evd_req_once, take_req |-> !asked_q[req_i.ctx])
   `UM_ASSERT(evd_req_point, req_valid_i && req_i.mode == MODE_EVD |-> req_i.point == DEC_WINDOW)
   `UM_ASSERT(evd_req_round, take_req |-> req_i.round == $bits(req_i.round)'(count_q[req_i.ctx]))
   `UM_ASSERT(evd_decide_once, decide_valid |-> !written_q[decide_ctx])
-  `UM_ASSERT(evd_decide_known, decide_valid |-> known_q[decide_ctx])
-  `UM_ASSERT(evd_answer_asked, answer |-> asked_q[answer_ctx] && known_q[answer_ctx])
-  `UM_ASSERT(evd_answer_once, answer |-> !waiting_q[answer_ctx])
+  `UM_ASSERT(evd_decide_known, decide_valid |-> known[decide_ctx])
   `UM_ASSERT(evd_pick_one, pick_valid_q |-> !ready[pick_ctx_q])
-  `UM_ASSERT_KNOWN(evd_rsp_valid_known, rsp_valid_o)
-  `UM_ASSERT_KNOWN(evd_rsp_known, rsp_valid_o ? rsp_o : '0)
 
   // Jobs of EVD have an order of 2 to 8 and a cap of 1 to 64
   logic job_fits;
@@ -306,7 +293,7 @@ module um_evd
 
   // The iteration count never passes the cap
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_count_bound
-    `UM_ASSERT(evd_count_cap, known_q[x] |-> count_q[x] <= cap_q[x])
+    `UM_ASSERT(evd_count_cap, known[x] |-> count_q[x] <= cap_q[x])
   end
 
 endmodule

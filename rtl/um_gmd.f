@@ -5,4 +5,5 @@ rtl/um_gmd_pkg.sv
 rtl/um_ram_1r1w.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
+rtl/um_dec_port.sv
 rtl/um_gmd.sv

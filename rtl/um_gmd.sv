@@ -91,9 +91,9 @@ module um_gmd
   endfunction
 
   // Per-context state
-  ctx_vec_t                    known_q;
-  ctx_vec_t                    asked_q;
-  ctx_vec_t                    waiting_q;
+  ctx_vec_t                    known;
+  ctx_vec_t                    asked;
+  ctx_vec_t                    waiting;
   um_gmd_stage_e               stage_q     [NUM_CTX];
   um_order_t                   order_q     [NUM_CTX];
   logic          [NUM_CTX-1:0] odd_q;
@@ -178,7 +178,7 @@ module um_gmd
 
   always_comb begin
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      ready[x] = waiting_q[x] && (stage_q[x] == GMD_AT_RANK ||
+      ready[x] = waiting[x] && (stage_q[x] == GMD_AT_RANK ||
           ((stage_q[x] != GMD_AT_FIRST || tested_q[x]) && g_wait_q[x] == '0 &&
            s1_wait_q[x] == '0 && s2_wait_q[x] == '0 && t0_wait_q[x] == '0 && v_wait_q[x] == '0));
       test_ready[x] = test_due_q[x] && g_wait_q[x] == '0;
@@ -239,10 +239,10 @@ module um_gmd
   // Compare both candidates for t0, the node of either parity
   // The parity is taken after the compares and kept apart from them, because
   // it fans out to the whole word ahead of them.
-  (* keep *) logic [GMD_SLOTS-1:0] above_odd;
-  (* keep *) logic [GMD_SLOTS-1:0] above_even;
-  (* keep *) logic [GMD_SLOTS-1:0] below_odd;
-  (* keep *) logic [GMD_SLOTS-1:0] below_even;
+  (* keep *)logic [GMD_SLOTS-1:0] above_odd;
+  (* keep *)logic [GMD_SLOTS-1:0] above_even;
+  (* keep *)logic [GMD_SLOTS-1:0] below_odd;
+  (* keep *)logic [GMD_SLOTS-1:0] below_even;
 
   for (genvar j = 0; j < GMD_SLOTS; j++) begin : g_compare
     localparam int unsigned EVEN_BANK = (2 * j + 2) % 8;
@@ -395,38 +395,45 @@ module um_gmd
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_valid_o <= 1'b0;
-    end else begin
-      rsp_valid_o <= answer;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    rsp_o <= rsp;
-  end
-
-  // Update the context state
+  // Answer and update the context state
   logic          take_req;
-  um_gmd_nodes_t first_set[NUM_CTX];
+  logic          answer_end;
+  um_gmd_nodes_t first_set  [NUM_CTX];
 
   assign take_req = req_valid_i && (req_i.point == DEC_RANK || req_i.point == DEC_ROUND);
+  assign answer_end = deficient ||
+      (answer_stage != GMD_AT_START && answer_stage != GMD_AT_RANK && ending);
+
+  um_dec_port u_port (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_valid_i (start_valid),
+      .start_ctx_i   (start_ctx),
+      .start_own_i   (start_i.mode == MODE_GMD),
+      .req_valid_i   (take_req),
+      .req_ctx_i     (req_i.ctx),
+      .pick_valid_i  (pick && !pick_test),
+      .pick_ctx_i    (pick_ctx),
+      .answer_valid_i(planned),
+      .answer_ctx_i  (answer_ctx),
+      .answer_end_i  (answer_end),
+      .rsp_valid_i   (answer),
+      .rsp_i         (rsp),
+      .rsp_valid_o   (rsp_valid_o),
+      .rsp_o         (rsp_o),
+      .known_o       (known),
+      .asked_o       (asked),
+      .waiting_o     (waiting)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      known_q     <= '0;
-      asked_q     <= '0;
-      waiting_q   <= '0;
       test_due_q  <= '0;
       tested_q    <= '0;
       deficient_q <= '0;
     end else begin
       for (int unsigned x = 0; x < NUM_CTX; x++) begin
         if (start_valid && start_ctx == CTX_W'(x)) begin
-          known_q[x]     <= start_i.mode == MODE_GMD;
-          asked_q[x]     <= 1'b0;
-          waiting_q[x]   <= 1'b0;
           test_due_q[x]  <= start_i.mode == MODE_GMD;
           tested_q[x]    <= 1'b0;
           deficient_q[x] <= 1'b0;
@@ -437,19 +444,6 @@ module um_gmd
           if (tested && tested_ctx == CTX_W'(x)) begin
             tested_q[x]    <= 1'b1;
             deficient_q[x] <= rank_low;
-          end
-          if (take_req && req_i.ctx == CTX_W'(x)) begin
-            asked_q[x]   <= 1'b1;
-            waiting_q[x] <= 1'b1;
-          end else if (pick && !pick_test && pick_ctx == CTX_W'(x)) begin
-            waiting_q[x] <= 1'b0;
-          end
-          if (planned && answer_ctx == CTX_W'(x)) begin
-            asked_q[x] <= 1'b0;
-            if (deficient || (answer_stage != GMD_AT_START && answer_stage != GMD_AT_RANK &&
-                              ending)) begin
-              known_q[x] <= 1'b0;
-            end
           end
         end
       end
@@ -549,16 +543,10 @@ module um_gmd
   assign unused_inputs = ^{req_i.mode, req_i.order, req_i.k, req_i.pair, req_i.round, start_i,
                            glob_cfg_i.herm_shift, glob_cfg_i.defl_shift, span_q3.valid};
 
-  `UM_ASSERT(gmd_req_known, take_req |-> known_q[req_i.ctx])
-  `UM_ASSERT(gmd_req_once, take_req |-> !asked_q[req_i.ctx])
   `UM_ASSERT(gmd_req_mode, take_req |-> req_i.mode == MODE_GMD)
   `UM_ASSERT(gmd_req_point,
              take_req |-> (req_i.point == DEC_RANK) == (stage_q[req_i.ctx] == GMD_AT_RANK))
-  `UM_ASSERT(gmd_answer_asked, answer |-> asked_q[answer_ctx] && known_q[answer_ctx])
-  `UM_ASSERT(gmd_answer_once, answer |-> !waiting_q[answer_ctx])
   `UM_ASSERT(gmd_test_once, pick && pick_test |-> !tested_q[pick_ctx])
-  `UM_ASSERT_KNOWN(gmd_rsp_valid_known, rsp_valid_o)
-  `UM_ASSERT_KNOWN(gmd_rsp_known, rsp_valid_o ? rsp_o : '0)
 
   // Copied writes of a context that does not start in this cycle
   logic copied_live;
@@ -571,7 +559,7 @@ module um_gmd
   // This check covers that order too.
   `UM_ASSERT(
       gmd_no_late_copy,
-      copied_live |-> !asked_q[copied.ctx] || stage_q[copied.ctx] == GMD_AT_RANK || (waiting_q[copied.ctx] && !ready[copied.ctx]))
+      copied_live |-> !asked[copied.ctx] || stage_q[copied.ctx] == GMD_AT_RANK || (waiting[copied.ctx] && !ready[copied.ctx]))
 
   // No t0 overwrites a G copy before the rank test has read it
   `UM_ASSERT(
@@ -579,11 +567,11 @@ module um_gmd
       copied_live && copied.t0 != '0 |-> !test_due_q[copied.ctx] || (pick && pick_test && pick_ctx == copied.ctx))
   `UM_ASSERT(
       gmd_no_late_settle,
-      settled_valid |-> !asked_q[settled.ctx] || stage_q[settled.ctx] == GMD_AT_RANK || (waiting_q[settled.ctx] && !ready[settled.ctx]))
+      settled_valid |-> !asked[settled.ctx] || stage_q[settled.ctx] == GMD_AT_RANK || (waiting[settled.ctx] && !ready[settled.ctx]))
 
   // Round count never passes 2N
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_round_bound
-    `UM_ASSERT(gmd_round_cap, known_q[x] |-> 6'(round_q[x]) <= 6'({order_q[x], 1'b0}))
+    `UM_ASSERT(gmd_round_cap, known[x] |-> 6'(round_q[x]) <= 6'({order_q[x], 1'b0}))
   end
 
 endmodule

@@ -36,6 +36,7 @@ rtl/um_seq.sv
 rtl/um_seq_pivot.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
+rtl/um_dec_port.sv
 rtl/um_gmd.sv
 rtl/um_evd_copy.sv
 rtl/um_evd_defl.sv

@@ -17,6 +17,7 @@ rtl/um_seq.sv
 rtl/um_seq_pivot.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
+rtl/um_dec_port.sv
 rtl/um_gmd.sv
 rtl/um_pe_align.sv
 rtl/um_pe_angle.sv

@@ -16,6 +16,7 @@ rtl/um_seq_write.sv
 rtl/um_seq.sv
 rtl/um_evd_copy.sv
 rtl/um_evd_defl.sv
+rtl/um_dec_port.sv
 rtl/um_evd.sv
 rtl/um_pe_align.sv
 rtl/um_pe_angle.sv
