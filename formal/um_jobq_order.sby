@@ -32,8 +32,8 @@ smtbmc yices
 [script]
 ! sed -e 's/JOB_ENTRIES = 128;/JOB_ENTRIES = 4;/' -e 's/JOB_ID_W = 7;/JOB_ID_W = 2;/' -e 's/REC_BURST_MAX = 8;/REC_BURST_MAX = 4;/' um_pkg.sv > um_pkg_proof.sv
 ! grep -q 'JOB_ENTRIES = 4;' um_pkg_proof.sv && grep -q 'JOB_ID_W = 2;' um_pkg_proof.sv && grep -q 'REC_BURST_MAX = 4;' um_pkg_proof.sv
-~progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
-progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_PROGRESS -D JOBQ_PROGRESS_BOUND=36 -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+~progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_slot_addr.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
+progress: read_slang --no-implicit-memories -D FORMAL -D JOBQ_SPLIT -D JOBQ_PROGRESS -D JOBQ_PROGRESS_BOUND=36 -D JOBQ_DISPATCH_DEPTH=4 um_pkg_proof.sv um_fifo.sv um_ram_1r1w.sv um_jobq_check.sv um_jobq_dispq.sv um_jobq_slot_addr.sv um_jobq_fetch.sv um_jobq_rec.sv um_jobq_table.sv um_jobq.sv um_jobq_props.sv um_jobq_formal.sv --top um_jobq_formal
 prep -top um_jobq_formal
 ~progress: chformal -remove c:*rec_progress*
 progress: chformal -remove -assert c:* c:*holds_progress c:*rec_progress* %u %d
@@ -66,6 +66,7 @@ rtl/um_fifo.sv
 rtl/um_ram_1r1w.sv
 rtl/um_jobq_check.sv
 rtl/um_jobq_dispq.sv
+rtl/um_jobq_slot_addr.sv
 rtl/um_jobq_fetch.sv
 rtl/um_jobq_rec.sv
 rtl/um_jobq_table.sv

@@ -3,6 +3,7 @@ rtl/um_fifo.sv
 rtl/um_ram_1r1w.sv
 rtl/um_jobq_check.sv
 rtl/um_jobq_dispq.sv
+rtl/um_jobq_slot_addr.sv
 rtl/um_jobq_fetch.sv
 rtl/um_jobq_rec.sv
 rtl/um_jobq_table.sv

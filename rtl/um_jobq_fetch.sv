@@ -58,29 +58,32 @@ module um_jobq_fetch
   localparam credit_t CREDIT_MAX = credit_t'(8 * 15) + CREDIT_CARRY;
 
   // Fetch pointers and reservations
-  um_ring_idx_t [NUM_RINGS-1:0] sq_fetch_q;
-  held_t                        reserved_q   [NUM_RINGS];
-  logic         [    OUT_W-1:0] outstanding_q[NUM_RINGS];
-  logic         [     DQ_W-1:0] unresolved_q [NUM_RINGS];
+  um_ring_idx_t [NUM_RINGS-1:0]             sq_fetch_q;
+  held_t                                    reserved_q   [NUM_RINGS];
+  logic         [    OUT_W-1:0]             outstanding_q[NUM_RINGS];
+  logic         [     DQ_W-1:0]             unresolved_q [NUM_RINGS];
 
-  // Keep the upper base bits plus one, so that the slot offset needs no long carry.
-  // The base is locked while its ring is enabled or busy, so this is settled in use.
-  localparam int unsigned LOW_W = 20;
-  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
+  // Address the slot of each ring
+  um_addr_t     [NUM_RINGS-1:0]             sq_base;
+  logic         [NUM_RINGS-1:0][SIZE_W-1:0] sq_slot;
+  um_addr_t     [NUM_RINGS-1:0]             sq_addr;
 
-  logic [HIGH_W-1:0] base_high_next_q[NUM_RINGS];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        base_high_next_q[r] <= '0;
-      end
-    end else begin
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        base_high_next_q[r] <= ring_cfg_i[r].sq_base[AXI_ADDR_W-1:LOW_W] + 1'b1;
-      end
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      sq_base[r] = ring_cfg_i[r].sq_base;
+      sq_slot[r] = SIZE_W'(sq_fetch_q[r]) & sq_mask_i[r];
     end
   end
+
+  um_jobq_slot_addr #(
+      .SLOT_SHIFT(5)
+  ) u_sq_addr (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .base_i(sq_base),
+      .slot_i(sq_slot),
+      .addr_o(sq_addr)
+  );
 
   // Sizing pipeline
   held_t                        occ_q         [NUM_RINGS];
@@ -165,9 +168,8 @@ module um_jobq_fetch
         logic         [SIZE_W-1:0] slot;
         logic         [SIZE_W-1:0] wrap;
         um_ring_idx_t              pending;
-        logic         [   LOW_W:0] addr_low;
         size = sq_size_i[r];
-        slot = SIZE_W'(sq_fetch_q[r]) & sq_mask_i[r];
+        slot = sq_slot[r];
         wrap = size - slot;
         pending = ring_cfg_i[r].sq_prod - sq_fetch_q[r];
         backlog1_q[r] <= (pending != '0);
@@ -177,11 +179,7 @@ module um_jobq_fetch
         wrap_q[r] <= (wrap > SIZE_W'(DESC_BURST_MAX)) ? count_t'(DESC_BURST_MAX) : count_t'(wrap);
         low_q[r] <= ring_cfg_i[r].sq_base[11:5] + slot[6:0];
         dq_used_q[r] <= (DQ_W + 1)'(dq_count_i[r]) + (DQ_W + 1)'(unresolved_q[r]);
-        addr_low = (LOW_W + 1)'(ring_cfg_i[r].sq_base[LOW_W-1:0]) + ((LOW_W + 1)'(slot) << 5);
-        addr1_q[r] <= {
-          addr_low[LOW_W] ? base_high_next_q[r] : ring_cfg_i[r].sq_base[AXI_ADDR_W-1:LOW_W],
-          addr_low[LOW_W-1:0]
-        };
+        addr1_q[r] <= sq_addr[r];
         cq_ahead_q[r] <= sq_fetch_q[r] - ring_cfg_i[r].cq_cons;
         cq_occ_q[r] <= cq_prod_i[r] - ring_cfg_i[r].cq_cons;
       end

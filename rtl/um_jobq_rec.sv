@@ -186,28 +186,31 @@ module um_jobq_rec
 
   // Precompute the three burst bounds and the address per ring, each bound already
   // limited to a burst. Their minimum is taken when a ring is chosen.
-  count_t [NUM_RINGS-1:0] space_q;
-  count_t [NUM_RINGS-1:0] wrap_q;
-  count_t [NUM_RINGS-1:0] room_q;
+  count_t   [NUM_RINGS-1:0]             space_q;
+  count_t   [NUM_RINGS-1:0]             wrap_q;
+  count_t   [NUM_RINGS-1:0]             room_q;
 
-  // Keep the upper base bits plus one, so that the slot offset needs no long carry.
-  // The base is locked while its ring is enabled or busy, so this is settled in use.
-  localparam int unsigned LOW_W = 20;
-  localparam int unsigned HIGH_W = AXI_ADDR_W - LOW_W;
+  // Address the slot of each ring
+  um_addr_t [NUM_RINGS-1:0]             cq_base;
+  logic     [NUM_RINGS-1:0][SIZE_W-1:0] cq_slot;
+  um_addr_t [NUM_RINGS-1:0]             cq_addr;
 
-  logic [HIGH_W-1:0] base_high_next_q[NUM_RINGS];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        base_high_next_q[r] <= '0;
-      end
-    end else begin
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        base_high_next_q[r] <= ring_cfg_i[r].cq_base[AXI_ADDR_W-1:LOW_W] + 1'b1;
-      end
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      cq_base[r] = ring_cfg_i[r].cq_base;
+      cq_slot[r] = SIZE_W'(issue_ptr_q[r]) & cq_mask_i[r];
     end
   end
+
+  um_jobq_slot_addr #(
+      .SLOT_SHIFT(4)
+  ) u_cq_addr (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .base_i(cq_base),
+      .slot_i(cq_slot),
+      .addr_o(cq_addr)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,10 +227,9 @@ module um_jobq_rec
         logic [SIZE_W-1:0] wrap;
         logic [       7:0] low;
         logic [       8:0] room;
-        logic [   LOW_W:0] addr_low;
         size  = cq_size_i[r];
         used  = SIZE_W'(um_ring_idx_t'(issue_ptr_q[r] - ring_cfg_i[r].cq_cons));
-        slot  = SIZE_W'(issue_ptr_q[r]) & cq_mask_i[r];
+        slot  = cq_slot[r];
         space = (used > size) ? '0 : size - used;
         wrap  = size - slot;
         low   = ring_cfg_i[r].cq_base[11:4] + slot[7:0];
@@ -235,11 +237,7 @@ module um_jobq_rec
         space_q[r] <= (space > SIZE_W'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(space);
         wrap_q[r]  <= (wrap > SIZE_W'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(wrap);
         room_q[r]  <= (room > 9'(REC_BURST_MAX)) ? count_t'(REC_BURST_MAX) : count_t'(room);
-        addr_low = (LOW_W + 1)'(ring_cfg_i[r].cq_base[LOW_W-1:0]) + ((LOW_W + 1)'(slot) << 4);
-        addr_q[r] <= {
-          addr_low[LOW_W] ? base_high_next_q[r] : ring_cfg_i[r].cq_base[AXI_ADDR_W-1:LOW_W],
-          addr_low[LOW_W-1:0]
-        };
+        addr_q[r]  <= cq_addr[r];
       end
     end
   end

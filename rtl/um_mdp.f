@@ -15,6 +15,7 @@ rtl/um_regs_ring.sv
 rtl/um_regs.sv
 rtl/um_jobq_check.sv
 rtl/um_jobq_dispq.sv
+rtl/um_jobq_slot_addr.sv
 rtl/um_jobq_fetch.sv
 rtl/um_jobq_rec.sv
 rtl/um_jobq_table.sv
