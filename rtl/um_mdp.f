@@ -15,6 +15,7 @@ rtl/um_regs_ring.sv
 rtl/um_regs.sv
 rtl/um_jobq_check.sv
 rtl/um_jobq_dispq.sv
+rtl/um_jobq_slot_addr.sv
 rtl/um_jobq_fetch.sv
 rtl/um_jobq_rec.sv
 rtl/um_jobq_table.sv
@@ -29,12 +30,14 @@ rtl/um_ld_stage.sv
 rtl/um_ld_ctl.sv
 rtl/um_ld.sv
 rtl/um_seq_pack.sv
+rtl/um_seq_place.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv
 rtl/um_seq_pivot.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
+rtl/um_dec_port.sv
 rtl/um_gmd.sv
 rtl/um_evd_copy.sv
 rtl/um_evd_defl.sv

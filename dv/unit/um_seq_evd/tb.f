@@ -10,11 +10,13 @@ rtl/um_ram_1r1w_mask.sv
 rtl/um_ctx_mem.sv
 rtl/um_ctx.sv
 rtl/um_seq_pack.sv
+rtl/um_seq_place.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
 rtl/um_seq.sv
 rtl/um_evd_copy.sv
 rtl/um_evd_defl.sv
+rtl/um_dec_port.sv
 rtl/um_evd.sv
 rtl/um_pe_align.sv
 rtl/um_pe_angle.sv
