@@ -498,7 +498,7 @@ PNR_CORES=3 SYNTH_THREADS=3`` (see Running the flow), from the one
 the final report at both corners, the router's DRC count, the verdict of
 the equivalence check of the routed netlist against the RTL, and the
 commit that was laid out. The RTL of every unit is the same in all of
-these commits and in the current one. Cells are standard cells after
+these commits and in the current one, except for the shared modules below. Cells are standard cells after
 layout (fill and tap cells not counted) and the area is their area. Every
 net was routed in each passing run: ``syn/check_layout.py`` compares the
 nets that the router finished with the nets of the final design, and they
@@ -667,6 +667,22 @@ scalar file and direction store, which had +128 ps or more before, so it
 was not taken, and it was not laid out. The bank select of each input
 cannot be narrowed as the sequencer stands, because a PE's bank follows
 from how groups are packed into a step, not from the PE's index.
+
+After these runs, logic that two modules held in identical copies moved
+into three shared modules: the placement of group lanes onto the PEs of
+``um_seq_issue`` and ``um_seq_write`` into ``um_seq_place``, the request
+state and answer register of ``um_evd`` and ``um_gmd`` into
+``um_dec_port``, and the ring slot address of the descriptor fetch and the
+record writer of ``um_jobq`` into ``um_jobq_slot_addr``. The equivalence
+checker proved ``um_seq_issue``, ``um_seq_write``, ``um_evd``, ``um_gmd``,
+``um_jobq_fetch`` and ``um_jobq_rec`` each equal to its earlier RTL,
+register by register, with each side as the reference in turn (the longest
+proof, ``um_seq_issue``, took 302 s). Synthesis of ``um_gmd`` and
+``um_jobq`` gives the same cells, area and slacks as before. ``um_evd``
+keeps its 16,226 registers but grows from 53,127 to 53,963 cells
+(8,411.6 um² against 8,399.4), and the written netlist's slack moves from
++180.0 to +138.5 ps, with its worst path in the unchanged copy logic.
+``um_seq`` was not synthesized again, and no unit was laid out again.
 
 The 48 macros were placed inside the core with no overlap, every macro pin
 on a routing track, and every row tapped.

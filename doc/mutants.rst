@@ -365,7 +365,7 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - killed
    * - M16
      - um_jobq
-     - ``um_jobq_fetch.sv:195``
+     - ``um_jobq_fetch.sv:194``
      - minus-to-plus
      - ``unit/um_jobq``
      - killed
@@ -431,13 +431,13 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - killed
    * - M34
      - um_seq
-     - ``um_seq_write.sv:142``
+     - ``um_seq_write.sv:157``
      - flip-constant
      - ``unit/um_seq_evd``
      - killed
    * - M35
      - um_seq
-     - ``um_seq_write.sv:282``
+     - ``um_seq_write.sv:276``
      - drop-d-term
      - ``unit/um_seq_evd``
      - killed
@@ -473,7 +473,7 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - killed
    * - M41
      - um_evd
-     - ``um_evd.sv:257``
+     - ``um_dec_port.sv:79``
      - flip-constant
      - ``unit/um_evd``
      - killed
@@ -503,19 +503,19 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - equivalent (SymbiYosys miter)
    * - M46
      - um_seq
-     - ``um_seq_write.sv:218``
+     - ``um_seq_write.sv:212``
      - invert-if
      - ``unit/um_seq``
      - killed
    * - M47
      - um_seq
-     - ``um_seq_write.sv:271``
+     - ``um_seq_write.sv:265``
      - invert-if
      - ``unit/um_seq``
      - killed
    * - M50
      - um_seq
-     - ``um_seq_issue.sv:227``
+     - ``um_seq_issue.sv:242``
      - flip-constant
      - ``unit/um_seq``
      - killed

@@ -1514,7 +1514,7 @@ reach. Each is reached by a unit testbench.
      - Logic
      - Reached by
    * - ``um_jobq``
-     - ``um_jobq_rec.sv`` 304 to 307, 363 to 366
+     - ``um_jobq_rec.sv`` 302 to 305, 361 to 364
      - Abandoning a record collection when a record burst of the same ring
        fails, and clearing its in-record bits
      - ``unit/um_jobq``, phase "record burst failing during a collection".

@@ -30,7 +30,8 @@ BLOCKS = ["um_pe_value", "um_pe_basis"]
 UNITS = ["um_regs", "um_jobq", "um_alloc", "um_ld", "um_st", "um_ctx", "um_pe", "um_seq",
          "um_evd", "um_gmd"]
 UNIT_OF_FILE = {"um_pev": "um_pe", "um_peb": "um_pe", "um_fifo": "shared",
-                "um_ram_1r1w": "shared", "um_ram_1r1w_mask": "shared", "um_mdp": "top"}
+                "um_dec_port": "shared", "um_ram_1r1w": "shared", "um_ram_1r1w_mask": "shared",
+                "um_mdp": "top"}
 
 # Points left out of the figures, each with its reason: file name, a regular
 # expression searched in the whole file, the branch arm (None for every point

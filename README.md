@@ -166,8 +166,15 @@ lockstep ports between them, leaving out the other 15 PEs of each array and
 the select of each lockstep direction bit over the 16 value PEs. Slacks are
 in ps; cells are standard cells after layout, and the area is theirs. The
 RTL of each unit is the same in the commit named and in the current one,
-except that `um_ctx` has since gained an elaboration check of its PE counts
-and one more simulation check, which leave its synthesized logic as it was.
+with two exceptions. `um_ctx` has since gained an elaboration check of its
+PE counts and one more simulation check, which leave its synthesized logic
+as it was. Logic that `um_seq_issue` and `um_seq_write`, `um_evd` and
+`um_gmd`, and the descriptor fetch and record writer of `um_jobq` each
+held twice has since moved into the shared modules `um_seq_place`,
+`um_dec_port` and `um_jobq_slot_addr`. The equivalence checker proved each
+changed module equal to its RTL of the commit named, in both directions,
+but the units were not laid out again, and `um_evd` now synthesizes to 836
+more cells (see `doc/implementation.rst`).
 
 | Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
