@@ -635,6 +635,22 @@ density and hold margin. ``um_st`` keeps its lower core utilization (40%),
 placement density (0.45) and hold margin (3 ps), set in
 ``syn/config.mk``, with which it passed.
 
+After these runs, logic that two modules held in identical copies moved
+into three shared modules: the placement of group lanes onto the PEs of
+``um_seq_issue`` and ``um_seq_write`` into ``um_seq_place``, the request
+state and answer register of ``um_evd`` and ``um_gmd`` into
+``um_dec_port``, and the ring slot address of the descriptor fetch and the
+record writer of ``um_jobq`` into ``um_jobq_slot_addr``. The equivalence
+checker proved ``um_seq_issue``, ``um_seq_write``, ``um_evd``, ``um_gmd``,
+``um_jobq_fetch`` and ``um_jobq_rec`` each equal to its earlier RTL,
+register by register, with each side as the reference in turn (the longest
+proof, ``um_seq_issue``, took 302 s). Synthesis of ``um_gmd`` and
+``um_jobq`` gives the same cells, area and slacks as before. ``um_evd``
+keeps its 16,226 registers but grows from 53,127 to 53,963 cells
+(8,411.6 um² against 8,399.4), and the written netlist's slack moves from
++180.0 to +138.5 ps, with its worst path in the unchanged copy logic.
+``um_seq`` was not synthesized again, and no unit was laid out again.
+
 ``um_ctx`` did not route in two attempts. Its 391,248 cells, 48
 register-file macros and 13,128 port bits made a die of 371.7 um a side at
 the common 50% utilization (commit ``eff22a8``). Global placement kept the
@@ -667,22 +683,6 @@ scalar file and direction store, which had +128 ps or more before, so it
 was not taken, and it was not laid out. The bank select of each input
 cannot be narrowed as the sequencer stands, because a PE's bank follows
 from how groups are packed into a step, not from the PE's index.
-
-After these runs, logic that two modules held in identical copies moved
-into three shared modules: the placement of group lanes onto the PEs of
-``um_seq_issue`` and ``um_seq_write`` into ``um_seq_place``, the request
-state and answer register of ``um_evd`` and ``um_gmd`` into
-``um_dec_port``, and the ring slot address of the descriptor fetch and the
-record writer of ``um_jobq`` into ``um_jobq_slot_addr``. The equivalence
-checker proved ``um_seq_issue``, ``um_seq_write``, ``um_evd``, ``um_gmd``,
-``um_jobq_fetch`` and ``um_jobq_rec`` each equal to its earlier RTL,
-register by register, with each side as the reference in turn (the longest
-proof, ``um_seq_issue``, took 302 s). Synthesis of ``um_gmd`` and
-``um_jobq`` gives the same cells, area and slacks as before. ``um_evd``
-keeps its 16,226 registers but grows from 53,127 to 53,963 cells
-(8,411.6 um² against 8,399.4), and the written netlist's slack moves from
-+180.0 to +138.5 ps, with its worst path in the unchanged copy logic.
-``um_seq`` was not synthesized again, and no unit was laid out again.
 
 The 48 macros were placed inside the core with no overlap, every macro pin
 on a routing track, and every row tapped.
