@@ -1,38 +1,9 @@
--f dv/macros/macros.f
-rtl/um_pkg.sv
-rtl/um_step_pkg.sv
-rtl/um_seq_gmd_pkg.sv
-rtl/um_seq_evd_pkg.sv
-rtl/um_seq_gen_pkg.sv
+-f dv/unit/um_seq/seq_bench.f
 rtl/um_gmd_pkg.sv
-rtl/um_ram_1r1w.sv
-rtl/um_ram_1r1w_mask.sv
-rtl/um_ctx_mem.sv
-rtl/um_ctx.sv
-rtl/um_seq_pack.sv
-rtl/um_seq_issue.sv
-rtl/um_seq_write.sv
-rtl/um_seq.sv
 rtl/um_seq_pivot.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
 rtl/um_gmd.sv
-rtl/um_pe_align.sv
-rtl/um_pe_angle.sv
-rtl/um_pe_basis.sv
-rtl/um_pe_csa_tree.sv
-rtl/um_pe_gain.sv
-rtl/um_pe_hexp.sv
-rtl/um_pe_lzc.sv
-rtl/um_pe_norm.sv
-rtl/um_pe_post.sv
-rtl/um_pe_rot_stage.sv
-rtl/um_pe_value.sv
-rtl/um_peb.sv
-rtl/um_pe_lock_check.sv
-rtl/um_pev.sv
-dv/unit/um_seq/um_seq_tb_pkg.sv
-dv/unit/um_seq/um_ctx_pe_bench.sv
 dv/unit/um_seq/um_ctx_direct.sv
 dv/unit/um_seq/um_seq_expand_direct.sv
 dv/unit/um_seq/um_seq_tb.sv

@@ -13,112 +13,11 @@ module um_seq_tb;
   localparam longint WATCHDOG = 400000;
   localparam int BATCH_REPEAT = 4;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  `include "um_seq_dut.svh"
 
-  // DUT connections
-  um_glob_cfg_t                glob_cfg = '0;
-  logic [NUM_RINGS-1:0]        ring_aborting;
-  logic                        start_valid;
-  logic                        start_ready;
-  um_ctx_start_t               start;
-  logic                        load_req_valid;
-  um_load_req_t                load_req;
-  um_cpx_t [NUM_BANKS-1:0]     load_data;
-  logic                        ctx_free_valid;
-  um_ctx_id_t                  ctx_free;
-  logic                        step_valid;
-  um_step_t                    step;
-  um_wb_t                      wb;
-  um_wb_data_t                 wb_data;
-  logic                        dec_req_valid;
-  um_dec_req_t                 dec_req;
-  logic                        dec_rsp_valid;
-  um_dec_rsp_t                 dec_rsp;
-  logic                        gmd_rsp_valid;
-  um_dec_rsp_t                 gmd_rsp;
-  um_gmd_snoop_t               gmd_snoop;
-  logic                        reread_valid;
-  logic                        reread_ready = 1'b0;
-  um_ctx_id_t                  reread_ctx;
-  um_job_id_t                  reread_job;
-  um_ring_t                    reread_ring;
-  um_order_t                   reread_order;
-  logic                        reread_done_valid = 1'b0;
-  um_ctx_id_t                  reread_done_ctx = '0;
-  um_stage_slot_t              reread_done_slot = '0;
-  logic                        resv_valid;
-  logic                        resv_ready;
-  um_store_resv_t              resv;
-  logic                        store_valid;
-  um_store_tag_t               store_tag;
-  um_cpx_t [NUM_BANKS-1:0]     store_v;
-  um_cpx_t [NUM_BANKS-1:0]     store_l;
-  um_cpx_t [NUM_BANKS-1:0]     store_p;
-  logic                        fin_valid;
-  um_job_fin_t                 fin;
-
-  um_seq u_seq (
-    .clk_i            (clk),
-    .rst_ni           (rst_n),
-    .glob_cfg_i       (glob_cfg),
-    .ring_aborting_i  (ring_aborting),
-    .start_valid_i    (start_valid),
-    .start_ready_o    (start_ready),
-    .start_i          (start),
-    .load_req_valid_o (load_req_valid),
-    .load_req_o       (load_req),
-    .ctx_free_valid_o (ctx_free_valid),
-    .ctx_free_o       (ctx_free),
-    .step_valid_o     (step_valid),
-    .step_o           (step),
-    .wb_i             (wb),
-    .resv_valid_o     (resv_valid),
-    .resv_ready_i     (resv_ready),
-    .resv_o           (resv),
-    .dec_req_valid_o  (dec_req_valid),
-    .dec_req_o        (dec_req),
-    .dec_rsp_valid_i  (dec_rsp_valid),
-    .dec_rsp_i        (dec_rsp),
-    .gmd_rsp_valid_i  (gmd_rsp_valid),
-    .gmd_rsp_i        (gmd_rsp),
-    .evd_rsp_valid_i  (1'b0),
-    .evd_rsp_i        ('0),
-    .reread_valid_o       (reread_valid),
-    .reread_ready_i       (reread_ready),
-    .reread_ctx_o         (reread_ctx),
-    .reread_job_o         (reread_job),
-    .reread_ring_o        (reread_ring),
-    .reread_order_o       (reread_order),
-    .reread_fmt_o         (),
-    .reread_block_exp_o   (),
-    .reread_addr_o        (),
-    .reread_done_valid_i  (reread_done_valid),
-    .reread_done_ctx_i    (reread_done_ctx),
-    .reread_done_status_i (ST_OK),
-    .reread_done_slot_i   (reread_done_slot),
-    .reread_done_scale_i  ('0),
-    .reread_done_flags_i  ('0),
-    .fin_valid_o      (fin_valid),
-    .fin_o            (fin)
-  );
-
-  um_ctx_pe_bench u_bench (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .step_valid_i  (step_valid),
-    .step_i        (step),
-    .wb_o          (wb),
-    .wb_data_o     (wb_data),
-    .load_data_i   (load_data),
-    .store_valid_o (store_valid),
-    .store_tag_o   (store_tag),
-    .store_v_o     (store_v),
-    .store_l_o     (store_l),
-    .store_p_o     (store_p)
-  );
+  // Decisions of the modes under test
+  assign evd_rsp_valid = 1'b0;
+  assign evd_rsp = '0;
 
   um_seq_pivot u_pivot (
     .clk_i       (clk),
@@ -131,6 +30,8 @@ module um_seq_tb;
   );
 
   // GMD decisions from the scalar writes and their tags
+  um_gmd_snoop_t gmd_snoop;
+
   always_comb begin
     gmd_snoop.valid = wb_data.valid;
     gmd_snoop.ctx = wb_data.ctx;
@@ -942,14 +843,11 @@ module um_seq_tb;
     begin
       // Serve load requests
       if (load_req_valid) begin
-        int slot;
         int ctx;
-        slot = int'(load_req.slot);
-        ctx = space.slot_ctx[slot];
-        if (!space.slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
-        loads.put(cycle, space.load_words(ctx, int'(load_req.step),
-                                          case_in[ctx_table[ctx].case_index]));
-        if (load_req.last) space.slot_busy[slot] = 1'b0;
+        ctx = space.slot_ctx[load_req.slot];
+        if (!loads.serve(cycle, space, load_req, case_in[ctx_table[ctx].case_index])) begin
+          fail($sformatf("load request for idle slot %0d", load_req.slot));
+        end
       end
       load_data <= loads.take(cycle);
 
@@ -1229,20 +1127,15 @@ module um_seq_tb;
         int x;
         int j;
         int order;
+        logic [NUM_BANKS-1:0] outside;
         x = int'(store_tag.ctx);
         j = int'(store_tag.step);
         order = ctx_table[x].order;
+        outside = store_words(order, j, store_v, ctx_table[x].r_seen);
+        outside |= store_words(order, j, store_l, ctx_table[x].q_seen);
+        void'(store_words(order, j, store_p, ctx_table[x].p_seen));
         for (int b = 0; b < NUM_BANKS; b++) begin
-          int row;
-          int col;
-          step_position(order, j, b, row, col);
-          if (row < order && col < order) begin
-            ctx_table[x].r_seen[row * order + col] = store_v[b];
-            ctx_table[x].q_seen[row * order + col] = store_l[b];
-            ctx_table[x].p_seen[row * order + col] = store_p[b];
-          end else if (store_v[b] !== '0 || store_l[b] !== '0) begin
-            fail($sformatf("ctx %0d: word outside the matrix is not zero", x));
-          end
+          if (outside[b]) fail($sformatf("ctx %0d: word outside the matrix is not zero", x));
         end
         if (store_tag.last) begin
           int c;

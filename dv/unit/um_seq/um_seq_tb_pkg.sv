@@ -18,6 +18,21 @@ package um_seq_tb_pkg;
     end
   endfunction
 
+  // Place the words of a store step in a matrix, and give the banks outside it that are not zero
+  function automatic logic [NUM_BANKS-1:0] store_words(int order, int step, um_seq_tb_words_t words,
+                                                       inout logic [53:0] matrix[64]);
+    logic [NUM_BANKS-1:0] outside;
+    outside = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int row;
+      int col;
+      step_position(order, step, b, row, col);
+      if (row < order && col < order) matrix[row*order+col] = words[b];
+      else outside[b] = words[b] !== '0;
+    end
+    return outside;
+  endfunction
+
   // Start of a job with the fields that every bench job shares
   function automatic um_ctx_start_t bench_start(int x, int quarter, int slot, int job, int order);
     um_ctx_start_t start;
@@ -160,6 +175,19 @@ package um_seq_tb_pkg;
     function void put(longint cycle, um_seq_tb_words_t data);
       words[(cycle + LOAD_DATA_OFFSET) % DEPTH] = data;
       due[(cycle + LOAD_DATA_OFFSET) % DEPTH] = 1'b1;
+    endfunction
+
+    // Hold the words of a load request for a slot, free the slot after its last step, and
+    // tell whether the slot was busy
+    function bit serve(longint cycle, um_seq_tb_space space, um_load_req_t request,
+                       logic [53:0] matrix[64]);
+      int slot;
+      bit busy;
+      slot = int'(request.slot);
+      busy = space.slot_busy[slot];
+      put(cycle, space.load_words(space.slot_ctx[slot], int'(request.step), matrix));
+      if (request.last) space.slot_busy[slot] = 1'b0;
+      return busy;
     endfunction
 
     // Words for the next cycle, unknown where none are due

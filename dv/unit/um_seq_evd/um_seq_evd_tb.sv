@@ -28,105 +28,19 @@ module um_seq_evd_tb;
   localparam int KEY_S = 256;
   localparam int KEYS = 288;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  `include "um_seq_dut.svh"
 
-  // DUT connections
-  um_glob_cfg_t                glob_cfg = '0;
-  logic [NUM_RINGS-1:0]        ring_aborting = '0;
-  logic                        start_valid = 1'b0;
-  logic                        start_ready;
-  um_ctx_start_t               start = '0;
-  logic                        load_req_valid;
-  um_load_req_t                load_req;
-  um_cpx_t [NUM_BANKS-1:0]     load_data = '0;
-  logic                        ctx_free_valid;
-  um_ctx_id_t                  ctx_free;
-  logic                        step_valid;
-  um_step_t                    step;
-  um_wb_t                      wb;
-  um_wb_data_t                 wb_data;
-  logic                        dec_req_valid;
-  um_dec_req_t                 dec_req;
-  logic                        evd_rsp_valid;
-  um_dec_rsp_t                 evd_rsp;
-  logic                        unit_rsp_valid;
-  um_dec_rsp_t                 unit_rsp;
-  logic                        model_rsp_valid = 1'b0;
-  um_dec_rsp_t                 model_rsp = '0;
-  logic                        resv_valid;
-  logic                        resv_ready = 1'b0;
-  um_store_resv_t              resv;
-  logic                        store_valid;
-  um_store_tag_t               store_tag;
-  um_cpx_t [NUM_BANKS-1:0]     store_v;
-  um_cpx_t [NUM_BANKS-1:0]     store_l;
-  um_cpx_t [NUM_BANKS-1:0]     store_p;
-  logic                        fin_valid;
-  um_job_fin_t                 fin;
-  bit                          model_answers = 1'b0;
+  logic        unit_rsp_valid;
+  um_dec_rsp_t unit_rsp;
+  logic        model_rsp_valid = 1'b0;
+  um_dec_rsp_t model_rsp = '0;
+  bit          model_answers = 1'b0;
 
-  um_seq u_seq (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .glob_cfg_i          (glob_cfg),
-    .ring_aborting_i     (ring_aborting),
-    .start_valid_i       (start_valid),
-    .start_ready_o       (start_ready),
-    .start_i             (start),
-    .load_req_valid_o    (load_req_valid),
-    .load_req_o          (load_req),
-    .ctx_free_valid_o    (ctx_free_valid),
-    .ctx_free_o          (ctx_free),
-    .step_valid_o        (step_valid),
-    .step_o              (step),
-    .wb_i                (wb),
-    .resv_valid_o        (resv_valid),
-    .resv_ready_i        (resv_ready),
-    .resv_o              (resv),
-    .dec_req_valid_o     (dec_req_valid),
-    .dec_req_o           (dec_req),
-    .dec_rsp_valid_i     (1'b0),
-    .dec_rsp_i           ('0),
-    .gmd_rsp_valid_i     (1'b0),
-    .gmd_rsp_i           ('0),
-    .evd_rsp_valid_i     (evd_rsp_valid),
-    .evd_rsp_i           (evd_rsp),
-    .reread_valid_o      (),
-    .reread_ready_i      (1'b0),
-    .reread_ctx_o        (),
-    .reread_job_o        (),
-    .reread_ring_o       (),
-    .reread_order_o      (),
-    .reread_fmt_o        (),
-    .reread_block_exp_o  (),
-    .reread_addr_o       (),
-    .reread_done_valid_i (1'b0),
-    .reread_done_ctx_i   ('0),
-    .reread_done_status_i(ST_OK),
-    .reread_done_slot_i  ('0),
-    .reread_done_scale_i ('0),
-    .reread_done_flags_i ('0),
-    .fin_valid_o         (fin_valid),
-    .fin_o               (fin)
-  );
-
-  um_ctx_pe_bench u_bench (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .step_valid_i  (step_valid),
-    .step_i        (step),
-    .wb_o          (wb),
-    .wb_data_o     (wb_data),
-    .load_data_i   (load_data),
-    .store_valid_o (store_valid),
-    .store_tag_o   (store_tag),
-    .store_v_o     (store_v),
-    .store_l_o     (store_l),
-    .store_p_o     (store_p)
-  );
+  // Decisions of the modes under test
+  assign dec_rsp_valid = 1'b0;
+  assign dec_rsp = '0;
+  assign gmd_rsp_valid = 1'b0;
+  assign gmd_rsp = '0;
 
   um_evd u_evd (
     .clk_i         (clk),
@@ -851,13 +765,11 @@ module um_seq_evd_tb;
   // Load unit: starts, load data and releases
   task automatic load_unit();
     if (load_req_valid) begin
-      int slot;
       int x;
-      slot = int'(load_req.slot);
-      x = space.slot_ctx[slot];
-      if (!space.slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
-      loads.put(cycle, space.load_words(x, int'(load_req.step), job_in[ctx_table[x].job]));
-      if (load_req.last) space.slot_busy[slot] = 1'b0;
+      x = space.slot_ctx[load_req.slot];
+      if (!loads.serve(cycle, space, load_req, job_in[ctx_table[x].job])) begin
+        fail($sformatf("load request for idle slot %0d", load_req.slot));
+      end
     end
     load_data <= loads.take(cycle);
 
@@ -955,15 +867,8 @@ module um_seq_evd_tb;
       j = int'(store_tag.step);
       order = ctx_table[x].order;
       if (!ctx_table[x].resv_done) fail($sformatf("ctx %0d: store before reservation", x));
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        int row;
-        int col;
-        step_position(order, j, b, row, col);
-        if (row < order && col < order) begin
-          ctx_table[x].v_seen[row * order + col] = store_v[b];
-          ctx_table[x].l_seen[row * order + col] = store_l[b];
-        end
-      end
+      void'(store_words(order, j, store_v, ctx_table[x].v_seen));
+      void'(store_words(order, j, store_l, ctx_table[x].l_seen));
       if (store_tag.last) begin
         int c;
         int mismatches;
