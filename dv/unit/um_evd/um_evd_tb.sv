@@ -6,8 +6,10 @@ module um_evd_tb;
   import um_step_pkg::*;
   import um_dec_tb_pkg::*;
 
+  localparam string TB_NAME = "um_evd_tb";
   localparam string CASE_FILE = "dv/tests/cases/evd_decisions.hex";
   localparam int MAX_WORDS = 131072;
+  localparam int ITEM_WORDS = 1;
   localparam int LANES = 12;
   localparam int GROUPS_PER_STEP = 4;
   localparam int EARLY_ITEMS = 24;
@@ -36,19 +38,9 @@ module um_evd_tb;
   localparam int ITEM_WRITE = 1;
   localparam int ITEM_REQUEST = 2;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  `include "um_dec_tb.svh"
 
-  um_glob_cfg_t  glob_cfg;
-  logic          start_valid;
-  um_ctx_start_t start;
-  um_wb_data_t   wb_data;
-  logic          req_valid;
-  um_dec_req_t   req;
-  logic          rsp_valid;
-  um_dec_rsp_t   rsp;
+  um_wb_data_t wb_data;
 
   um_evd u_evd (
       .clk_i        (clk),
@@ -63,15 +55,8 @@ module um_evd_tb;
       .rsp_o        (rsp)
   );
 
-  // Cases
-  logic [63:0] cases     [MAX_WORDS];
-  int          job_count;
-  int          job_base  [        $];
-  int          job_items [        $];
-  int          job_order [        $];
-  int          job_defl  [        $];
-  int          job_label [        $];
-  int          job_cap   [        $];
+  int job_defl[$];
+  int job_cap[$];
 
   // One job on a lane. A foreign lane runs a context of another mode.
   typedef struct {
@@ -100,39 +85,20 @@ module um_evd_tb;
   end
 
   lane_t  lanes                 [  LANES];
-  bit     ctx_busy              [NUM_CTX];
-  longint cycle = 0;
-  int     errors = 0;
-  int     next_job = 0;
-  int     phase_end = 0;
-  int     jobs_done = 0;
   int     steps_sent = 0;
   int     element_writes = 0;
-  int     answers = 0;
   int     windows = 0;
   int     ended_empty = 0;
   int     ended_capped = 0;
   int     split_marks = 0;
-  int     early_requests = 0;
   int     late_requests = 0;
   int     foreign_jobs = 0;
-  int     busy_peak = 0;
   int     wide_jobs = 0;
   int     narrow_jobs = 0;
-  bit     restarts_on = 1'b0;
-  int     abandoned = 0;
-  int     inside_restarts = 0;
   int     resets = 0;
   int     first_after_reset = 0;
   longint delay_max = 0;
   bit     bus_taken;
-
-  task automatic fail(string text);
-    errors++;
-    if (errors <= 20) begin
-      $error("um_evd_tb: cycle %0d: %s", cycle, text);
-    end
-  endtask
 
   function automatic logic [63:0] item_at(int job, int item);
     return cases[job_base[job]+item];
@@ -142,26 +108,11 @@ module um_evd_tb;
     return int'(item_at(job, item) [63:60]);
   endfunction
 
-  // Read the cases
-  task automatic read_cases();
-    int position;
-    $readmemh(CASE_FILE, cases);
-    job_count = int'(cases[0]);
-    position  = 1;
-    for (int j = 0; j < job_count; j++) begin
-      job_order.push_back(int'(cases[position][3:0]));
-      job_defl.push_back(int'(cases[position][13:8]));
-      job_label.push_back(int'(cases[position][23:16]));
-      job_cap.push_back(int'(cases[position][30:24]));
-      job_items.push_back(int'(cases[position][47:32]));
-      job_base.push_back(position + 1);
-      position += 1 + job_items[j];
-    end
-    if (job_count == 0 || position > MAX_WORDS || $isunknown(cases[position-1])) begin
-      $fatal(1, "um_evd_tb: unreadable case file %s", CASE_FILE);
-    end
-    $display("um_evd_tb: read %0d jobs, %0d words from %s", job_count, position, CASE_FILE);
-  endtask
+  // Settings of a job from its header word
+  function automatic void read_settings(logic [63:0] header);
+    job_defl.push_back(int'(header[13:8]));
+    job_cap.push_back(int'(header[30:24]));
+  endfunction
 
   // Element layout of the context memory
   function automatic int bank_of(int row, int col, int order);
@@ -604,8 +555,6 @@ module um_evd_tb;
   int     reset_hold = 0;
   bit     reset_done = 1'b0;
   longint reset_end = -10;
-  int     busy_now;
-  int     order_list        [LANES];
 
   always @(negedge clk) begin
     if (!rst_n && rsp_valid) fail("answer during reset");
@@ -638,20 +587,18 @@ module um_evd_tb;
       if (rsp_valid) check_answer();
       if (restarts_on) restart_inside();
       if (!start_valid) try_start(cycle == reset_end);
-      for (int l = 0; l < LANES; l++) order_list[l] = l;
-      order_list.shuffle();
-      busy_now = 0;
-      for (int i = 0; i < LANES; i++) begin
-        if (lanes[order_list[i]].busy && lanes[order_list[i]].foreign) begin
-          step_foreign(order_list[i]);
-        end else if (lanes[order_list[i]].busy) begin
-          step_lane(order_list[i]);
-        end
-        if (lanes[order_list[i]].busy) busy_now++;
-      end
-      if (busy_now > busy_peak) busy_peak = busy_now;
+      move_lanes();
     end
   end
+
+  task automatic move_lane(int l);
+    if (lanes[l].busy && lanes[l].foreign) step_foreign(l);
+    else if (lanes[l].busy) step_lane(l);
+  endtask
+
+  function automatic bit lane_busy(int l);
+    return lanes[l].busy;
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;

@@ -6,5 +6,6 @@ rtl/um_ram_1r1w.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
 rtl/um_gmd.sv
++incdir+dv/unit/um_evd
 dv/unit/um_evd/um_dec_tb_pkg.sv
 dv/unit/um_gmd/um_gmd_tb.sv

@@ -8,6 +8,7 @@ module um_gmd_tb;
   import um_gmd_pkg::*;
   import um_dec_tb_pkg::*;
 
+  localparam string TB_NAME = "um_gmd_tb";
   localparam string CASE_FILE = "dv/tests/cases/gmd_decisions.hex";
   localparam string FIX_FILE = "dv/tests/cases/gmd_fix.hex";
   localparam int FIX_MAX = 8192;
@@ -46,19 +47,9 @@ module um_gmd_tb;
   localparam int ITEM_WRITE = 1;
   localparam int ITEM_REQUEST = 2;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  `include "um_dec_tb.svh"
 
-  um_glob_cfg_t  glob_cfg;
-  logic          start_valid;
-  um_ctx_start_t start;
   um_gmd_snoop_t snoop;
-  logic          req_valid;
-  um_dec_req_t   req;
-  logic          rsp_valid;
-  um_dec_rsp_t   rsp;
 
   um_gmd u_gmd (
       .clk_i        (clk),
@@ -89,14 +80,7 @@ module um_gmd_tb;
       .sign_o     (fix_sign)
   );
 
-  // Cases
-  logic [63:0] cases     [MAX_WORDS];
-  int          job_count;
-  int          job_base  [        $];
-  int          job_items [        $];
-  int          job_order [        $];
-  int          job_shift [        $];
-  int          job_label [        $];
+  int job_shift[$];
 
   // One job on a lane
   typedef struct {
@@ -115,14 +99,7 @@ module um_gmd_tb;
   } lane_t;
 
   lane_t  lanes                [  LANES];
-  bit     ctx_busy             [NUM_CTX];
-  longint cycle = 0;
-  int     errors = 0;
-  int     next_job = 0;
-  int     phase_end = 0;
-  int     jobs_done = 0;
   int     writes_sent = 0;
-  int     answers = 0;
   int     rank_points = 0;
   int     rank_pass = 0;
   int     rank_fallback = 0;
@@ -131,24 +108,12 @@ module um_gmd_tb;
   int     ends = 0;
   int     capped = 0;
   int     targets              [      3] = '{0, 0, 0};
-  int     early_requests = 0;
-  int     busy_peak = 0;
-  bit     restarts_on = 1'b0;
   int     restart_ctx = -1;
   bit     ctx_abandoned        [NUM_CTX];
-  int     abandoned = 0;
   int     stale_answers = 0;
-  int     inside_restarts = 0;
   longint latency_min = 1000;
   longint latency_max = 0;
   longint write_latency = 1000;
-
-  task automatic fail(string text);
-    errors++;
-    if (errors <= 20) begin
-      $error("um_gmd_tb: cycle %0d: %s", cycle, text);
-    end
-  endtask
 
   function automatic int item_word(int job, int item, int offset);
     return job_base[job] + item * ITEM_WORDS + offset;
@@ -158,25 +123,10 @@ module um_gmd_tb;
     return int'(cases[item_word(job, item, 0)][63:60]);
   endfunction
 
-  // Read the cases
-  task automatic read_cases();
-    int position;
-    $readmemh(CASE_FILE, cases);
-    job_count = int'(cases[0]);
-    position  = 1;
-    for (int j = 0; j < job_count; j++) begin
-      job_order.push_back(int'(cases[position][3:0]));
-      job_shift.push_back(int'(cases[position][13:8]));
-      job_label.push_back(int'(cases[position][23:16]));
-      job_items.push_back(int'(cases[position][47:32]));
-      job_base.push_back(position + 1);
-      position += 1 + job_items[j] * ITEM_WORDS;
-    end
-    if (job_count == 0 || position > MAX_WORDS || $isunknown(cases[position-1])) begin
-      $fatal(1, "um_gmd_tb: unreadable case file %s", CASE_FILE);
-    end
-    $display("um_gmd_tb: read %0d jobs, %0d words from %s", job_count, position, CASE_FILE);
-  endtask
+  // Settings of a job from its header word
+  function automatic void read_settings(logic [63:0] header);
+    job_shift.push_back(int'(header[13:8]));
+  endfunction
 
   function automatic string describe(logic [15:0] payload, logic done, logic fallback,
                                      logic [7:0] flags, logic [7:0] iterations);
@@ -636,8 +586,6 @@ module um_gmd_tb;
   endtask
 
   // Drive on the falling edge
-  int busy_now;
-  int order_list[LANES];
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -647,16 +595,17 @@ module um_gmd_tb;
       req_valid   = 1'b0;
       if (restarts_on && restart_ctx < 0 && next_job < phase_end) restart_inside();
       try_start();
-      for (int l = 0; l < LANES; l++) order_list[l] = l;
-      order_list.shuffle();
-      busy_now = 0;
-      for (int i = 0; i < LANES; i++) begin
-        if (lanes[order_list[i]].busy) step_lane(order_list[i]);
-        if (lanes[order_list[i]].busy) busy_now++;
-      end
-      if (busy_now > busy_peak) busy_peak = busy_now;
+      move_lanes();
     end
   end
+
+  task automatic move_lane(int l);
+    if (lanes[l].busy) step_lane(l);
+  endtask
+
+  function automatic bit lane_busy(int l);
+    return lanes[l].busy;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
