@@ -8,4 +8,5 @@ rtl/um_jobq_table.sv
 rtl/um_jobq_rec.sv
 rtl/um_jobq.sv
 formal/um_jobq_props.sv
++incdir+dv/unit/um_jobq
 dv/unit/um_jobq/um_jobq_tb.sv

@@ -3,6 +3,7 @@
 module um_jobq_tb;
   import um_pkg::*;
 
+  localparam string TB_NAME = "um_jobq_tb";
   localparam int unsigned RINGS = NUM_RINGS;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned PRINT_LIMIT = 30;
@@ -177,12 +178,8 @@ module um_jobq_tb;
   int unsigned desc_latency;
   int unsigned fin_window;
 
-  longint      cycle;
-  longint      last_progress;
-  int unsigned errors;
-  int unsigned phase_errors;
-  int unsigned phases_passed;
-  int unsigned phases_failed;
+  `include "um_phase_tb.svh"
+
   int unsigned records_total;
   int unsigned jobs_total;
   int unsigned rec_errors_injected;
@@ -203,18 +200,6 @@ module um_jobq_tb;
   int unsigned rec_out_of_turn;
   int unsigned rec_after_error;
   int unsigned seed;
-  string       phase_name;
-
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= PRINT_LIMIT) begin
-      $error("um_jobq_tb: cycle %0d: %s", cycle, text);
-    end
-  endfunction
-
-  function automatic bit chance(int unsigned pct);
-    return $urandom_range(99) < pct;
-  endfunction
 
   // Reference descriptor check, written from the interface rules
   function automatic int unsigned round32(int unsigned bytes);
@@ -1048,15 +1033,7 @@ module um_jobq_tb;
 
   task automatic end_phase();
     for (int r = 0; r < RINGS; r++) check_ring(r);
-    if (errors == phase_errors) begin
-      phases_passed++;
-      $display("um_jobq_tb: phase %s passed at cycle %0d, %0d jobs, %0d records so far",
-               phase_name, cycle, jobs_total, records_total);
-    end else begin
-      phases_failed++;
-      $display("um_jobq_tb: phase %s failed with %0d errors", phase_name,
-               errors - phase_errors);
-    end
+    close_phase($sformatf("%0d jobs, %0d records", jobs_total, records_total));
   endtask
 
   task automatic set_knobs(int unsigned pressure);
@@ -1753,12 +1730,7 @@ module um_jobq_tb;
     begin_phase("summary");
     if (max_fins_per_cycle < 3) fail("three outcomes never arrived in one cycle");
     end_phase();
-    if (errors == 0 && phases_failed == 0) begin
-      $display("um_jobq_tb: %0d passed, 0 failed", phases_passed);
-    end else begin
-      $error("um_jobq_tb: %0d errors", errors);
-      $display("um_jobq_tb: %0d passed, %0d failed", phases_passed, phases_failed);
-    end
+    report_phases();
     $finish;
   end
 

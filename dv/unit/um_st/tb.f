@@ -9,4 +9,5 @@ rtl/um_st_cvt.sv
 rtl/um_st_gen.sv
 rtl/um_st_axi.sv
 rtl/um_st.sv
++incdir+dv/unit/um_jobq
 dv/unit/um_st/um_st_tb.sv

@@ -4,6 +4,7 @@ module um_st_tb;
   import um_pkg::*;
   import um_st_pkg::*;
 
+  localparam string TB_NAME = "um_st_tb";
   localparam int unsigned WATCHDOG_CYCLES = 20000;
   localparam int unsigned PRINT_LIMIT = 30;
   localparam int unsigned JOBS_IN_FLIGHT = 40;
@@ -160,12 +161,8 @@ module um_st_tb;
   bit                           large_only;
 
   // Progress and results
-  longint                       cycle;
-  longint                       last_progress;
-  int unsigned                  errors;
-  int unsigned                  phase_errors;
-  int unsigned                  phases_passed;
-  int unsigned                  phases_failed;
+  `include "um_phase_tb.svh"
+
   int unsigned                  jobs_done;
   int unsigned                  jobs_failed;
   int unsigned                  jobs_split;
@@ -184,7 +181,6 @@ module um_st_tb;
   int unsigned                  next_job;
   logic        [AXI_ADDR_W-1:0] next_out;
   logic        [AXI_ADDR_W-1:0] next_rec;
-  string                        phase_name;
 
   // Port values of the previous cycle, for the stability checks
   logic                         aw_stall_q;
@@ -193,17 +189,6 @@ module um_st_tb;
   logic        [           7:0] awlen_q;
   logic                         w_stall_q;
   w_t                           w_q;
-
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= PRINT_LIMIT) begin
-      $error("um_st_tb: cycle %0d: %s", cycle, text);
-    end
-  endfunction
-
-  function automatic bit chance(int unsigned pct);
-    return $urandom_range(99) < pct;
-  endfunction
 
   // Output conversion, written from the arithmetic chapter
   function automatic logic [31:0] convert(um_flt_t x, int scale, bit b32, ref um_flags_t flags);
@@ -808,14 +793,7 @@ module um_st_tb;
 
   task automatic end_phase();
     wait_idle();
-    if (errors == phase_errors) begin
-      phases_passed++;
-      $display("um_st_tb: phase %s passed at cycle %0d, %0d jobs and %0d record bursts so far",
-               phase_name, cycle, jobs_done, recs_done);
-    end else begin
-      phases_failed++;
-      $display("um_st_tb: phase %s failed with %0d errors", phase_name, errors - phase_errors);
-    end
+    close_phase($sformatf("%0d jobs and %0d record bursts", jobs_done, recs_done));
   endtask
 
   // Check every record slot once all bursts are done
@@ -967,12 +945,7 @@ module um_st_tb;
     if (steps_at_once == 0) fail("no store step followed its reservation at once");
     if (b_reordered == 0) fail("no B response was reordered");
     if (jobs_failed == 0 || recs_failed == 0) fail("no write error was injected");
-    if (errors == 0 && phases_failed == 0) begin
-      $display("um_st_tb: %0d passed, 0 failed", phases_passed);
-    end else begin
-      $error("um_st_tb: %0d errors", errors);
-      $display("um_st_tb: %0d passed, %0d failed", phases_passed, phases_failed);
-    end
+    report_phases();
     $finish;
   end
 
