@@ -755,14 +755,8 @@ module um_jobq_tb;
         index_check_hold--;
       end else begin
         for (int r = 0; r < RINGS; r++) begin
-          if (ring_status[r].cq_prod != 16'(published_d3[r])) begin
-            fail($sformatf("ring %0d cq_prod %0d, model %0d", r, ring_status[r].cq_prod,
-                           16'(published_d3[r])));
-          end
-          if (ring_status[r].sq_cons != 16'(consumed_d2[r])) begin
-            fail($sformatf("ring %0d sq_cons %0d, model %0d", r, ring_status[r].sq_cons,
-                           16'(consumed_d2[r])));
-          end
+          check_index(r, "cq_prod", ring_status[r].cq_prod, 16'(published_d3[r]), "model");
+          check_index(r, "sq_cons", ring_status[r].sq_cons, 16'(consumed_d2[r]), "model");
           if (ring_status[r].error != error_d3[r]) begin
             fail($sformatf("ring %0d error flag %0d, model %0d", r, ring_status[r].error,
                            error_d3[r]));
@@ -895,6 +889,15 @@ module um_jobq_tb;
     ring_cfg[r].quota = 8'(quota);
   endtask
 
+  // Configure ring r with its queues r MiB above the given bases, and start it
+  task automatic start_spaced(int unsigned r, int unsigned sq_log2, int unsigned cq_log2,
+                              longint unsigned sq_base, longint unsigned cq_base,
+                              int unsigned weight, int unsigned quota);
+    configure_ring(r, sq_log2, cq_log2, sq_base + 'h10_0000 * r, cq_base + 'h10_0000 * r, weight,
+                   quota);
+    start_ring(r);
+  endtask
+
   task automatic set_windows();
     ring_cfg[0].win_base = 40'h01_0000_0000;
     ring_cfg[0].win_limit = 40'h01_0004_0000;
@@ -924,14 +927,8 @@ module um_jobq_tb;
                        seen_events[r][s], expected_events[r][s]));
       end
     end
-    if (ring_status[r].sq_cons != 16'(consumed[r])) begin
-      fail($sformatf("ring %0d sq_cons %0d, expected %0d", r, ring_status[r].sq_cons,
-                     16'(consumed[r])));
-    end
-    if (ring_status[r].cq_prod != 16'(published[r])) begin
-      fail($sformatf("ring %0d cq_prod %0d, expected %0d", r, ring_status[r].cq_prod,
-                     16'(published[r])));
-    end
+    check_index(r, "sq_cons", ring_status[r].sq_cons, 16'(consumed[r]), "expected");
+    check_index(r, "cq_prod", ring_status[r].cq_prod, 16'(published[r]), "expected");
     if (ring_status[r].error != error_state[r]) fail($sformatf("ring %0d error flag", r));
     if (error_state[r] && ring_status[r].error_index != 16'(error_index[r])) begin
       fail($sformatf("ring %0d error index %0d, expected %0d", r,
@@ -1036,6 +1033,19 @@ module um_jobq_tb;
     close_phase($sformatf("%0d jobs, %0d records", jobs_total, records_total));
   endtask
 
+  // Compare an index register of a ring with the count of the bench
+  function automatic void check_index(int unsigned r, string name, logic [15:0] seen,
+                                      logic [15:0] count, string source);
+    if (seen != count) fail($sformatf("ring %0d %s %0d, %s %0d", r, name, seen, source, count));
+  endfunction
+
+  // Submit and consume every ring in full, at the given pressure
+  task automatic full_traffic(int unsigned pressure);
+    set_knobs(pressure);
+    submit_pct = 100;
+    consume_pct = 100;
+  endtask
+
   task automatic set_knobs(int unsigned pressure);
     desc_ready_pct = 100 - pressure / 2;
     job_ready_pct = 100 - pressure;
@@ -1084,17 +1094,13 @@ module um_jobq_tb;
 
   // Start four backlogged rings with weights 1 to 4 and no quota
   task automatic start_backlog();
-    set_knobs(0);
-    submit_pct = 100;
-    consume_pct = 100;
+    full_traffic(0);
     bad_desc_pct = 0;
     fin_latency = 20;
     rec_latency = 4;
     desc_latency = 2;
     for (int r = 0; r < RINGS; r++) begin
-      configure_ring(r, 7, 7, 40'h00_4000_0000 + 40'h10_0000 * r,
-                     40'h00_5000_0000 + 40'h10_0000 * r, r + 1, 0);
-      start_ring(r);
+      start_spaced(r, 7, 7, 40'h00_4000_0000, 40'h00_5000_0000, r + 1, 0);
     end
     submit_all(100000);
   endtask
@@ -1144,16 +1150,12 @@ module um_jobq_tb;
   // Write quotas at random under traffic, lowering some below the entries held
   task automatic quota_writes();
     int unsigned quota [RINGS];
-    set_knobs(20);
-    submit_pct = 100;
-    consume_pct = 100;
+    full_traffic(20);
     fin_latency = 300;
     fin_window = 32;
     for (int r = 0; r < RINGS; r++) begin
-      configure_ring(r, 6, 6, 40'h00_6000_0000 + 40'h10_0000 * r,
-                     40'h00_7000_0000 + 40'h10_0000 * r, 1 + r % 2, (r % 2 == 0) ? 24 : 0);
+      start_spaced(r, 6, 6, 40'h00_6000_0000, 40'h00_7000_0000, 1 + r % 2, (r % 2 == 0) ? 24 : 0);
       quota[r] = ring_cfg[r].quota;
-      start_ring(r);
     end
     quota_over_cycles = 0;
     quota_lowered = 0;
@@ -1191,9 +1193,7 @@ module um_jobq_tb;
 
   // Send records fast against a slow store unit, and fail one burst of ring 1
   task automatic record_bursts();
-    set_knobs(0);
-    submit_pct = 100;
-    consume_pct = 100;
+    full_traffic(0);
     bad_desc_pct = 10;
     fin_latency = 10;
     rec_latency = 100;
@@ -1202,9 +1202,7 @@ module um_jobq_tb;
     rec_out_of_turn = 0;
     rec_after_error = 0;
     for (int r = 0; r < RINGS; r++) begin
-      configure_ring(r, 6, 6, 40'h00_8000_0000 + 40'h10_0000 * r,
-                     40'h00_9000_0fa0 + 40'h10_0000 * r, 1, 0);
-      start_ring(r);
+      start_spaced(r, 6, 6, 40'h00_8000_0000, 40'h00_9000_0fa0, 1, 0);
     end
     submit_all(100000);
     wait_cycles(1500);
@@ -1231,9 +1229,7 @@ module um_jobq_tb;
 
   // Fail a record burst of ring 1 while the collector takes records of ring 1
   task automatic failure_in_collection();
-    set_knobs(0);
-    submit_pct = 100;
-    consume_pct = 100;
+    full_traffic(0);
     bad_desc_pct = 0;
     fin_latency = 20;
     fin_window = 32;
@@ -1285,9 +1281,7 @@ module um_jobq_tb;
     // Stop the consumer before the start, so that no old CQ_PROD is written back
     hold_cq[0] = 1'b1;
     for (int r = 0; r < RINGS; r++) begin
-      configure_ring(r, 7, (r == 0) ? 4 : 7, 40'h00_a000_0000 + 40'h10_0000 * r,
-                     40'h00_b000_0000 + 40'h10_0000 * r, 1, 0);
-      start_ring(r);
+      start_spaced(r, 7, (r == 0) ? 4 : 7, 40'h00_a000_0000, 40'h00_b000_0000, 1, 0);
     end
     submit_all(400);
     wait_idle(4'b1110);
@@ -1317,9 +1311,7 @@ module um_jobq_tb;
     submit_pct = 100;
     fin_latency = 100;
     for (int r = 0; r < RINGS; r++) begin
-      configure_ring(r, 7, 6, 40'h00_c000_0000 + 40'h10_0000 * r,
-                     40'h00_d000_0000 + 40'h10_0000 * r, 1, 0);
-      start_ring(r);
+      start_spaced(r, 7, 6, 40'h00_c000_0000, 40'h00_d000_0000, 1, 0);
     end
     submit_all(100000);
     wait_cycles(800);
@@ -1371,9 +1363,7 @@ module um_jobq_tb;
     hold_cq[0] = 1'b1;
     hold_cq[1] = 1'b1;
     for (int r = 0; r < RINGS; r++) begin
-      configure_ring(r, 7, (r < 2) ? 3 : 7, 40'h00_f000_0000 + 40'h10_0000 * r,
-                     40'h00_f800_0000 + 40'h10_0000 * r, 1, 0);
-      start_ring(r);
+      start_spaced(r, 7, (r < 2) ? 3 : 7, 40'h00_f000_0000, 40'h00_f800_0000, 1, 0);
     end
     submit_all(300);
     start = cycle;
@@ -1417,9 +1407,7 @@ module um_jobq_tb;
     int unsigned quiet;
     longint      start;
     longint      held;
-    set_knobs(0);
-    submit_pct = 100;
-    consume_pct = 100;
+    full_traffic(0);
     bad_desc_pct = 5;
     fin_latency = 8;
     rec_latency = 2;
