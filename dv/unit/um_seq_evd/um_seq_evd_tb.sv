@@ -243,11 +243,30 @@ module um_seq_evd_tb;
     return 8 * int'(opd.row) + int'(opd.col);
   endfunction
 
-  task automatic claim_bank(ref int table_bank[16], input int bank, input int element,
-                            ref int errors_seen);
+  function automatic void claim_bank(ref int table_bank[16], input int bank, input int element,
+                                     ref int errors_seen);
     if (table_bank[bank] >= 0 && table_bank[bank] != element) errors_seen++;
     table_bank[bank] = element;
-  endtask
+  endfunction
+
+  // Mark an operand of V or S and claim its bank, and tell whether its memory is V, S or zero
+  function automatic bit claim_opd(um_opd_t opd, bit wide, ref logic [63:0] v_mark,
+                                   ref logic [31:0] s_mark, ref int v_bank[16],
+                                   ref int s_bank[16], ref int bank_errors);
+    case (opd.kind)
+      OPD_V: begin
+        v_mark[v_element(opd)] = 1'b1;
+        claim_bank(v_bank, int'(elem_bank(opd.row, opd.col, wide)), v_element(opd), bank_errors);
+      end
+      OPD_S: begin
+        s_mark[opd.entry] = 1'b1;
+        claim_bank(s_bank, int'(opd.entry[2:0]), int'(opd.entry), bank_errors);
+      end
+      OPD_ZERO: ;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
 
   task automatic check_desc(int j, int pos, um_group_t group);
     um_group_desc_t desc;
@@ -310,40 +329,20 @@ module um_seq_evd_tb;
       operands = '{desc.v[p].x, desc.v[p].y, desc.v[p].z};
       dests = '{desc.v[p].xd, desc.v[p].xs, desc.v[p].yd, desc.v[p].zd};
       foreach (operands[o]) begin
-        case (operands[o].kind)
-          OPD_V: begin
-            v_read[v_element(operands[o])] = 1'b1;
-            claim_bank(v_bank, int'(elem_bank(operands[o].row, operands[o].col, wide)),
-                       v_element(operands[o]), bank_errors);
-          end
-          OPD_S: begin
-            s_read[operands[o].entry] = 1'b1;
-            claim_bank(s_bank, int'(operands[o].entry[2:0]), int'(operands[o].entry),
-                       bank_errors);
-          end
-          OPD_ZERO: ;
-          default: fail($sformatf("%s: lane %0d reads memory %0d", label, p, operands[o].kind));
-        endcase
+        if (!claim_opd(operands[o], wide, v_read, s_read, v_bank, s_bank, bank_errors)) begin
+          fail($sformatf("%s: lane %0d reads memory %0d", label, p, operands[o].kind));
+        end
       end
       foreach (dests[o]) begin
-        case (dests[o].kind)
-          OPD_V: begin
-            int part;
-            part = 2 * v_element(dests[o]) + int'(dests[o].im);
-            if (v_parts[part]) part_errors++;
-            v_parts[part] = 1'b1;
-            v_write[v_element(dests[o])] = 1'b1;
-            claim_bank(v_bank, int'(elem_bank(dests[o].row, dests[o].col, wide)),
-                       v_element(dests[o]), bank_errors);
-          end
-          OPD_S: begin
-            s_write[dests[o].entry] = 1'b1;
-            claim_bank(s_bank, int'(dests[o].entry[2:0]), int'(dests[o].entry),
-                       bank_errors);
-          end
-          OPD_ZERO: ;
-          default: fail($sformatf("%s: lane %0d writes memory %0d", label, p, dests[o].kind));
-        endcase
+        if (dests[o].kind == OPD_V) begin
+          int part;
+          part = 2 * v_element(dests[o]) + int'(dests[o].im);
+          if (v_parts[part]) part_errors++;
+          v_parts[part] = 1'b1;
+        end
+        if (!claim_opd(dests[o], wide, v_write, s_write, v_bank, s_bank, bank_errors)) begin
+          fail($sformatf("%s: lane %0d writes memory %0d", label, p, dests[o].kind));
+        end
       end
       if (desc.v[p].dsrc == DSRC_STORE) begin
         d_read[desc.v[p].dir_entry] = 1'b1;
