@@ -190,36 +190,34 @@ def check_expected(bench):
     bench.log.info("%d directed statuses as expected", len(bench.expected))
 
 
-@cocotb.test()
-async def test_validation(dut):
+async def run_plan(dut, plan, message=None, *args):
+    """Queue a plan on a new bench, run it to the end and check the expected statuses."""
     bench = Bench(dut, read_latency=30, write_latency=30, watchdog=1_500_000)
-    plan_validation(bench)
+    plan(bench)
     await bench.start_rings()
+    if message is not None:
+        bench.log.info(message, *args)
     await bench.drain(cycles=1_000_000)
     await bench.finish()
     check_expected(bench)
+    return bench
+
+
+@cocotb.test()
+async def test_validation(dut):
+    await run_plan(dut, plan_validation)
 
 
 @cocotb.test()
 async def test_build_modes(dut):
-    bench = Bench(dut, read_latency=30, write_latency=30, watchdog=1_500_000)
-    plan_build_modes(bench)
-    await bench.start_rings()
-    bench.log.info("EVD and GMD of every order with modes %s and GMD orders %s supported",
+    await run_plan(dut, plan_build_modes,
+                   "EVD and GMD of every order with modes %s and GMD orders %s supported",
                    sorted(job.SUPPORTED_MODES), sorted(job.SUPPORTED_GMD_ORDERS))
-    await bench.drain(cycles=1_000_000)
-    await bench.finish()
-    check_expected(bench)
 
 
 @cocotb.test()
 async def test_nonfinite(dut):
-    bench = Bench(dut, read_latency=30, write_latency=30, watchdog=1_500_000)
-    plan_nonfinite(bench)
-    await bench.start_rings()
-    await bench.drain(cycles=1_000_000)
-    await bench.finish()
-    check_expected(bench)
+    bench = await run_plan(dut, plan_nonfinite)
 
     # Read each screened input exactly once
     for (r, index), expected in bench.expected.items():

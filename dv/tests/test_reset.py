@@ -128,20 +128,35 @@ def add_traffic(bench, seed, count):
             bench.add_job(r, gaussian(rng, int(rng.integers(2, 9))))
 
 
+async def traffic_in_flight(bench, seed, resets):
+    """Start traffic on every ring and wait until a write burst is half sent and reads wait."""
+    cocotb.start_soon(watch_reset(bench, resets))
+    add_traffic(bench, seed, 24)
+    await bench.start_rings()
+    for r in range(NUM_RINGS):
+        await bench.push(r)
+    monitor = bench.monitor
+    await bench.wait_until(lambda: monitor.w_beats and monitor.reads_out > 0, 100_000,
+                           "write burst in progress with reads outstanding")
+    return monitor
+
+
+async def traffic_after_reset(bench, seed):
+    """Run traffic again from a clean ring state."""
+    add_traffic(bench, seed, 10 * SCALE)
+    for r in range(NUM_RINGS):
+        await bench.setup_ring(r)
+    await bench.drain(cycles=2_000_000)
+    await bench.finish()
+
+
 @cocotb.test()
 async def test_reset_mid_traffic(dut):
     bench = Bench(dut, read_latency=50, write_latency=50, watchdog=3_000_000)
     resets = []
-    cocotb.start_soon(watch_reset(bench, resets))
-    add_traffic(bench, 81, 24)
-    await bench.start_rings()
-    for r in range(NUM_RINGS):
-        await bench.push(r)
 
     # Reset once a write burst is half sent and reads are waiting
-    monitor = bench.monitor
-    await bench.wait_until(lambda: monitor.w_beats and monitor.reads_out > 0, 100_000,
-                           "write burst in progress with reads outstanding")
+    monitor = await traffic_in_flight(bench, 81, resets)
     bench.log.info("reset in cycle %d with %d reads and %d writes outstanding", bench.cycle,
                    monitor.reads_out, monitor.writes_out)
     await bench.env.reset_at(0.7)
@@ -153,29 +168,16 @@ async def test_reset_mid_traffic(dut):
     await check_after_reset(bench)
     if not resets:
         raise BenchError("no cycle seen in reset")
-
-    # Run traffic again from a clean ring state
-    add_traffic(bench, 82, 10 * SCALE)
-    for r in range(NUM_RINGS):
-        await bench.setup_ring(r)
-    await bench.drain(cycles=2_000_000)
-    await bench.finish()
+    await traffic_after_reset(bench, 82)
 
 
 @cocotb.test()
 async def test_one_cycle_reset(dut):
     bench = Bench(dut, read_latency=50, write_latency=50, watchdog=3_000_000)
     resets = []
-    cocotb.start_soon(watch_reset(bench, resets))
-    add_traffic(bench, 83, 24)
-    await bench.start_rings()
-    for r in range(NUM_RINGS):
-        await bench.push(r)
 
     # Pulse rst_ni low over exactly one rising edge while bursts are in flight
-    monitor = bench.monitor
-    await bench.wait_until(lambda: monitor.w_beats and monitor.reads_out > 0, 100_000,
-                           "write burst in progress with reads outstanding")
+    monitor = await traffic_in_flight(bench, 83, resets)
     bench.log.info("one-cycle reset in cycle %d with %d reads and %d writes outstanding",
                    bench.cycle, monitor.reads_out, monitor.writes_out)
     before = len(resets)
@@ -187,10 +189,4 @@ async def test_one_cycle_reset(dut):
     if len(resets) - before != 1:
         raise BenchError(f"{len(resets) - before} rising edges seen in reset, expected one")
     await check_after_reset(bench)
-
-    # Run traffic again from a clean ring state
-    add_traffic(bench, 84, 10 * SCALE)
-    for r in range(NUM_RINGS):
-        await bench.setup_ring(r)
-    await bench.drain(cycles=2_000_000)
-    await bench.finish()
+    await traffic_after_reset(bench, 84)
