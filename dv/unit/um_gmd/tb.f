@@ -1,3 +1,4 @@
++incdir+dv/unit/um_evd
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
 rtl/um_seq_gmd_pkg.sv
@@ -6,6 +7,5 @@ rtl/um_ram_1r1w.sv
 rtl/um_gmd_fix.sv
 rtl/um_gmd_track.sv
 rtl/um_gmd.sv
-+incdir+dv/unit/um_evd
 dv/unit/um_evd/um_dec_tb_pkg.sv
 dv/unit/um_gmd/um_gmd_tb.sv

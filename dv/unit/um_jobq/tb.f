@@ -1,3 +1,4 @@
++incdir+dv/unit/um_jobq
 rtl/um_pkg.sv
 rtl/um_fifo.sv
 rtl/um_ram_1r1w.sv
@@ -8,5 +9,4 @@ rtl/um_jobq_table.sv
 rtl/um_jobq_rec.sv
 rtl/um_jobq.sv
 formal/um_jobq_props.sv
-+incdir+dv/unit/um_jobq
 dv/unit/um_jobq/um_jobq_tb.sv

@@ -1,3 +1,4 @@
++incdir+dv/unit/um_seq
 -f dv/macros/macros.f
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
@@ -26,6 +27,5 @@ rtl/um_pe_value.sv
 rtl/um_peb.sv
 rtl/um_pe_lock_check.sv
 rtl/um_pev.sv
-+incdir+dv/unit/um_seq
 dv/unit/um_seq/um_seq_tb_pkg.sv
 dv/unit/um_seq/um_ctx_pe_bench.sv

@@ -1,3 +1,4 @@
++incdir+dv/unit/um_jobq
 -f dv/macros/macros.f
 rtl/um_pkg.sv
 rtl/um_st_pkg.sv
@@ -9,5 +10,4 @@ rtl/um_st_cvt.sv
 rtl/um_st_gen.sv
 rtl/um_st_axi.sv
 rtl/um_st.sv
-+incdir+dv/unit/um_jobq
 dv/unit/um_st/um_st_tb.sv
