@@ -4,15 +4,12 @@
 import argparse
 import collections
 import random
-import sys
 from pathlib import Path
 
 import numpy as np
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
-
-from um_model import evd, fp, job, qrd  # noqa: E402
+from evd_groups import ROOT, Recorder
+from um_model import evd, fp, job, qrd
 
 SEED = 20261221
 ORDERS = range(2, 9)
@@ -29,26 +26,9 @@ LABELS = {"hermitian": 0, "covariance": 1, "diagonal": 2, "zero": 3, "hollow": 4
 # answer: payload in 15:0, done in 16, flags in 31:24 and iterations in 39:32.
 
 
-class Recorder:
-    """Collects the real parts that every group of a model run writes.
-
-    The model keeps no per-group values, so its group method is wrapped.
-    """
-
-    def __init__(self):
-        self.groups = []
-
-    def install(self):
-        recorder = self
-        add = evd._Context._add
-
-        def record_add(context, *args, **kwargs):
-            add(context, *args, **kwargs)
-            group = context.trace[-1]
-            writes = [(r, c, context.value[r][c][0]) for r, c in sorted(group.writes)]
-            recorder.groups.append(writes)
-
-        evd._Context._add = record_add
+def group_writes(context):
+    """Real parts that the last group of a model run wrote."""
+    return [(r, c, context.value[r][c][0]) for r, c in sorted(context.trace[-1].writes)]
 
 
 def layout_elements(n):
@@ -319,7 +299,7 @@ def main():
     args = parser.parse_args()
     rng = np.random.default_rng(SEED)
     word_rng = random.Random(SEED)
-    recorder = Recorder()
+    recorder = Recorder(group_writes)
     recorder.install()
 
     lines = []

@@ -8,9 +8,9 @@ from pathlib import Path
 
 import numpy as np
 
-ROOT = Path(__file__).resolve().parents[3]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "um_evd"))
 
+from evd_groups import ROOT, Recorder  # noqa: E402
 from um_model import evd, job  # noqa: E402
 
 SEED = 20261230
@@ -49,27 +49,10 @@ LABELS = {"covariance": 0, "hermitian": 1, "diagonal": 2, "zero": 3, "capped": 4
           "toeplitz": 5, "repeated": 6, "lowrank": 7}
 
 
-class Recorder:
-    """State of the context after every group of a model run.
-
-    The model keeps no per-group values, so its group method is wrapped.
-    """
-
-    def __init__(self):
-        self.groups = []
-
-    def install(self):
-        recorder = self
-        add = evd._Context._add
-
-        def record_add(context, *args, **kwargs):
-            add(context, *args, **kwargs)
-            recorder.groups.append((context.trace[-1], [[list(w) for w in row]
-                                                        for row in context.value],
-                                    [[list(w) for w in row] for row in context.left],
-                                    list(context.scalars)))
-
-        evd._Context._add = record_add
+def group_state(context):
+    """The last group of a model run and the state of the context after it."""
+    return (context.trace[-1], [[list(w) for w in row] for row in context.value],
+            [[list(w) for w in row] for row in context.left], list(context.scalars))
 
 
 def group_args(group, window_hi):
@@ -256,7 +239,7 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "dv" / "tests" / "cases" / "evd_seq_jobs.hex"))
     args = parser.parse_args()
     rng = np.random.default_rng(SEED)
-    recorder = Recorder()
+    recorder = Recorder(group_state)
     recorder.install()
     summary = collections.Counter()
 
