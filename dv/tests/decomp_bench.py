@@ -1,8 +1,9 @@
 """Bench helpers of the decomposition and rate tests"""
 
 import collections
+import math
 
-from mdp import BenchError, job
+from mdp import Bench, BenchError, job
 
 
 # Rings and jobs
@@ -18,6 +19,29 @@ async def start_rings(bench):
     await bench.start()
     for r in sorted(bench.rings):
         await bench.setup_ring(r)
+
+
+def submit_cases(bench, cases, sq_log2, cq_log2, job_args=None):
+    """Define the rings of the cases and queue every case, with job_args(case) as settings."""
+    define_rings(bench, cases, sq_log2, cq_log2)
+    for case in cases:
+        settings = job_args(case) if job_args is not None else {}
+        index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode,
+                              **settings)
+        bench.cases[(case.ring, index)] = case
+
+
+async def run_cases(dut, cases, submit, latency, watchdog, drain, message=None, *args,
+                    numeric=True, **ring_sizes):
+    """Queue the cases on a new bench, start its rings, log the message, drain and finish."""
+    bench = Bench(dut, read_latency=latency, write_latency=latency, watchdog=watchdog)
+    submit(bench, cases, **ring_sizes)
+    await start_rings(bench)
+    if message is not None:
+        bench.log.info(message, *args)
+    await bench.drain(cycles=drain)
+    await bench.finish(numeric=numeric)
+    return bench
 
 
 # Items to check
@@ -47,6 +71,20 @@ def model_items(cases, describe, model_job):
         items.append((describe(case.ring, index[case.ring], case), case, model_job(case)))
         index[case.ring] += 1
     return items
+
+
+def power_text(value):
+    """A positive error as a power of two, with 2^-99 standing for zero."""
+    return f"2^{math.log2(value or 2.0 ** -99):.2f}"
+
+
+def status_miss(where, outcome, log, detail=""):
+    """Print a job that did not end ST_OK without flags, and tell whether it missed."""
+    if outcome.status == job.ST_OK and not outcome.flags:
+        return False
+    log(f"miss: {where} {job.STATUS_NAMES.get(outcome.status)} flags "
+        f"0x{outcome.flags:02x}{detail}")
+    return True
 
 
 def check_items(items, log, check_status, mode, check_mode):

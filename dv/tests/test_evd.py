@@ -16,7 +16,8 @@ from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS_ABORTING,  
                  STATUS_BUSY, TOL, Bench, BenchError, conditioned, evd_errors, gaussian, job)
 from um_model import evd  # noqa: E402
 import decomp_bench  # noqa: E402
-from decomp_bench import define_rings, mode_overlaps, record_cycle, start_rings  # noqa: E402
+from decomp_bench import (mode_overlaps, power_text, record_cycle, run_cases, start_rings,  # noqa: E402
+                          status_miss)
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
@@ -426,10 +427,8 @@ def accuracy_misses(items, log):
     misses = 0
     worst = [0.0, 0.0, 0.0]
     for where, case, outcome in items:
-        if outcome.status != job.ST_OK or outcome.flags:
+        if status_miss(where, outcome, log, f" iterations {outcome.record.iterations}"):
             misses += 1
-            log(f"miss: {where} {job.STATUS_NAMES.get(outcome.status)} flags "
-                f"0x{outcome.flags:02x} iterations {outcome.record.iterations}")
             continue
         errors = evd_errors(outcome)
         eigen = eigenvalue_error(outcome, errors)
@@ -441,9 +440,8 @@ def accuracy_misses(items, log):
                 f"2^{math.log2(errors.unitarity):.2f} ({outcome.record.iterations} iterations)")
     count = len(items)
     log(f"accuracy: {count - misses} of {count} covariances within 2^-12, worst "
-        f"reconstruction 2^{math.log2(worst[0] or 2.0 ** -99):.2f}, unitarity "
-        f"2^{math.log2(worst[1] or 2.0 ** -99):.2f}, eigenvalues against eigh "
-        f"2^{math.log2(worst[2] or 2.0 ** -99):.2f} of the largest")
+        f"reconstruction {power_text(worst[0])}, unitarity {power_text(worst[1])}, "
+        f"eigenvalues against eigh {power_text(worst[2])} of the largest")
     log(f"iterations: {iteration_summary(items)}")
     return misses
 
@@ -454,12 +452,8 @@ def submit(bench, cases, sq_log2=7, cq_log2=7):
     """Define the rings of the cases and queue every case."""
     if not hasattr(bench, "cases"):
         bench.cases = {}
-    define_rings(bench, cases, sq_log2, cq_log2)
-    for case in cases:
-        index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode,
-                              iter_cap=case.cap if case.mode == job.MODE_EVD else 0,
-                              shift_sel=case.shift)
-        bench.cases[(case.ring, index)] = case
+    decomp_bench.submit_cases(bench, cases, sq_log2, cq_log2, lambda case: {
+        "iter_cap": case.cap if case.mode == job.MODE_EVD else 0, "shift_sel": case.shift})
 
 
 def describe(r, k, case):
@@ -486,12 +480,8 @@ def model_items(cases):
 
 
 async def run_plan(dut, cases, watchdog, what):
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=watchdog)
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d jobs: %s", len(cases), what)
-    await bench.drain(cycles=watchdog - 100_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 40, watchdog, watchdog - 100_000, "%d jobs: %s",
+                            len(cases), what)
     items = bench_items(bench, len(cases))
     kinds = check_all(items, bench.log.info)
     bench.log.info("iterations: %s", iteration_summary(items))
@@ -637,13 +627,9 @@ async def test_abort_at_decision(dut):
 @cocotb.test()
 async def test_accuracy_set(dut):
     count = 300 if LONG else 16
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=12_000_000)
-    cases = plan_accuracy(count)
-    submit(bench, cases, sq_log2=8, cq_log2=8)
-    await start_rings(bench)
-    bench.log.info("%d covariances C = H H^H of the accuracy set, both shifts", count)
-    await bench.drain(cycles=11_000_000)
-    await bench.finish(numeric=False)
+    bench = await run_cases(dut, plan_accuracy(count), submit, 40, 12_000_000, 11_000_000,
+                            "%d covariances C = H H^H of the accuracy set, both shifts", count,
+                            numeric=False, sq_log2=8, cq_log2=8)
     misses = accuracy_misses(bench_items(bench, count), bench.log.info)
     if misses > count // 100:
         raise BenchError(f"{misses} of {count} covariances miss the bounds")

@@ -19,7 +19,8 @@ from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABO
                  gmd_errors, job, rank_deficient, scaled, sqrd)
 from um_model import gmd  # noqa: E402
 import decomp_bench  # noqa: E402
-from decomp_bench import define_rings, mode_overlaps, record_cycle, start_rings  # noqa: E402
+from decomp_bench import (mode_overlaps, power_text, record_cycle, run_cases, start_rings,  # noqa: E402
+                          status_miss)
 
 FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
@@ -407,10 +408,8 @@ def accuracy_misses(items, log):
     misses = 0
     worst = [0.0, 0.0, 0.0]
     for where, case, outcome in items:
-        if outcome.status != job.ST_OK or outcome.flags:
+        if status_miss(where, outcome, log):
             misses += 1
-            log(f"miss: {where} {job.STATUS_NAMES.get(outcome.status)} flags "
-                f"0x{outcome.flags:02x}")
             continue
         errors = gmd_errors(outcome)
         diagonal = diagonal_error(outcome, errors)
@@ -424,9 +423,8 @@ def accuracy_misses(items, log):
                 f"({outcome.record.iterations} rounds)")
     count = len(items)
     log(f"accuracy: {count - misses} of {count} matrices within the bounds, worst "
-        f"reconstruction 2^{math.log2(worst[0] or 2.0 ** -99):.2f}, unitarity "
-        f"2^{math.log2(worst[1] or 2.0 ** -99):.2f}, diagonal "
-        f"2^{math.log2(worst[2] or 2.0 ** -99):.2f}")
+        f"reconstruction {power_text(worst[0])}, unitarity {power_text(worst[1])}, diagonal "
+        f"{power_text(worst[2])}")
     return misses
 
 
@@ -449,10 +447,7 @@ def submit(bench, cases, sq_log2=7, cq_log2=7):
     """Define the rings of the cases and queue every case."""
     bench.cases = {}
     bench.covered = {}
-    define_rings(bench, cases, sq_log2, cq_log2)
-    for case in cases:
-        index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode)
-        bench.cases[(case.ring, index)] = case
+    decomp_bench.submit_cases(bench, cases, sq_log2, cq_log2)
 
 
 def describe(r, k, case):
@@ -504,14 +499,10 @@ def log_of(bench):
 
 @cocotb.test()
 async def test_orders_and_formats(dut):
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
     cases = plan_orders()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs over orders 2 to 8 (this build runs %s), 3 input and 2 output "
-                   "formats", len(cases), sorted(job.SUPPORTED_GMD_ORDERS))
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 40, 3_000_000, 2_500_000,
+                            "%d GMD jobs over orders 2 to 8 (this build runs %s), 3 input and 2 "
+                            "output formats", len(cases), sorted(job.SUPPORTED_GMD_ORDERS))
     items = bench_items(bench, len(cases))
     ran = collections.Counter(case.matrix.shape[0] for _, case, outcome in items
                               if outcome.status == job.ST_OK)
@@ -524,14 +515,10 @@ async def test_orders_and_formats(dut):
 
 @cocotb.test()
 async def test_special_inputs(dut):
-    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=3_000_000)
     cases = plan_special()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs with equal singular values, zero lines, zero matrices, rank "
-                   "deficiency and the round cap", len(cases))
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 20, 3_000_000, 2_500_000,
+                            "%d GMD jobs with equal singular values, zero lines, zero matrices, "
+                            "rank deficiency and the round cap", len(cases))
     kinds = check_all(bench_items(bench, len(cases)), log_of(bench))
     if not kinds["round cap ST_OK"] or not kinds["rank ST_OK"]:
         raise BenchError("the round cap or the rank fallback was not reached")
@@ -551,15 +538,11 @@ def log_rounds(bench, items):
 
 @cocotb.test()
 async def test_odd_orders(dut):
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
     cases = plan_odd()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs of orders %s: a diagonal outlier at the element that odd or "
-                   "even rounds leave alone, and spread singular values that need several "
-                   "rounds", len(cases), SCALE_ORDERS)
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 40, 3_000_000, 2_500_000,
+                            "%d GMD jobs of orders %s: a diagonal outlier at the element that odd "
+                            "or even rounds leave alone, and spread singular values that need "
+                            "several rounds", len(cases), SCALE_ORDERS)
     items = bench_items(bench, len(cases))
     log_rounds(bench, items)
     check_all(items, log_of(bench))
@@ -568,15 +551,11 @@ async def test_odd_orders(dut):
 
 @cocotb.test()
 async def test_odd_special(dut):
-    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=3_000_000)
     cases = plan_odd_special()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs of orders %s with equal singular values, zero inputs, rank "
-                   "deficiency, the round cap and convergence in the last round", len(cases),
-                   SCALE_ORDERS)
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 20, 3_000_000, 2_500_000,
+                            "%d GMD jobs of orders %s with equal singular values, zero inputs, "
+                            "rank deficiency, the round cap and convergence in the last round",
+                            len(cases), SCALE_ORDERS)
     items = bench_items(bench, len(cases))
     log_rounds(bench, items)
     kinds = check_all(items, log_of(bench))
@@ -610,14 +589,10 @@ def overtaken_gmd(bench):
 
 @cocotb.test()
 async def test_mixed_modes(dut):
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=4_000_000)
     cases = plan_mixed()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d QRD, sorted QRD and GMD jobs of orders 2 to 8 mixed over %d rings",
-                   len(cases), NUM_RINGS)
-    await bench.drain(cycles=3_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 40, 4_000_000, 3_500_000,
+                            "%d QRD, sorted QRD and GMD jobs of orders 2 to 8 mixed over %d rings",
+                            len(cases), NUM_RINGS)
     items = bench_items(bench, len(cases))
     check_all(items, log_of(bench))
     require_gmd_ran(items)
@@ -643,12 +618,8 @@ async def test_mixed_modes(dut):
 @cocotb.test()
 async def test_accuracy_set(dut):
     count = 300 if LONG else 16
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=12_000_000)
-    cases = plan_accuracy(count)
-    submit(bench, cases, sq_log2=8, cq_log2=8)
-    await start_rings(bench)
-    await bench.drain(cycles=10_000_000)
-    await bench.finish(numeric=False)
+    bench = await run_cases(dut, plan_accuracy(count), submit, 40, 12_000_000, 10_000_000,
+                            numeric=False, sq_log2=8, cq_log2=8)
     misses = accuracy_misses(bench_items(bench, count), log_of(bench))
     if misses > count // 100:
         raise BenchError(f"{misses} of {count} matrices miss the bounds")
@@ -657,14 +628,10 @@ async def test_accuracy_set(dut):
 @cocotb.test()
 async def test_odd_accuracy(dut):
     count = 100 if LONG else 8
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=12_000_000)
     cases = plan_odd_accuracy(count)
-    submit(bench, cases, sq_log2=8, cq_log2=8)
-    await start_rings(bench)
-    bench.log.info("%d Gaussian matrices of condition at most 1,000 for each of the orders %s",
-                   count, SCALE_ORDERS)
-    await bench.drain(cycles=10_000_000)
-    await bench.finish(numeric=False)
+    bench = await run_cases(dut, cases, submit, 40, 12_000_000, 10_000_000,
+                            "%d Gaussian matrices of condition at most 1,000 for each of the "
+                            "orders %s", count, SCALE_ORDERS, numeric=False, sq_log2=8, cq_log2=8)
     items = bench_items(bench, len(cases))
     require_gmd_ran(items)
     odd_accuracy_check(items, log_of(bench))
