@@ -165,12 +165,11 @@ class _ReadBurst:
         return self.beats is not None and self.index == len(self.beats)
 
 
-class _LatencyRead(AxiRamRead):
-    """Read side with a delay from AR to the first R beat.
+class _LatencySide:
+    """Delays, answer order and faults that the read and write sides share.
 
-    Bursts are accepted while earlier ones wait. Out of order, the oldest burst
-    of every ID that is due competes for each R beat, so bursts of different
-    IDs interleave and each ID keeps its own order.
+    A side keeps its answers in _pending, each with its due time, and sends
+    them on its answer channel from a task that runs while out of reset.
     """
 
     def __init__(self, bus, clock, reset, reset_active_level, mem, period, faults, rng):
@@ -178,12 +177,10 @@ class _LatencyRead(AxiRamRead):
         self.spread = 0
         self.in_order = False
         self.overtakes = 0
-        self.interleaves = 0
         self._rng = rng
         self._period = period
         self._faults = faults
         self._pending = []
-        self._last = None
         self._wake = Event()
         self._emit_task = None
         super().__init__(bus, clock, reset, reset_active_level, mem=mem)
@@ -194,39 +191,82 @@ class _LatencyRead(AxiRamRead):
             if self._emit_task is not None:
                 self._emit_task.cancel()
                 self._emit_task = None
-            self._pending.clear()
-            self._last = None
+            self._drop_pending()
         elif self._emit_task is None:
             self._emit_task = cocotb.start_soon(self._emit())
 
-    async def _process_read(self):
-        while True:
-            ar = await self.ar_channel.recv()
-            due = _now() + (self.latency - PIPELINE_CYCLES + _extra(self)) * self._period
-            self._pending.append(_ReadBurst(ar, due))
-            self._wake.set()
+    def _drop_pending(self):
+        self._pending.clear()
+
+    def _due(self):
+        # Due time of an answer taken now
+        return _now() + (self.latency - PIPELINE_CYCLES + _extra(self)) * self._period
 
     async def _emit(self):
+        channel = self._answers()
         while True:
             if not self._pending:
                 self._wake.clear()
                 await self._wake.wait()
             await ReadWrite()
-            while self.r_channel.count() < QUEUED_ANSWERS:
-                burst = _choose(self, self._pending)
-                if burst is None:
+            while channel.count() < QUEUED_ANSWERS:
+                entry = _choose(self, self._pending)
+                if entry is None:
                     break
+                self._send(entry)
+            await _next_turn(self, channel)
 
-                # Count bursts that pass an older one and beats that cut into a burst
-                if burst.index == 0 and burst is not self._pending[0]:
-                    self.overtakes += 1
-                if self._last is not None and self._last is not burst and not self._last.done:
-                    self.interleaves += 1
-                self._last = burst
-                self.r_channel.send_nowait(self._next_beat(burst))
-                if burst.done:
-                    self._pending.remove(burst)
-            await _next_turn(self, self.r_channel)
+    def _burst_fault(self, prefix, kind, address, length, size, burst_type):
+        """Check the size and 4 KiB boundary of a burst and take the fault it meets, if any."""
+        nbytes = 2 ** size
+        assert nbytes <= self.byte_lanes, f"{prefix}size {size} wider than the bus"
+        if burst_type == AxiBurstType.INCR:
+            start = (address // nbytes) * nbytes
+            assert start // 4096 == (start + nbytes * (length + 1) - 1) // 4096, \
+                f"{kind} burst at 0x{address:x} crosses a 4 KiB boundary"
+        fault = self._faults.match(kind, address, nbytes * (length + 1))
+        if fault is not None:
+            self._faults.spend(fault)
+        return fault
+
+
+class _LatencyRead(_LatencySide, AxiRamRead):
+    """Read side with a delay from AR to the first R beat.
+
+    Bursts are accepted while earlier ones wait. Out of order, the oldest burst
+    of every ID that is due competes for each R beat, so bursts of different
+    IDs interleave and each ID keeps its own order.
+    """
+
+    def __init__(self, bus, clock, reset, reset_active_level, mem, period, faults, rng):
+        self.interleaves = 0
+        self._last = None
+        super().__init__(bus, clock, reset, reset_active_level, mem, period, faults, rng)
+
+    def _drop_pending(self):
+        self._pending.clear()
+        self._last = None
+
+    def _answers(self):
+        return self.r_channel
+
+    async def _process_read(self):
+        while True:
+            ar = await self.ar_channel.recv()
+            due = self._due()
+            self._pending.append(_ReadBurst(ar, due))
+            self._wake.set()
+
+    def _send(self, burst):
+        # Count bursts that pass an older one and beats that cut into a burst
+        if burst.index == 0 and burst is not self._pending[0]:
+            self.overtakes += 1
+        if self._last is not None and self._last is not burst and not self._last.done:
+            self.interleaves += 1
+        self._last = burst
+        self.r_channel.send_nowait(self._next_beat(burst))
+        if burst.done:
+            self._pending.remove(burst)
 
     def _open(self, burst):
         ar = burst.ar
@@ -235,14 +275,7 @@ class _LatencyRead(AxiRamRead):
         size = int(ar.arsize)
         kind = AxiBurstType(int(ar.arburst))
         nbytes = 2 ** size
-        assert nbytes <= self.byte_lanes, f"arsize {size} wider than the bus"
-        if kind == AxiBurstType.INCR:
-            start = (address // nbytes) * nbytes
-            assert start // 4096 == (start + nbytes * (length + 1) - 1) // 4096, \
-                f"read burst at 0x{address:x} crosses a 4 KiB boundary"
-        burst.fault = self._faults.match("read", address, nbytes * (length + 1))
-        if burst.fault is not None:
-            self._faults.spend(burst.fault)
+        burst.fault = self._burst_fault("ar", "read", address, length, size, kind)
         burst.beats = list(_beat_addresses(address, length, size, kind, self.byte_lanes))
         burst.nbytes = nbytes
 
@@ -273,35 +306,15 @@ class _WriteAnswer:
         self.due = due
 
 
-class _LatencyWrite(AxiRamWrite):
+class _LatencyWrite(_LatencySide, AxiRamWrite):
     """Write side with a delay from the last W beat to B.
 
     W bursts are taken in AW order, as AXI4 has no write interleaving. Out of
     order, the oldest due B of every ID competes for the B channel.
     """
 
-    def __init__(self, bus, clock, reset, reset_active_level, mem, period, faults, rng):
-        self.latency = 0
-        self.spread = 0
-        self.in_order = False
-        self.overtakes = 0
-        self._rng = rng
-        self._period = period
-        self._faults = faults
-        self._pending = []
-        self._wake = Event()
-        self._emit_task = None
-        super().__init__(bus, clock, reset, reset_active_level, mem=mem)
-
-    def _handle_reset(self, state):
-        super()._handle_reset(state)
-        if state:
-            if self._emit_task is not None:
-                self._emit_task.cancel()
-                self._emit_task = None
-            self._pending.clear()
-        elif self._emit_task is None:
-            self._emit_task = cocotb.start_soon(self._emit())
+    def _answers(self):
+        return self.b_channel
 
     async def _process_write(self):
         while True:
@@ -312,14 +325,7 @@ class _LatencyWrite(AxiRamWrite):
             size = int(aw.awsize)
             burst = AxiBurstType(int(aw.awburst))
             nbytes = 2 ** size
-            assert nbytes <= self.byte_lanes, f"awsize {size} wider than the bus"
-            if burst == AxiBurstType.INCR:
-                start = (address // nbytes) * nbytes
-                assert start // 4096 == (start + nbytes * (length + 1) - 1) // 4096, \
-                    f"write burst at 0x{address:x} crosses a 4 KiB boundary"
-            fault = self._faults.match("write", address, nbytes * (length + 1))
-            if fault is not None:
-                self._faults.spend(fault)
+            fault = self._burst_fault("aw", "write", address, length, size, burst)
 
             # Take the data beats and write the bytes that are enabled
             beats = list(_beat_addresses(address, length, size, burst, self.byte_lanes))
@@ -342,25 +348,15 @@ class _LatencyWrite(AxiRamWrite):
             b = self.b_channel._transaction_obj()
             b.bid = awid
             b.bresp = fault.resp if fault is not None else AxiResp.OKAY
-            due = _now() + (self.latency - PIPELINE_CYCLES + _extra(self)) * self._period
+            due = self._due()
             self._pending.append(_WriteAnswer(b, due))
             self._wake.set()
 
-    async def _emit(self):
-        while True:
-            if not self._pending:
-                self._wake.clear()
-                await self._wake.wait()
-            await ReadWrite()
-            while self.b_channel.count() < QUEUED_ANSWERS:
-                answer = _choose(self, self._pending)
-                if answer is None:
-                    break
-                if answer is not self._pending[0]:
-                    self.overtakes += 1
-                self.b_channel.send_nowait(answer.b)
-                self._pending.remove(answer)
-            await _next_turn(self, self.b_channel)
+    def _send(self, answer):
+        if answer is not self._pending[0]:
+            self.overtakes += 1
+        self.b_channel.send_nowait(answer.b)
+        self._pending.remove(answer)
 
 
 def _extra(side):

@@ -286,6 +286,22 @@ class Monitor:
             if int(valid.value) and int(ready.value):
                 self.axil[channel].append(self.cycle)
 
+    def _issue(self, channel, burst, limit, kind, owner, waiting, issued):
+        """Check a burst at its address handshake and add it to the bursts of its ID."""
+        bench = self.bench
+        self._check_request(channel, burst, limit)
+        if burst.id < 16 and any(not bench.same_owner(owner, other.addr, burst.addr)
+                                 for other in waiting):
+            bench.fail(f"{kind} ID {burst.id} reused at 0x{burst.addr:x} by another job "
+                       f"while outstanding")
+        waiting.append(burst)
+        issued.append(burst)
+
+    def _count_outstanding(self, kind, count):
+        self.bench.cover.high(f"{kind}s_outstanding", count)
+        if count > 16:
+            self.bench.fail(f"{count} {kind} transactions outstanding")
+
     def _sample_reads(self):
         dut = self.dut
         cycle = self.cycle
@@ -295,17 +311,9 @@ class Monitor:
         if self._fire("arvalid_o", "arready_i"):
             burst = ReadBurst(int(dut.m_axi_arid_o.value), int(dut.m_axi_araddr_o.value),
                               int(dut.m_axi_arlen_o.value) + 1, cycle)
-            self._check_request("ar", burst, 16)
-            if burst.id < 16 and any(not bench.same_owner("input", other.addr, burst.addr)
-                                     for other in self.open_reads[burst.id]):
-                bench.fail(f"read ID {burst.id} reused at 0x{burst.addr:x} by another job "
-                           f"while outstanding")
-            self.open_reads[burst.id].append(burst)
-            self.reads.append(burst)
+            self._issue("ar", burst, 16, "read", "input", self.open_reads[burst.id], self.reads)
             self.reads_out += 1
-            bench.cover.high("reads_outstanding", self.reads_out)
-            if self.reads_out > 16:
-                bench.fail(f"{self.reads_out} read transactions outstanding")
+            self._count_outstanding("read", self.reads_out)
             bench.on_read_issue(burst)
 
         # Read data
@@ -332,18 +340,10 @@ class Monitor:
         if self._fire("awvalid_o", "awready_i"):
             burst = WriteBurst(int(dut.m_axi_awid_o.value), int(dut.m_axi_awaddr_o.value),
                                int(dut.m_axi_awlen_o.value) + 1, cycle)
-            self._check_request("aw", burst, 48)
-            if burst.id < 16 and any(not bench.same_owner("output", other.addr, burst.addr)
-                                     for other in self.wait_b[burst.id]):
-                bench.fail(f"write ID {burst.id} reused at 0x{burst.addr:x} by another job "
-                           f"while outstanding")
-            self.wait_b[burst.id].append(burst)
+            self._issue("aw", burst, 48, "write", "output", self.wait_b[burst.id], self.writes)
             self.open_aw.append(burst)
-            self.writes.append(burst)
             self.writes_out += 1
-            bench.cover.high("writes_outstanding", self.writes_out)
-            if self.writes_out > 16:
-                bench.fail(f"{self.writes_out} write transactions outstanding")
+            self._count_outstanding("write", self.writes_out)
             bench.on_write_issue(burst)
 
     def _sample_w(self):
