@@ -36,7 +36,8 @@
   int     abandoned = 0;
   int     inside_restarts = 0;
 
-  // Lanes in the order of this cycle
+  // Lanes and their order in this cycle
+  lane_t  lanes[LANES];
   int     busy_now;
   int     order_list[LANES];
 
@@ -78,3 +79,54 @@
     end
     if (busy_now > busy_peak) busy_peak = busy_now;
   endtask
+
+  function automatic bit lane_busy(int l);
+    return lanes[l].busy;
+  endfunction
+
+  // Last free lane, or -1
+  function automatic int free_lane();
+    int lane;
+    lane = -1;
+    for (int l = 0; l < LANES; l++) begin
+      if (!lanes[l].busy) lane = l;
+    end
+    return lane;
+  endfunction
+
+  // Last lane of this mode that asked in a context and has no answer yet, or -1
+  function automatic int asking_lane(int ctx);
+    int lane;
+    lane = -1;
+    for (int l = 0; l < LANES; l++) begin
+      if (own_lane(l) && lanes[l].ctx == ctx && lanes[l].asked && !lanes[l].answered) lane = l;
+    end
+    return lane;
+  endfunction
+
+  // Drop the job of this mode that runs in a context picked inside the unit
+  task automatic restart_picked(int picked);
+    if (picked < 0) return;
+    for (int l = 0; l < LANES; l++) begin
+      if (own_lane(l) && lanes[l].ctx == picked) begin
+        drop_job(l);
+        inside_restarts++;
+        return;
+      end
+    end
+  endtask
+
+  // End a lane after its last item or count down its gap, and tell whether it rests
+  function automatic bit lane_rests(int l);
+    if (lanes[l].item >= job_items[lanes[l].job]) begin
+      lanes[l].busy = 1'b0;
+      ctx_busy[lanes[l].ctx] = 1'b0;
+      jobs_done++;
+      return 1'b1;
+    end
+    if (lanes[l].gap > 0) begin
+      lanes[l].gap--;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction

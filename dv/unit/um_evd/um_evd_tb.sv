@@ -38,6 +38,25 @@ module um_evd_tb;
   localparam int ITEM_WRITE = 1;
   localparam int ITEM_REQUEST = 2;
 
+  // One job on a lane. A foreign lane runs a context of another mode.
+  typedef struct {
+    bit busy;
+    bit foreign;
+    int job;
+    int ctx;
+    int quarter;
+    int item;
+    int gap;
+    int early;
+    int late;
+    bit split;
+    bit asked;
+    bit marked;
+    bit answered;
+    longint asked_at;
+    longint marked_at;
+  } lane_t;
+
   `include "um_dec_tb.svh"
 
   um_wb_data_t wb_data;
@@ -58,25 +77,6 @@ module um_evd_tb;
   int job_defl[$];
   int job_cap[$];
 
-  // One job on a lane. A foreign lane runs a context of another mode.
-  typedef struct {
-    bit busy;
-    bit foreign;
-    int job;
-    int ctx;
-    int quarter;
-    int item;
-    int gap;
-    int early;
-    int late;
-    bit split;
-    bit asked;
-    bit marked;
-    bit answered;
-    longint asked_at;
-    longint marked_at;
-  } lane_t;
-
   // Mode of every context as started
   um_mode_e start_mode_q[NUM_CTX];
 
@@ -84,7 +84,6 @@ module um_evd_tb;
     if (start_valid) start_mode_q[start.ctx] <= start.mode;
   end
 
-  lane_t  lanes                 [  LANES];
   int     steps_sent = 0;
   int     element_writes = 0;
   int     windows = 0;
@@ -167,13 +166,7 @@ module um_evd_tb;
     string        got;
     string        wanted;
     logic  [63:0] expect_word;
-    lane = -1;
-    for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && !lanes[l].foreign && lanes[l].ctx == int'(rsp.ctx) &&
-          lanes[l].asked && !lanes[l].answered) begin
-        lane = l;
-      end
-    end
+    lane = asking_lane(int'(rsp.ctx));
     if (lane < 0) begin
       fail($sformatf("answer for context %0d, which has not asked", rsp.ctx));
       return;
@@ -341,10 +334,7 @@ module um_evd_tb;
     int lane;
     int ctx;
     bit foreign;
-    lane = -1;
-    for (int l = 0; l < LANES; l++) begin
-      if (!lanes[l].busy) lane = l;
-    end
+    lane = free_lane();
     foreign = $urandom_range(0, 6) == 0;
     if (lane < 0 || (!foreign && next_job >= phase_end) || (!now && $urandom_range(0, 3) == 0))
       return;
@@ -411,7 +401,6 @@ module um_evd_tb;
   task automatic restart_inside();
     bit         valid[7];
     um_ctx_id_t ctx  [7];
-    int         picked;
     valid = '{
         u_evd.u_copy.decide_valid_o,
         u_evd.pick_valid_q,
@@ -430,15 +419,7 @@ module um_evd_tb;
         u_evd.view_line_q[2].ctx,
         u_evd.view_line_q[3].ctx
     };
-    picked = pick_inside(valid, ctx, 7);
-    if (picked < 0) return;
-    for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && !lanes[l].foreign && lanes[l].ctx == picked) begin
-        drop_job(l);
-        inside_restarts++;
-        return;
-      end
-    end
+    restart_picked(pick_inside(valid, ctx, 7));
   endtask
 
   // Move an EVD lane on
@@ -473,16 +454,7 @@ module um_evd_tb;
       lanes[l].late = -1;
       lanes[l].gap = $urandom_range(0, 3);
     end
-    if (lanes[l].item >= job_items[job]) begin
-      lanes[l].busy = 1'b0;
-      ctx_busy[lanes[l].ctx] = 1'b0;
-      jobs_done++;
-      return;
-    end
-    if (lanes[l].gap > 0) begin
-      lanes[l].gap--;
-      return;
-    end
+    if (lane_rests(l)) return;
     stop = next_request(job, lanes[l].item);
 
     // Plan the request: before the marked step, as the sequencer does, or after it
@@ -596,8 +568,9 @@ module um_evd_tb;
     else if (lanes[l].busy) step_lane(l);
   endtask
 
-  function automatic bit lane_busy(int l);
-    return lanes[l].busy;
+  // Lane that runs a job of this mode
+  function automatic bit own_lane(int l);
+    return lanes[l].busy && !lanes[l].foreign;
   endfunction
 
   always @(posedge clk) begin

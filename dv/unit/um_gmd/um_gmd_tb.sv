@@ -47,6 +47,22 @@ module um_gmd_tb;
   localparam int ITEM_WRITE = 1;
   localparam int ITEM_REQUEST = 2;
 
+  // One job on a lane
+  typedef struct {
+    bit busy;
+    int job;
+    int ctx;
+    int item;
+    int gap;
+    bit asked;
+    bit answered;
+    int early;
+    int plan;
+    int waited;
+    longint asked_at;
+    longint wrote_at;
+  } lane_t;
+
   `include "um_dec_tb.svh"
 
   um_gmd_snoop_t snoop;
@@ -82,23 +98,6 @@ module um_gmd_tb;
 
   int job_shift[$];
 
-  // One job on a lane
-  typedef struct {
-    bit busy;
-    int job;
-    int ctx;
-    int item;
-    int gap;
-    bit asked;
-    bit answered;
-    int early;
-    int plan;
-    int waited;
-    longint asked_at;
-    longint wrote_at;
-  } lane_t;
-
-  lane_t  lanes                [  LANES];
   int     writes_sent = 0;
   int     rank_points = 0;
   int     rank_pass = 0;
@@ -148,13 +147,7 @@ module um_gmd_tb;
     string        got;
     string        wanted;
     logic  [63:0] expect_word;
-    lane = -1;
-    for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && lanes[l].ctx == int'(rsp.ctx) && lanes[l].asked &&
-          !lanes[l].answered) begin
-        lane = l;
-      end
-    end
+    lane = asking_lane(int'(rsp.ctx));
     if (lane < 0 && ctx_abandoned[rsp.ctx]) begin
       stale_answers++;
       return;
@@ -279,10 +272,7 @@ module um_gmd_tb;
       restart_ctx = -1;
       return;
     end
-    lane = -1;
-    for (int l = 0; l < LANES; l++) begin
-      if (!lanes[l].busy) lane = l;
-    end
+    lane = free_lane();
     if (lane < 0 || (restart_ctx < 0 && $urandom_range(0, 3) == 0)) return;
     if (restart_ctx >= 0) begin
       ctx = restart_ctx;
@@ -327,7 +317,6 @@ module um_gmd_tb;
   task automatic restart_inside();
     bit         valid[10];
     um_ctx_id_t ctx  [10];
-    int         picked;
     valid = '{
         u_gmd.u_track.snoop_valid_q,
         u_gmd.u_track.tol_valid_q[1],
@@ -352,15 +341,7 @@ module um_gmd_tb;
         u_gmd.rank_ctx_q[2],
         u_gmd.rank_ctx_q[3]
     };
-    picked = pick_inside(valid, ctx, 11);
-    if (picked < 0) return;
-    for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && lanes[l].ctx == picked) begin
-        drop_job(l);
-        inside_restarts++;
-        return;
-      end
-    end
+    restart_picked(pick_inside(valid, ctx, 11));
   endtask
 
   // Move a lane on by one item
@@ -393,16 +374,7 @@ module um_gmd_tb;
       lanes[l].plan = -1;
       lanes[l].gap  = $urandom_range(0, 4);
     end
-    if (lanes[l].item >= job_items[job]) begin
-      lanes[l].busy = 1'b0;
-      ctx_busy[lanes[l].ctx] = 1'b0;
-      jobs_done++;
-      return;
-    end
-    if (lanes[l].gap > 0) begin
-      lanes[l].gap--;
-      return;
-    end
+    if (lane_rests(l)) return;
 
     // Ask before up to three of the last writes, as after the commit of a marked step
     ahead = request_ahead(job, lanes[l].item);
@@ -603,7 +575,8 @@ module um_gmd_tb;
     if (lanes[l].busy) step_lane(l);
   endtask
 
-  function automatic bit lane_busy(int l);
+  // Lane that runs a job of this mode
+  function automatic bit own_lane(int l);
     return lanes[l].busy;
   endfunction
 

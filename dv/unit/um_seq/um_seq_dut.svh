@@ -107,3 +107,36 @@
     .store_l_o     (store_l),
     .store_p_o     (store_p)
   );
+
+  // Contexts and load data
+  um_seq_tb_space space = new();
+  um_seq_tb_loads #(SCHEDULE) loads = new();
+
+  // Results
+  longint cycle = 0;
+  int     errors = 0;
+  int     jobs_started = 0;
+  int     jobs_stored = 0;
+  int     jobs_matched = 0;
+  int     job_counter = 0;
+  int     busy_now = 0;
+  int     busy_peak = 0;
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= ERROR_LIMIT) begin
+      $error("%s: cycle %0d: %s", TB_NAME, cycle, text);
+    end
+  endtask
+
+  // Serve a load request from the input matrix of its context
+  task automatic serve_load();
+    if (load_req_valid) begin
+      int x;
+      x = space.slot_ctx[load_req.slot];
+      if (!loads.serve(cycle, space, load_req, input_matrix(x))) begin
+        fail($sformatf("load request for idle slot %0d", load_req.slot));
+      end
+    end
+    load_data <= loads.take(cycle);
+  endtask

@@ -7,6 +7,8 @@ module um_seq_tb;
   import um_seq_tb_pkg::*;
   import um_gmd_pkg::*;
 
+  localparam string TB_NAME = "um_seq_tb";
+  localparam int ERROR_LIMIT = 20;
   localparam int CASE_WORDS = 16384;
   localparam int MAX_JOBS = 1024;
   localparam int SCHEDULE = 64;
@@ -143,16 +145,8 @@ module um_seq_tb;
   } context_t;
 
   context_t    ctx_table [NUM_CTX];
-  um_seq_tb_space space = new();
-
-  um_seq_tb_loads #(SCHEDULE) loads = new();
 
   // Results
-  longint cycle = 0;
-  int     errors = 0;
-  int     jobs_started = 0;
-  int     jobs_stored = 0;
-  int     jobs_matched = 0;
   int     jobs_aborted = 0;
   int     jobs_freed = 0;
   int     jobs_reset = 0;
@@ -181,22 +175,16 @@ module um_seq_tb;
   int     batch_done = 0;
   longint batch_times [$];
   int     batch_steps = 0;
-  int     busy_now = 0;
-  int     busy_peak = 0;
   longint busy_sum = 0;
   longint busy_cycles = 0;
   int     last_step_ctx = -1;
-  int     job_counter = 0;
   bit     abort_window = 1'b0;
   int     resv_percent = 70;
   bit     present_in_reset = 1'b0;
 
-  task automatic fail(string text);
-    errors++;
-    if (errors <= 20) begin
-      $error("um_seq_tb: cycle %0d: %s", cycle, text);
-    end
-  endtask
+  function automatic um_seq_tb_matrix_t input_matrix(int x);
+    return case_in[ctx_table[x].case_index];
+  endfunction
 
   // Read the cases
   task automatic read_cases(string path);
@@ -841,15 +829,7 @@ module um_seq_tb;
   // Load unit: starts, load data and releases
   task automatic load_unit();
     begin
-      // Serve load requests
-      if (load_req_valid) begin
-        int ctx;
-        ctx = space.slot_ctx[load_req.slot];
-        if (!loads.serve(cycle, space, load_req, case_in[ctx_table[ctx].case_index])) begin
-          fail($sformatf("load request for idle slot %0d", load_req.slot));
-        end
-      end
-      load_data <= loads.take(cycle);
+      serve_load();
 
       // Re-read the input of a rank fallback into a new slot
       // The context then loads again and runs as sorted QRD.

@@ -5,6 +5,7 @@ package um_seq_tb_pkg;
   import um_pkg::*;
 
   typedef um_cpx_t [NUM_BANKS-1:0] um_seq_tb_words_t;
+  typedef logic [53:0] um_seq_tb_matrix_t[64];
 
   // Row and column that a bank carries in a load or store step
   function automatic void step_position(int order, int step, int bank, output int row,

@@ -8,6 +8,8 @@ module um_seq_evd_tb;
   import um_seq_evd_pkg::*;
   import um_seq_gen_pkg::*;
 
+  localparam string TB_NAME = "um_seq_evd_tb";
+  localparam int ERROR_LIMIT = 30;
   localparam int CASE_WORDS = 131072;
   localparam int MAX_JOBS = 64;
   localparam int SCHEDULE = 64;
@@ -101,33 +103,16 @@ module um_seq_evd_tb;
 
   context_t ctx_table [NUM_CTX];
   int       expect_pos [NUM_CTX][KEYS][$];
-  um_seq_tb_space space = new();
-  um_seq_tb_loads #(SCHEDULE) loads = new();
   int       stream [$];
 
   // Results
-  longint cycle = 0;
-  int     errors = 0;
   int     walked_groups = 0;
   int     walked_jobs = 0;
-  int     jobs_started = 0;
-  int     jobs_matched = 0;
-  int     jobs_stored = 0;
   int     writes_checked = 0;
   int     decisions_checked = 0;
   int     reductions_checked = 0;
-  int     job_counter = 0;
-  int     busy_now = 0;
-  int     busy_peak = 0;
   bit     alone = 1'b0;
   int     alone_jobs = 0;
-
-  task automatic fail(string text);
-    errors++;
-    if (errors <= 30) begin
-      $error("um_seq_evd_tb: cycle %0d: %s", cycle, text);
-    end
-  endtask
 
   function automatic int item_kind(int pos);
     return int'(cases[pos][63:60]);
@@ -761,16 +746,13 @@ module um_seq_evd_tb;
     busy_now--;
   endtask
 
+  function automatic um_seq_tb_matrix_t input_matrix(int x);
+    return job_in[ctx_table[x].job];
+  endfunction
+
   // Load unit: starts, load data and releases
   task automatic load_unit();
-    if (load_req_valid) begin
-      int x;
-      x = space.slot_ctx[load_req.slot];
-      if (!loads.serve(cycle, space, load_req, job_in[ctx_table[x].job])) begin
-        fail($sformatf("load request for idle slot %0d", load_req.slot));
-      end
-    end
-    load_data <= loads.take(cycle);
+    serve_load();
 
     if (ctx_free_valid) begin
       int x;
