@@ -48,6 +48,30 @@
     end
   endtask
 
+  // Take a context and present its start, whose fields the caller fills in
+  function automatic void start_context(int ctx);
+    ctx_busy[ctx] = 1'b1;
+    start_valid = 1'b1;
+    start = '0;
+    start.ctx = CTX_W'(ctx);
+  endfunction
+
+  // Run the jobs that share the setting of the first, from the next falling edge
+  task automatic open_phase(int first, int setting[$], bit restarts);
+    next_job = first;
+    phase_end = run_end(setting, first);
+    @(negedge clk);
+    restarts_on = restarts;
+  endtask
+
+  task automatic report_result();
+    if (errors == 0) begin
+      $display("%s: PASS", TB_NAME);
+    end else begin
+      $error("%s: FAIL, %0d errors", TB_NAME, errors);
+    end
+  endtask
+
   // Read the cases, each job a header word and its items
   task automatic read_cases();
     int position;

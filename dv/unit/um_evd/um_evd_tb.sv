@@ -364,10 +364,7 @@ module um_evd_tb;
         asked_at: 0,
         marked_at: 0
     };
-    ctx_busy[ctx] = 1'b1;
-    start_valid = 1'b1;
-    start = '0;
-    start.ctx = CTX_W'(ctx);
+    start_context(ctx);
     start.quarter = QUARTER_W'(lanes[lane].quarter);
     start.order = um_order_t'(order);
     if (foreign) begin
@@ -587,11 +584,8 @@ module um_evd_tb;
     bit busy;
     int reset_at;
     shift = job_defl[first];
-    next_job = first;
-    phase_end = run_end(job_defl, first);
-    @(negedge clk);
+    open_phase(first, job_defl, restarts);
     glob_cfg.defl_shift = 6'(shift);
-    restarts_on = restarts;
     reset_at = restarts ? first + (phase_end - first) / 2 : -1;
     $display("um_evd_tb: deflation shift %0d, jobs %0d to %0d%s", shift, first, phase_end - 1,
              restarts ? ", some dropped and their contexts started again, one reset" : "");
@@ -646,11 +640,7 @@ module um_evd_tb;
         first_after_reset == 0) begin
       fail("a part of the test did not run");
     end
-    if (errors == 0) begin
-      $display("um_evd_tb: PASS");
-    end else begin
-      $error("um_evd_tb: FAIL, %0d errors", errors);
-    end
+    report_result();
     $finish;
   end
 

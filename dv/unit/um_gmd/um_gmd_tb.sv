@@ -296,10 +296,7 @@ module um_gmd_tb;
         asked_at: 0,
         wrote_at: 0
     };
-    ctx_busy[ctx] = 1'b1;
-    start_valid = 1'b1;
-    start = '0;
-    start.ctx = CTX_W'(ctx);
+    start_context(ctx);
     start.mode = MODE_GMD;
     start.order = um_order_t'(job_order[next_job]);
     next_job++;
@@ -595,11 +592,8 @@ module um_gmd_tb;
     int shift;
     bit busy;
     shift = job_shift[first];
-    next_job = first;
-    phase_end = run_end(job_shift, first);
-    @(negedge clk);
+    open_phase(first, job_shift, restarts);
     glob_cfg.rank_shift = 6'(shift);
-    restarts_on = restarts;
     $display("um_gmd_tb: rank shift %0d, jobs %0d to %0d%s", shift, first, phase_end - 1,
              restarts ? ", some dropped and their contexts started again" : "");
     do begin
@@ -654,11 +648,7 @@ module um_gmd_tb;
            abandoned
            ));
     end
-    if (errors == 0) begin
-      $display("um_gmd_tb: PASS");
-    end else begin
-      $error("um_gmd_tb: FAIL, %0d errors", errors);
-    end
+    report_result();
     $finish;
   end
 
