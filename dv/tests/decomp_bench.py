@@ -5,6 +5,12 @@ import math
 
 from mdp import Bench, BenchError, job
 
+FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
+FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
+ORDERS = tuple(range(2, 9))
+ZERO_LINE = 1 << job.FLAG_ZERO_LINE
+STORE_FLAGS = 1 << job.FLAG_SATURATED | 1 << job.FLAG_UNDERFLOW
+
 
 # Rings and jobs
 

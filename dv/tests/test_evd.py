@@ -16,12 +16,10 @@ from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS_ABORTING,  
                  STATUS_BUSY, TOL, Bench, BenchError, conditioned, evd_errors, gaussian, job)
 from um_model import evd  # noqa: E402
 import decomp_bench  # noqa: E402
-from decomp_bench import (mode_overlaps, power_text, record_cycle, run_cases, start_rings,  # noqa: E402
+from decomp_bench import (FORMATS_IN, FORMATS_OUT, ORDERS, STORE_FLAGS, ZERO_LINE,  # noqa: E402
+                          mode_overlaps, power_text, record_cycle, run_cases, start_rings,
                           status_miss)
 
-FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
-FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
-ORDERS = tuple(range(2, 9))
 SHIFTS = (evd.RAYLEIGH, evd.WILKINSON)
 SHIFT_NAMES = {evd.RAYLEIGH: "Rayleigh", evd.WILKINSON: "Wilkinson"}
 CAP_MAX = evd.ITER_CAP_MAX
@@ -39,8 +37,6 @@ ABORT_DELAY = 3_000
 AFTER_ABORT_JOBS = 20
 HERM_SHIFT_RAISED = 10
 ITER_CAP = 1 << job.FLAG_ITER_CAP
-ZERO_LINE = 1 << job.FLAG_ZERO_LINE
-STORE_FLAGS = 1 << job.FLAG_SATURATED | 1 << job.FLAG_UNDERFLOW
 
 
 @dataclass

@@ -19,12 +19,10 @@ from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABO
                  gmd_errors, job, rank_deficient, scaled, sqrd)
 from um_model import gmd  # noqa: E402
 import decomp_bench  # noqa: E402
-from decomp_bench import (mode_overlaps, power_text, record_cycle, run_cases, start_rings,  # noqa: E402
+from decomp_bench import (FORMATS_IN, FORMATS_OUT, ORDERS, STORE_FLAGS, ZERO_LINE,  # noqa: E402
+                          mode_overlaps, power_text, record_cycle, run_cases, start_rings,
                           status_miss)
 
-FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
-FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
-ORDERS = tuple(range(2, 9))
 POWER_ORDERS = (2, 4, 8)
 # Orders that run every pair of input and output format in CI
 FULL_ORDERS = (5, 8)
@@ -46,9 +44,7 @@ REREAD_LATENCY = 3_000
 # More failing re-reads than order-8 contexts, so that a leak of each would stall the block
 REREAD_VICTIMS = 20
 FALLBACK = 1 << job.FLAG_RANK_FALLBACK
-ZERO_LINE = 1 << job.FLAG_ZERO_LINE
 ROUND_CAP = 1 << job.FLAG_ROUND_CAP
-STORE_FLAGS = 1 << job.FLAG_SATURATED | 1 << job.FLAG_UNDERFLOW
 # Diagonal outliers at the element that a round of one parity leaves alone
 LONE_SEED = 6101
 LONE_OUTLIERS = (64.0, 1.0 / 64.0)
@@ -128,6 +124,36 @@ def draw_until(rng, make, accept, tries, what, in_fmt=job.IN_B32):
     raise BenchError(f"plan: no {what} in {tries} draws")
 
 
+def case_adder(cases):
+    """add(ring, kind, matrix, in_fmt, out_fmt, **detail), which appends a case."""
+    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
+        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+    return add
+
+
+def add_zero_matrices(add, n, out_fmt):
+    """The zero matrix in every input format on ring 1."""
+    for in_fmt in FORMATS_IN:
+        add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, out_fmt)
+
+
+def add_equal(add, rng, n):
+    """Equal singular values, which need no round, in binary32 and fixed point on ring 0."""
+    for in_fmt in (job.IN_B32, job.IN_FIXED):
+        unitary, _ = np.linalg.qr(gaussian(rng, n))
+        add(0, "equal", 0.75 * unitary, in_fmt)
+
+
+def zero_line(rng, n, axis):
+    """Gaussian matrix with one zero row (axis 0) or column (axis 1)."""
+    matrix = gaussian(rng, n)
+    if axis == 0:
+        matrix[int(rng.integers(n)), :] = 0
+    else:
+        matrix[:, int(rng.integers(n))] = 0
+    return matrix
+
+
 def has_flags(wanted):
     return lambda flags, rounds: flags & wanted == wanted
 
@@ -159,28 +185,17 @@ def plan_orders():
 def plan_special():
     rng = np.random.default_rng(82)
     cases = []
-
-    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
-        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+    add = case_adder(cases)
 
     for n in POWER_ORDERS:
-        # Equal singular values need no round
-        for in_fmt in (job.IN_B32, job.IN_FIXED):
-            unitary, _ = np.linalg.qr(gaussian(rng, n))
-            add(0, "equal", 0.75 * unitary, in_fmt)
-
-        # The zero matrix in every format
-        for in_fmt in FORMATS_IN:
-            add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, FORMATS_OUT[n % 3 % 2])
+        add_equal(add, rng, n)
+        add_zero_matrices(add, n, FORMATS_OUT[n % 3 % 2])
 
         # Zero row and zero column
-        matrix = gaussian(rng, n)
-        matrix[int(rng.integers(n)), :] = 0
+        matrix = zero_line(rng, n, 0)
         add(0, "zero row", matrix)
         add(1, "zero row", matrix, job.IN_FIXED, job.OUT_B16)
-        matrix = gaussian(rng, n)
-        matrix[:, int(rng.integers(n))] = 0
-        add(1, "zero column", matrix)
+        add(1, "zero column", zero_line(rng, n, 1))
 
         # Rank N - 1 and N - 2 in binary32, where the rank survives the conversion
         for rank in (n - 1, n - 2):
@@ -222,25 +237,15 @@ def plan_odd():
 def plan_odd_special():
     rng = np.random.default_rng(85)
     cases = []
-
-    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
-        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+    add = case_adder(cases)
 
     for n in SCALE_ORDERS:
-        # Equal singular values need no round
-        for in_fmt in (job.IN_B32, job.IN_FIXED):
-            unitary, _ = np.linalg.qr(gaussian(rng, n))
-            add(0, "equal", 0.75 * unitary, in_fmt)
+        add_equal(add, rng, n)
 
         # The zero matrix in every format, a zero row and a zero column
-        for in_fmt in FORMATS_IN:
-            add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, FORMATS_OUT[n % 2])
-        matrix = gaussian(rng, n)
-        matrix[int(rng.integers(n)), :] = 0
-        add(2, "zero row", matrix, job.IN_FIXED, job.OUT_B16)
-        matrix = gaussian(rng, n)
-        matrix[:, int(rng.integers(n))] = 0
-        add(3, "zero column", matrix)
+        add_zero_matrices(add, n, FORMATS_OUT[n % 2])
+        add(2, "zero row", zero_line(rng, n, 0), job.IN_FIXED, job.OUT_B16)
+        add(3, "zero column", zero_line(rng, n, 1))
 
         # Rank N - 1 and, at orders 5 and 7, N - 2
         for rank in (n - 1, n - 2) if n in (5, 7) else (n - 1,):
