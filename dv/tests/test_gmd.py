@@ -19,11 +19,10 @@ from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABO
                  gmd_errors, job, rank_deficient, scaled, sqrd)
 from um_model import gmd  # noqa: E402
 import decomp_bench  # noqa: E402
-from decomp_bench import define_rings, mode_overlaps, record_cycle, start_rings  # noqa: E402
+from decomp_bench import (FORMATS_IN, FORMATS_OUT, ORDERS, STORE_FLAGS, ZERO_LINE,  # noqa: E402
+                          mode_overlaps, power_text, record_cycle, run_cases, start_rings,
+                          status_miss)
 
-FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
-FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
-ORDERS = tuple(range(2, 9))
 POWER_ORDERS = (2, 4, 8)
 # Orders that run every pair of input and output format in CI
 FULL_ORDERS = (5, 8)
@@ -45,9 +44,7 @@ REREAD_LATENCY = 3_000
 # More failing re-reads than order-8 contexts, so that a leak of each would stall the block
 REREAD_VICTIMS = 20
 FALLBACK = 1 << job.FLAG_RANK_FALLBACK
-ZERO_LINE = 1 << job.FLAG_ZERO_LINE
 ROUND_CAP = 1 << job.FLAG_ROUND_CAP
-STORE_FLAGS = 1 << job.FLAG_SATURATED | 1 << job.FLAG_UNDERFLOW
 # Diagonal outliers at the element that a round of one parity leaves alone
 LONE_SEED = 6101
 LONE_OUTLIERS = (64.0, 1.0 / 64.0)
@@ -127,6 +124,36 @@ def draw_until(rng, make, accept, tries, what, in_fmt=job.IN_B32):
     raise BenchError(f"plan: no {what} in {tries} draws")
 
 
+def case_adder(cases):
+    """add(ring, kind, matrix, in_fmt, out_fmt, **detail), which appends a case."""
+    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
+        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+    return add
+
+
+def add_zero_matrices(add, n, out_fmt):
+    """The zero matrix in every input format on ring 1."""
+    for in_fmt in FORMATS_IN:
+        add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, out_fmt)
+
+
+def add_equal(add, rng, n):
+    """Equal singular values, which need no round, in binary32 and fixed point on ring 0."""
+    for in_fmt in (job.IN_B32, job.IN_FIXED):
+        unitary, _ = np.linalg.qr(gaussian(rng, n))
+        add(0, "equal", 0.75 * unitary, in_fmt)
+
+
+def zero_line(rng, n, axis):
+    """Gaussian matrix with one zero row (axis 0) or column (axis 1)."""
+    matrix = gaussian(rng, n)
+    if axis == 0:
+        matrix[int(rng.integers(n)), :] = 0
+    else:
+        matrix[:, int(rng.integers(n))] = 0
+    return matrix
+
+
 def has_flags(wanted):
     return lambda flags, rounds: flags & wanted == wanted
 
@@ -158,28 +185,17 @@ def plan_orders():
 def plan_special():
     rng = np.random.default_rng(82)
     cases = []
-
-    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
-        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+    add = case_adder(cases)
 
     for n in POWER_ORDERS:
-        # Equal singular values need no round
-        for in_fmt in (job.IN_B32, job.IN_FIXED):
-            unitary, _ = np.linalg.qr(gaussian(rng, n))
-            add(0, "equal", 0.75 * unitary, in_fmt)
-
-        # The zero matrix in every format
-        for in_fmt in FORMATS_IN:
-            add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, FORMATS_OUT[n % 3 % 2])
+        add_equal(add, rng, n)
+        add_zero_matrices(add, n, FORMATS_OUT[n % 3 % 2])
 
         # Zero row and zero column
-        matrix = gaussian(rng, n)
-        matrix[int(rng.integers(n)), :] = 0
+        matrix = zero_line(rng, n, 0)
         add(0, "zero row", matrix)
         add(1, "zero row", matrix, job.IN_FIXED, job.OUT_B16)
-        matrix = gaussian(rng, n)
-        matrix[:, int(rng.integers(n))] = 0
-        add(1, "zero column", matrix)
+        add(1, "zero column", zero_line(rng, n, 1))
 
         # Rank N - 1 and N - 2 in binary32, where the rank survives the conversion
         for rank in (n - 1, n - 2):
@@ -221,25 +237,15 @@ def plan_odd():
 def plan_odd_special():
     rng = np.random.default_rng(85)
     cases = []
-
-    def add(ring, kind, matrix, in_fmt=job.IN_B32, out_fmt=job.OUT_B32, **detail):
-        cases.append(Case(ring, matrix, in_fmt, out_fmt, kind=kind, detail=detail))
+    add = case_adder(cases)
 
     for n in SCALE_ORDERS:
-        # Equal singular values need no round
-        for in_fmt in (job.IN_B32, job.IN_FIXED):
-            unitary, _ = np.linalg.qr(gaussian(rng, n))
-            add(0, "equal", 0.75 * unitary, in_fmt)
+        add_equal(add, rng, n)
 
         # The zero matrix in every format, a zero row and a zero column
-        for in_fmt in FORMATS_IN:
-            add(1, "zero matrix", np.zeros((n, n), complex), in_fmt, FORMATS_OUT[n % 2])
-        matrix = gaussian(rng, n)
-        matrix[int(rng.integers(n)), :] = 0
-        add(2, "zero row", matrix, job.IN_FIXED, job.OUT_B16)
-        matrix = gaussian(rng, n)
-        matrix[:, int(rng.integers(n))] = 0
-        add(3, "zero column", matrix)
+        add_zero_matrices(add, n, FORMATS_OUT[n % 2])
+        add(2, "zero row", zero_line(rng, n, 0), job.IN_FIXED, job.OUT_B16)
+        add(3, "zero column", zero_line(rng, n, 1))
 
         # Rank N - 1 and, at orders 5 and 7, N - 2
         for rank in (n - 1, n - 2) if n in (5, 7) else (n - 1,):
@@ -407,10 +413,8 @@ def accuracy_misses(items, log):
     misses = 0
     worst = [0.0, 0.0, 0.0]
     for where, case, outcome in items:
-        if outcome.status != job.ST_OK or outcome.flags:
+        if status_miss(where, outcome, log):
             misses += 1
-            log(f"miss: {where} {job.STATUS_NAMES.get(outcome.status)} flags "
-                f"0x{outcome.flags:02x}")
             continue
         errors = gmd_errors(outcome)
         diagonal = diagonal_error(outcome, errors)
@@ -424,9 +428,8 @@ def accuracy_misses(items, log):
                 f"({outcome.record.iterations} rounds)")
     count = len(items)
     log(f"accuracy: {count - misses} of {count} matrices within the bounds, worst "
-        f"reconstruction 2^{math.log2(worst[0] or 2.0 ** -99):.2f}, unitarity "
-        f"2^{math.log2(worst[1] or 2.0 ** -99):.2f}, diagonal "
-        f"2^{math.log2(worst[2] or 2.0 ** -99):.2f}")
+        f"reconstruction {power_text(worst[0])}, unitarity {power_text(worst[1])}, diagonal "
+        f"{power_text(worst[2])}")
     return misses
 
 
@@ -449,10 +452,7 @@ def submit(bench, cases, sq_log2=7, cq_log2=7):
     """Define the rings of the cases and queue every case."""
     bench.cases = {}
     bench.covered = {}
-    define_rings(bench, cases, sq_log2, cq_log2)
-    for case in cases:
-        index = bench.add_job(case.ring, case.matrix, case.in_fmt, case.out_fmt, mode=case.mode)
-        bench.cases[(case.ring, index)] = case
+    decomp_bench.submit_cases(bench, cases, sq_log2, cq_log2)
 
 
 def describe(r, k, case):
@@ -504,14 +504,10 @@ def log_of(bench):
 
 @cocotb.test()
 async def test_orders_and_formats(dut):
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
     cases = plan_orders()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs over orders 2 to 8 (this build runs %s), 3 input and 2 output "
-                   "formats", len(cases), sorted(job.SUPPORTED_GMD_ORDERS))
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 40, 3_000_000, 2_500_000,
+                            "%d GMD jobs over orders 2 to 8 (this build runs %s), 3 input and 2 "
+                            "output formats", len(cases), sorted(job.SUPPORTED_GMD_ORDERS))
     items = bench_items(bench, len(cases))
     ran = collections.Counter(case.matrix.shape[0] for _, case, outcome in items
                               if outcome.status == job.ST_OK)
@@ -524,14 +520,10 @@ async def test_orders_and_formats(dut):
 
 @cocotb.test()
 async def test_special_inputs(dut):
-    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=3_000_000)
     cases = plan_special()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs with equal singular values, zero lines, zero matrices, rank "
-                   "deficiency and the round cap", len(cases))
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 20, 3_000_000, 2_500_000,
+                            "%d GMD jobs with equal singular values, zero lines, zero matrices, "
+                            "rank deficiency and the round cap", len(cases))
     kinds = check_all(bench_items(bench, len(cases)), log_of(bench))
     if not kinds["round cap ST_OK"] or not kinds["rank ST_OK"]:
         raise BenchError("the round cap or the rank fallback was not reached")
@@ -551,15 +543,11 @@ def log_rounds(bench, items):
 
 @cocotb.test()
 async def test_odd_orders(dut):
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
     cases = plan_odd()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs of orders %s: a diagonal outlier at the element that odd or "
-                   "even rounds leave alone, and spread singular values that need several "
-                   "rounds", len(cases), SCALE_ORDERS)
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 40, 3_000_000, 2_500_000,
+                            "%d GMD jobs of orders %s: a diagonal outlier at the element that odd "
+                            "or even rounds leave alone, and spread singular values that need "
+                            "several rounds", len(cases), SCALE_ORDERS)
     items = bench_items(bench, len(cases))
     log_rounds(bench, items)
     check_all(items, log_of(bench))
@@ -568,15 +556,11 @@ async def test_odd_orders(dut):
 
 @cocotb.test()
 async def test_odd_special(dut):
-    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=3_000_000)
     cases = plan_odd_special()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d GMD jobs of orders %s with equal singular values, zero inputs, rank "
-                   "deficiency, the round cap and convergence in the last round", len(cases),
-                   SCALE_ORDERS)
-    await bench.drain(cycles=2_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 20, 3_000_000, 2_500_000,
+                            "%d GMD jobs of orders %s with equal singular values, zero inputs, "
+                            "rank deficiency, the round cap and convergence in the last round",
+                            len(cases), SCALE_ORDERS)
     items = bench_items(bench, len(cases))
     log_rounds(bench, items)
     kinds = check_all(items, log_of(bench))
@@ -610,14 +594,10 @@ def overtaken_gmd(bench):
 
 @cocotb.test()
 async def test_mixed_modes(dut):
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=4_000_000)
     cases = plan_mixed()
-    submit(bench, cases)
-    await start_rings(bench)
-    bench.log.info("%d QRD, sorted QRD and GMD jobs of orders 2 to 8 mixed over %d rings",
-                   len(cases), NUM_RINGS)
-    await bench.drain(cycles=3_500_000)
-    await bench.finish()
+    bench = await run_cases(dut, cases, submit, 40, 4_000_000, 3_500_000,
+                            "%d QRD, sorted QRD and GMD jobs of orders 2 to 8 mixed over %d rings",
+                            len(cases), NUM_RINGS)
     items = bench_items(bench, len(cases))
     check_all(items, log_of(bench))
     require_gmd_ran(items)
@@ -643,12 +623,8 @@ async def test_mixed_modes(dut):
 @cocotb.test()
 async def test_accuracy_set(dut):
     count = 300 if LONG else 16
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=12_000_000)
-    cases = plan_accuracy(count)
-    submit(bench, cases, sq_log2=8, cq_log2=8)
-    await start_rings(bench)
-    await bench.drain(cycles=10_000_000)
-    await bench.finish(numeric=False)
+    bench = await run_cases(dut, plan_accuracy(count), submit, 40, 12_000_000, 10_000_000,
+                            numeric=False, sq_log2=8, cq_log2=8)
     misses = accuracy_misses(bench_items(bench, count), log_of(bench))
     if misses > count // 100:
         raise BenchError(f"{misses} of {count} matrices miss the bounds")
@@ -657,14 +633,10 @@ async def test_accuracy_set(dut):
 @cocotb.test()
 async def test_odd_accuracy(dut):
     count = 100 if LONG else 8
-    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=12_000_000)
     cases = plan_odd_accuracy(count)
-    submit(bench, cases, sq_log2=8, cq_log2=8)
-    await start_rings(bench)
-    bench.log.info("%d Gaussian matrices of condition at most 1,000 for each of the orders %s",
-                   count, SCALE_ORDERS)
-    await bench.drain(cycles=10_000_000)
-    await bench.finish(numeric=False)
+    bench = await run_cases(dut, cases, submit, 40, 12_000_000, 10_000_000,
+                            "%d Gaussian matrices of condition at most 1,000 for each of the "
+                            "orders %s", count, SCALE_ORDERS, numeric=False, sq_log2=8, cq_log2=8)
     items = bench_items(bench, len(cases))
     require_gmd_ran(items)
     odd_accuracy_check(items, log_of(bench))

@@ -6,8 +6,10 @@ module um_evd_tb;
   import um_step_pkg::*;
   import um_dec_tb_pkg::*;
 
+  localparam string TB_NAME = "um_evd_tb";
   localparam string CASE_FILE = "dv/tests/cases/evd_decisions.hex";
   localparam int MAX_WORDS = 131072;
+  localparam int ITEM_WORDS = 1;
   localparam int LANES = 12;
   localparam int GROUPS_PER_STEP = 4;
   localparam int EARLY_ITEMS = 24;
@@ -36,43 +38,6 @@ module um_evd_tb;
   localparam int ITEM_WRITE = 1;
   localparam int ITEM_REQUEST = 2;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  um_glob_cfg_t  glob_cfg;
-  logic          start_valid;
-  um_ctx_start_t start;
-  um_wb_data_t   wb_data;
-  logic          req_valid;
-  um_dec_req_t   req;
-  logic          rsp_valid;
-  um_dec_rsp_t   rsp;
-
-  um_evd u_evd (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .glob_cfg_i   (glob_cfg),
-      .start_valid_i(start_valid),
-      .start_i      (start),
-      .wb_data_i    (wb_data),
-      .req_valid_i  (req_valid),
-      .req_i        (req),
-      .rsp_valid_o  (rsp_valid),
-      .rsp_o        (rsp)
-  );
-
-  // Cases
-  logic [63:0] cases     [MAX_WORDS];
-  int          job_count;
-  int          job_base  [        $];
-  int          job_items [        $];
-  int          job_order [        $];
-  int          job_defl  [        $];
-  int          job_label [        $];
-  int          job_cap   [        $];
-
   // One job on a lane. A foreign lane runs a context of another mode.
   typedef struct {
     bit busy;
@@ -92,6 +57,26 @@ module um_evd_tb;
     longint marked_at;
   } lane_t;
 
+  `include "um_dec_tb.svh"
+
+  um_wb_data_t wb_data;
+
+  um_evd u_evd (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .glob_cfg_i   (glob_cfg),
+      .start_valid_i(start_valid),
+      .start_i      (start),
+      .wb_data_i    (wb_data),
+      .req_valid_i  (req_valid),
+      .req_i        (req),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_o        (rsp)
+  );
+
+  int job_defl[$];
+  int job_cap[$];
+
   // Mode of every context as started
   um_mode_e start_mode_q[NUM_CTX];
 
@@ -99,40 +84,20 @@ module um_evd_tb;
     if (start_valid) start_mode_q[start.ctx] <= start.mode;
   end
 
-  lane_t  lanes                 [  LANES];
-  bit     ctx_busy              [NUM_CTX];
-  longint cycle = 0;
-  int     errors = 0;
-  int     next_job = 0;
-  int     phase_end = 0;
-  int     jobs_done = 0;
   int     steps_sent = 0;
   int     element_writes = 0;
-  int     answers = 0;
   int     windows = 0;
   int     ended_empty = 0;
   int     ended_capped = 0;
   int     split_marks = 0;
-  int     early_requests = 0;
   int     late_requests = 0;
   int     foreign_jobs = 0;
-  int     busy_peak = 0;
   int     wide_jobs = 0;
   int     narrow_jobs = 0;
-  bit     restarts_on = 1'b0;
-  int     abandoned = 0;
-  int     inside_restarts = 0;
   int     resets = 0;
   int     first_after_reset = 0;
   longint delay_max = 0;
   bit     bus_taken;
-
-  task automatic fail(string text);
-    errors++;
-    if (errors <= 20) begin
-      $error("um_evd_tb: cycle %0d: %s", cycle, text);
-    end
-  endtask
 
   function automatic logic [63:0] item_at(int job, int item);
     return cases[job_base[job]+item];
@@ -142,26 +107,11 @@ module um_evd_tb;
     return int'(item_at(job, item) [63:60]);
   endfunction
 
-  // Read the cases
-  task automatic read_cases();
-    int position;
-    $readmemh(CASE_FILE, cases);
-    job_count = int'(cases[0]);
-    position  = 1;
-    for (int j = 0; j < job_count; j++) begin
-      job_order.push_back(int'(cases[position][3:0]));
-      job_defl.push_back(int'(cases[position][13:8]));
-      job_label.push_back(int'(cases[position][23:16]));
-      job_cap.push_back(int'(cases[position][30:24]));
-      job_items.push_back(int'(cases[position][47:32]));
-      job_base.push_back(position + 1);
-      position += 1 + job_items[j];
-    end
-    if (job_count == 0 || position > MAX_WORDS || $isunknown(cases[position-1])) begin
-      $fatal(1, "um_evd_tb: unreadable case file %s", CASE_FILE);
-    end
-    $display("um_evd_tb: read %0d jobs, %0d words from %s", job_count, position, CASE_FILE);
-  endtask
+  // Settings of a job from its header word
+  function automatic void read_settings(logic [63:0] header);
+    job_defl.push_back(int'(header[13:8]));
+    job_cap.push_back(int'(header[30:24]));
+  endfunction
 
   // Element layout of the context memory
   function automatic int bank_of(int row, int col, int order);
@@ -216,13 +166,7 @@ module um_evd_tb;
     string        got;
     string        wanted;
     logic  [63:0] expect_word;
-    lane = -1;
-    for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && !lanes[l].foreign && lanes[l].ctx == int'(rsp.ctx) &&
-          lanes[l].asked && !lanes[l].answered) begin
-        lane = l;
-      end
-    end
+    lane = asking_lane(int'(rsp.ctx));
     if (lane < 0) begin
       fail($sformatf("answer for context %0d, which has not asked", rsp.ctx));
       return;
@@ -390,10 +334,7 @@ module um_evd_tb;
     int lane;
     int ctx;
     bit foreign;
-    lane = -1;
-    for (int l = 0; l < LANES; l++) begin
-      if (!lanes[l].busy) lane = l;
-    end
+    lane = free_lane();
     foreign = $urandom_range(0, 6) == 0;
     if (lane < 0 || (!foreign && next_job >= phase_end) || (!now && $urandom_range(0, 3) == 0))
       return;
@@ -423,10 +364,7 @@ module um_evd_tb;
         asked_at: 0,
         marked_at: 0
     };
-    ctx_busy[ctx] = 1'b1;
-    start_valid = 1'b1;
-    start = '0;
-    start.ctx = CTX_W'(ctx);
+    start_context(ctx);
     start.quarter = QUARTER_W'(lanes[lane].quarter);
     start.order = um_order_t'(order);
     if (foreign) begin
@@ -460,7 +398,6 @@ module um_evd_tb;
   task automatic restart_inside();
     bit         valid[7];
     um_ctx_id_t ctx  [7];
-    int         picked;
     valid = '{
         u_evd.u_copy.decide_valid_o,
         u_evd.pick_valid_q,
@@ -479,15 +416,7 @@ module um_evd_tb;
         u_evd.view_line_q[2].ctx,
         u_evd.view_line_q[3].ctx
     };
-    picked = pick_inside(valid, ctx, 7);
-    if (picked < 0) return;
-    for (int l = 0; l < LANES; l++) begin
-      if (lanes[l].busy && !lanes[l].foreign && lanes[l].ctx == picked) begin
-        drop_job(l);
-        inside_restarts++;
-        return;
-      end
-    end
+    restart_picked(pick_inside(valid, ctx, 7));
   endtask
 
   // Move an EVD lane on
@@ -522,16 +451,7 @@ module um_evd_tb;
       lanes[l].late = -1;
       lanes[l].gap = $urandom_range(0, 3);
     end
-    if (lanes[l].item >= job_items[job]) begin
-      lanes[l].busy = 1'b0;
-      ctx_busy[lanes[l].ctx] = 1'b0;
-      jobs_done++;
-      return;
-    end
-    if (lanes[l].gap > 0) begin
-      lanes[l].gap--;
-      return;
-    end
+    if (lane_rests(l)) return;
     stop = next_request(job, lanes[l].item);
 
     // Plan the request: before the marked step, as the sequencer does, or after it
@@ -604,8 +524,6 @@ module um_evd_tb;
   int     reset_hold = 0;
   bit     reset_done = 1'b0;
   longint reset_end = -10;
-  int     busy_now;
-  int     order_list        [LANES];
 
   always @(negedge clk) begin
     if (!rst_n && rsp_valid) fail("answer during reset");
@@ -638,20 +556,19 @@ module um_evd_tb;
       if (rsp_valid) check_answer();
       if (restarts_on) restart_inside();
       if (!start_valid) try_start(cycle == reset_end);
-      for (int l = 0; l < LANES; l++) order_list[l] = l;
-      order_list.shuffle();
-      busy_now = 0;
-      for (int i = 0; i < LANES; i++) begin
-        if (lanes[order_list[i]].busy && lanes[order_list[i]].foreign) begin
-          step_foreign(order_list[i]);
-        end else if (lanes[order_list[i]].busy) begin
-          step_lane(order_list[i]);
-        end
-        if (lanes[order_list[i]].busy) busy_now++;
-      end
-      if (busy_now > busy_peak) busy_peak = busy_now;
+      move_lanes();
     end
   end
+
+  task automatic move_lane(int l);
+    if (lanes[l].busy && lanes[l].foreign) step_foreign(l);
+    else if (lanes[l].busy) step_lane(l);
+  endtask
+
+  // Lane that runs a job of this mode
+  function automatic bit own_lane(int l);
+    return lanes[l].busy && !lanes[l].foreign;
+  endfunction
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -667,11 +584,8 @@ module um_evd_tb;
     bit busy;
     int reset_at;
     shift = job_defl[first];
-    next_job = first;
-    phase_end = run_end(job_defl, first);
-    @(negedge clk);
+    open_phase(first, job_defl, restarts);
     glob_cfg.defl_shift = 6'(shift);
-    restarts_on = restarts;
     reset_at = restarts ? first + (phase_end - first) / 2 : -1;
     $display("um_evd_tb: deflation shift %0d, jobs %0d to %0d%s", shift, first, phase_end - 1,
              restarts ? ", some dropped and their contexts started again, one reset" : "");
@@ -726,11 +640,7 @@ module um_evd_tb;
         first_after_reset == 0) begin
       fail("a part of the test did not run");
     end
-    if (errors == 0) begin
-      $display("um_evd_tb: PASS");
-    end else begin
-      $error("um_evd_tb: FAIL, %0d errors", errors);
-    end
+    report_result();
     $finish;
   end
 

@@ -1,3 +1,4 @@
++incdir+dv/unit/um_evd
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
 rtl/um_seq_gmd_pkg.sv

@@ -1,3 +1,4 @@
++incdir+dv/unit/um_jobq
 rtl/um_pkg.sv
 rtl/um_fifo.sv
 rtl/um_ram_1r1w.sv

@@ -8,6 +8,8 @@ module um_seq_evd_tb;
   import um_seq_evd_pkg::*;
   import um_seq_gen_pkg::*;
 
+  localparam string TB_NAME = "um_seq_evd_tb";
+  localparam int ERROR_LIMIT = 30;
   localparam int CASE_WORDS = 131072;
   localparam int MAX_JOBS = 64;
   localparam int SCHEDULE = 64;
@@ -28,105 +30,19 @@ module um_seq_evd_tb;
   localparam int KEY_S = 256;
   localparam int KEYS = 288;
 
-  // Clock and reset
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  `include "um_seq_dut.svh"
 
-  // DUT connections
-  um_glob_cfg_t                glob_cfg = '0;
-  logic [NUM_RINGS-1:0]        ring_aborting = '0;
-  logic                        start_valid = 1'b0;
-  logic                        start_ready;
-  um_ctx_start_t               start = '0;
-  logic                        load_req_valid;
-  um_load_req_t                load_req;
-  um_cpx_t [NUM_BANKS-1:0]     load_data = '0;
-  logic                        ctx_free_valid;
-  um_ctx_id_t                  ctx_free;
-  logic                        step_valid;
-  um_step_t                    step;
-  um_wb_t                      wb;
-  um_wb_data_t                 wb_data;
-  logic                        dec_req_valid;
-  um_dec_req_t                 dec_req;
-  logic                        evd_rsp_valid;
-  um_dec_rsp_t                 evd_rsp;
-  logic                        unit_rsp_valid;
-  um_dec_rsp_t                 unit_rsp;
-  logic                        model_rsp_valid = 1'b0;
-  um_dec_rsp_t                 model_rsp = '0;
-  logic                        resv_valid;
-  logic                        resv_ready = 1'b0;
-  um_store_resv_t              resv;
-  logic                        store_valid;
-  um_store_tag_t               store_tag;
-  um_cpx_t [NUM_BANKS-1:0]     store_v;
-  um_cpx_t [NUM_BANKS-1:0]     store_l;
-  um_cpx_t [NUM_BANKS-1:0]     store_p;
-  logic                        fin_valid;
-  um_job_fin_t                 fin;
-  bit                          model_answers = 1'b0;
+  logic        unit_rsp_valid;
+  um_dec_rsp_t unit_rsp;
+  logic        model_rsp_valid = 1'b0;
+  um_dec_rsp_t model_rsp = '0;
+  bit          model_answers = 1'b0;
 
-  um_seq u_seq (
-    .clk_i               (clk),
-    .rst_ni              (rst_n),
-    .glob_cfg_i          (glob_cfg),
-    .ring_aborting_i     (ring_aborting),
-    .start_valid_i       (start_valid),
-    .start_ready_o       (start_ready),
-    .start_i             (start),
-    .load_req_valid_o    (load_req_valid),
-    .load_req_o          (load_req),
-    .ctx_free_valid_o    (ctx_free_valid),
-    .ctx_free_o          (ctx_free),
-    .step_valid_o        (step_valid),
-    .step_o              (step),
-    .wb_i                (wb),
-    .resv_valid_o        (resv_valid),
-    .resv_ready_i        (resv_ready),
-    .resv_o              (resv),
-    .dec_req_valid_o     (dec_req_valid),
-    .dec_req_o           (dec_req),
-    .dec_rsp_valid_i     (1'b0),
-    .dec_rsp_i           ('0),
-    .gmd_rsp_valid_i     (1'b0),
-    .gmd_rsp_i           ('0),
-    .evd_rsp_valid_i     (evd_rsp_valid),
-    .evd_rsp_i           (evd_rsp),
-    .reread_valid_o      (),
-    .reread_ready_i      (1'b0),
-    .reread_ctx_o        (),
-    .reread_job_o        (),
-    .reread_ring_o       (),
-    .reread_order_o      (),
-    .reread_fmt_o        (),
-    .reread_block_exp_o  (),
-    .reread_addr_o       (),
-    .reread_done_valid_i (1'b0),
-    .reread_done_ctx_i   ('0),
-    .reread_done_status_i(ST_OK),
-    .reread_done_slot_i  ('0),
-    .reread_done_scale_i ('0),
-    .reread_done_flags_i ('0),
-    .fin_valid_o         (fin_valid),
-    .fin_o               (fin)
-  );
-
-  um_ctx_pe_bench u_bench (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .step_valid_i  (step_valid),
-    .step_i        (step),
-    .wb_o          (wb),
-    .wb_data_o     (wb_data),
-    .load_data_i   (load_data),
-    .store_valid_o (store_valid),
-    .store_tag_o   (store_tag),
-    .store_v_o     (store_v),
-    .store_l_o     (store_l),
-    .store_p_o     (store_p)
-  );
+  // Decisions of the modes under test
+  assign dec_rsp_valid = 1'b0;
+  assign dec_rsp = '0;
+  assign gmd_rsp_valid = 1'b0;
+  assign gmd_rsp = '0;
 
   um_evd u_evd (
     .clk_i         (clk),
@@ -187,33 +103,16 @@ module um_seq_evd_tb;
 
   context_t ctx_table [NUM_CTX];
   int       expect_pos [NUM_CTX][KEYS][$];
-  um_seq_tb_space space = new();
-  um_seq_tb_loads #(SCHEDULE) loads = new();
   int       stream [$];
 
   // Results
-  longint cycle = 0;
-  int     errors = 0;
   int     walked_groups = 0;
   int     walked_jobs = 0;
-  int     jobs_started = 0;
-  int     jobs_matched = 0;
-  int     jobs_stored = 0;
   int     writes_checked = 0;
   int     decisions_checked = 0;
   int     reductions_checked = 0;
-  int     job_counter = 0;
-  int     busy_now = 0;
-  int     busy_peak = 0;
   bit     alone = 1'b0;
   int     alone_jobs = 0;
-
-  task automatic fail(string text);
-    errors++;
-    if (errors <= 30) begin
-      $error("um_seq_evd_tb: cycle %0d: %s", cycle, text);
-    end
-  endtask
 
   function automatic int item_kind(int pos);
     return int'(cases[pos][63:60]);
@@ -329,11 +228,30 @@ module um_seq_evd_tb;
     return 8 * int'(opd.row) + int'(opd.col);
   endfunction
 
-  task automatic claim_bank(ref int table_bank[16], input int bank, input int element,
-                            ref int errors_seen);
+  function automatic void claim_bank(ref int table_bank[16], input int bank, input int element,
+                                     ref int errors_seen);
     if (table_bank[bank] >= 0 && table_bank[bank] != element) errors_seen++;
     table_bank[bank] = element;
-  endtask
+  endfunction
+
+  // Mark an operand of V or S and claim its bank, and tell whether its memory is V, S or zero
+  function automatic bit claim_opd(um_opd_t opd, bit wide, ref logic [63:0] v_mark,
+                                   ref logic [31:0] s_mark, ref int v_bank[16],
+                                   ref int s_bank[16], ref int bank_errors);
+    case (opd.kind)
+      OPD_V: begin
+        v_mark[v_element(opd)] = 1'b1;
+        claim_bank(v_bank, int'(elem_bank(opd.row, opd.col, wide)), v_element(opd), bank_errors);
+      end
+      OPD_S: begin
+        s_mark[opd.entry] = 1'b1;
+        claim_bank(s_bank, int'(opd.entry[2:0]), int'(opd.entry), bank_errors);
+      end
+      OPD_ZERO: ;
+      default: return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
 
   task automatic check_desc(int j, int pos, um_group_t group);
     um_group_desc_t desc;
@@ -396,40 +314,20 @@ module um_seq_evd_tb;
       operands = '{desc.v[p].x, desc.v[p].y, desc.v[p].z};
       dests = '{desc.v[p].xd, desc.v[p].xs, desc.v[p].yd, desc.v[p].zd};
       foreach (operands[o]) begin
-        case (operands[o].kind)
-          OPD_V: begin
-            v_read[v_element(operands[o])] = 1'b1;
-            claim_bank(v_bank, int'(elem_bank(operands[o].row, operands[o].col, wide)),
-                       v_element(operands[o]), bank_errors);
-          end
-          OPD_S: begin
-            s_read[operands[o].entry] = 1'b1;
-            claim_bank(s_bank, int'(operands[o].entry[2:0]), int'(operands[o].entry),
-                       bank_errors);
-          end
-          OPD_ZERO: ;
-          default: fail($sformatf("%s: lane %0d reads memory %0d", label, p, operands[o].kind));
-        endcase
+        if (!claim_opd(operands[o], wide, v_read, s_read, v_bank, s_bank, bank_errors)) begin
+          fail($sformatf("%s: lane %0d reads memory %0d", label, p, operands[o].kind));
+        end
       end
       foreach (dests[o]) begin
-        case (dests[o].kind)
-          OPD_V: begin
-            int part;
-            part = 2 * v_element(dests[o]) + int'(dests[o].im);
-            if (v_parts[part]) part_errors++;
-            v_parts[part] = 1'b1;
-            v_write[v_element(dests[o])] = 1'b1;
-            claim_bank(v_bank, int'(elem_bank(dests[o].row, dests[o].col, wide)),
-                       v_element(dests[o]), bank_errors);
-          end
-          OPD_S: begin
-            s_write[dests[o].entry] = 1'b1;
-            claim_bank(s_bank, int'(dests[o].entry[2:0]), int'(dests[o].entry),
-                       bank_errors);
-          end
-          OPD_ZERO: ;
-          default: fail($sformatf("%s: lane %0d writes memory %0d", label, p, dests[o].kind));
-        endcase
+        if (dests[o].kind == OPD_V) begin
+          int part;
+          part = 2 * v_element(dests[o]) + int'(dests[o].im);
+          if (v_parts[part]) part_errors++;
+          v_parts[part] = 1'b1;
+        end
+        if (!claim_opd(dests[o], wide, v_write, s_write, v_bank, s_bank, bank_errors)) begin
+          fail($sformatf("%s: lane %0d writes memory %0d", label, p, dests[o].kind));
+        end
       end
       if (desc.v[p].dsrc == DSRC_STORE) begin
         d_read[desc.v[p].dir_entry] = 1'b1;
@@ -848,18 +746,13 @@ module um_seq_evd_tb;
     busy_now--;
   endtask
 
+  function automatic um_seq_tb_matrix_t input_matrix(int x);
+    return job_in[ctx_table[x].job];
+  endfunction
+
   // Load unit: starts, load data and releases
   task automatic load_unit();
-    if (load_req_valid) begin
-      int slot;
-      int x;
-      slot = int'(load_req.slot);
-      x = space.slot_ctx[slot];
-      if (!space.slot_busy[slot]) fail($sformatf("load request for idle slot %0d", slot));
-      loads.put(cycle, space.load_words(x, int'(load_req.step), job_in[ctx_table[x].job]));
-      if (load_req.last) space.slot_busy[slot] = 1'b0;
-    end
-    load_data <= loads.take(cycle);
+    serve_load();
 
     if (ctx_free_valid) begin
       int x;
@@ -955,15 +848,8 @@ module um_seq_evd_tb;
       j = int'(store_tag.step);
       order = ctx_table[x].order;
       if (!ctx_table[x].resv_done) fail($sformatf("ctx %0d: store before reservation", x));
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        int row;
-        int col;
-        step_position(order, j, b, row, col);
-        if (row < order && col < order) begin
-          ctx_table[x].v_seen[row * order + col] = store_v[b];
-          ctx_table[x].l_seen[row * order + col] = store_l[b];
-        end
-      end
+      void'(store_words(order, j, store_v, ctx_table[x].v_seen));
+      void'(store_words(order, j, store_l, ctx_table[x].l_seen));
       if (store_tag.last) begin
         int c;
         int mismatches;

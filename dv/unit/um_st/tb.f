@@ -1,3 +1,4 @@
++incdir+dv/unit/um_jobq
 -f dv/macros/macros.f
 rtl/um_pkg.sv
 rtl/um_st_pkg.sv
