@@ -94,20 +94,110 @@ module um_ctx
   um_wb_t                        wb_q;
   logic                          wb_decide_q;
 
+  // Sources of the crossbar inputs
+  // Each input is built only for the sources that the sequencer gives it. A
+  // source outside the set reads as zero, which the assertions below rule out.
+  typedef struct packed {
+    logic value;
+    logic left;
+    logic right_re;
+    logic right_im;
+    logic scalar;
+  } operand_set_t;
+
+  typedef struct packed {
+    logic value_x;
+    logic value_y;
+    logic value_z;
+    logic basis_x;
+    logic basis_y;
+    logic one;
+    logic load;
+  } result_set_t;
+
+  localparam operand_set_t VALUE_X_OPERANDS = '{
+      value: 1'b1,
+      right_re: 1'b1,
+      scalar: 1'b1,
+      default: 1'b0
+  };
+  localparam operand_set_t VALUE_Y_OPERANDS = '{
+      value: 1'b1,
+      right_re: 1'b1,
+      right_im: 1'b1,
+      scalar: 1'b1,
+      default: 1'b0
+  };
+  localparam operand_set_t VALUE_Z_OPERANDS = '{scalar: 1'b1, default: 1'b0};
+  localparam operand_set_t BASIS_OPERANDS = '{
+      left: 1'b1,
+      right_re: 1'b1,
+      right_im: 1'b1,
+      default: 1'b0
+  };
+
+  // Result sets of the real and imaginary parts of each memory
+  localparam result_set_t VALUE_RESULTS = '{
+      value_x: 1'b1,
+      value_y: 1'b1,
+      load: 1'b1,
+      default: 1'b0
+  };
+  localparam result_set_t LEFT_RE_RESULTS = '{
+      basis_x: 1'b1,
+      basis_y: 1'b1,
+      one: 1'b1,
+      default: 1'b0
+  };
+  localparam result_set_t LEFT_IM_RESULTS = '{basis_x: 1'b1, basis_y: 1'b1, default: 1'b0};
+  localparam result_set_t RIGHT_RE_RESULTS = '{
+      value_x: 1'b1,
+      basis_x: 1'b1,
+      basis_y: 1'b1,
+      one: 1'b1,
+      default: 1'b0
+  };
+  localparam result_set_t RIGHT_IM_RESULTS = '{
+      value_y: 1'b1,
+      basis_x: 1'b1,
+      basis_y: 1'b1,
+      default: 1'b0
+  };
+  localparam result_set_t SCALAR_RESULTS = '{
+      value_x: 1'b1,
+      value_y: 1'b1,
+      value_z: 1'b1,
+      default: 1'b0
+  };
+  localparam result_set_t [NUM_MEMS-1:0][1:0] MEM_RESULTS = '{
+      '{RIGHT_IM_RESULTS, RIGHT_RE_RESULTS},
+      '{LEFT_IM_RESULTS, LEFT_RE_RESULTS},
+      '{VALUE_RESULTS, VALUE_RESULTS}
+  };
+
   // Operand of one PE input
-  function automatic um_flt_t pick_operand(um_src_t src,
+  function automatic um_flt_t pick_operand(um_src_t src, operand_set_t allowed,
                                            um_cpx_t [NUM_MEMS-1:0][NUM_BANKS-1:0] data,
                                            um_flt_t [SCALAR_BANKS-1:0] scalars);
-    um_cpx_t word;
-    case (src.kind)
-      SRC_V:      word = data[MEM_V][src.bank];
-      SRC_L:      word = data[MEM_L][src.bank];
-      SRC_P:      word = data[MEM_P][src.bank];
-      SRC_SCALAR: return scalars[src.bank[SCALAR_BANK_W-1:0]];
-      SRC_ONE:    return FLT_ONE;
-      default:    return FLT_ZERO;
-    endcase
-    return src.im ? word.im : word.re;
+    logic re;
+    logic im;
+    re = !src.im;
+    im = src.im;
+    return ({FLT_W{allowed.value && src.kind == SRC_V && re}} & data[MEM_V][src.bank].re)
+         | ({FLT_W{allowed.value && src.kind == SRC_V && im}} & data[MEM_V][src.bank].im)
+         | ({FLT_W{allowed.left && src.kind == SRC_L && re}} & data[MEM_L][src.bank].re)
+         | ({FLT_W{allowed.left && src.kind == SRC_L && im}} & data[MEM_L][src.bank].im)
+         | ({FLT_W{allowed.right_re && src.kind == SRC_P && re}} & data[MEM_P][src.bank].re)
+         | ({FLT_W{allowed.right_im && src.kind == SRC_P && im}} & data[MEM_P][src.bank].im)
+         | ({FLT_W{allowed.scalar && src.kind == SRC_SCALAR}}
+            & scalars[src.bank[SCALAR_BANK_W-1:0]]);
+  endfunction
+
+  // Source in an operand set
+  function automatic logic operand_allowed(um_src_kind_e kind, logic im, operand_set_t allowed);
+    return kind == SRC_ZERO || (kind == SRC_V && allowed.value) || (kind == SRC_L && allowed.left)
+        || (kind == SRC_P && !im && allowed.right_re) || (kind == SRC_P && im && allowed.right_im)
+        || (kind == SRC_SCALAR && allowed.scalar);
   endfunction
 
   // Result for one part of a word
@@ -115,7 +205,7 @@ module um_ctx
   // gate an OR of the results, so the select passes two gates before the
   // wide lines. The select comes through an input port with little time left.
   function automatic um_flt_t pick_result(um_wsrc_e source, logic basis, um_pe_idx_t pe,
-                                          um_vpe_out_t [NUM_VPE-1:0] vpe_out,
+                                          result_set_t allowed, um_vpe_out_t [NUM_VPE-1:0] vpe_out,
                                           um_bpe_out_t [NUM_BPE-1:0] bpe_out, um_flt_t load);
     logic [NUM_VPE-1:0] pe_hot;
     logic               value_x;
@@ -124,13 +214,14 @@ module um_ctx
     logic               basis_x;
     logic               basis_y;
     logic [  FLT_W-1:0] picked;
-    pe_hot  = NUM_VPE'(1) << pe;
-    value_x = source == WS_X && !basis;
-    value_y = source == WS_Y && !basis;
-    value_z = source == WS_Z;
-    basis_x = source == WS_X && basis;
-    basis_y = source == WS_Y && basis;
-    picked  = ({FLT_W{source == WS_ONE}} & FLT_ONE) | ({FLT_W{source == WS_LOAD}} & load);
+    pe_hot = NUM_VPE'(1) << pe;
+    value_x = allowed.value_x && source == WS_X && !basis;
+    value_y = allowed.value_y && source == WS_Y && !basis;
+    value_z = allowed.value_z && source == WS_Z;
+    basis_x = allowed.basis_x && source == WS_X && basis;
+    basis_y = allowed.basis_y && source == WS_Y && basis;
+    picked  = ({FLT_W{allowed.one && source == WS_ONE}} & FLT_ONE)
+            | ({FLT_W{allowed.load && source == WS_LOAD}} & load);
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
       picked |= {FLT_W{value_x && pe_hot[p]}} & vpe_out[p].x;
       picked |= {FLT_W{value_y && pe_hot[p]}} & vpe_out[p].y;
@@ -139,6 +230,14 @@ module um_ctx
       picked |= {FLT_W{basis_y && pe_hot[p]}} & bpe_out[p].y;
     end
     return um_flt_t'(picked);
+  endfunction
+
+  // Result select in a result set
+  function automatic logic result_allowed(um_wsrc_e source, logic basis, result_set_t allowed);
+    return source == WS_ZERO || (source == WS_X && !basis && allowed.value_x)
+        || (source == WS_Y && !basis && allowed.value_y) || (source == WS_Z && allowed.value_z)
+        || (source == WS_X && basis && allowed.basis_x) || (source == WS_Y && basis && allowed.basis_y)
+        || (source == WS_ONE && allowed.one) || (source == WS_LOAD && allowed.load);
   endfunction
 
   // Read addresses of the issued step
@@ -227,16 +326,16 @@ module um_ctx
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
       vpe_in_d[p].ctrl = vpe_step_q[p].ctrl;
       vpe_in_d[p].ctrl.valid = op_valid_q && vpe_step_q[p].ctrl.valid;
-      vpe_in_d[p].x = pick_operand(vpe_step_q[p].x, rd_data, scalar_rd_data);
-      vpe_in_d[p].y = pick_operand(vpe_step_q[p].y, rd_data, scalar_rd_data);
-      vpe_in_d[p].z = pick_operand(vpe_step_q[p].z, rd_data, scalar_rd_data);
+      vpe_in_d[p].x = pick_operand(vpe_step_q[p].x, VALUE_X_OPERANDS, rd_data, scalar_rd_data);
+      vpe_in_d[p].y = pick_operand(vpe_step_q[p].y, VALUE_Y_OPERANDS, rd_data, scalar_rd_data);
+      vpe_in_d[p].z = pick_operand(vpe_step_q[p].z, VALUE_Z_OPERANDS, rd_data, scalar_rd_data);
       vpe_in_d[p].dir = dir_rd_data[vpe_step_q[p].dir_bank];
     end
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
       bpe_in_d[p].ctrl = bpe_step_q[p].ctrl;
       bpe_in_d[p].ctrl.valid = op_valid_q && bpe_step_q[p].ctrl.valid;
-      bpe_in_d[p].x = pick_operand(bpe_step_q[p].x, rd_data, scalar_rd_data);
-      bpe_in_d[p].y = pick_operand(bpe_step_q[p].y, rd_data, scalar_rd_data);
+      bpe_in_d[p].x = pick_operand(bpe_step_q[p].x, BASIS_OPERANDS, rd_data, scalar_rd_data);
+      bpe_in_d[p].y = pick_operand(bpe_step_q[p].y, BASIS_OPERANDS, rd_data, scalar_rd_data);
       bpe_in_d[p].dir = dir_rd_data[bpe_step_q[p].dir_bank];
     end
   end
@@ -308,6 +407,7 @@ module um_ctx
           write.bank[m][b].re.src,
           write.bank[m][b].re.basis,
           write.bank[m][b].re.pe,
+          MEM_RESULTS[m][0],
           vpe_out_i,
           bpe_out_i,
           load_data_i[b].re
@@ -316,6 +416,7 @@ module um_ctx
           write.bank[m][b].im.src,
           write.bank[m][b].im.basis,
           write.bank[m][b].im.pe,
+          MEM_RESULTS[m][1],
           vpe_out_i,
           bpe_out_i,
           load_data_i[b].im
@@ -330,6 +431,7 @@ module um_ctx
         write.scalar[k].sel.src,
         write.scalar[k].sel.basis,
         write.scalar[k].sel.pe,
+        SCALAR_RESULTS,
         vpe_out_i,
         bpe_out_i,
         FLT_ZERO
@@ -395,41 +497,56 @@ module um_ctx
   end
 
 `ifndef SYNTHESIS
-  // Operands come only from banks the step reads
+  // Operands come only from banks the step reads, and from their own sets
   // The step carries one word per bank, so a bank cannot be read at two words
   // in one step. What can go wrong is an operand that names a bank the step
-  // left disabled.
+  // left disabled, or a source that the crossbar does not build for the PE
+  // input. Idle PEs are not checked, because their results are never written.
   logic operand_bank_off;
+  logic operand_dropped;
 
   always_comb begin
     operand_bank_off = 1'b0;
+    operand_dropped  = 1'b0;
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
       for (int unsigned o = 0; o < 3; o++) begin
+        um_src_t      source;
         um_src_kind_e kind;
         um_bank_t     bank;
-        kind = (o == 0) ? issue.vpe[p].x.kind
-             : (o == 1) ? issue.vpe[p].y.kind : issue.vpe[p].z.kind;
-        bank = (o == 0) ? issue.vpe[p].x.bank
-             : (o == 1) ? issue.vpe[p].y.bank : issue.vpe[p].z.bank;
+        source = (o == 0) ? issue.vpe[p].x : (o == 1) ? issue.vpe[p].y : issue.vpe[p].z;
+        kind   = source.kind;
+        bank   = source.bank;
         if (issue.vpe[p].ctrl.valid && kind inside {SRC_V, SRC_L, SRC_P}) begin
           operand_bank_off |= !issue.bank[kind-SRC_V][bank].en;
         end
         if (issue.vpe[p].ctrl.valid && kind == SRC_SCALAR) begin
           operand_bank_off |= !issue.scalar[bank[SCALAR_BANK_W-1:0]].en;
         end
+        if (issue.vpe[p].ctrl.valid) begin
+          operand_dropped |= !operand_allowed(
+              kind,
+              source.im,
+              (o == 0) ? VALUE_X_OPERANDS : (o == 1) ? VALUE_Y_OPERANDS : VALUE_Z_OPERANDS
+          );
+        end
       end
     end
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
       for (int unsigned o = 0; o < 2; o++) begin
+        um_src_t      source;
         um_src_kind_e kind;
         um_bank_t     bank;
-        kind = (o == 0) ? issue.bpe[p].x.kind : issue.bpe[p].y.kind;
-        bank = (o == 0) ? issue.bpe[p].x.bank : issue.bpe[p].y.bank;
+        source = (o == 0) ? issue.bpe[p].x : issue.bpe[p].y;
+        kind   = source.kind;
+        bank   = source.bank;
         if (issue.bpe[p].ctrl.valid && kind inside {SRC_V, SRC_L, SRC_P}) begin
           operand_bank_off |= !issue.bank[kind-SRC_V][bank].en;
         end
         if (issue.bpe[p].ctrl.valid && kind == SRC_SCALAR) begin
           operand_bank_off |= !issue.scalar[bank[SCALAR_BANK_W-1:0]].en;
+        end
+        if (issue.bpe[p].ctrl.valid) begin
+          operand_dropped |= !operand_allowed(kind, source.im, BASIS_OPERANDS);
         end
       end
     end
@@ -437,6 +554,7 @@ module um_ctx
 
   `UM_ASSERT(ctx_operand_bank_read,
              step_valid_i && issue.kind == STEP_COMPUTE |-> !operand_bank_off)
+  `UM_ASSERT(ctx_operand_source, step_valid_i && issue.kind == STEP_COMPUTE |-> !operand_dropped)
 
   // Every word read was written since reset
   // The banks have no reset. A load step writes every word of its context's
@@ -477,9 +595,11 @@ module um_ctx
 
   // PE results are present when the write half selects them
   logic result_missing;
+  logic result_dropped;
 
   always_comb begin
     result_missing = 1'b0;
+    result_dropped = 1'b0;
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         for (int unsigned part = 0; part < 2; part++) begin
@@ -488,11 +608,21 @@ module um_ctx
           if (sel.en && sel.src inside {WS_X, WS_Y, WS_Z}) begin
             result_missing |= sel.basis ? !bpe_out_i[sel.pe].valid : !vpe_out_i[sel.pe].valid;
           end
+          if (sel.en) begin
+            result_dropped |= !result_allowed(sel.src, sel.basis, MEM_RESULTS[m][part]);
+          end
         end
+      end
+    end
+    for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
+      if (write.scalar[k].sel.en) begin
+        result_dropped |=
+            !result_allowed(write.scalar[k].sel.src, write.scalar[k].sel.basis, SCALAR_RESULTS);
       end
     end
   end
 
   `UM_ASSERT(ctx_result_present, write.valid |-> !result_missing)
+  `UM_ASSERT(ctx_result_source, write.valid |-> !result_dropped)
 
 endmodule
