@@ -42,12 +42,12 @@ export PLACE_DENSITY    = 0.45
 endif
 
 # The operand and result crossbars of the context unit and its 13,128 port
-# bits need far more routing tracks than logic area. At the common
-# utilization global routing overflowed over most of the die, so the unit
-# gets a larger die and a sparser placement. Global routing still overflows
-# over about a quarter of this die.
+# bits need far more routing tracks than logic area, so the unit gets a
+# larger die and a sparser placement. The low utilization keeps the die at
+# about 485 um a side for the unit's cell and macro area, and the placement
+# density spreads the crossbar cells over it.
 ifeq ($(DESIGN_NAME),um_ctx)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 22
 export PLACE_DENSITY    = 0.40
 endif
 
