@@ -479,25 +479,25 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - killed
    * - M42
      - um_ctx
-     - ``um_ctx.sv:278``
+     - ``um_ctx.sv:404``
      - and-to-or
      - ``unit/um_seq``
      - killed
    * - M43
      - um_ctx
-     - ``um_ctx.sv:147``
+     - ``um_ctx.sv:252``
      - and-to-or
      - ``unit/um_seq``
      - equivalent (SymbiYosys miter and issue-stage proof)
    * - M44
      - um_ctx
-     - ``um_ctx.sv:94``
+     - ``um_ctx.sv:181``
      - minus-to-plus
      - ``unit/um_seq``
      - equivalent (SymbiYosys, combinational miter)
    * - M45
      - um_ctx
-     - ``um_ctx.sv:325``
+     - ``um_ctx.sv:454``
      - flip-constant
      - ``unit/um_seq``
      - equivalent (SymbiYosys miter)

@@ -215,21 +215,21 @@ module um_ctx_direct
                             mirror: 1'b0, half: 1'b0};
       if (p < SCALAR_BANKS) begin
         issue.vpe[p].x = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b0};
-        issue.vpe[p].y = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
-        issue.vpe[p].z = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b1};
-        write.scalar[p] = '{hi: SCALAR_HI_W'(1), sel: result(WS_Z, 1'b0, p)};
+        issue.vpe[p].y = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b1};
+        issue.vpe[p].z = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+        write.scalar[p] = '{hi: SCALAR_HI_W'(1), sel: result(WS_Y, 1'b0, p)};
         if (p < DIR_BANKS) begin
           write.dir[p] = '{en: 1'b1, hi: DIR_HI_W'(2), pe: PE_IDX_W'(p)};
           want_dir[p] = direction_of(pattern(p, 0));
         end
       end else begin
         issue.vpe[p].x = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b1};
-        issue.vpe[p].y = '{kind: SRC_ONE, bank: '0, im: 1'b0};
+        issue.vpe[p].y = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b0};
         issue.vpe[p].z = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
         write.bank[MEM_P][p].re = result(WS_X, 1'b0, p);
         write.bank[MEM_P][p].im = result(WS_Y, 1'b0, p);
         want_p[p][0] = pattern(p, 1);
-        want_p[p][1] = FLT_ONE;
+        want_p[p][1] = pattern(p, 0);
       end
     end
     for (int q = 0; q < NUM_BPE; q++) begin
@@ -259,7 +259,8 @@ module um_ctx_direct
       issue.vpe[p].ctrl = '{valid: 1'b1, op: PE_CROT, dsrc: DSRC_STORE, dir_pe: '0,
                             mirror: 1'b0, half: 1'b0};
       issue.vpe[p].x = '{kind: SRC_SCALAR, bank: BANK_W'(p), im: 1'b0};
-      issue.vpe[p].y = '{kind: SRC_ONE, bank: '0, im: 1'b0};
+      issue.vpe[p].y = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+      issue.vpe[p].z = '{kind: SRC_SCALAR, bank: BANK_W'((p + 1) % SCALAR_BANKS), im: 1'b0};
       issue.vpe[p].dir_bank = DIR_BANK_W'(p % DIR_BANKS);
     end
     step_valid <= 1'b1;
@@ -274,7 +275,9 @@ module um_ctx_direct
       check(vpe_seen[p].ctrl.valid && vpe_seen[p].ctrl.dsrc == DSRC_STORE,
             $sformatf("replay controls of PE %0d", p));
       check(vpe_seen[p].x == pattern(p, 1), $sformatf("scalar %0d read back", p));
-      check(vpe_seen[p].y == FLT_ONE, $sformatf("constant one at PE %0d", p));
+      check(vpe_seen[p].y == FLT_ZERO, $sformatf("zero at PE %0d", p));
+      check(vpe_seen[p].z == pattern((p + 1) % SCALAR_BANKS, 1),
+            $sformatf("scalar %0d read back at z", (p + 1) % SCALAR_BANKS));
       check(vpe_seen[p].dir == want_dir[p % DIR_BANKS], $sformatf("direction word at PE %0d", p));
     end
     for (int p = SCALAR_BANKS; p < NUM_VPE; p++) begin
