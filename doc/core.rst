@@ -272,6 +272,9 @@ so the context memory needs no long delay line for the write controls.
 An operand source names a memory (V, L or P) and a bank, or a scalar bank,
 or the constant zero or one, and the real or imaginary part. Because the
 step carries one word per bank, a step cannot read one bank at two words.
+``um_ctx`` builds each operand input and each written result only for the
+sources that the step generators use (``doc/implementation.rst``, Layout),
+and an assertion stops a simulation in which a step names another.
 
 .. list-table:: Write half
    :header-rows: 1

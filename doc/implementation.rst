@@ -297,10 +297,13 @@ figure ranks paths and is no sign-off.
        ``u_pack.use_usage_q``), then ``phase_q`` to ``phase_q`` at -171.5
      - ``6680edb``
    * - ``um_ctx``
-     - +99
-     - +114.8
-     - (none negative)
-     - ``d88cc4e``
+     - +12
+     - -211.0
+     - ``step_i`` context number bits to the read data registers of the
+       scalar file (``g_scalar[6].u_bank``), then of the direction store at
+       -175.7, through one shared decode with a fan-out of 615. From the
+       synthesis of ``make pnr-unit-um_ctx``
+     - ``7251fff``
    * - ``um_pev``
      - +215
      - +3.8
@@ -608,19 +611,20 @@ runs.
      - equivalent
      - ``a65ee38``
    * - ``um_ctx``
-     - 391,248 after synthesis
+     - 440,689
      - 48
-     - not routed
-     - +51.6 after the clock tree
-     - none
-     - none
-     - none
-     - none
-     - not run
-     - ``39d5c3b``
+     - 65,818.8
+     - +149.3
+     - +22.7
+     - +309.3
+     - +7.9
+     - 0
+     - equivalent
+     - ``7251fff``
 
-Every unit but ``um_ctx`` meets setup and hold at both corners with no DRC
-violation, and its routed netlist is equivalent to its RTL. Hold at the
+Every unit meets setup and hold at both corners with no DRC violation, and
+its routed netlist is equivalent to its RTL. ``um_ctx`` ran with
+``PNR_CORES=4 SYNTH_THREADS=4`` and took 37 minutes. Hold at the
 fast corner is the tightest figure in every unit, 2.4 to 9.3 ps, so a
 small change of the RTL or of the settings can bring hold misses back.
 Hold repair after the clock tree reached its buffer limit in ``um_jobq``
@@ -651,38 +655,69 @@ keeps its 16,226 registers but grows from 53,127 to 53,963 cells
 +180.0 to +138.5 ps, with its worst path in the unchanged copy logic.
 ``um_seq`` was not synthesized again, and no unit was laid out again.
 
-``um_ctx`` did not route in two attempts. Its 391,248 cells, 48
-register-file macros and 13,128 port bits made a die of 371.7 um a side at
-the common 50% utilization (commit ``eff22a8``). Global placement kept the
-routing estimate at 1.5 to 1.8 times the capacity, hold repair after the
-clock tree added 50,305 buffers, and global routing stopped with an
-overflow of 1,078,632 on 555,443 nets, with 64.5% of the die above
-capacity, after 90 minutes. The second attempt (commit ``39d5c3b``) used a
-core utilization of 30% and a placement density of 0.40, set for
-``um_ctx`` alone in ``syn/config.mk``, which gave a die of 479.3 um a side.
-Placement and the clock tree passed, with a worst setup slack of +51.6 ps
-at the slow corner and no hold violation after the clock tree (estimated
-wires). Global routing then stopped with an overflow of 143,419 tracks on
-579,429 nets, with 27.8% of the die above capacity and 153% of the
-capacity at the tightest spot, after 101 minutes. No further attempt was
-made.
+``um_ctx`` builds its operand and result crossbars only for the sources
+that the step generators give each input. A source outside an input's set
+reads as zero, and the assertions ``ctx_operand_source`` and
+``ctx_result_source`` stop a simulation in which a step names one. Every
+input can also be set to zero. The bank select of each input is not
+narrowed, because a PE's bank follows from how groups are packed into a
+step, not from the PE's index.
 
-The operand and result crossbars of ``um_ctx`` are full (each of 80 PE
-operand inputs picks from 96 bank halves and 8 scalars, and each of 104
-written results from 80 PE outputs and the load path), and synthesis
-builds them from about 188,000 wide AND-OR cells, which make most of the
-wiring. The step generators give each input only part of its sources: the
-z operand of a value PE takes only scalars, a basis PE takes only L and P,
-a value PE never takes L, no input takes the constant one, and the scalar
-entries are written only from value PEs. A version of ``um_ctx`` built
-only for these sources, with assertions on the restriction, passed the
-sequencer's unit tests and the top-level tests of every mode and
-synthesized to 276,696 cells (51,171.6 um2, against 68,113.2 um2). Its
-written netlist missed the clock by 211 ps on the read registers of the
-scalar file and direction store, which had +128 ps or more before, so it
-was not taken, and it was not laid out. The bank select of each input
-cannot be narrowed as the sequencer stands, because a PE's bank follows
-from how groups are packed into a step, not from the PE's index.
+.. list-table:: Sources of the ``um_ctx`` crossbars
+   :header-rows: 1
+
+   * - Input
+     - Sources
+   * - Value PE, x operand
+     - V, real halves of P, scalar file
+   * - Value PE, y operand
+     - V, P, scalar file
+   * - Value PE, z operand
+     - scalar file
+   * - Basis PE, x and y operands
+     - L, P
+   * - V bank halves
+     - value PE x and y results, load data
+   * - L bank, real halves
+     - basis PE x and y results, constant one
+   * - L bank, imaginary halves
+     - basis PE x and y results
+   * - P bank, real halves
+     - value PE x result, basis PE x and y results, constant one
+   * - P bank, imaginary halves
+     - value PE y result, basis PE x and y results
+   * - Scalar file entries
+     - value PE x, y and z results
+
+With these crossbars ``um_ctx`` synthesizes to 276,696 cells
+(51,171.6 um²), against 391,248 cells (68,113.2 um²) with full crossbars,
+in which each of 80 PE operand inputs picked from 96 bank halves and 8
+scalars, and each of 104 written results from 80 PE outputs and the load
+path. It routes at a core utilization of 22% and a placement density of
+0.40, set for it alone in ``syn/config.mk``, which give a die of 485.4 um
+a side. Global routing ended with an overflow of 3,031 tracks on 2,969
+edges, 0.3% of the die above capacity and 113% of the capacity at the
+tightest spot, and detailed routing finished all 427,221 nets with no DRC
+or antenna violation. Hold repair added 61,841 buffers after the clock
+tree and 7,725 after global routing. The worst setup path at the slow
+corner runs from ``bpe_out_i`` to the write data registers.
+
+The two earlier attempts, with full crossbars, did not route. At the
+common 50% utilization (commit ``eff22a8``) the die was 371.7 um a side,
+and global routing stopped with an overflow of 1,078,632 on 555,443 nets,
+with 64.5% of the die above capacity, after 90 minutes. At 30% and a
+placement density of 0.40 (commit ``39d5c3b``) the die was 479.3 um,
+placement and the clock tree passed with +51.6 ps of setup slack at the
+slow corner, and global routing stopped with an overflow of 143,419 tracks
+on 579,429 nets, with 27.8% of the die above capacity, after 101 minutes.
+
+The written netlist of the narrowed ``um_ctx`` misses the clock by
+211.0 ps on the read registers of the scalar file and by 175.7 ps on those
+of the direction store, both from the issued context number, where the
+estimate gives +12 ps. Synthesis shares one decode of the context number
+over all twelve banks on a net with a fan-out of 615. The read logic is
+the same as with full crossbars, whose build met these registers with
++218.8 ps, and the layout meets setup with +149.3 ps at the slow corner.
 
 The 48 macros were placed inside the core with no overlap, every macro pin
 on a routing track, and every row tapped.
@@ -819,6 +854,5 @@ Not run
 - The whole design was not laid out. It is far above the 40,000 cells at
   which the layout is taken unit by unit, and the PE arrays are laid out as
   ``um_pe_pair``.
-- ``um_ctx`` did not route in two attempts (see Layout).
 - The job list was not run on the whole design's netlist (see Netlist
   simulation).

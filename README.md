@@ -152,23 +152,21 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Formal proofs | 29 of 29 CI tasks pass (commit 9aca839, 1,143 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 25 of 25 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests). A bounded check from reset reached 21 of them within 30 cycles, not F17, F19 or F24 | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
-| Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` +114.8 and +99 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | Every unit but `um_ctx` routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` does not route in two attempts (Known issues) | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` -211.0 and +12 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
+| Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` routed at its third attempt, with its crossbars built only for the sources that the step generators use | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized from the current RTL and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commit b7fb81a). The whole design's netlist (`make synth`, 1,872,276 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (netlist synthesized from commit f6c5cc3, whose logic is the current one, test code of commit 388a2d4; 20 minutes, 16 GB); the job list was not run on it (Known issues) | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
 
 ## Layout
 
 Each unit was synthesized and laid out alone with `make pnr-unit-<unit>
-PNR_CORES=3 SYNTH_THREADS=3`, from the one `syn/config.mk` and
-`syn/um_mdp.sdc`, at 575 MHz. Every unit ran whole except the PE arrays,
+PNR_CORES=3 SYNTH_THREADS=3` (4 and 4 for `um_ctx`), from the one
+`syn/config.mk` and `syn/um_mdp.sdc`, at 575 MHz. Every unit ran whole except the PE arrays,
 which are laid out as `um_pe_pair`: one value PE and one basis PE with the
 lockstep ports between them, leaving out the other 15 PEs of each array and
 the select of each lockstep direction bit over the 16 value PEs. Slacks are
 in ps; cells are standard cells after layout, and the area is theirs. The
 RTL of each unit is the same in the commit named and in the current one,
-with two exceptions. `um_ctx` has since gained an elaboration check of its
-PE counts and one more simulation check, which leave its synthesized logic
-as it was. Logic that `um_seq_issue` and `um_seq_write`, `um_evd` and
+with one exception. Logic that `um_seq_issue` and `um_seq_write`, `um_evd` and
 `um_gmd`, and the descriptor fetch and record writer of `um_jobq` each
 held twice has since moved into the shared modules `um_seq_place`,
 `um_dec_port` and `um_jobq_slot_addr`. The equivalence checker proved each
@@ -186,7 +184,7 @@ more cells (see `doc/implementation.rst`).
 | `um_evd` | 82,147 | 0 | 10,826.8 | +396.6 | +23.7 | +826.3 | +9.2 | 0 | equivalent | eff22a8 |
 | `um_pe_pair` (reduced PE arrays) | 62,728 | 0 | 8,086.4 | +497.6 | +31.0 | +853.5 | +7.3 | 0 | equivalent | eff22a8 |
 | `um_st` | 119,096 | 64 | 20,950.1 | +328.2 | +2.4 | +493.1 | +3.7 | 0 | equivalent | a65ee38 |
-| `um_ctx` | 391,248 after synthesis | 48 | not routed | +51.6 after the clock tree | none | none | none | none | not run | 39d5c3b |
+| `um_ctx` | 440,689 | 48 | 65,818.8 | +149.3 | +22.7 | +309.3 | +7.9 | 0 | equivalent | 7251fff |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
 results, and `doc/verification.rst` the test plan with its cover points.
@@ -208,23 +206,14 @@ results, and `doc/verification.rst` the test plan with its cover points.
   stage, which forms the PE counts, bank masks and touched elements of
   four groups in one cycle, cannot take another pack cycle within the GMD
   rate margin of 0.8 cycles as the sequencer stands.
-- `um_ctx` does not route (`make pnr-unit-um_ctx`), after two attempts.
-  At the common 50% core utilization (commit eff22a8) its 391,248 cells,
-  48 register-file macros and 13,128 port bits made a die of 371.7 µm a
-  side, and global routing stopped with an overflow of 1,078,632, with
-  64.5% of the die above capacity. At 30% utilization and a placement
-  density of 0.40 (commit 39d5c3b, now in `syn/config.mk`) the die is
-  479.3 µm, placement and the clock tree pass with +51.6 ps of setup slack
-  at WC and no hold violation, and global routing stopped with an overflow
-  of 143,419, with 27.8% of the die above capacity, after 101 minutes.
-  The full operand and result crossbars (about 188,000 wide AND-OR cells)
-  make most of the wiring. The step generators use only part of them (for
-  example, no basis PE reads V or a scalar and no value PE reads L), and a
-  version built only for the sources used synthesized to 276,696 cells,
-  but its written netlist missed the clock by 211 ps on the scalar-file
-  read registers, so it was not taken or laid out (`doc/implementation.rst`).
-  Hold at the fast corner is the tightest figure of every unit that
-  passes, 2.4 to 9.3 ps.
+- Hold at the fast corner is the tightest layout figure of every unit,
+  2.4 to 9.3 ps, so a small change of the RTL or of the settings can bring
+  hold misses back.
+- The written netlist of `um_ctx` synthesized alone misses the clock by
+  211.0 ps on the read registers of the scalar file and direction store,
+  because synthesis shares one decode of the issued context number over
+  all twelve banks on a net with a fan-out of 615. Its layout meets setup
+  with +149.3 ps at WC.
 - The short job list has not run on the synthesized netlist of the whole
   design, because its builds do not fit this 24 GB machine beside other
   work. The compiled build passed 12 GB before it was ready and was
