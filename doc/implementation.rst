@@ -136,9 +136,9 @@ fails the unit. The check fails on a missing report, figure or net count,
 and it also compares the nets that the router finished with the nets of the
 final design.
 
-``make synth`` of ``um_mdp`` with ``SYNTH_THREADS=3`` takes about 20 minutes to
-write the netlist, at a peak of about 9 GB of memory, and 6 minutes more to
-time it.
+``make synth`` of ``um_mdp`` with ``SYNTH_THREADS=3`` takes 10 to 20 minutes
+to write the netlist, at a peak of 9 to 11 GB of memory, and 6 to 10
+minutes more to time it.
 
 Elaboration
 -----------
@@ -151,99 +151,101 @@ the lint commands of ``make lint``.
 Whole design
 ------------
 
-The whole design was synthesized with ``make synth BUILD=build/synth_full
-SYNTH_THREADS=3`` on commit ``2fa85e6``. It took 22 minutes in all, writing
-the netlist and timing it, on three cores of a machine that ran layout and
-netlist simulations on others, at a peak of about 11 GB of memory.
+The whole design was synthesized with ``make synth SYNTH_THREADS=3`` on
+commit ``100fe44``, with the narrowed crossbars of ``um_ctx`` and the shared
+modules. Writing the netlist took 590 s at a peak of 11.1 GB of memory, on
+three cores of a machine that ran a netlist simulation and proofs on
+others, and timing it took about 10 minutes more.
 
-.. list-table:: ``make synth`` on ``um_mdp``, commit ``2fa85e6``
+.. list-table:: ``make synth`` on ``um_mdp``, commit ``100fe44``
    :header-rows: 1
 
    * - Figure
      - Value
    * - Cells
-     - 1,872,276, of them 128 register-file macros (64 ``fakeregfile_64x64``
+     - 1,809,078, of them 128 register-file macros (64 ``fakeregfile_64x64``
        and 64 ``fakeregfile_32x46``)
    * - Registers
-     - 340,043
+     - 339,965
    * - Area
-     - 286,406.1 um²
+     - 276,971.5 um²
    * - Worst setup slack, slow corner, synthesis estimate
-     - +4.0 ps
+     - +23.0 ps
    * - Worst setup slack, slow corner, written netlist
-     - -339.8 ps, from ``u_seq.u_pack.gen_group_q`` to
-       ``u_seq.u_pack.use_usage_q``
+     - -268.5 ps, from ``u_jobq.u_table.retire_q`` to
+       ``u_jobq.u_table.retire_mask_q``
    * - Total negative slack, written netlist
-     - -92,323.3 ps
+     - -31,998.3 ps
    * - Clock relaxed by synthesis
      - No
 
-The written netlist is timed with ideal clocks and unbuffered wide nets, so
-its worst path starts with an inverter of drive 1 on 62 loads (396 ps).
+The written netlist is timed with ideal clocks and unbuffered wide nets.
 The same units laid out alone meet setup at the slow corner by +101.8 ps
 (``um_gmd``) or more (see Layout), so this figure ranks paths and is no
 sign-off. The worst written-netlist endpoint of each instance:
 
-.. list-table:: Worst written-netlist endpoint of each instance, ``make synth`` on ``um_mdp``, commit ``2fa85e6``
+.. list-table:: Worst written-netlist endpoint of each instance, ``make synth`` on ``um_mdp``, commit ``100fe44``
    :header-rows: 1
 
    * - Instance
      - Slack (ps)
      - Endpoint
      - Start
-   * - ``u_seq``
-     - -339.8
-     - ``u_pack.use_usage_q[729]``
-     - ``u_pack.gen_group_q[228]``, the packer's use stage
-   * - ``u_ld``
-     - -198.4
-     - ``u_beat.done_zero_line_o``
-     - ``u_beat.final_slot_q[2]``, which gave +13.2 ps in the build of
-       ``efa7b23`` with the same RTL of ``um_ld``
    * - ``u_jobq``
-     - -87.1
-     - ``u_table.retire_mask_q[121]``
-     - ``u_table.retire_q[31]``
+     - -268.5
+     - ``u_table.retire_mask_q[101]``
+     - ``u_table.retire_q[21]``, the job table's retire mask
+   * - ``u_seq``
+     - -216.3
+     - ``u_pack.use_usage_q[363]``
+     - ``u_pack.gen_group_q[201]``, the packer's use stage
    * - ``u_gmd``
-     - -49.8
-     - ``u_track.u_mean.g_flops.mem_q[0][31]``
-     - ``u_track.g_fix[0].u_fix.sign_o``
+     - -17.1
+     - ``plan_q[156]``
+     - ``u_track.g_node_copy[4].u_copy.rd_data_o[2]``
+   * - ``u_ld``
+     - -9.0
+     - ``u_herm.u_cmp_im.s3_mag_q[20]``
+     - ``u_herm.u_cmp_im.s2_sub_q``
    * - ``u_st``
-     - -43.2
-     - ``u_buf.g_bank[4].wr_word_q[7]``
-     - ``u_buf.job_q[2]``, the job look-up and the pivot select
+     - +6.5
+     - ``u_buf.g_bank[14].wr_word_q[19]``
+     - ``u_buf.job_q[0]``
    * - ``u_pev``
-     - +51.0
-     - ``g_pe[1].u_pe.g_rot[7].u_stage.z_o[26]``
-     - ``g_pe[1].u_pe.lane_q[7][0]``
+     - +43.0
+     - ``g_pe[7].u_pe.g_rot[7].u_stage.z_o[30]``
+     - ``g_pe[7].u_pe.lane_q[7][0]``
    * - ``u_regs``
-     - +72.1
-     - ``g_ring[3].u_ring.win_limit_lo_q[0]``
-     - ``u_axil.aw_addr_q[6]``
-   * - ``u_pivot``
-     - +79.2
-     - ``pair_q[107]``
-     - ``u_ctx.scalar_data_q[165]``
+     - +66.0
+     - ``u_axil.r_data_q[28]``
+     - ``u_axil.ar_addr_q[3]``
    * - ``u_peb``
-     - +133.2
-     - ``g_pe[11].u_pe.u_post_y.u_gain.magnitude_o[13]``
-     - ``g_pe[11].u_pe.u_post_y.u_gain.g_gain.prod_carry_q[24]``
+     - +134.9
+     - ``g_pe[9].u_pe.u_post_x.u_gain.magnitude_o[24]``
+     - ``g_pe[9].u_pe.u_post_x.u_gain.g_gain.prod_carry_q[24]``
    * - ``u_evd``
-     - +170.8
-     - ``u_copy.g_off[4].u_copy.g_flops.mem_q[19][0]``
-     - ``u_gmd.u_track.snoop_q[259]``
+     - +163.3
+     - ``g_defl[4].u_defl.gap_q1[5]``
+     - ``u_copy.g_diag[4].u_copy.rd_data_o[18]``
    * - ``u_ctx``
      - +223.7
      - write enable of a V bank macro
      - ``wr_re_q[0]``
+   * - ``u_pivot``
+     - +268.0
+     - ``pair_q[42]``
+     - ``u_ctx.scalar_data_q[54]``
 
-The build of commit ``efa7b23``, whose RTL differs in the counter adds of
-``um_regs`` and the used count of the completion ring, gave 1,874,434
-cells, 340,264 registers, 286,928.4 um², +10 ps by the estimate and -310.0
-ps in the written netlist on the same path of ``u_seq``. The store buffer's
-write enable, which drove 1,795 macro pins and missed by 103,228 ps in the
-written netlist before the store buffer's write registers, is gone from the
-listing.
+The build of commit ``2fa85e6``, with full crossbars in ``um_ctx``, gave
+1,872,276 cells, 340,043 registers, 286,406.1 um², +4.0 ps by the estimate
+and -339.8 ps in the written netlist in the packer's use stage of ``u_seq``,
+with the job table's retire mask at -87.1 ps. Between the two builds the
+retire mask moved by 181 ps with the same RTL of ``um_jobq``, and
+``u_ld``'s ``u_beat.done_zero_line_o`` went from -198.4 ps to -9.0 ps or
+better, which shows how far the written-netlist figure of a path moves
+between builds. The store buffer's write enable, which drove 1,795 macro
+pins and missed by 103,228 ps in the written netlist of an earlier build,
+is gone from the listing.
 
 The paths that were worst before these changes now pass: the copy of
 ``um_evd`` (-402.7 ps before), the context-memory read address from the
@@ -757,7 +759,11 @@ BUILD=build/units/<unit>``) in place of the unit's RTL in ``um_mdp``, so a
 unit's netlist can be checked at the top level without the whole design's.
 The normal ``make test`` does not pick these tests up.
 
-Each unit was synthesized alone from the current RTL and run both ways.
+Each unit was synthesized alone and run both ways, ``um_ctx`` again on
+commit ``7251fff`` with its narrowed crossbars. ``um_seq``, ``um_evd``,
+``um_gmd`` and ``um_jobq`` ran before their shared modules were split out
+(see Layout), so their netlists come from RTL that the equivalence checker
+proved equal to the current RTL.
 Every netlist passed both tests in both modes: every control output was
 known after reset, and the three jobs ended OK with every output region
 and record equal to the model. The times below are wall times on a machine
@@ -794,7 +800,7 @@ shared with layout runs, at load averages of 9 to 25.
      - 72,739
      - 44 s
      - 460 s
-   * - ``um_ctx``
+   * - ``um_ctx``, full crossbars
      - 391,248
      - 81 s
      - 1,482 s
@@ -802,6 +808,10 @@ shared with layout runs, at load averages of 9 to 25.
      - 315,334
      - 274 s
      - 1,858 s
+   * - ``um_ctx``, narrowed crossbars, commit ``7251fff``
+     - 276,696
+     - 77 s
+     - 691 s
    * - ``um_pev``
      - 540,328
      - 277 s
@@ -820,15 +830,17 @@ netlists is simulated, and the netlists carry no delays.
 The reset test also reads the one-bit valid and ready fields inside the
 struct output ports of the unit in place, which ``dv/tests/gate/port_valids.py``
 lists from the unit's RTL. This check ran on commit ``b7fb81a`` with the
-current netlists of ``um_regs``, ``um_jobq`` and ``um_ld`` (which have no
-such field), ``um_ctx`` (34 bits in 4 ports) and ``um_peb`` (16 bits), and
-every bit was known after reset. The other units ran before the check was
+netlists of ``um_regs``, ``um_jobq`` and ``um_ld`` (which have no such
+field), ``um_ctx`` (34 bits in 4 ports, and again on its narrowed netlist of
+commit ``7251fff``) and ``um_peb`` (16 bits), and every bit was known after
+reset. The other units ran before the check was
 added. Data bit 0 of two ports of ``um_ctx``, added to the list in a trial
 that was not committed, was reported unknown and failed the test, so the
 check reads the bits it names.
 
 The whole design's netlist (1,872,276 cells, flat, from ``make synth`` on
-commit ``f6c5cc3``, whose synthesized logic is the current one) passed the
+commit ``f6c5cc3``, with full crossbars in ``um_ctx`` and before the shared
+modules) passed the
 reset test (``make gate-test``, test code of commit ``388a2d4``). Every
 one of the 13 control outputs of ``test_gate`` (the AXI valid and ready
 signals, the AXI4-Lite ready, valid and response signals and ``irq_o``)

@@ -151,10 +151,10 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Line and branch coverage of the top-level tests | 99.2% of lines (4,974 of 5,016) and 99.1% of branches (1,257 of 1,269) of `rtl/` in `.ci/run` on commit 44e1ea3 and in `make coverage JOBS=3` on 3d8c49b (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 31 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 29 of 29 CI tasks pass (commit 9aca839, 1,143 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 25 of 25 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests). A bounded check from reset reached 21 of them within 30 cycles, not F17, F19 or F24 | every bug caught | `make formal-mutants` |
-| Whole-design synthesis, ASAP7 slow corner | 1,872,276 cells, 340,043 registers, 128 register-file macros, 286,406.1 µm² (commit 2fa85e6). Worst setup slack +4.0 ps by synthesis's estimate and -339.8 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner | 1,809,078 cells, 339,965 registers, 128 register-file macros, 276,971.5 µm² (commit 100fe44). Worst setup slack +23.0 ps by synthesis's estimate and -268.5 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the job table's retire mask of `um_jobq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` -211.0 and +12 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` routed at its third attempt, with its crossbars built only for the sources that the step generators use | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
-| Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized from the current RTL and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commit b7fb81a). The whole design's netlist (`make synth`, 1,872,276 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (netlist synthesized from commit f6c5cc3, whose logic is the current one, test code of commit 388a2d4; 20 minutes, 16 GB); the job list was not run on it (Known issues) | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
+| Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized alone and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095, and `um_ctx` with its narrowed crossbars on 7251fff), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commits b7fb81a and 7251fff). The netlists of `um_seq`, `um_evd`, `um_gmd` and `um_jobq` come from RTL before the shared modules, proved equal to the current RTL. The whole design's netlist (`make synth`, 1,872,276 cells, commit f6c5cc3, with full crossbars in `um_ctx` and before the shared modules) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (test code of commit 388a2d4; 20 minutes, 16 GB); the job list was not run on it (Known issues) | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
 
 ## Layout
 
@@ -191,21 +191,20 @@ results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- The written netlist of the whole design misses the clock by -339.8 ps
-  (`make synth`, commit 2fa85e6), while synthesis's estimate meets it by
-  +4.0 ps. The written netlist is timed with ideal clocks, wire loads by
+- The written netlist of the whole design misses the clock by -268.5 ps
+  (`make synth`, commit 100fe44), while synthesis's estimate meets it by
+  +23.0 ps. The written netlist is timed with ideal clocks, wire loads by
   fan-out and wide nets unbuffered, and its figure for a path moved by up
   to 211 ps between builds of the same RTL, so it ranks paths and is no
-  sign-off. Its misses are the packer's use stage of `um_seq` (-339.8 ps,
-  `u_pack.gen_group_q` to `u_pack.use_usage_q`), `um_ld`'s
-  `u_beat.done_zero_line_o` (-198.4 ps, +13.2 ps in the build of
-  efa7b23), the job table's retire mask (-87.1 ps), `um_gmd_track`'s mean
-  (-49.8 ps) and the store buffer's job look-up (-43.2 ps). Every one of
-  these units meets setup and hold at both corners when laid out alone
-  (see Layout). The whole design was not laid out, and the packer's use
-  stage, which forms the PE counts, bank masks and touched elements of
-  four groups in one cycle, cannot take another pack cycle within the GMD
-  rate margin of 0.8 cycles as the sequencer stands.
+  sign-off. Its misses are the job table's retire mask of `um_jobq`
+  (-268.5 ps, -87.1 ps in the build of 2fa85e6), the packer's use stage of
+  `um_seq` (-216.3 ps, `u_pack.gen_group_q` to `u_pack.use_usage_q`),
+  `um_gmd`'s plan register (-17.1 ps) and the Hermitian compare of `um_ld`
+  (-9.0 ps). Every one of these units meets setup and hold at both corners
+  when laid out alone (see Layout). The whole design was not laid out, and
+  the packer's use stage, which forms the PE counts, bank masks and
+  touched elements of four groups in one cycle, cannot take another pack
+  cycle within the GMD rate margin of 0.8 cycles as the sequencer stands.
 - Hold at the fast corner is the tightest layout figure of every unit,
   2.4 to 9.3 ps, so a small change of the RTL or of the settings can bring
   hold misses back.
