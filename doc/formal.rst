@@ -28,19 +28,20 @@ Running the proofs
 
 The tasks are split into two lists. ``make formal`` runs the tasks of
 ``formal/ci.txt``, and CI runs that target. ``make formal-open`` runs the
-open tasks of ``formal/open.txt``, which do not pass yet, and CI does not run
-it. ``make formal-mutants`` runs the job queue tasks against deliberate
-test bugs (see Deliberate test bugs). ``make formal`` and ``make
-formal-open`` go through ``formal/run.sh``, which runs as many tasks at
-once as there are cores (``FORMAL_JOBS`` overrides the count). It prints a
-line as each task starts and ends, and fails unless every task of its list
-ends with a pass. A failed, undecided (``UNKNOWN``), timed-out or crashed
-task, an unreached cover statement or a missing tool is a failure. Each task
-has a time limit in its list (25 minutes for a job queue task, 10 minutes
-for an allocator task), and a task that reaches it is stopped and fails.
-At its end, ``make formal`` names every open task with its reason, so no
-open task is skipped without a word. Work folders and logs go to
-``build/formal/`` and ``build/formal-open/``.
+open tasks of ``formal/open.txt``, which do not pass yet or take too long
+for CI, and CI does not run it. ``make formal-mutants`` runs the job queue
+tasks against deliberate test bugs (see Deliberate test bugs). ``make
+formal`` and ``make formal-open`` go through ``formal/run.sh``, which runs
+as many tasks at once as there are cores (``FORMAL_JOBS`` overrides the
+count). It prints a line as each task starts and ends, and fails unless
+every task of its list ends with a pass. A failed, undecided (``UNKNOWN``),
+timed-out or crashed task, an unreached cover statement or a missing tool is
+a failure. Each task has a time limit in its list (25 minutes for a job
+queue task, 10 minutes for an allocator task and ``um_seq_reread``, 20
+minutes for ``um_seq_reread_full``), and a task that reaches it is stopped
+and fails. At its end, ``make formal`` names every open task with its
+reason, so no open task is skipped without a word. Work folders and logs go
+to ``build/formal/`` and ``build/formal-open/``.
 
 .. list-table::
    :header-rows: 1
@@ -98,19 +99,33 @@ open task is skipped without a word. Work folders and logs go to
        environment
      - cover, depth 12, ``smtbmc yices``
      - CI
+   * - ``um_seq_reread``
+     - ``formal/um_seq_reread.sby``, ``prove``
+     - ``um_seq`` with 4 contexts, three submodules as black boxes and
+       cut points (see Pending re-read)
+     - k-induction, depth 2, ``smtbmc bitwuzla``
+     - CI
+   * - ``um_seq_reread_full``
+     - ``formal/um_seq_reread.sby``, ``full``
+     - ``um_seq`` at full size, with the same black boxes and cut points
+     - k-induction, depth 2, ``smtbmc bitwuzla``
+     - open
 
-No task is open, so ``formal/open.txt`` holds only its header. ``make
-formal-open`` then prints that the list names no open task and that no proof
-was run, and exits with status 0 without a pass line. ``make formal`` ends
-with a line saying that the open list names no task. A task list other than
-``formal/open.txt`` that names no task, or a missing list, fails.
+The one open task, ``um_seq_reread_full``, passes, but it takes about 4.5
+minutes of processor time, which is too long for CI, so CI runs the same
+proof at 4 contexts. ``make formal`` ends by naming it with that reason.
+When ``formal/open.txt`` names no task, ``make formal-open`` prints that the
+list names no open task and that no proof was run, and exits with status 0
+without a pass line. A task list other than ``formal/open.txt`` that names no
+task, or a missing list, fails.
 
 A pass of ``make formal`` proves the allocator rules unbounded, proves every
 invariant group of the job queue and so its ordering properties unbounded at
 the reduced size, and shows that every environment reaches its cover
 statements. It also proves ``rec_progress`` with a bound of 36 counted cycles
-at the reduced size, and the four rules of the descriptor requests
-unbounded at the reduced and at the full size.
+at the reduced size, the four rules of the descriptor requests
+unbounded at the reduced and at the full size, and the pending re-read
+rule of the sequencer unbounded at 4 contexts.
 
 Every ``.sby`` file names its sources relative to the top of the repository,
 so SymbiYosys is run from there. To run one task by hand:
@@ -188,17 +203,120 @@ Pending re-read
 
 A GMD job that restarts as sorted QRD keeps its context while its input is
 read again, and that context must be neither freed nor claimed until the
-re-read is answered. The rule is not proved. The allocator has no notion of a
-re-read: the free requests come from ``um_seq``, whose phase machine only
-frees a context from its free phase, which a context waiting for its re-read
-reaches only after the answer. A proof therefore needs ``um_seq`` itself.
-Its elaboration for the proof stops at the front end's default loop unroll
-limit in ``um_seq_write``, and with its sequence generators it is far larger
-than anything proved here, so no harness was built. The rule is checked in
-simulation by the assertions ``ld_reread_not_freed`` and
-``ld_reread_not_claimed`` of ``um_ld`` (with ``seq_reread_held`` and
-``seq_reread_answer`` of ``um_seq``), in ``unit/um_ld`` and every top-level
-test.
+re-read is answered. The allocator has no notion of a re-read. The free
+requests come from ``um_seq``, whose phase machine frees a context only from
+its free phase, so the rule is proved on ``um_seq``, at its ports and on the
+signals of its phase machine. The properties are in
+``formal/um_seq_reread_props.sv``, which is bound into ``um_seq``, and the
+tasks in ``formal/um_seq_reread.sby``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``reread_not_freed``
+     - No ``ctx_free`` names the context from the first cycle of its
+       ``reread`` request to the cycle of its ``reread_done``, both included.
+   * - ``reread_not_claimed``
+     - No ``start`` of the context is accepted in that window.
+   * - ``reread_held``
+     - While ``reread`` is presented, its context is in the re-read phase
+       (``seq_reread_held`` of ``um_seq``).
+   * - ``reread_answer``
+     - The cycle after ``reread_done``, the answered context is in the held
+       phase (``seq_reread_answer`` of ``um_seq``).
+
+The allocator claims a context in ``um_ld`` before ``start`` reaches the
+sequencer, and it grants only an ID that is not held, which the allocator
+proof shows. An ID is released only by ``ctx_free``, so
+``reread_not_freed`` also keeps the allocator from claiming the context in
+the window. That step is reasoning over the two proofs, and no proof of the
+load unit and sequencer together was run.
+
+The elaboration of ``um_seq`` as a whole stops in ``um_seq_write`` with
+``unroll limit of 4000 exhausted``, the front end's default. The harness therefore reads
+``um_seq_pack``, ``um_seq_issue`` and ``um_seq_write`` as black boxes
+(``--blackboxed-module``), and ``cutpoint -blackbox`` turns their outputs
+into free inputs. It also cuts the generator state (``gen_q``), the column
+maps (``map_q``) and the pending masks of elements, scalars and directions
+(``pending_q``, ``spending_q``, ``dpending_q``), which then take any value
+in every cycle, so the sequence generator functions drop out. Every cut only
+adds behaviour, so a pass holds for the real ``um_seq``, because the
+properties are safety properties. The inputs of ``um_seq`` are free, apart
+from these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+     - Checked by
+   * - Reset is asserted in the first cycle. It may be asserted again in
+       any later cycle.
+     - Start from reset.
+     - Not applicable
+   * - ``reread_done`` comes only for the re-read that the load unit has
+       accepted and not answered, and names its context.
+     - Interface rule of ``reread_done`` (doc/core.rst, Signals).
+     - ``ld_reread_answered`` of ``um_ld`` in simulation, and
+       ``seq_reread_answered_only`` of the property file
+   * - Every packed step that the packer hands over is a compute step.
+     - ``um_seq_pack`` sets the kind of every packed step to
+       ``STEP_COMPUTE``. Without it, the free packer output could hand a
+       store step to a context that waits for its re-read.
+     - ``seq_pack_compute`` of the property file, in simulation
+
+Starts, ring aborts, the pivot, GMD and EVD answers, ``reread_ready``,
+``resv_ready`` and the writebacks are free in every cycle, also where the
+interface would not allow it. The two simulation rules are written as
+``assume property``, which the simulator checks, and the property file also
+checks ``reread_not_freed`` and ``reread_not_claimed`` in simulation. A
+testbench runs them once its file list compiles the property file after
+``rtl/um_seq.sv``. ``dv/unit/um_seq/tb.f`` does not do that yet. With the
+file added to a copy of that list, ``unit/um_seq`` passed with seed 1,
+including its 13 re-reads, and a copy of the property file in which the
+window check fails whenever a re-read is held made the same run fail, so
+the bound checks do run there. In that bench the re-read answers come from
+the testbench, not from ``um_ld``.
+
+The properties are proved by induction of depth 2 with the invariants of
+the property module (the ``reread_inv_`` assertions). They state that a
+held context is the one whose re-read the load unit holds, or the one just
+answered, that at most one re-read is presented or held, and that the
+reservation and release stages name a context in the phase they expect.
+They also state that a context is ready, in the hold or commit stage, or
+holds a load or store step only in a phase that allows it, that the hold and
+commit stages never name the same context and agree with the head of the
+flight line, and that the in-flight count of each context equals its steps
+in the flight line up to its clear tap.
+
+The ``prove`` task runs at a reduced size of 4 contexts (``NUM_CTX`` = 4,
+``CTX_W`` = 2, in a copy of ``um_pkg`` that the script of the ``.sby`` file
+writes and checks). The ``full`` task runs at the full 32 contexts. Nothing
+else changes. The contexts meet only in the shared stages (select, hold,
+commit, reservation, release, and the one re-read request), each of which
+holds one context, and the invariants are stated per context, so 4 contexts
+are enough to have a held context, a context in the hold or commit stage, one
+in the release stages and one waiting for its reservation at once. The
+``full`` task passes too, but it takes about 4.5 minutes of processor time,
+so it is an open task and CI runs the reduced one. The ``cover`` task, at 4
+contexts, shows that the window is reached. It reached ``cover_answer``, an
+answered re-read, in cycle 45. Whether another context can be freed
+(``cover_other_free``) or started (``cover_other_start``) while a re-read
+is held was still being searched when this was written, and the task is in
+neither list.
+
+What this proof leaves out:
+
+- Whether ``um_ld`` keeps the assumption on ``reread_done`` is checked in
+  simulation only.
+- The black-boxed submodules and the cut generator state are not checked
+  here. The proof says nothing of which steps issue, only of when a context
+  changes phase.
+- The top-level tests and ``unit/um_ld`` still check the rule with
+  ``ld_reread_not_freed`` and ``ld_reread_not_claimed`` of ``um_ld`` and
+  ``seq_reread_held`` and ``seq_reread_answer`` of ``um_seq``.
 
 Job queue
 ---------
@@ -770,6 +888,18 @@ for an allocator task.
      - 35 s
      - 11 s
      - both statements reached
+   * - ``um_seq_reread``
+     - 43 s
+     - 21 s
+     - pass
+   * - ``um_seq_reread_full`` (open)
+     - 4 min 58 s
+     - 4 min 26 s
+     - pass
+
+The two ``um_seq_reread`` rows do not come from that run. Each task was run
+once by hand with ``sby``, as shown above, on the sources of this commit,
+while other jobs shared the machine.
 
 The job queue cover task reached every one of its 12 cover statements, and
 the wrap task its one, each counted in cycles from reset (cycle 0 is the
@@ -992,6 +1122,16 @@ column gives the cycle of the first failure, counted from the reset cycle
      - ``um_jobq_rec``: the assembler takes a job into the burst before its fin.
      - killed in the induction step
      - cycle 15
+   * - F26
+     - ``reread``
+     - ``um_seq``: a ring abort also drains a context whose re-read the load unit holds.
+     - killed in the induction step
+     - not run
+   * - F27
+     - ``reread``
+     - ``um_seq``: ``start_ready`` is also high for a context whose re-read the load unit holds.
+     - killed in the induction step
+     - not run
 
 The counterexample to the induction step of F17 starts from a burst limit of
 4 on ring 1. The fixed bases and sizes of the environment never give a limit
@@ -1011,6 +1151,20 @@ F23 and F24 fail at the stage invariant ``desc_stages``, before the request
 is loaded. F24 changes the page offset only at ring slots of 64 and more, so
 it needs at least 64 fetched descriptors, in bursts of at most 8 with four
 quiet cycles after each grant. No bounded check of that length was run.
+
+F26 and F27 break the pending re-read rule, F26 by a release and F27 by a
+claim. They name the group ``reread``, whose task is ``prove`` of
+``formal/um_seq_reread.sby``, and every assertion of the property module
+counts as its own, because all their names begin with ``reread_``.
+``formal/mutants/run.py`` does not map that group to its task yet, so
+``make formal-mutants`` gives both no result. The results above come from
+a copy of the script with that one mapping added, run with ``--only F26
+F27``, each task taking 14 s of processor time. F27 failed
+``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
+invariant that the held re-read's context stays in the held phase, because
+the abort moves it to the drain phase, from which it is released as soon as
+nothing of it is in flight. No bounded check from reset was run for either
+bug, because the script's ``--bounded`` option expects a task of depth 1.
 
 What the proofs leave out
 -------------------------
@@ -1045,7 +1199,8 @@ What the proofs leave out
   at the 4 KB boundary.
 - The allocator's claim order and the staging order of the load unit are not
   proved.
-- The pending re-read rule is not proved (see above).
+- The pending re-read rule is proved on ``um_seq`` alone, with black
+  boxes and cut points (see Pending re-read).
 - The descriptor request rules are proved at the output of ``um_jobq``.
   How ``um_ld_rd`` turns a request into AXI bursts is not proved.
 - Each invariant group was run against one deliberate test bug (the
