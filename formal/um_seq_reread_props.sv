@@ -72,7 +72,7 @@ module um_seq_reread_props
     end
   end
 
-  // Window from the request to the cycle of its answer
+  // Find a release or start of the context from its request to its answer
   logic free_in_window;
   logic claim_in_window;
 
@@ -140,7 +140,7 @@ module um_seq_reread_props
     end
   end
 
-  // Kind of a step in the hold or commit stage against the phase of its context
+  // Match the kind of a staged step to the phase of its context
   function automatic logic kind_fits(um_step_kind_e kind, um_phase_e phase);
     case (kind)
       STEP_LOAD: return phase == PH_LOAD;
