@@ -295,12 +295,12 @@ The ``prove`` task runs at a reduced size of 4 contexts (``NUM_CTX`` = 4,
 ``CTX_W`` = 2, in a copy of ``um_pkg`` that the script of the ``.sby`` file
 writes and checks). The ``full`` task runs at the full 32 contexts. Nothing
 else changes. The contexts meet only in the shared stages (select, hold,
-commit, reservation, release, and the one re-read request), each of which
-holds one context, and the invariants are stated per context, so 4 contexts
-are enough to have a held context, a context in the hold or commit stage, one
-in the release stages and one waiting for its reservation at once. The
-``full`` task passes too, but it takes about 4.5 minutes of processor time,
-so it is an open task and CI runs the reduced one. The ``cover`` task, at 4
+commit, reservation, release and the one re-read request), each of which
+holds one context, so 4 contexts allow a held context, a context in the hold
+or commit stage, one in the release stages and one waiting for its
+reservation at once. The ``full`` task passes too, so the reduced size
+only keeps the CI task short. It takes about 4.5 minutes of processor time,
+so it is an open task. The ``cover`` task, at 4
 contexts, shows that the window is reached. It reached ``cover_answer``, an
 answered re-read, in cycle 45. Whether another context can be freed
 (``cover_other_free``) or started (``cover_other_start``) while a re-read
@@ -1126,7 +1126,7 @@ column gives the cycle of the first failure, counted from the reset cycle
      - ``reread``
      - ``um_seq``: a ring abort also drains a context whose re-read the load unit holds.
      - killed in the induction step
-     - not run
+     - cycle 46 (56 cycles, run by hand, see below)
    * - F27
      - ``reread``
      - ``um_seq``: ``start_ready`` is also high for a context whose re-read the load unit holds.
@@ -1163,8 +1163,14 @@ F27``, each task taking 14 s of processor time. F27 failed
 ``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
 invariant that the held re-read's context stays in the held phase, because
 the abort moves it to the drain phase, from which it is released as soon as
-nothing of it is in flight. No bounded check from reset was run for either
-bug, because the script's ``--bounded`` option expects a task of depth 1.
+nothing of it is in flight. The script's ``--bounded`` option expects a
+task of depth 1, so the bounded check of F26 was run by hand, on a copy
+with the edit, with the ``prove`` task set to ``mode bmc`` and ``depth 56``
+and the ``reread_inv_`` invariants removed (``chformal -remove -assert
+c:*reread_inv_*``), so that only the four properties were checked. It
+failed ``reread_answer`` in cycle 46, after about 14 minutes, because the
+context had left the held phase when its answer came. No bounded check was
+run for F27.
 
 What the proofs leave out
 -------------------------
