@@ -302,10 +302,10 @@ reservation at once. The ``full`` task passes too, so the reduced size
 only keeps the CI task short. It takes about 4.5 minutes of processor time,
 so it is an open task. The ``cover`` task, at 4
 contexts, shows that the window is reached. It reached ``cover_answer``, an
-answered re-read, in cycle 45. Whether another context can be freed
-(``cover_other_free``) or started (``cover_other_start``) while a re-read
-is held was still being searched when this was written, and the task is in
-neither list.
+answered re-read, in cycle 45, after 10.5 minutes. Writing the trace of that
+step then took more than 35 minutes, and the run was stopped before it had
+searched for ``cover_other_free`` and ``cover_other_start`` (another context
+freed or started while a re-read is held). The task is in neither list.
 
 What this proof leaves out:
 
