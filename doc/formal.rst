@@ -299,9 +299,9 @@ commit, reservation, release and the one re-read request), each of which
 holds one context, so 4 contexts allow a held context, a context in the hold
 or commit stage, one in the release stages and one waiting for its
 reservation at once. The ``full`` task passes too, so the reduced size
-only keeps the CI task short. It takes about 4.5 minutes of processor time,
-so it is an open task. The ``cover`` task, at 4
-contexts, shows that the window is reached. It reached ``cover_answer``, an
+only keeps the CI task short. The ``full`` task takes about 4.5 minutes of
+processor time, so it is an open task. The ``cover`` task, at 4 contexts,
+shows that the window is reached. It reached ``cover_answer``, an
 answered re-read, in cycle 45, after 10.5 minutes. Writing the trace of that
 step then took more than 35 minutes, and the run was stopped before it had
 searched for ``cover_other_free`` and ``cover_other_start`` (another context
@@ -314,9 +314,12 @@ What this proof leaves out:
 - The black-boxed submodules and the cut generator state are not checked
   here. The proof says nothing of which steps issue, only of when a context
   changes phase.
-- The top-level tests and ``unit/um_ld`` still check the rule with
-  ``ld_reread_not_freed`` and ``ld_reread_not_claimed`` of ``um_ld`` and
-  ``seq_reread_held`` and ``seq_reread_answer`` of ``um_seq``.
+- No cover shows another context freed or started inside a window.
+
+The rule is also checked in simulation, by ``ld_reread_not_freed`` and
+``ld_reread_not_claimed`` of ``um_ld`` and ``seq_reread_held`` and
+``seq_reread_answer`` of ``um_seq``, in ``unit/um_ld`` and every top-level
+test.
 
 Job queue
 ---------
