@@ -317,9 +317,9 @@ What this proof leaves out:
 - No cover shows another context freed or started inside a window.
 
 The rule is also checked in simulation, by ``ld_reread_not_freed`` and
-``ld_reread_not_claimed`` of ``um_ld`` and ``seq_reread_held`` and
-``seq_reread_answer`` of ``um_seq``, in ``unit/um_ld`` and every top-level
-test.
+``ld_reread_not_claimed`` of ``um_ld`` in ``unit/um_ld``, by
+``seq_reread_held`` and ``seq_reread_answer`` of ``um_seq`` in
+``unit/um_seq``, and by all four in every top-level test.
 
 Job queue
 ---------
