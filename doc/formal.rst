@@ -38,7 +38,7 @@ every task of its list ends with a pass. A failed, undecided (``UNKNOWN``),
 timed-out or crashed task, an unreached cover statement or a missing tool is
 a failure. Each task has a time limit in its list (25 minutes for a job
 queue task, 10 minutes for an allocator task and ``um_seq_reread``, 20
-minutes for ``um_seq_reread_full``), and a task that reaches it is stopped
+minutes for the two open tasks), and a task that reaches it is stopped
 and fails. At its end, ``make formal`` names every open task with its
 reason, so no open task is skipped without a word. Work folders and logs go
 to ``build/formal/`` and ``build/formal-open/``.
@@ -110,10 +110,16 @@ to ``build/formal/`` and ``build/formal-open/``.
      - ``um_seq`` at full size, with the same black boxes and cut points
      - k-induction, depth 2, ``smtbmc bitwuzla``
      - open
+   * - ``um_seq_reread_cover``
+     - ``formal/um_seq_reread.sby``, ``cover``
+     - ``um_seq`` with 4 contexts, with the same black boxes and cut points
+     - cover, depth 60, ``smtbmc bitwuzla``
+     - open
 
-The one open task, ``um_seq_reread_full``, passes, but it takes about 4.5
-minutes of processor time, which is too long for CI, so CI runs the same
-proof at 4 contexts. ``make formal`` ends by naming it with that reason.
+The two open tasks pass, but they are too long for CI. ``um_seq_reread_full``
+takes about 4.5 minutes of processor time, so CI runs the same proof at 4
+contexts, and ``um_seq_reread_cover`` about 9 minutes. ``make formal`` ends
+by naming them with their reasons.
 When ``formal/open.txt`` names no task, ``make formal-open`` prints that the
 list names no open task and that no proof was run, and exits with status 0
 without a pass line. A task list other than ``formal/open.txt`` that names no
@@ -301,11 +307,13 @@ or commit stage, one in the release stages and one waiting for its
 reservation at once. The ``full`` task passes too, so the reduced size
 only keeps the CI task short. The ``full`` task takes about 4.5 minutes of
 processor time, so it is an open task. The ``cover`` task, at 4 contexts,
-shows that the window is reached. It reached ``cover_answer``, an
-answered re-read, in cycle 45, after 10.5 minutes. Writing the trace of that
-step then took more than 35 minutes, and the run was stopped before it had
-searched for ``cover_other_free`` and ``cover_other_start`` (another context
-freed or started while a re-read is held). The task is in neither list.
+shows that the window is reached. In cycle 45 it reached ``cover_answer``,
+an answered re-read, and ``cover_other_free`` and ``cover_other_start``,
+another context freed or started while a re-read is held. It takes about
+9 minutes of processor time, so it is an open task too. It writes no VCD
+(``vcd off``), because writing the VCD of the first trace of this model
+alone took more than 35 minutes. The traces are written as Yosys witness
+files (``.yw``).
 
 What this proof leaves out:
 
@@ -314,7 +322,6 @@ What this proof leaves out:
 - The black-boxed submodules and the cut generator state are not checked
   here. The proof says nothing of which steps issue, only of when a context
   changes phase.
-- No cover shows another context freed or started inside a window.
 
 The rule is also checked in simulation, by ``ld_reread_not_freed`` and
 ``ld_reread_not_claimed`` of ``um_ld`` in ``unit/um_ld``, by
@@ -899,8 +906,12 @@ for an allocator task.
      - 4 min 58 s
      - 4 min 26 s
      - pass
+   * - ``um_seq_reread_cover`` (open)
+     - 9 min 0 s
+     - 9 min 7 s
+     - all 3 statements reached, in cycle 45
 
-The two ``um_seq_reread`` rows do not come from that run. Each task was run
+The three ``um_seq_reread`` rows do not come from that run. Each task was run
 once by hand with ``sby``, as shown above, on the sources of this commit,
 while other jobs shared the machine.
 

@@ -10,6 +10,7 @@ full: mode prove
 full: depth 2
 cover: mode cover
 cover: depth 60
+cover: vcd off
 
 [engines]
 smtbmc bitwuzla
