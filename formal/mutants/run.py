@@ -12,7 +12,8 @@ from pathlib import Path
 
 # Task and assertion prefix of each group, the split proof unless named here
 SPLIT_FILE = "formal/um_jobq_order.sby"
-OTHER_TASKS = {"desc": ("formal/um_jobq_desc.sby", "prove", "desc_")}
+OTHER_TASKS = {"desc": ("formal/um_jobq_desc.sby", "prove", "desc_"),
+               "reread": ("formal/um_seq_reread.sby", "prove", "reread_")}
 COPIED = ["rtl", "formal"]
 
 

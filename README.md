@@ -319,10 +319,14 @@ results, and `doc/verification.rst` the test plan with its cover points.
   equal singular values miss the 2^-11 diagonal bound, because the rounding
   of each pair operation collects in the last diagonal element. The
   300-matrix set of the requirements is not affected.
-- The re-read rule of the load unit (no context freed or claimed while its
-  re-read is pending) is checked by assertions in simulation and not
-  proved, because the rule sits in the sequencer's phase machine, which the
-  proof tools could not elaborate within their loop limit.
+- The re-read rule (no context freed or started while its re-read is
+  pending) is proved on the sequencer alone, with its packer, issue and
+  write stages and its generator state cut free (`make formal`, task
+  `um_seq_reread`, at 4 contexts; at 32 contexts in `make formal-open`).
+  It assumes that the load unit answers only the re-read it accepted,
+  which is checked in simulation only, and that the allocator cannot claim
+  a context that the sequencer has not freed, which follows from the
+  allocator proof but is not proved together with it.
 - The re-read inputs of a GMD job are kept with its context. A re-read
   always takes a free staging slot at once or after a job that already has
   its context, but one slot is not set aside for it, so that jobs waiting
