@@ -1170,10 +1170,10 @@ F26 and F27 break the pending re-read rule, F26 by a release and F27 by a
 claim. They name the group ``reread``, whose task is ``prove`` of
 ``formal/um_seq_reread.sby``, and every assertion of the property module
 counts as its own, because all their names begin with ``reread_``.
-``formal/mutants/run.py`` does not map that group to its task yet, so
-``make formal-mutants`` gives both no result. The results above come from
-a copy of the script with that one mapping added, run with ``--only F26
-F27``, each task taking 14 s of processor time. F27 failed
+``python3 formal/mutants/run.py formal/mutants/mutants.tsv build/fm
+--only F26 F27`` (the command of ``make formal-mutants`` for these two
+rows) killed both in the induction step on commit ``026ca60``, each task
+taking 11 s of processor time. F27 failed
 ``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
 invariant that the held re-read's context stays in the held phase, because
 the abort moves it to the drain phase, from which it is released as soon as
