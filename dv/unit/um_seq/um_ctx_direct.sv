@@ -217,7 +217,7 @@ module um_ctx_direct
         issue.vpe[p].x = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b0};
         issue.vpe[p].y = '{kind: SRC_V, bank: BANK_W'(p), im: 1'b1};
         issue.vpe[p].z = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
-        write.scalar[p] = '{hi: SCALAR_HI_W'(1), sel: result(WS_Y, 1'b0, p)};
+        write.scalar[p] = '{hi: SCALAR_HI_W'(1), sel: result(WS_Y, 1'b0, p), tag: GMD_SRC_NONE};
         if (p < DIR_BANKS) begin
           write.dir[p] = '{en: 1'b1, hi: DIR_HI_W'(2), pe: PE_IDX_W'(p)};
           want_dir[p] = direction_of(pattern(p, 0));
