@@ -300,7 +300,9 @@ results, and `doc/verification.rst` the test plan with its cover points.
   rings until then. `tests/test_rings.test_abort_stale_cq_cons` aborts a
   ring in that state, whose abort ends only after a valid write. The test
   saw the other rings take up to 125 of the 128 job-table entries, not a
-  full table.
+  full table. `doc/interface.rst` gives no latest time from the valid
+  write to the ring's first record or to `ABORT_DONE`, so the test checks
+  their order only.
 - `tests/test_counters` moves a counter clear across its event by one-cycle
   steps at the ports. `unit/um_regs` places events around the clear's
   commit cycle at the unit's ports and fails a design that counts one
