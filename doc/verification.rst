@@ -1116,8 +1116,8 @@ Results
 
 CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) runs every
 top-level and unit test with seed 1 from a random start. In the CI run of
-commit ``44e1ea3``, 102 tests passed, none failed, and 5 were skipped by the tests themselves because they run only with
-``UM_LONG=1``. ``dv/README.rst`` gives the time of each CI step.
+commit ``026ca60``, 104 tests passed, none failed, and 5 were skipped by
+the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst`` gives the time of each CI step.
 
 .. list-table::
    :header-rows: 1
@@ -1147,7 +1147,7 @@ commit ``44e1ea3``, 102 tests passed, none failed, and 5 were skipped by the tes
      - 11
      - 10 pass, ``test_gmd8_slot`` skipped without ``UM_LONG=1``
    * - ``test_rings``
-     - 4
+     - 5
      - pass
    * - ``test_reject``
      - 3
@@ -1156,7 +1156,13 @@ commit ``44e1ea3``, 102 tests passed, none failed, and 5 were skipped by the tes
      - 5
      - pass
    * - ``test_abort``
-     - 3
+     - 4
+     - pass
+   * - ``test_corners``
+     - 2
+     - pass
+   * - ``test_wrap``
+     - 1
      - pass
    * - ``test_flow``
      - 5
@@ -1180,11 +1186,11 @@ commit ``44e1ea3``, 102 tests passed, none failed, and 5 were skipped by the tes
      - pass
 
 Figures measured by the ``test`` target (through ``dv/run_tests.py``, one
-test a run) on commit ``cf07a39``, whose RTL is the current one, at seed 1
-unless a seed is named, for the rate and cycle rows (``test_qrd4_rate``,
+test a run) on commit ``cf07a39`` at seed 1 unless a seed is named, for the rate and cycle rows (``test_qrd4_rate``,
 ``test_record_rate``, ``test_gmd8_rate``, ``test_sqrd.test_cycles`` and
-``test_evd8_cycles``). Each of these came out the same as in the earlier runs
-on ``fb3ab5d`` and ``efa7b23``, before the error counters' carry select and
+``test_evd8_cycles``). Each of these came out the same at seed 1 in the CI
+run of ``026ca60``, with the narrowed crossbars and the shared modules, and
+in the earlier runs on ``fb3ab5d`` and ``efa7b23``, before the error counters' carry select and
 the completion ring's used count were changed. The last four rows come from
 the CI run of ``fb3ab5d`` at seed 1 and were not measured again.
 
