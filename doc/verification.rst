@@ -1272,7 +1272,11 @@ the used count of the completion ring only, two at a time, together with
 below, and the slot took 124,569 cycles again. The wall times of that run,
 at a load average of 14 to 17, were 373 s (QRD), 505 s (sorted QRD), 895 s
 (GMD), 1,047 s (EVD), 395 s (odd-order GMD), 107 to 180 s for the long
-seeds and 1,840 s for the slot.
+seeds and 1,840 s for the slot. The five accuracy sets and the slot ran again on
+commit ``2caf5f2``, with the narrowed crossbars of ``um_ctx`` and the shared
+modules, six at a time on six cores, and gave the same figures and the
+same 124,569 cycles (146 s for QRD to 676 s for the slot). The long seeds
+ran on ``a1f797a`` with the widened draws.
 
 .. list-table::
    :header-rows: 1

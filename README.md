@@ -138,15 +138,15 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), commit cf07a39, and 11.59 at seed 1 on 026ca60 | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit cf07a39 | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
 | 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2), commit cf07a39, and 248.4 at seed 1 on 026ca60 | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
-| 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1 (commits efa7b23 and a028aad) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1 (commits efa7b23, a028aad and 2caf5f2) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
-| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46. CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
+| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46 and on 2caf5f2. CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 104 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 026ca60 | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 24.7 minutes on 8 cores (commit 44e1ea3), every step passed. The 2-core figure of the current steps is in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| CI time from a clean clone with no `HOME` | 39.3 minutes under `taskset -c 0,1` (commit 58c03e5) and 12.8 minutes under `taskset -c 2-7` (commit 026ca60, whose sources differ only in the package install of `.ci/run`), run at the same time, every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | Mutant table | 37 rows: 31 killed, 6 proved equivalent (M26, M37, M38, M43, M44, M45), none waived (`.ci/run` on commit 026ca60) | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 99.2% of lines (4,935 of 4,976) and 99.0% of branches (1,246 of 1,259) of `rtl/` in `.ci/run` on commit 026ca60 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 026ca60, 503 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
