@@ -113,7 +113,7 @@ make elab      # synthesis reads the whole design: no latch, loop, undriven or m
 make mutants   # the enabled rows of the mutant table
 make coverage  # line and branch coverage of the top-level tests
 make formal    # SymbiYosys proofs that CI runs (make formal-open runs the open ones)
-make formal-mutants  # the job queue proofs against deliberate test bugs, outside CI
+make formal-mutants  # the proofs against deliberate test bugs, outside CI
 make synth     # ASAP7 synthesis at the slow corner
 make pnr-units # synthesis, layout and equivalence of every unit, one build folder each
 make gate-test # a short job list on a synthesized netlist (GATE_UNIT=um_gmd for one unit)
@@ -272,10 +272,9 @@ results, and `doc/verification.rst` the test plan with its cover points.
   proved equivalent only on the steps that the issue stage builds and only
   for lanes whose valid bit is set. That the PEs ignore the operands of
   invalid lanes was not proved, and neither was the case of a reset shorter
-  than the issue pipeline. M32,
-  M33, M48, M49 and M51 left the mutant table when the read stage of the
-  issue expansion renamed their lines, and no rows were drawn in their
-  place, so the table has 37 rows.
+  than the issue pipeline. M32, M33, M48, M49 and M51 left the mutant table
+  when the read stage of the issue expansion renamed their lines, and no
+  rows were drawn in their place, so the table has 37 rows.
 - The 8x8 GMD rate meets 250 cycles per matrix at seeds 1 to 3 with a
   margin of 0.8 cycles at seed 3 (249.2). The sequencer's deeper issue and
   pack stages took it from 244.5 to 248.4 at seed 1, so a further stage on
