@@ -178,10 +178,9 @@ pnr-unit-%:
 # random two-state values, because event-driven it took 3 to 11 times as long
 # (51 minutes with um_pev in place). GATE_JOBS=four-state runs the job list
 # event-driven as well.
-# On the whole design's netlist (1.87 million cells) the four-state build
-# takes about 16 GB and the reset runs in about 20 minutes. Its compiled
-# build passed 12 GB before it was ready and was stopped, so the job list has
-# not run on the whole netlist.
+# On the whole design's netlist (1.8 million cells) the four-state build
+# takes about 16 GB and the compiled build 14.3 GB, so run it with the
+# machine otherwise idle.
 GATE_UNIT    ?=
 GATE_NETLIST ?= $(if $(GATE_UNIT),$(BUILD)/units/$(GATE_UNIT)/synth/$(GATE_UNIT).v,$(BUILD)/synth/um_mdp.v)
 GATE_MODELS  ?= -f dv/macros/macros.f

@@ -838,27 +838,24 @@ added. Data bit 0 of two ports of ``um_ctx``, added to the list in a trial
 that was not committed, was reported unknown and failed the test, so the
 check reads the bits it names.
 
-The whole design's netlist (1,872,276 cells, flat, from ``make synth`` on
-commit ``f6c5cc3``, with full crossbars in ``um_ctx`` and before the shared
-modules) passed the
-reset test (``make gate-test``, test code of commit ``388a2d4``). Every
-one of the 13 control outputs of ``test_gate`` (the AXI valid and ready
-signals, the AXI4-Lite ready, valid and response signals and ``irq_o``)
-was known on each of the 20 cycles after reset, event-driven from unknown
-values. The four-state build peaked at 16 GB, and the run took 20 minutes,
-most of it before the first cycle. Neither unit ports nor struct ports are
-visible in the flat netlist, so only the top outputs are read.
-
-The job list was not run on the whole netlist. Its compiled build passed
-12.2 GB after about 4 minutes, still building with a layout run beside it,
-and was stopped, and a straight-line estimate from the unit runs puts it at
-about 23 GB, more than this 24 GB machine has beside other work. Builds
-with the simulator's lighter settings, with Icarus Verilog and with
-Verilator were stopped at 10.5 GB within 3.5 minutes. Event-driven, the
-8,105 cycles of the job list would take some three hours at the rate of
-``um_pev`` scaled to the whole netlist, which was not run. The compiled
-build now makes only the top ports public, which a flat netlist of this
-size needs.
+The whole design's netlist (1,809,078 cells, flat, from ``make synth`` on
+commit ``100fe44``, whose RTL is the current one) passed both tests of
+``make gate-test``, run alone on the machine. Every one of the 13 control
+outputs of ``test_gate`` (the AXI valid and ready signals, the AXI4-Lite
+ready, valid and response signals and ``irq_o``) was known on each of the
+20 cycles after reset, event-driven from unknown values, in 684 s, most of
+it before the first cycle, at a peak of about 16 GB. The short job list
+(4x4 QRD, 8x8 GMD and 8x8 EVD, 8,105 cycles) ran on the compiled build from
+random two-state values in 42 s, and the three jobs ended OK with every
+output region and record equal to the model. The compiled build took 94 s
+at a peak of 14.3 GB, which is why it had to be stopped earlier, when
+layout runs shared the machine. Neither unit ports nor struct ports are
+visible in the flat netlist, so the reset test reads only the top outputs.
+The job list was not run event-driven from unknown values on the whole
+netlist, which at the rate of ``um_pev`` scaled to the whole netlist would
+take some three hours. An earlier netlist (1,872,276 cells, commit
+``f6c5cc3``, with full crossbars in ``um_ctx``) passed the reset test as
+well.
 
 Not run
 -------
@@ -866,5 +863,5 @@ Not run
 - The whole design was not laid out. It is far above the 40,000 cells at
   which the layout is taken unit by unit, and the PE arrays are laid out as
   ``um_pe_pair``.
-- The job list was not run on the whole design's netlist (see Netlist
-  simulation).
+- The job list was not run event-driven from unknown values on the whole
+  design's netlist (see Netlist simulation).

@@ -1320,9 +1320,11 @@ Checks not yet run
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
-- The synthesized netlist of the whole design has not been run against
-  these tests. The netlist of each unit, inside the RTL of ``um_mdp``,
-  passed the netlist tests (``make gate-test GATE_UNIT=<unit>``, see
+- The synthesized netlist of the whole design has run only the netlist
+  tests (``make gate-test``: the reset from unknown values, and the short
+  job list on the compiled build), not these tests. The netlist of each
+  unit, inside the RTL of ``um_mdp``, passed the netlist tests in both
+  modes (``make gate-test GATE_UNIT=<unit>``, see
   ``doc/implementation.rst``).
 - The random regression writes ``TOL`` and the coalescing registers only
   before the first doorbell of each phase, never with jobs in flight. With

@@ -154,7 +154,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Whole-design synthesis, ASAP7 slow corner | 1,809,078 cells, 339,965 registers, 128 register-file macros, 276,971.5 µm² (commit 100fe44). Worst setup slack +23.0 ps by synthesis's estimate and -268.5 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the job table's retire mask of `um_jobq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` -211.0 and +12 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` routed at its third attempt, with its crossbars built only for the sources that the step generators use | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
-| Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized alone and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095, and `um_ctx` with its narrowed crossbars on 7251fff), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commits b7fb81a and 7251fff). The netlists of `um_seq`, `um_evd`, `um_gmd` and `um_jobq` come from RTL before the shared modules, proved equal to the current RTL. The whole design's netlist (`make synth`, 1,872,276 cells, commit f6c5cc3, with full crossbars in `um_ctx` and before the shared modules) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (test code of commit 388a2d4; 20 minutes, 16 GB); the job list was not run on it (Known issues) | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
+| Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized alone and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095, and `um_ctx` with its narrowed crossbars on 7251fff), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commits b7fb81a and 7251fff). The netlists of `um_seq`, `um_evd`, `um_gmd` and `um_jobq` come from RTL before the shared modules, proved equal to the current RTL. The whole design's netlist (`make synth` on commit 100fe44, 1,809,078 cells) runs the same job list on the compiled build with every output and record equal to the model (42 s, build 94 s at 14.3 GB), and leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (684 s, about 16 GB). The job list did not run event-driven on the whole netlist | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
 
 ## Layout
 
@@ -213,20 +213,16 @@ results, and `doc/verification.rst` the test plan with its cover points.
   because synthesis shares one decode of the issued context number over
   all twelve banks on a net with a fan-out of 615. Its layout meets setup
   with +149.3 ps at WC.
-- The short job list has not run on the synthesized netlist of the whole
-  design, because its builds do not fit this 24 GB machine beside other
-  work. The compiled build passed 12 GB before it was ready and was
-  stopped, and a straight-line estimate from the unit runs puts it at about
-  23 GB. The event-driven build fits (16 GB) and passed the reset check,
-  but at the rate of the largest unit netlist the 8,105 cycles of the job
-  list would take some three hours event-driven, which was not run. Each
-  unit's netlist passed the job list inside the RTL of `um_mdp`
-  (`make gate-test GATE_UNIT=<unit>`), so no path between two netlists ran
-  a job. The reset check of a unit netlist reads its one-bit valid and
-  ready ports and the valid bits inside its struct ports (34 bits of
-  `um_ctx`, 16 of `um_peb`, checked on the current netlists of `um_regs`,
-  `um_jobq`, `um_ld`, `um_ctx` and `um_peb`; the other units ran before
-  this check was added).
+- The short job list ran on the whole design's netlist only on the
+  compiled two-state build. Event-driven from unknown values it would take
+  some three hours at the rate of the largest unit netlist, and was not
+  run. Each unit's netlist also passed the job list event-driven inside
+  the RTL of `um_mdp` (`make gate-test GATE_UNIT=<unit>`). The reset check
+  of a unit netlist reads its one-bit valid and ready ports and the valid
+  bits inside its struct ports (34 bits of `um_ctx`, 16 of `um_peb`,
+  checked on the netlists of `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and
+  `um_peb`; the other units ran before this check was added), while on
+  the flat whole netlist it reads the top outputs only.
 - The record progress bound of the job queue (`rec_progress`) is proved
   only at the reduced size, with a bound of 36 counted cycles. The bound of
   64 that the simulation checks at full size is not proved. The proof
