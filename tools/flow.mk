@@ -217,3 +217,42 @@ sim_gate = command -v cocotb-config > /dev/null || \
 	GPI_USERS="$$(cocotb-config --libpython);$$(cocotb-config --pygpi-entry-point)" \
 	$(SIMULATOR) sim $(SIM_INCLUDES) -f $(1) --top $(2) --seed $(6) -nospecify \
 	--timescale 1ns/1ps -vpi "$$(cocotb-config --lib-name-path vpi icarus)"
+
+# Equivalence of a unit's RTL with its RTL at an earlier commit
+# Each side is synthesized and proved against the other side's reference, so
+# the proof runs in both directions. Both sides take the current constraints.
+#   make rtl-equiv TOP_MODULE=U TOP_FILELIST=rtl/U.f EQUIV_BASE=COMMIT
+EQUIV_BASE ?=
+EQUIV_DIR   = $(abspath $(BUILD))/rtl-equiv/$(TOP_MODULE)
+
+#   $(call equiv_side,SOURCE_ROOT,OUT_DIR)
+equiv_side = cd $(1) && $(SYNTHESIS) --top $(TOP_MODULE) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) --sdc $(abspath $(SDC_FILE)) --same-polarity \
+	--reset rst_ni --threads $(SYNTH_THREADS) --stages $(2)/stages -o $(2)/net.v \
+	$(SIM_INCLUDES) -f $(TOP_FILELIST) > $(2)/synth.log 2>&1 && \
+	$(SYNTHESIS) ref --top $(TOP_MODULE) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	--findings $(2)/ref.findings -o $(2)/ref.v $(SIM_INCLUDES) -f $(TOP_FILELIST) > $(2)/ref.log 2>&1
+
+#   $(call equiv_prove,REF_SIDE,NET_SIDE)
+equiv_prove = mkdir -p $(EQUIV_DIR)/$(1)-ref/in && \
+	cp $(EQUIV_DIR)/$(1)/ref.v $(EQUIV_DIR)/$(1)/ref.v.boxes $(EQUIV_DIR)/$(1)-ref/in/ && \
+	cp $(EQUIV_DIR)/$(2)/net.v $(EQUIV_DIR)/$(1)-ref/in/net.v && \
+	cp -r $(EQUIV_DIR)/$(2)/stages $(EQUIV_DIR)/$(1)-ref/in/stages && \
+	$(call eqcheck_job,in/ref.v,in/net.v,in/stages,$(SYNTH_LIBS)) > $(EQUIV_DIR)/$(1)-ref/job.yaml && \
+	$(call eqcheck_cmd,$(EQUIV_DIR)/$(1)-ref,job.yaml)
+
+.PHONY: rtl-equiv
+rtl-equiv:
+	@test -n "$(EQUIV_BASE)" || { echo "rtl-equiv: set EQUIV_BASE to the earlier commit"; exit 1; }
+	rm -rf $(EQUIV_DIR)
+	mkdir -p $(EQUIV_DIR)/base-src $(EQUIV_DIR)/base $(EQUIV_DIR)/current
+	git archive $(EQUIV_BASE) rtl | tar -x -C $(EQUIV_DIR)/base-src
+	@echo "rtl-equiv: synthesizing $(TOP_MODULE) at $(EQUIV_BASE) and in the work tree"
+	( $(call equiv_side,$(EQUIV_DIR)/base-src,$(EQUIV_DIR)/base) ) & base=$$!; \
+	( $(call equiv_side,$(CURDIR),$(EQUIV_DIR)/current) ) & current=$$!; \
+	wait $$base && wait $$current
+	@echo "rtl-equiv: proving the work tree against the reference of $(EQUIV_BASE)"
+	$(call equiv_prove,base,current)
+	@echo "rtl-equiv: proving $(EQUIV_BASE) against the reference of the work tree"
+	$(call equiv_prove,current,base)
+	@echo "rtl-equiv: $(TOP_MODULE) equal to its RTL at $(EQUIV_BASE) in both directions"
