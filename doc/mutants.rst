@@ -125,10 +125,11 @@ mutants`` after ``make test`` for that reason. A test has a wall-clock limit
 of 900 s (``--timeout``) and a proof one of 1,800 s (``--proof-timeout``),
 and reaching either is never a kill or a proof.
 
-``make mutants JOBS=2`` took 561 s wall with every baseline run here (see
-the results below). The longest rows are the proofs of M43 (about 230 s
-for its two tasks, which run side by side) and M44, and the rows of
-``um_pe``, whose M37 runs the whole of ``unit/um_pe/test_pe``.
+``make mutants JOBS=2`` took 561 s wall on the 37 rows of commit
+``c5e7c9e``, with every baseline run here (see the results below). The
+longest rows are the proofs of M43 (about 230 s for its two tasks, which
+run side by side) and M44, and the rows of ``um_pe``, whose M37 runs the
+whole of ``unit/um_pe/test_pe``.
 
 Changes since the draw
 ----------------------
@@ -273,19 +274,33 @@ Later runs, after the macro change and the redraw:
   here, because the worktree had no test report. It killed 31 rows and
   proved 6 equivalent, M43 in 266 s and M44 in 124 s, each with its test.
   In the job of M43 the issue task took 221 s wall and the ctx task 230 s,
-  side by side. ``dv/mutants/results.tsv`` holds the outcome of this run.
+  side by side. ``dv/mutants/results.tsv`` holds the outcome of this run
+  for every row but the five below.
+* ``run.py M32 M33 M48 M49 M51 --jobs 2`` after these five rows were put
+  back (145 s wall, both baselines run here, at a load of 5 to 9 on 8
+  cores). It killed M32, M33, M49 and M51 in 2 to 5 s each and proved M48
+  equivalent (126 s with its test, 113 s of it the proof).
+  ``dv/mutants/results.tsv`` holds these five outcomes. The whole of ``make
+  mutants`` was not run again with them.
 
 M19 left the table, because the PE retiming rewrote its line of
-``um_pe_norm.sv``. M32, M33, M48, M49 and M51 left it later, because the
-read stage of ``um_seq_issue.sv`` renamed the registers on their lines
+``um_pe_norm.sv``. M32, M33, M48, M49 and M51 were taken out later, when
+the read stage of ``um_seq_issue.sv`` renamed the registers on their lines
 (``head_q`` became ``place_q``, and the placed lanes ``vpe`` and ``bpe``
-became the registers ``vpe_q`` and ``bpe_q``), so their lines are gone. The
-proof of M48 and its miter went with it. No row was drawn in their place.
+became the registers ``vpe_q`` and ``bpe_q``). Their statements are still
+in the file under the new names, so these rows had moved, not left, and
+they are back in the table with their own numbers, operators and tests.
+The old text of each now reads as the file does, and the new text makes
+the same change on the renamed operands. M32 points to line 277, M33 to
+228, M48 to 269 (the second line of its statement, as before), M49 to 168
+and M51 to 165. The proof of M48 and its miter are back too, and the proof
+now also reads ``um_seq_place.sv``, which places the lanes of both halves.
 
-Of the 37 rows, 31 are killed and 6 are proved equivalent (M26, M37, M38,
-M43, M44 and M45). No survivor is waived. 19 rows are control
-logic by the rule above (M01 to M15 of the first draw as far as they
-remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
+Of the 42 rows, 35 are killed and 7 are proved equivalent (M26, M37, M38,
+M43, M44, M45 and M48), by the last run of each row. No survivor is
+waived. 22 rows are control logic by the rule above (M01 to M15 of the
+first draw as far as they remain, M31, M32, M33, M36, M38, M40, M42, M43,
+M46, M47 and M48) and 20 are not.
 
 .. list-table::
    :header-rows: 1
@@ -429,6 +444,18 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - minus-to-plus
      - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
+   * - M32
+     - um_seq
+     - ``um_seq_issue.sv:277``
+     - drop-d-term
+     - ``unit/um_seq_evd``
+     - killed
+   * - M33
+     - um_seq
+     - ``um_seq_issue.sv:228``
+     - eq-to-ne
+     - ``unit/um_seq_evd``
+     - killed
    * - M34
      - um_seq
      - ``um_seq_write.sv:157``
@@ -513,10 +540,28 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - invert-if
      - ``unit/um_seq``
      - killed
+   * - M48
+     - um_seq
+     - ``um_seq_issue.sv:269``
+     - minus-to-plus
+     - ``unit/um_seq``
+     - equivalent (SymbiYosys miter)
+   * - M49
+     - um_seq
+     - ``um_seq_issue.sv:168``
+     - plus-to-minus
+     - ``unit/um_seq``
+     - killed
    * - M50
      - um_seq
      - ``um_seq_issue.sv:242``
      - flip-constant
+     - ``unit/um_seq``
+     - killed
+   * - M51
+     - um_seq
+     - ``um_seq_issue.sv:165``
+     - plus-to-minus
      - ``unit/um_seq``
      - killed
 
@@ -621,6 +666,21 @@ M45 (``um_ctx``)
    proof would start the two copies at different values, so they are not
    compared. The miter was checked to fail when ``decide`` is compared
    without ``valid``.
+
+M48 (``um_seq_issue``)
+   The mutant selects ``place_q.layout.quarter[QUARTER_W+1:LANE_HI_W]``,
+   two bits past the top of the 6-bit field. The word it builds is
+   assigned to the 6-bit ``word`` field (``WORD_W`` and ``QUARTER_W`` are
+   both 6), so the two extra bits are cut off and the word is the same.
+   ``equiv/M48.sby`` proves it with a miter of the two issue stages
+   (``equiv/issue_miter.sv``), both started from reset, whose outputs must
+   be equal in every cycle after it. After flattening, both copies reduce
+   to the same logic. The proof takes about 2 minutes and 2.5 GB, nearly
+   all of it in Yosys reading and optimizing both copies, and the solver
+   answers within a second. An eqy job of the same unit did not finish
+   partitioning within 800 s on the RTL before the read stage. The miter
+   was checked to fail, in its base case at step 2, with the operand-order
+   mutant M49 in place of M48.
 
 M37 (``um_pe_hexp``)
    The mutant moves an exponent of exactly 123 from the exact path to the

@@ -147,7 +147,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 104 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 026ca60 | all pass | `make test` |
 | CI time from a clean clone with no `HOME` | 39.3 minutes under `taskset -c 0,1` (commit 58c03e5) and 12.8 minutes under `taskset -c 2-7` (commit 026ca60, whose sources differ only in the package install of `.ci/run`), run at the same time, every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 37 rows: 31 killed, 6 proved equivalent (M26, M37, M38, M43, M44, M45), none waived (`.ci/run` on commit 026ca60) | at most 2 waived | `make mutants` |
+| Mutant table | 42 rows: 35 killed, 7 proved equivalent (M26, M37, M38, M43, M44, M45, M48), none waived. The 37 other rows ran in `.ci/run` on commit 026ca60, and M32, M33, M48, M49 and M51, put back at their renamed lines of `um_seq_issue.sv`, ran alone with `dv/mutants/run.py M32 M33 M48 M49 M51 --jobs 2` on commit 1f297b8 (145 s wall) | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 99.2% of lines (4,935 of 4,976) and 99.0% of branches (1,246 of 1,259) of `rtl/` in `.ci/run` on commit 026ca60 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 026ca60, 503 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
@@ -268,9 +268,7 @@ results, and `doc/verification.rst` the test plan with its cover points.
   proved equivalent only on the steps that the issue stage builds and only
   for lanes whose valid bit is set. That the PEs ignore the operands of
   invalid lanes was not proved, and neither was the case of a reset shorter
-  than the issue pipeline. M32, M33, M48, M49 and M51 left the mutant table
-  when the read stage of the issue expansion renamed their lines, and no
-  rows were drawn in their place, so the table has 37 rows.
+  than the issue pipeline.
 - The 8x8 GMD rate meets 250 cycles per matrix at seeds 1 to 3 with a
   margin of 0.8 cycles at seed 3 (249.2). The sequencer's deeper issue and
   pack stages took it from 244.5 to 248.4 at seed 1, so a further stage on
