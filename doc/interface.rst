@@ -835,10 +835,10 @@ and has not started storing completes with ``ST_ABORTED``. A job whose
 status is already decided (rejected, screened out, read error) keeps it, and
 a job that has started storing completes with ``ST_OK`` or
 ``ST_WRITE_ERROR``. A descriptor whose beat arrives after the abort started
-has no status yet, so it completes with ``ST_ABORTED`` even if its beat
-carried an error. In the same way, a job whose input read ends (last beat)
-after the abort started completes with ``ST_ABORTED``, whatever the read
-returned. Records are written in ring order, or none if the ring is
+is still checked. It completes with ``ST_DESC_ERROR`` if its burst failed,
+with its validation status if it fails validation, and with ``ST_ABORTED``
+otherwise. A job whose input read ends (last beat) after the abort started
+completes with ``ST_ABORTED``, whatever the read returned. Records are written in ring order, or none if the ring is
 in its error state.
 
 ``STATUS.ABORTING`` is set from the cycle after the commit until the ring
