@@ -550,8 +550,9 @@ shared entries, even when they are free. Leave ``QUOTA`` at 0 on every ring
 for a fully shared table.
 
 A ring is eligible when it is enabled, not in its error state, not
-aborting, has descriptors to fetch, and may take an entry under both the
-rule above and the completion-ring rule below.
+aborting, has descriptors to fetch, has fewer than two descriptor bursts in
+flight and room in its dispatch queue for its next burst, and may take an
+entry under both the rule above and the completion-ring rule below.
 
 Arbitration is deficit round robin over the rings, counted in descriptors.
 Each ring has a credit. A ring may be granted a burst only while its credit
@@ -562,13 +563,14 @@ limited to 8w + 7. A ring without descriptors to fetch loses any positive
 credit. Among the eligible rings with positive credit, grants go round robin.
 
 A new round starts when some ring is eligible and no ring with positive
-credit is either eligible or waiting for its own descriptor reads or internal
-queues. A round is therefore not ended because the rings with credit wait
-for their descriptor reads to return, and no round starts while no ring is
-eligible. A ring that waits only for a job-table entry (its quota, or the
-shared entries) or only for completion-ring room keeps its credit but does
-not hold back a round for the others, so a ring whose completion ring is full
-never stalls another ring.
+credit is either eligible or waiting for its own descriptor reads or
+internal queues. A round is therefore not ended because the rings with
+credit wait for their descriptor reads to return, and no round starts while
+no ring is eligible. Grants of all rings are at least five cycles apart. A
+ring that waits only for a job-table entry (its quota, or the shared
+entries) or only for completion-ring room keeps its credit but does not hold
+back a round for the others, so a ring whose completion ring is full never
+stalls another ring.
 
 While every ring has descriptors to fetch, no ring waits for completion-ring
 room, and either every ring has ``QUOTA`` 0 or no ring waits for a job-table
@@ -675,9 +677,10 @@ Quota and weight changes
 
 You can write ``QUOTA`` and ``WEIGHT`` while the ring is enabled and under
 traffic. The job queue uses a new quota from the third cycle after the
-commit cycle, and no burst of any ring is granted in the cycle before it. A
-new weight applies from the next round that starts two or more cycles after
-the commit cycle.
+commit cycle. No burst of any ring is granted from the second to the sixth
+cycle after the commit cycle, and every burst granted later is sized with
+the new quota. A new weight applies from the next round that starts two or
+more cycles after the commit cycle.
 
 A quota lowered below h_r takes no entry back. The ring then takes no entry
 until it has drained to fewer than its new quota, and h_r never rises while
@@ -867,12 +870,12 @@ Writing ``CTRL.ENABLE`` from 0 to 1 is accepted only when ``STATUS.BUSY`` is
 0 (no job-table entry and no AXI transaction of the ring),
 ``STATUS.ABORTING`` is 0 and no record burst of the ring fails in the commit
 cycle. An accepted enable clears the four indices, the error state,
-``ERR_INDEX`` and the coalescing count and timer, and the ring starts
-fetching once ``SQ_PROD`` is written. A refused enable leaves
-``ENABLE`` at 0, sets ``STATUS.REFUSED`` and counts in ``CNT_REFUSED``. You
-should therefore wait for ``STATUS.BUSY`` to read 0 after an abort, an
-error or a disable, before enabling again. This keeps records of old jobs
-out of a new pass.
+``ERR_INDEX`` and the coalescing state (``pending`` and ``elapsed``, see
+Interrupts), and the ring starts fetching once ``SQ_PROD`` is written. A
+refused enable leaves ``ENABLE`` at 0, sets ``STATUS.REFUSED`` and counts in
+``CNT_REFUSED``. You should therefore wait for ``STATUS.BUSY`` to read 0
+after an abort, an error or a disable, before enabling again. This keeps
+records of old jobs out of a new pass.
 
 Writing ``ENABLE`` from 1 to 0 stops fetching. Jobs already fetched complete
 with records as usual. Writing 1 while ``ENABLE`` is 1 has no effect.
@@ -1342,10 +1345,11 @@ exceeds 128. A refused quota write keeps the old value. An accepted write
 applies as described in Quota and weight changes.
 
 A write of ``SQ_PROD`` or ``CQ_CONS`` reaches the fetch and record logic in
-the second cycle after its commit cycle, and a write of ``CTRL`` stops or
-starts fetching from that cycle as well. The base, size and window registers
-change only while the ring is disabled and idle, so their timing cannot be
-seen.
+the second cycle after its commit cycle. A ``CTRL`` write that clears
+``ENABLE`` or aborts the ring stops fetching from that cycle as well, and an
+accepted enable allows fetching from the third cycle after its commit
+cycle. The base, size and window registers change only while the ring is
+disabled and idle, so their timing cannot be seen.
 
 Requests that meet
 ------------------
@@ -1374,8 +1378,8 @@ block, or two events meet.
      - Checked against the sum of quotas only. Held entries stay held, and
        the ring takes no entry while it holds its new quota or more.
    * - ``QUOTA`` write in the cycle a descriptor burst would be granted
-     - No burst of any ring is granted in the second cycle after the commit
-       cycle. Grants resume with the new value from the third.
+     - No burst of any ring is granted from the second to the sixth cycle
+       after the commit cycle. Later grants use the new value.
    * - ``CTRL.ENABLE`` 0 to 1 while ``BUSY`` or ``ABORTING``
      - Refused, ``ENABLE`` stays 0, ``REFUSED`` set, ``CNT_REFUSED`` + 1.
    * - W1C write in the same cycle as a new cause of that bit
