@@ -785,9 +785,10 @@ reused, and nothing that a transaction refers to (job-table entry, staging
 slot, context) is freed, before the transaction's last response. Responses
 may return in any order across IDs and must keep their order within an ID.
 
-An output region of 2A or 3A bytes is one burst when it fits before the next
-4 KB boundary and two bursts otherwise. The job reports ``ST_WRITE_ERROR``
-if any of its bursts returns SLVERR or DECERR.
+An input read, and an output region of 2A or 3A bytes, is one burst when it
+fits before the next 4 KB boundary and two bursts with the same ID
+otherwise. The job reports ``ST_WRITE_ERROR`` if any of its output bursts
+returns SLVERR or DECERR.
 
 Output and record bursts share the write channels. The W beats of all
 bursts follow the order of their AW handshakes, without gaps between bursts
@@ -795,7 +796,7 @@ while data is ready. ``WVALID`` does not wait for ``AWREADY``, so the beats of
 a burst can reach the subordinate before its address, by at most two bursts
 (the address on the port and the one queued behind it). ``BREADY`` is high
 in every cycle after reset, and B responses of different IDs may return in
-any order. The two bursts of a split output region share one ID.
+any order.
 
 Completion ordering and record bursts
 -------------------------------------
