@@ -626,9 +626,11 @@ runs.
 
 Every unit meets setup and hold at both corners with no DRC violation, and
 its routed netlist is equivalent to its RTL. ``um_ctx`` ran with
-``PNR_CORES=4 SYNTH_THREADS=4`` and took 37 minutes. Hold at the
-fast corner is the tightest figure in every unit, 2.4 to 9.3 ps, so a
-small change of the RTL or of the settings can bring hold misses back.
+``PNR_CORES=4 SYNTH_THREADS=4`` and took 37 minutes. Hold is the
+tightest figure in every unit, 2.4 to 9.3 ps. It is tightest at the fast
+corner (7.0 to 9.3 ps) except in ``um_st``, whose hold slack is 2.4 ps at
+the slow corner and 3.7 ps at the fast one. A small change of the RTL or of
+the settings can therefore bring hold misses back.
 Hold repair after the clock tree reached its buffer limit in ``um_jobq``
 (31,115 buffers), and the repair after global routing fixed the 6,791
 endpoints that were left. ``um_seq`` took 45,112 hold buffers.
