@@ -653,11 +653,13 @@ The following cases follow from the rule.
   the slots already free. The abort ends without any write of ``CQ_CONS``.
 - A ``CQ_CONS`` write that puts the occupancy above ``cq_size`` (an index
   error) counts as no free slot. The ring takes no entry, and its record
-  bursts wait for space, until you write a value in range. It therefore
-  stalls only itself. The entries it already holds stay held until then,
-  and an abort of the ring ends only then. With every quota 0, those entries
-  are missing from the shared entries, so give such a ring a quota if you
-  need to bound them. The write counts once in ``CNT_INDEX_ERROR``.
+  bursts wait for space, until you write a value in range. The entries it
+  already holds stay held until then, also when the ring is disabled, and
+  an abort of the ring ends only then. With every quota 0, those entries are missing from the
+  shared entries. A ring whose records wait in ring order behind a slow job
+  can hold all 128 entries at the write, and every other ring then fetches
+  nothing until the valid write. Give such a ring a quota if you need to
+  bound this. The write counts once in ``CNT_INDEX_ERROR``.
 
 Because a job holds its completion slot from the grant of its descriptor
 burst until software consumes its record, the completion ring limits how
