@@ -1349,10 +1349,10 @@ applies as described in Quota and weight changes.
 
 A write of ``SQ_PROD`` or ``CQ_CONS`` reaches the fetch and record logic in
 the second cycle after its commit cycle. A ``CTRL`` write that clears
-``ENABLE`` or aborts the ring stops fetching from that cycle as well, and an
-accepted enable allows fetching from the third cycle after its commit
-cycle. The base, size and window registers change only while the ring is
-disabled and idle, so their timing cannot be seen.
+``ENABLE`` or aborts the ring stops fetching from that cycle as well. An
+accepted enable clears ``SQ_PROD``, so the ring fetches only after a later
+``SQ_PROD`` write. The base, size and window registers change only while the
+ring is disabled and idle, so their timing cannot be seen.
 
 Requests that meet
 ------------------
