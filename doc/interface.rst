@@ -655,11 +655,12 @@ The following cases follow from the rule.
   error) counts as no free slot. The ring takes no entry, and its record
   bursts wait for space, until you write a value in range. The entries it
   already holds stay held until then, also when the ring is disabled, and
-  an abort of the ring ends only then. With every quota 0, those entries are missing from the
-  shared entries. A ring whose records wait in ring order behind a slow job
-  can hold all 128 entries at the write, and every other ring then fetches
-  nothing until the valid write. Give such a ring a quota if you need to
-  bound this. The write counts once in ``CNT_INDEX_ERROR``.
+  an abort of the ring ends only then. With every quota 0, those entries
+  are missing from the shared entries. A ring whose records wait in ring
+  order behind a slow job can hold all 128 entries at the write, and every
+  other ring then fetches nothing until the valid write. Give such a ring a
+  quota if you need to bound this. The write counts once in
+  ``CNT_INDEX_ERROR``.
 
 Because a job holds its completion slot from the grant of its descriptor
 burst until software consumes its record, the completion ring limits how
@@ -844,8 +845,8 @@ a job that has started storing completes with ``ST_OK`` or
 is still checked. It completes with ``ST_DESC_ERROR`` if its burst failed,
 with its validation status if it fails validation, and with ``ST_ABORTED``
 otherwise. A job whose input read ends (last beat) after the abort started
-completes with ``ST_ABORTED``, whatever the read returned. Records are written in ring order, or none if the ring is
-in its error state.
+completes with ``ST_ABORTED``, whatever the read returned. Records are
+written in ring order, or none if the ring is in its error state.
 
 ``STATUS.ABORTING`` is set from the cycle after the commit until the ring
 has no job-table entry and no AXI transaction left. Its fall raises the
