@@ -680,10 +680,10 @@ Quota and weight changes
 
 You can write ``QUOTA`` and ``WEIGHT`` while the ring is enabled and under
 traffic. The job queue uses a new quota from the third cycle after the
-commit cycle. No burst of any ring is granted from the second to the sixth
-cycle after the commit cycle, and every burst granted later is sized with
-the new quota. A new weight applies from the next round that starts two or
-more cycles after the commit cycle.
+commit cycle. When the value changes, no burst of any ring is granted from
+the second to the sixth cycle after the commit cycle, and every burst
+granted later is sized with the new quota. A new weight applies from the
+next round that starts two or more cycles after the commit cycle.
 
 A quota lowered below h_r takes no entry back. The ring then takes no entry
 until it has drained to fewer than its new quota, and h_r never rises while
@@ -1382,8 +1382,9 @@ block, or two events meet.
      - Checked against the sum of quotas only. Held entries stay held, and
        the ring takes no entry while it holds its new quota or more.
    * - ``QUOTA`` write in the cycle a descriptor burst would be granted
-     - No burst of any ring is granted from the second to the sixth cycle
-       after the commit cycle. Later grants use the new value.
+     - If the value changes, no burst of any ring is granted from the second
+       to the sixth cycle after the commit cycle. Later grants use the new
+       value.
    * - ``CTRL.ENABLE`` 0 to 1 while ``BUSY`` or ``ABORTING``
      - Refused, ``ENABLE`` stays 0, ``REFUSED`` set, ``CNT_REFUSED`` + 1.
    * - W1C write in the same cycle as a new cause of that bit
