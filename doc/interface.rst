@@ -1412,10 +1412,11 @@ cleared. No transaction survives a reset on either side.
 
 While ``rst_ni`` is low, ``s_axil_awready_o``, ``s_axil_wready_o``,
 ``s_axil_arready_o``, ``s_axil_bvalid_o``, ``s_axil_rvalid_o``,
-``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_arvalid_o`` and ``irq_o``
-are low. The AXI4-Lite ready signals rise at the first rising clock edge
-after ``rst_ni`` rises. A manager that drives a valid signal from that edge,
-the earliest that AXI allows, has its transfer accepted at the next edge.
+``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_arvalid_o``,
+``m_axi_bready_o``, ``m_axi_rready_o`` and ``irq_o`` are low. The AXI4-Lite
+ready signals rise at the first rising clock edge after ``rst_ni`` rises. A
+manager that drives a valid signal from that edge, the earliest that AXI
+allows, has its transfer accepted at the next edge.
 
 Memory latency and rate targets
 -------------------------------
