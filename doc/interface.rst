@@ -550,8 +550,9 @@ shared entries, even when they are free. Leave ``QUOTA`` at 0 on every ring
 for a fully shared table.
 
 A ring is eligible when it is enabled, not in its error state, not
-aborting, has descriptors to fetch, and may take an entry under both the
-rule above and the completion-ring rule below.
+aborting, has descriptors to fetch, has fewer than two descriptor bursts in
+flight and room in its dispatch queue for its next burst, and may take an
+entry under both the rule above and the completion-ring rule below.
 
 Arbitration is deficit round robin over the rings, counted in descriptors.
 Each ring has a credit. A ring may be granted a burst only while its credit
@@ -562,13 +563,14 @@ limited to 8w + 7. A ring without descriptors to fetch loses any positive
 credit. Among the eligible rings with positive credit, grants go round robin.
 
 A new round starts when some ring is eligible and no ring with positive
-credit is either eligible or waiting for its own descriptor reads or internal
-queues. A round is therefore not ended because the rings with credit wait
-for their descriptor reads to return, and no round starts while no ring is
-eligible. A ring that waits only for a job-table entry (its quota, or the
-shared entries) or only for completion-ring room keeps its credit but does
-not hold back a round for the others, so a ring whose completion ring is full
-never stalls another ring.
+credit is either eligible or waiting for its own descriptor reads or
+internal queues. A round is therefore not ended because the rings with
+credit wait for their descriptor reads to return, and no round starts while
+no ring is eligible. Grants of all rings are at least five cycles apart. A
+ring that waits only for a job-table entry (its quota, or the shared
+entries) or only for completion-ring room keeps its credit but does not hold
+back a round for the others, so a ring whose completion ring is full never
+stalls another ring.
 
 While every ring has descriptors to fetch, no ring waits for completion-ring
 room, and either every ring has ``QUOTA`` 0 or no ring waits for a job-table
@@ -651,11 +653,14 @@ The following cases follow from the rule.
   the slots already free. The abort ends without any write of ``CQ_CONS``.
 - A ``CQ_CONS`` write that puts the occupancy above ``cq_size`` (an index
   error) counts as no free slot. The ring takes no entry, and its record
-  bursts wait for space, until you write a value in range. It therefore
-  stalls only itself. The entries it already holds stay held until then,
-  and an abort of the ring ends only then. With every quota 0, those entries
-  are missing from the shared entries, so give such a ring a quota if you
-  need to bound them. The write counts once in ``CNT_INDEX_ERROR``.
+  bursts wait for space, until you write a value in range. The entries it
+  already holds stay held until then, also when the ring is disabled, and
+  an abort of the ring ends only then. With every quota 0, those entries
+  are missing from the shared entries. A ring whose records wait in ring
+  order behind a slow job can hold all 128 entries at the write, and every
+  other ring then fetches nothing until the valid write. Give such a ring a
+  quota if you need to bound this. The write counts once in
+  ``CNT_INDEX_ERROR``.
 
 Because a job holds its completion slot from the grant of its descriptor
 burst until software consumes its record, the completion ring limits how
@@ -675,9 +680,10 @@ Quota and weight changes
 
 You can write ``QUOTA`` and ``WEIGHT`` while the ring is enabled and under
 traffic. The job queue uses a new quota from the third cycle after the
-commit cycle, and no burst of any ring is granted in the cycle before it. A
-new weight applies from the next round that starts two or more cycles after
-the commit cycle.
+commit cycle. When the value changes, no burst of any ring is granted from
+the second to the sixth cycle after the commit cycle, and every burst
+granted later is sized with the new quota. A new weight applies from the
+next round that starts two or more cycles after the commit cycle.
 
 A quota lowered below h_r takes no entry back. The ring then takes no entry
 until it has drained to fewer than its new quota, and h_r never rises while
@@ -782,9 +788,10 @@ reused, and nothing that a transaction refers to (job-table entry, staging
 slot, context) is freed, before the transaction's last response. Responses
 may return in any order across IDs and must keep their order within an ID.
 
-An output region of 2A or 3A bytes is one burst when it fits before the next
-4 KB boundary and two bursts otherwise. The job reports ``ST_WRITE_ERROR``
-if any of its bursts returns SLVERR or DECERR.
+An input read, and an output region of 2A or 3A bytes, is one burst when it
+fits before the next 4 KB boundary and two bursts with the same ID
+otherwise. The job reports ``ST_WRITE_ERROR`` if any of its output bursts
+returns SLVERR or DECERR.
 
 Output and record bursts share the write channels. The W beats of all
 bursts follow the order of their AW handshakes, without gaps between bursts
@@ -792,7 +799,7 @@ while data is ready. ``WVALID`` does not wait for ``AWREADY``, so the beats of
 a burst can reach the subordinate before its address, by at most two bursts
 (the address on the port and the one queued behind it). ``BREADY`` is high
 in every cycle after reset, and B responses of different IDs may return in
-any order. The two bursts of a split output region share one ID.
+any order.
 
 Completion ordering and record bursts
 -------------------------------------
@@ -835,11 +842,11 @@ and has not started storing completes with ``ST_ABORTED``. A job whose
 status is already decided (rejected, screened out, read error) keeps it, and
 a job that has started storing completes with ``ST_OK`` or
 ``ST_WRITE_ERROR``. A descriptor whose beat arrives after the abort started
-has no status yet, so it completes with ``ST_ABORTED`` even if its beat
-carried an error. In the same way, a job whose input read ends (last beat)
-after the abort started completes with ``ST_ABORTED``, whatever the read
-returned. Records are written in ring order, or none if the ring is
-in its error state.
+is still checked. It completes with ``ST_DESC_ERROR`` if its burst failed,
+with its validation status if it fails validation, and with ``ST_ABORTED``
+otherwise. A job whose input read ends (last beat) after the abort started
+completes with ``ST_ABORTED``, whatever the read returned. Records are
+written in ring order, or none if the ring is in its error state.
 
 ``STATUS.ABORTING`` is set from the cycle after the commit until the ring
 has no job-table entry and no AXI transaction left. Its fall raises the
@@ -867,12 +874,12 @@ Writing ``CTRL.ENABLE`` from 0 to 1 is accepted only when ``STATUS.BUSY`` is
 0 (no job-table entry and no AXI transaction of the ring),
 ``STATUS.ABORTING`` is 0 and no record burst of the ring fails in the commit
 cycle. An accepted enable clears the four indices, the error state,
-``ERR_INDEX`` and the coalescing count and timer, and the ring starts
-fetching once ``SQ_PROD`` is written. A refused enable leaves
-``ENABLE`` at 0, sets ``STATUS.REFUSED`` and counts in ``CNT_REFUSED``. You
-should therefore wait for ``STATUS.BUSY`` to read 0 after an abort, an
-error or a disable, before enabling again. This keeps records of old jobs
-out of a new pass.
+``ERR_INDEX`` and the coalescing state (``pending`` and ``elapsed``, see
+Interrupts), and the ring starts fetching once ``SQ_PROD`` is written. A
+refused enable leaves ``ENABLE`` at 0, sets ``STATUS.REFUSED`` and counts in
+``CNT_REFUSED``. You should therefore wait for ``STATUS.BUSY`` to read 0
+after an abort, an error or a disable, before enabling again. This keeps
+records of old jobs out of a new pass.
 
 Writing ``ENABLE`` from 1 to 0 stops fetching. Jobs already fetched complete
 with records as usual. Writing 1 while ``ENABLE`` is 1 has no effect.
@@ -1342,10 +1349,11 @@ exceeds 128. A refused quota write keeps the old value. An accepted write
 applies as described in Quota and weight changes.
 
 A write of ``SQ_PROD`` or ``CQ_CONS`` reaches the fetch and record logic in
-the second cycle after its commit cycle, and a write of ``CTRL`` stops or
-starts fetching from that cycle as well. The base, size and window registers
-change only while the ring is disabled and idle, so their timing cannot be
-seen.
+the second cycle after its commit cycle. A ``CTRL`` write that clears
+``ENABLE`` or aborts the ring stops fetching from that cycle as well. An
+accepted enable clears ``SQ_PROD``, so the ring fetches only after a later
+``SQ_PROD`` write. The base, size and window registers change only while the
+ring is disabled and idle, so their timing cannot be seen.
 
 Requests that meet
 ------------------
@@ -1374,8 +1382,9 @@ block, or two events meet.
      - Checked against the sum of quotas only. Held entries stay held, and
        the ring takes no entry while it holds its new quota or more.
    * - ``QUOTA`` write in the cycle a descriptor burst would be granted
-     - No burst of any ring is granted in the second cycle after the commit
-       cycle. Grants resume with the new value from the third.
+     - If the value changes, no burst of any ring is granted from the second
+       to the sixth cycle after the commit cycle. Later grants use the new
+       value.
    * - ``CTRL.ENABLE`` 0 to 1 while ``BUSY`` or ``ABORTING``
      - Refused, ``ENABLE`` stays 0, ``REFUSED`` set, ``CNT_REFUSED`` + 1.
    * - W1C write in the same cycle as a new cause of that bit
@@ -1403,10 +1412,11 @@ cleared. No transaction survives a reset on either side.
 
 While ``rst_ni`` is low, ``s_axil_awready_o``, ``s_axil_wready_o``,
 ``s_axil_arready_o``, ``s_axil_bvalid_o``, ``s_axil_rvalid_o``,
-``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_arvalid_o`` and ``irq_o``
-are low. The AXI4-Lite ready signals rise at the first rising clock edge
-after ``rst_ni`` rises. A manager that drives a valid signal from that edge,
-the earliest that AXI allows, has its transfer accepted at the next edge.
+``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_arvalid_o``,
+``m_axi_bready_o``, ``m_axi_rready_o`` and ``irq_o`` are low. The AXI4-Lite
+ready signals rise at the first rising clock edge after ``rst_ni`` rises. A
+manager that drives a valid signal from that edge, the earliest that AXI
+allows, has its transfer accepted at the next edge.
 
 Memory latency and rate targets
 -------------------------------
