@@ -56,7 +56,6 @@ module um_regs_ring
   logic                              start_q;
   logic                              abort_q;
   logic                              refused_q;
-  logic                              cq_cons_written_q;
   logic                              index_error_q;
 
   // Interrupts and coalescing
@@ -104,6 +103,14 @@ module um_regs_ring
   logic                                   size_refused;
   logic                                   quota_refused;
   logic                                   enable_refused;
+
+  // Consumer index check
+  um_ring_idx_t                           cq_cons_value;
+  logic                                   cq_cons_from_cons;
+  logic                                   cq_cons_to_prod;
+  logic                                   cq_prod_wrapped;
+  logic                                   cq_cons_in_range;
+  logic                                   cq_cons_refused;
 
   // Control
   logic                                   ring_busy;
@@ -267,6 +274,23 @@ module um_regs_ring
     end
   end
 
+  // Accept a CQ_CONS value from the register up to CQ_PROD, wrapping modulo 2^16. The
+  // three compares run side by side, so one carry chain follows the write data.
+  assign cq_cons_value = um_ring_idx_t'(strb_merge(32'(cq_cons_q), wr_data_i, wr_strb_i));
+  assign cq_cons_from_cons = cq_cons_value >= cq_cons_q;
+  assign cq_cons_to_prod = cq_cons_value <= status_i.cq_prod;
+  assign cq_prod_wrapped = status_i.cq_prod < cq_cons_q;
+
+  always_comb begin
+    if (cq_prod_wrapped) begin
+      cq_cons_in_range = cq_cons_from_cons || cq_cons_to_prod;
+    end else begin
+      cq_cons_in_range = cq_cons_from_cons && cq_cons_to_prod;
+    end
+  end
+
+  assign cq_cons_refused = write_cq_cons && !cq_cons_in_range;
+
   // Clear software indices on an accepted enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -279,24 +303,18 @@ module um_regs_ring
       if (write_sq_prod) begin
         sq_prod_q <= write_value[RING_IDX_W-1:0];
       end
-      if (write_cq_cons) begin
-        cq_cons_q <= write_value[RING_IDX_W-1:0];
+      if (write_cq_cons && cq_cons_in_range) begin
+        cq_cons_q <= cq_cons_value;
       end
     end
   end
 
-  // Check the occupancy in the cycle after each CQ_CONS write
+  // Count each refused CQ_CONS write once
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cq_cons_written_q <= 1'b0;
       index_error_q <= 1'b0;
     end else begin
-      um_ring_idx_t                occupancy;
-      logic         [RING_IDX_W:0] cq_size;
-      occupancy = status_i.cq_prod - cq_cons_q;
-      cq_size   = (RING_IDX_W + 1)'(1) << cq_log2_size_q;
-      cq_cons_written_q <= write_cq_cons;
-      index_error_q <= cq_cons_written_q && ((RING_IDX_W + 1)'(occupancy) > cq_size);
+      index_error_q <= cq_cons_refused;
     end
   end
 
@@ -484,6 +502,25 @@ module um_regs_ring
   logic unused;
   assign unused = ^rd_offset_i[1:0];
 
+`ifndef SYNTHESIS
+  // Track CQ_CONS and the unconsumed records of the cycle before
+  um_ring_idx_t cq_cons_past_q;
+  um_ring_idx_t cq_unconsumed_q;
+  um_ring_idx_t cq_cons_moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_cons_past_q  <= '0;
+      cq_unconsumed_q <= '0;
+    end else begin
+      cq_cons_past_q  <= cq_cons_q;
+      cq_unconsumed_q <= status_i.cq_prod - cq_cons_q;
+    end
+  end
+
+  assign cq_cons_moved = cq_cons_q - cq_cons_past_q;
+`endif
+
   // Check pulses and enable rules
   `UM_ASSERT(StartPulse, start_o |=> !start_o)
   `UM_ASSERT(AbortPulse, abort_o |=> !abort_o)
@@ -495,8 +532,14 @@ module um_regs_ring
   `UM_ASSERT(PublishedFitsStep, published == um_ring_idx_t'(step))
   `UM_ASSERT(IrqFollowsStatus, irq_o == $past(|(int_status_q & int_enable_q)))
 
+  // Keep CQ_CONS between its last value and CQ_PROD unless an enable clears it
+  `UM_ASSERT(CqConsWithinPublished, !$past(enable_accept) |-> cq_cons_moved <= cq_unconsumed_q)
+  `UM_ASSERT(CqConsEnableClears, $past(enable_accept) |-> cq_cons_q == '0)
+
   `UM_COVER(EnableRefused, enable_refused)
   `UM_COVER(QuotaRefused, quota_refused)
+  `UM_COVER(CqConsRefused, cq_cons_refused)
+  `UM_COVER(CqConsAcceptedAcrossWrap, write_cq_cons && cq_prod_wrapped && cq_cons_in_range)
   `UM_COVER(ClearMeetsCause, |(int_clear & int_set))
   `UM_COVER(TimerEvent, timer_hit && !count_hit)
 
