@@ -95,6 +95,25 @@ module um_regs_tb;
     end
   end
 
+  // Check at the ports that CQ_CONS moves only over published records, or to 0 with a start
+  um_ring_idx_t cons_seen[NUM_RINGS];
+  um_ring_idx_t prod_seen[NUM_RINGS];
+
+  always @(posedge clk) begin
+    for (int ring = 0; ring < NUM_RINGS; ring++) begin
+      if (rst_n && ring_cfg[ring].cq_cons != cons_seen[ring] &&
+          !(ring_start[ring] && ring_cfg[ring].cq_cons == '0) &&
+          um_ring_idx_t'(ring_cfg[ring].cq_cons - cons_seen[ring]) >
+          um_ring_idx_t'(prod_seen[ring] - cons_seen[ring])) begin
+        errors++;
+        $error("um_regs_tb: cycle %0d: ring %0d CQ_CONS moved from 0x%04h to 0x%04h, %s 0x%04h",
+               cycle, ring, cons_seen[ring], ring_cfg[ring].cq_cons, "CQ_PROD", prod_seen[ring]);
+      end
+      cons_seen[ring] <= ring_cfg[ring].cq_cons;
+      prod_seen[ring] <= ring_status[ring].cq_prod;
+    end
+  end
+
   function automatic um_reg_addr_t ring_reg(int ring, um_ring_offset_t offset);
     return REG_RING_BASE + um_reg_addr_t'(ring * REG_RING_STRIDE) + um_reg_addr_t'(offset);
   endfunction
@@ -301,6 +320,7 @@ module um_regs_tb;
     $display("um_regs_tb: enable refused while busy, locks, abort");
     write(ring_reg(1, RING_SQ_PROD), 7);
     write(ring_reg(1, RING_CQ_CONS), 5);
+    expect_reg(ring_reg(1, RING_CQ_CONS), 0);
     ring_status[1].busy = 1'b1;
     starts = start_count[1];
     write(ring_reg(1, RING_CTRL), 1);
@@ -569,40 +589,123 @@ module um_regs_tb;
     expect_reg(ring_reg(2, RING_INT_STATUS), 0);
   endtask
 
-  task automatic test_index_error;
-    $display("um_regs_tb: completion consumer index errors");
+  // Write CQ_CONS and check the job queue's copy in the commit cycle and the next, then the
+  // readback and the index-error count. publish_now adds records in the commit cycle.
+  int unsigned index_errors;
 
-    // The CQ_CONS of 5 written before any record was published counted once
+  task automatic write_cons(int ring, logic [15:0] data, bit accepted, logic [3:0] strb = 4'hF,
+                            int publish_now = 0);
+    um_ring_idx_t old_value;
+    um_ring_idx_t new_value;
+    logic [1:0] resp;
+    string what;
+    old_value = ring_cfg[ring].cq_cons;
+    new_value = accepted ? um_ring_idx_t'(strb_merge(32'(old_value), 32'(data), strb)) : old_value;
+    what = $sformatf("ring %0d CQ_CONS 0x%04h over 0x%04h with CQ_PROD 0x%04h", ring, data,
+                     old_value, ring_status[ring].cq_prod + um_ring_idx_t'(publish_now));
+    write_start(ring_reg(ring, RING_CQ_CONS), 32'(data), strb);
+    ring_status[ring].cq_prod = ring_status[ring].cq_prod + um_ring_idx_t'(publish_now);
+    check({what, ": commit cycle"}, 32'(dut.ring_wr_valid[ring]), 1);
+    check({what, ": job queue copy in the commit cycle"}, 32'(ring_cfg[ring].cq_cons),
+          32'(old_value));
+    @(negedge clk);
+    check({what, ": job queue copy after the commit cycle"}, 32'(ring_cfg[ring].cq_cons),
+          32'(new_value));
+    write_end(resp);
+    if (!accepted) index_errors++;
+    check({what, ": job queue copy at the response"}, 32'(ring_cfg[ring].cq_cons), 32'(new_value));
+    expect_reg(ring_reg(ring, RING_CQ_CONS), 32'(new_value));
+    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, index_errors);
+  endtask
+
+  task automatic test_index_error;
+    $display("um_regs_tb: completion consumer index writes");
+
+    // The CQ_CONS of 5 written before any record was published was refused and counted once
     expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 1);
     write(REG_CNT_CLEAR, 32'h0000_8000);
+    index_errors = 0;
     write(ring_reg(1, RING_CQ_SIZE), 4);
     write(ring_reg(1, RING_CTRL), 1);
     repeat (5) publish(1, 8);
 
-    // Consuming published records is no error, up to the producer index
-    write(ring_reg(1, RING_CQ_CONS), 30);
-    write(ring_reg(1, RING_CQ_CONS), 40);
-    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 0);
+    // Consume published records, up to and including CQ_PROD
+    write_cons(1, 30, 1'b1);
+    write_cons(1, 30, 1'b1);
+    write_cons(1, 40, 1'b1);
+    write_cons(1, 40, 1'b1);
 
-    // An old index left from before a re-enable, then one past the producer index
-    write(ring_reg(1, RING_CQ_CONS), 32'h0100);
-    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 1);
-    write(ring_reg(1, RING_CQ_CONS), 41);
-    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 2);
+    // Refuse a value behind the register and one past CQ_PROD
+    publish(1, 8);
+    write_cons(1, 39, 1'b0);
+    write_cons(1, 24, 1'b0);
+    write_cons(1, 49, 1'b0);
+    write_cons(1, 16'hFFFF, 1'b0);
+    write_cons(1, 48, 1'b1);
 
-    // An occupancy of exactly the ring size is full, not an error
-    write(ring_reg(1, RING_CQ_CONS), 24);
-    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 2);
-    write(ring_reg(1, RING_CQ_CONS), 23);
-    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 3);
-    expect_reg(ring_reg(1, RING_CQ_CONS), 23);
+    // Merge strobed bytes with the register before the check
+    publish(1, 8);
+    write_cons(1, 16'hAA36, 1'b1, 4'b0001);
+    write_cons(1, 16'h0030, 1'b0, 4'b0001);
+    write_cons(1, 16'h0100, 1'b0, 4'b0010);
 
-    // Repairing the index clears nothing, and CNT_CLEAR bit 15 clears the count
-    write(ring_reg(1, RING_CQ_CONS), 40);
-    expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 3);
+    // Check against CQ_PROD as it reads in the commit cycle
+    write_cons(1, 59, 1'b1, 4'hF, 3);
+    fork
+      write_cons(1, 62, 1'b0);
+      begin
+        repeat (3) @(negedge clk);
+        ring_status[1].cq_prod = ring_status[1].cq_prod + 16'd3;
+      end
+    join
+    write_cons(1, 62, 1'b1);
+    expect_reg(REG_CNT_BASE + 4 * CNT_REFUSED, 6);
+
+    // Move CQ_PROD near the wrap with force, because publishing 2^16 records takes too long
+    write(ring_reg(1, RING_CTRL), 0);
+    @(negedge clk);
+    ring_status[1].cq_prod = 16'hFFF0;
+    force dut.g_ring[1].u_ring.cq_prod_seen_q = 16'hFFF0;
+    @(negedge clk);
+    release dut.g_ring[1].u_ring.cq_prod_seen_q;
+    write_cons(1, 16'hFFF0, 1'b1);
+    publish(1, 8);
+    publish(1, 8);
+    publish(1, 4);
+
+    // Writes across the 16-bit wrap, with CQ_CONS 0xFFF0 and CQ_PROD 0x0004
+    write_cons(1, 16'hFFFC, 1'b1);
+    write_cons(1, 16'hFFF8, 1'b0);
+    write_cons(1, 16'h8000, 1'b0);
+    write_cons(1, 16'h0005, 1'b0);
+    write_cons(1, 16'hFFFF, 1'b1);
+    write_cons(1, 16'h0004, 1'b1);
+    write_cons(1, 16'hFFFF, 1'b0);
+    publish(1, 8);
+    write_cons(1, 16'h0000, 1'b0);
+    write_cons(1, 16'h0008, 1'b1);
+
+    // A late value from before a re-enable is refused and the ring runs on
+    repeat (31) publish(1, 8);
+    write_cons(1, 16'h0100, 1'b1);
+    fork
+      write(ring_reg(1, RING_CTRL), 1);
+      begin
+        while (!ring_start[1]) @(negedge clk);
+        ring_status[1].cq_prod = '0;
+      end
+    join
+    check("ring 1 enabled again", 32'(ring_cfg[1].enable), 1);
+    expect_reg(ring_reg(1, RING_CQ_CONS), 0);
+    publish(1, 3);
+    write_cons(1, 16'h0100, 1'b0);
+    write_cons(1, 16'h0003, 1'b1);
+
+    // CNT_CLEAR bit 15 clears the count, and no refused index counts in CNT_REFUSED
     write(REG_CNT_CLEAR, 32'h0000_8000);
     expect_reg(REG_CNT_BASE + 4 * CNT_INDEX_ERROR, 0);
     expect_reg(REG_CNT_BASE + 4 * CNT_REFUSED, 6);
+    expect_reg(ring_reg(1, RING_STATUS), 32'h01);
     write(ring_reg(1, RING_CTRL), 0);
   endtask
 
