@@ -536,6 +536,11 @@ module um_regs_ring
   `UM_ASSERT(CqConsWithinPublished, !$past(enable_accept) |-> cq_cons_moved <= cq_unconsumed_q)
   `UM_ASSERT(CqConsEnableClears, $past(enable_accept) |-> cq_cons_q == '0)
 
+  // The job queue clears CQ_PROD at the end of the start pulse, so a CQ_CONS write in that
+  // cycle would be checked against the CQ_PROD from before the enable. Writes commit at
+  // least three cycles apart, so none can.
+  `UM_ASSERT(NoCqConsWriteAtStart, !(write_cq_cons && start_q))
+
   `UM_COVER(EnableRefused, enable_refused)
   `UM_COVER(QuotaRefused, quota_refused)
   `UM_COVER(CqConsRefused, cq_cons_refused)
