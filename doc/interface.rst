@@ -517,13 +517,23 @@ is, while ``CQ_PROD + count - CQ_CONS`` (modulo 2^16) is at most
 has a free slot (see Completion-ring room), so a ring whose completion ring
 is full stalls its own fetching, never another ring.
 
-The occupancy of a completion ring is ``(CQ_PROD - CQ_CONS) mod 2^16`` and
-never exceeds ``cq_size`` while you advance ``CQ_CONS`` only over published
-records. A ``CQ_CONS`` value that puts the occupancy above ``cq_size`` is an
-index error. An old value written after a re-enable has cleared the indices
-is the usual cause. The block then treats the completion ring as full, and
-the write counts in ``CNT_INDEX_ERROR`` (see Completion-ring room and
-Counters).
+A write of ``CQ_CONS`` is accepted only when it advances the index over
+published records. With c the value of ``CQ_CONS``, w the written value and
+p the value of ``CQ_PROD`` in the commit cycle, the write is accepted when
+
+  (w - c) mod 2^16 <= (p - c) mod 2^16.
+
+A write of the current value is accepted and changes nothing. Any other
+write is an index error. It is refused, ``CQ_CONS`` keeps its value, and the
+write counts once in ``CNT_INDEX_ERROR`` (see Counters). An old value written
+after a re-enable has cleared the indices is the usual cause, and the ring
+runs on with the value it had. Because ``CQ_PROD`` only grows between
+enables, a value that you read from ``CQ_PROD`` after the enable, or any
+value between it and your last accepted ``CQ_CONS``, is always accepted.
+
+The occupancy of a completion ring, ``(CQ_PROD - CQ_CONS) mod 2^16``,
+therefore never exceeds ``cq_size`` while the ring is enabled or busy, and
+a wrong ``CQ_CONS`` never stalls the ring or holds a job-table entry.
 
 Fetch arbitration and quotas
 ----------------------------
@@ -622,7 +632,9 @@ the quota rule, ring r may take an entry for descriptor f_r only when
 
 and the occupancy ``(CQ_PROD - CQ_CONS) mod 2^16`` is at most ``cq_size``.
 Record i is written to slot i mod ``cq_size``, so the first condition says
-that this slot has been consumed. Put another way, the jobs of ring r whose
+that this slot has been consumed. The second condition always holds, because
+the register refuses any ``CQ_CONS`` outside the published records, and the
+job queue keeps it only as a guard. Put another way, the jobs of ring r whose
 records are not yet published never outnumber the free slots,
 ``cq_size - (CQ_PROD - CQ_CONS) mod 2^16``. An entry whose record has been
 published no longer counts, although the job table frees it a few cycles
@@ -633,9 +645,9 @@ use.
 The job queue sees a new ``CQ_CONS`` in the second cycle after its commit
 cycle and sizes the bursts that it grants from the sixth cycle on with it.
 A descriptor burst granted before then, and a record burst assembled before
-then, can still be sent with the value before. While you advance
-``CQ_CONS`` only over published records, an older value is never ahead of
-the register, so the rule holds at the ports: a descriptor read burst of
+then, can still be sent with the value before. Because ``CQ_CONS`` only
+moves forward over published records, an older value is never ahead of the
+register, so the rule holds at the ports: a descriptor read burst of
 ring r (ID 16 + r) that covers descriptors a to a + j - 1 meets
 (a + j - ``CQ_CONS``) mod 2^16 <= ``cq_size`` with the value ``CQ_CONS``
 holds at its AR handshake.
@@ -651,16 +663,10 @@ The following cases follow from the rule.
 - A ring that is aborted while it waits for room completes every held job
   (as ``ST_ABORTED`` or with its decided status) and writes the records into
   the slots already free. The abort ends without any write of ``CQ_CONS``.
-- A ``CQ_CONS`` write that puts the occupancy above ``cq_size`` (an index
-  error) counts as no free slot. The ring takes no entry, and its record
-  bursts wait for space, until you write a value in range. The entries it
-  already holds stay held until then, also when the ring is disabled, and
-  an abort of the ring ends only then. With every quota 0, those entries
-  are missing from the shared entries. A ring whose records wait in ring
-  order behind a slow job can hold all 128 entries at the write, and every
-  other ring then fetches nothing until the valid write. Give such a ring a
-  quota if you need to bound this. The write counts once in
-  ``CNT_INDEX_ERROR``.
+- A ``CQ_CONS`` write behind the register or past ``CQ_PROD`` (an index
+  error) is refused and frees no slot. The ring keeps fetching and
+  publishing with the value it had, so its held entries are freed as its
+  jobs publish and an abort of the ring ends as usual.
 
 Because a job holds its completion slot from the grant of its descriptor
 burst until software consumes its record, the completion ring limits how
@@ -947,14 +953,13 @@ counter k.
      - Refused register writes (enable, quota, locked registers, size 0)
    * - 15
      - ``CNT_INDEX_ERROR``
-     - ``CQ_CONS`` writes that put a completion ring's occupancy above its
-       size
+     - Refused ``CQ_CONS`` writes
 
-A write of ``CQ_CONS`` counts once in ``CNT_INDEX_ERROR`` when
-``(CQ_PROD - CQ_CONS) mod 2^16`` exceeds ``cq_size`` in the cycle after its
-commit cycle. A write that leaves the occupancy in range does not count, even
-after an index error, and neither does the clearing of ``CQ_CONS`` by an
-enable.
+A refused ``CQ_CONS`` write (see Rings and indices) counts once in
+``CNT_INDEX_ERROR``, as an event of the cycle after its commit cycle. It
+does not set ``STATUS.REFUSED`` and does not count in ``CNT_REFUSED``. An
+accepted write does not count, even after an index error, and neither does
+the clearing of ``CQ_CONS`` by an enable.
 
 A job is counted exactly once, at the latest when its job-table entry is
 freed, including jobs that end without a record in the error state. The
@@ -985,7 +990,8 @@ The register port decodes 12 address bits. Registers are 32 bits wide at
 - An unaligned or unmapped address returns SLVERR. A write to it is ignored
   and a read returns 0. A write to a read-only register is ignored with
   OKAY. A refused write returns OKAY, and the refusal shows in
-  ``STATUS.REFUSED`` and ``CNT_REFUSED``.
+  ``STATUS.REFUSED`` and ``CNT_REFUSED``. A refused ``CQ_CONS`` write
+  counts in ``CNT_INDEX_ERROR`` instead.
 - ``AWPROT`` and ``ARPROT`` are ignored.
 
 Register map
@@ -1121,7 +1127,9 @@ Ring registers
 ~~~~~~~~~~~~~~
 
 The registers of ring r are at 0x100 + 0x80 * r plus the offset below.
-"Locked" means refused while ``ENABLE`` or ``BUSY`` is 1.
+"Locked" means refused while ``ENABLE`` or ``BUSY`` is 1. "Range checked"
+means refused unless the value lies between ``CQ_CONS`` and ``CQ_PROD``,
+modulo 2^16 (see Rings and indices).
 
 .. list-table::
    :header-rows: 1
@@ -1200,7 +1208,7 @@ The registers of ring r are at 0x100 + 0x80 * r plus the offset below.
      - ``CQ_CONS``
      - 15:0
      - ``INDEX``
-     - RW
+     - RW, range checked
      - 0
      - Completion consumer index
    * - 0x28
@@ -1348,8 +1356,9 @@ A ``QUOTA`` write is refused when the new value plus the other three quotas
 exceeds 128. A refused quota write keeps the old value. An accepted write
 applies as described in Quota and weight changes.
 
-A write of ``SQ_PROD`` or ``CQ_CONS`` reaches the fetch and record logic in
-the second cycle after its commit cycle. A ``CTRL`` write that clears
+A write of ``SQ_PROD`` or an accepted write of ``CQ_CONS`` reaches the fetch
+and record logic in the second cycle after its commit cycle. The check of a
+``CQ_CONS`` write adds no cycle. A ``CTRL`` write that clears
 ``ENABLE`` or aborts the ring stops fetching from that cycle as well. An
 accepted enable clears ``SQ_PROD``, so the ring fetches only after a later
 ``SQ_PROD`` write. The base, size and window registers change only while the
@@ -1387,6 +1396,9 @@ block, or two events meet.
        value.
    * - ``CTRL.ENABLE`` 0 to 1 while ``BUSY`` or ``ABORTING``
      - Refused, ``ENABLE`` stays 0, ``REFUSED`` set, ``CNT_REFUSED`` + 1.
+   * - ``CQ_CONS`` write in the cycle ``CQ_PROD`` advances
+     - Checked against the value ``CQ_PROD`` holds in the commit cycle. A
+       value that ``CQ_PROD`` reaches only after the commit cycle is refused.
    * - W1C write in the same cycle as a new cause of that bit
      - The new cause wins and the bit stays 1.
    * - Counter event in the commit cycle of its clear
