@@ -340,7 +340,7 @@ def test_ring_abort_and_errors():
 
 
 def test_completion_room():
-    print("ring: completion-ring room, stale CQ_CONS")
+    print("ring: completion-ring room and its occupancy guard")
     model = make_ring(Memory(), sq_log2=3, cq_log2=3)
     assert model.completion_room(0, 0) == (8, False)
     assert model.completion_room(5, 2) == (5, False)
@@ -352,6 +352,31 @@ def test_completion_room():
     assert not model.may_take(0, 0, 0x0100)
     assert model.room_allows(8, 0) and not model.room_allows(9, 0)
     assert model.room_allows(0x10004, 0xFFFD) and not model.room_allows(0, 0x0100)
+
+
+def test_cq_cons_write():
+    print("ring: CQ_CONS writes accepted over published records, others refused")
+    model = make_ring(Memory(), sq_log2=8, cq_log2=8)
+    assert model.cq_cons_write(0, 0, 0) == (0, False)
+    assert model.cq_cons_write(2, 5, 7) == (5, False)
+    assert model.cq_cons_write(2, 7, 7) == (7, False)
+    assert model.cq_cons_write(2, 8, 7) == (2, True)
+    assert model.cq_cons_write(5, 2, 7) == (5, True)
+
+    # Late value after a re-enable, and a value far from the ring
+    assert model.cq_cons_write(0, 0x0100, 0) == (0, True)
+    assert model.cq_cons_write(0, 0x8000, 3) == (0, True)
+
+    # Across the 16-bit wrap
+    assert model.cq_cons_write(0xFFFE, 0x0001, 0x0002) == (0x0001, False)
+    assert model.cq_cons_write(0xFFFE, 0xFFFD, 0x0002) == (0xFFFE, True)
+    assert model.cq_cons_write(0xFFFE, 0x0003, 0x0002) == (0xFFFE, True)
+
+    # No accepted value can put the occupancy above the ring's size
+    for cons, prod in ((0, 0), (10, 200), (0xFFC0, 0x0040)):
+        for value in range(0, 1 << 16, 97):
+            kept, _ = model.cq_cons_write(cons, value, prod)
+            assert model.completion_room(prod, kept)[1] is False, (cons, value, prod)
 
 
 class OneShotError(Memory):

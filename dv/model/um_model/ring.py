@@ -169,11 +169,24 @@ class RingModel:
 
     # Completion side
 
+    def cq_cons_write(self, cq_cons, value, cq_prod):
+        """Register value after a CQ_CONS write of value, and whether it is an index error.
+
+        A write is accepted only when it advances CQ_CONS over published records, that is
+        (value - cq_cons) mod 2^16 <= (cq_prod - cq_cons) mod 2^16. A refused write keeps
+        the old value and counts once as an index error.
+        """
+        value &= INDEX_MASK
+        cq_cons &= INDEX_MASK
+        if (value - cq_cons) & INDEX_MASK <= (cq_prod - cq_cons) & INDEX_MASK:
+            return value, False
+        return cq_cons, True
+
     def completion_room(self, cq_prod, cq_cons):
         """Free completion-ring slots as the job queue counts them, and an index error.
 
-        An occupancy above the ring's size is a stale or wrong CQ_CONS: it counts as no
-        free slot and as an index error.
+        The job queue still counts an occupancy above the ring's size as no free slot, although
+        the CQ_CONS write rule keeps the registers from reaching it.
         """
         used = (cq_prod - cq_cons) & INDEX_MASK
         if used > self.config.cq_size:
