@@ -831,6 +831,33 @@ class Bench:
             state.cq_cons_writes.append((self.last_axil_b(), state.cq_cons))
         return count
 
+    async def write_cq_cons(self, r, value, cq_prod=None):
+        """Write CQ_CONS as software may, and follow the block's acceptance rule.
+
+        The block checks the write against CQ_PROD, which lies between the value software
+        read last (cq_prod, read here when None) and the records written with OKAY. The test
+        must choose a value that both ends of that range accept, or both refuse. Returns
+        True when the write is accepted.
+        """
+        state = self.rings[r]
+        if cq_prod is None:
+            cq_prod = await self.read_cq_prod(r)
+        low = state.model.cq_cons_write(state.cq_cons, value, cq_prod)
+        high = state.model.cq_cons_write(state.cq_cons, value, state.published)
+        if low != high:
+            raise BenchError(f"ring {r}: CQ_CONS {value & INDEX_MASK} is accepted or refused "
+                             f"depending on when CQ_PROD moves from {cq_prod & INDEX_MASK}")
+        await self.rwrite(r, CQ_CONS, value & INDEX_MASK)
+        kept, refused = low
+        if refused:
+            self.index_errors += 1
+            self.cover.hit("cq_cons_refused")
+            self.log.info("ring %d: CQ_CONS %d refused, %d kept", r, value & INDEX_MASK, kept)
+            return False
+        state.cq_cons += (kept - state.cq_cons) & INDEX_MASK
+        state.cq_cons_writes.append((self.last_axil_b(), state.cq_cons))
+        return True
+
     def check_record_memory(self, r, k):
         state = self.rings[r]
         address = state.model.record_address(k)

@@ -3,8 +3,8 @@
 import cocotb
 import numpy as np
 
-from mdp import (CNT_INDEX_ERROR, CQ_CONS, CQ_PROD, NUM_RINGS, SCALE, SQ_CONS, STATUS,
-                 STATUS_BUSY, Bench, BenchError, gaussian, job)
+from mdp import (CNT_INDEX_ERROR, CQ_CONS, CQ_PROD, JOB_ENTRIES, NUM_RINGS, SCALE, SQ_CONS,
+                 STATUS, STATUS_BUSY, Bench, BenchError, gaussian, job)
 
 RATE_SLACK = 1.15
 FULL = (0, 1)
@@ -17,6 +17,13 @@ ROOM_HOLD_JOBS = 160
 ROOM_BATCH = 30 * SCALE
 MIXED_MODES = (job.MODE_QRD, job.MODE_SQRD, job.MODE_EVD, job.MODE_GMD)
 STALE_CQ_CONS = 0x0100
+
+# A stale CQ_CONS on a ring that holds every job-table entry behind a slow head job. Its first
+# pass fills the completion ring, so that the pass ends at CQ_CONS 0x0100.
+SHARED_PASS = 256
+SHARED_FAR_CQ_CONS = 0x8000
+SHARED_JOBS = 4
+SHARED_LIMIT = 30_000
 
 # 4x4 QRD behind a completion ring of 32 records at the rate tests' memory latency
 SMALL_CQ_LOG2 = 5
@@ -225,38 +232,140 @@ async def test_stale_cq_cons(dut):
     await bench.enable(0)
     errors_before = await bench.read(CNT_INDEX_ERROR)
 
-    # Write an old CQ_CONS, so that CQ_PROD - CQ_CONS wraps past the ring's size
-    await bench.rwrite(0, CQ_CONS, STALE_CQ_CONS)
-    state.cq_cons = STALE_CQ_CONS
-    bench.index_errors += 1
-    bench.log.info("ring 0: CQ_CONS %d after a pass that ended at %d", STALE_CQ_CONS, old)
-    for _ in range(16):
-        bench.add_job(0, gaussian(rng, 2))
-    await bench.push(0)
-
-    # Run the other rings, which must not stall
+    # Start the other rings, so that they are busy when the old value arrives
     add_mixed(bench, rng, (1, 2, 3), 20 * SCALE)
-    await bench.drain([1, 2, 3], cycles=1_500_000, interval=50)
-    fetched = await bench.rread(0, SQ_CONS)
-    busy = await bench.rread(0, STATUS) & STATUS_BUSY
+    for r in (1, 2, 3):
+        await bench.push(r)
+    await bench.wait_until(lambda: all(bench.rings[r].fetched for r in (1, 2, 3)), 20_000,
+                           "rings 1 to 3 fetching")
+
+    # Write the CQ_CONS of the first pass late, which the block must refuse
+    if await bench.write_cq_cons(0, STALE_CQ_CONS, cq_prod=0):
+        raise BenchError("the bench took a stale CQ_CONS as valid")
+    readback = await bench.rread(0, CQ_CONS)
     errors = await bench.read(CNT_INDEX_ERROR) - errors_before
-    bench.log.info("ring 0 with a stale CQ_CONS: %d descriptors fetched, busy %d, %d index "
-                   "errors counted", fetched, bool(busy), errors)
-    if fetched or busy:
-        raise BenchError(f"ring 0 fetched {fetched} descriptors with CQ_PROD - CQ_CONS past "
-                         f"its size")
+    bench.log.info("ring 0: CQ_CONS %d written after a pass that ended at %d, reads back %d, "
+                   "%d index errors counted", STALE_CQ_CONS, old, readback, errors)
+    if readback != 0:
+        raise BenchError(f"ring 0 CQ_CONS reads {readback} after a refused write, expected 0")
     if errors != 1:
         raise BenchError(f"the stale CQ_CONS counted {errors} times as an index error, "
                          f"expected once")
 
-    # Write the right value and let ring 0 run, which counts no further index error
-    await bench.rwrite(0, CQ_CONS, 0)
-    state.cq_cons = 0
+    # Ring 0 runs its new pass beside the busy rings
+    for _ in range(16):
+        bench.add_job(0, gaussian(rng, 2))
+    await bench.push(0)
+    await bench.drain([0], cycles=200_000, interval=50)
+    others = [bench.rings[r].published for r in (1, 2, 3)]
+    bench.log.info("ring 0 completed %d jobs in cycle %d, rings 1 to 3 had published %s",
+                   state.published, bench.cycle, others)
+    if all(bench.rings[r].published >= bench.rings[r].due() for r in (1, 2, 3)):
+        bench.log.warning("rings 1 to 3 finished before ring 0, so they were not busy throughout")
+
+    # Let everything drain, which counts no further index error
     await bench.drain(cycles=1_500_000, interval=50)
     await bench.finish()
     errors = await bench.read(CNT_INDEX_ERROR) - errors_before
     if errors != 1:
-        raise BenchError(f"{errors} index errors counted after CQ_CONS was put right, expected 1")
+        raise BenchError(f"{errors} index errors counted after the refused write, expected 1")
+
+
+@cocotb.test()
+async def test_stale_cq_cons_shared_entries(dut):
+    bench = Bench(dut, read_latency=40, write_latency=40, watchdog=3_000_000)
+    rng = np.random.default_rng(77)
+    bench.define_ring(0, sq_log2=8, cq_log2=8)
+    bench.define_ring(1, sq_log2=4, cq_log2=4)
+    bench.check_quotas = True
+    bench.check_room = True
+
+    # Put a slow GMD job ahead of rejected ones, whose records wait behind it in ring order
+    bench.add_job(0, gaussian(rng, 8), mode=job.MODE_GMD)
+    for _ in range(SHARED_PASS - 1):
+        bench.add_job(0, gaussian(rng, 2), job.IN_B16, job.OUT_B16, order=9)
+    for _ in range(SHARED_JOBS):
+        bench.add_job(1, gaussian(rng, 2), job.IN_B16, job.OUT_B16)
+    await bench.start_rings()
+    state = bench.rings[0]
+    head = state.specs[0].desc
+    await bench.push(0)
+
+    # Wait until ring 0 holds every entry of the table
+    await bench.wait_until(lambda: len(state.model.jobs) >= JOB_ENTRIES or state.published,
+                           50_000, "ring 0 holding the job table")
+    await bench.clocks(200)
+    fetched = await bench.rread(0, SQ_CONS)
+    held = bench.held()[0]
+    bench.cover.high("entries_held_at_refused_cq_cons", held)
+    bench.log.info("cycle %d: ring 0 holds %d entries, SQ_CONS %d, %d records published",
+                   bench.cycle, held, fetched, state.published)
+    if state.published or fetched != JOB_ENTRIES or held != JOB_ENTRIES:
+        raise BenchError(f"ring 0 published {state.published} records and fetched {fetched} "
+                         f"descriptors, expected none and {JOB_ENTRIES} behind the head job")
+
+    # Write a CQ_CONS far from the ring, which the block must refuse
+    if await bench.write_cq_cons(0, SHARED_FAR_CQ_CONS, cq_prod=0):
+        raise BenchError("the bench took a stale CQ_CONS as valid")
+    readback = await bench.rread(0, CQ_CONS)
+    errors = await bench.read(CNT_INDEX_ERROR)
+    bench.log.info("cycle %d: CQ_CONS 0x%04x written on ring 0, reads back %d, %d index errors",
+                   bench.last_axil_b(), SHARED_FAR_CQ_CONS, readback, errors)
+    if readback != 0 or errors != 1:
+        raise BenchError(f"ring 0 CQ_CONS reads {readback} and CNT_INDEX_ERROR {errors} after a "
+                         f"refused write, expected 0 and 1")
+
+    # Ring 1 must complete its jobs as soon as ring 0 frees entries
+    await bench.push(1)
+    doorbell = bench.rings[1].doorbell_cycle
+    await bench.drain([1], cycles=SHARED_LIMIT, interval=50)
+    last = max(b.b_cycle for b in bench.rings[1].record_bursts)
+    head_stored = max((b.b_cycle for b in bench.monitor.writes
+                       if b.id < 16 and b.addr == head.out_addr and b.b_cycle is not None),
+                      default=None)
+    bench.log.info("ring 1 completed %d jobs %d cycles after its doorbell (limit %d), ring 0's "
+                   "head job stored in cycle %s", SHARED_JOBS, last - doorbell, SHARED_LIMIT,
+                   head_stored)
+    if last - doorbell > SHARED_LIMIT:
+        raise BenchError(f"ring 1 took {last - doorbell} cycles, limit {SHARED_LIMIT}")
+
+    # Ring 0 completes every job in ring order
+    await bench.drain([0], cycles=200_000, interval=50)
+    await bench.finish()
+    if state.published != SHARED_PASS or state.cq_cons != SHARED_PASS:
+        raise BenchError(f"ring 0 published {state.published} and consumed {state.cq_cons} "
+                         f"of {SHARED_PASS} records")
+    if state.outcomes[0].status != job.ST_OK:
+        raise BenchError(f"ring 0 head job ended {job.STATUS_NAMES[state.outcomes[0].status]}")
+
+    # Enable ring 0 again, keep both rings busy and write the old CQ_CONS late
+    await bench.disable(0)
+    await bench.wait_status(0, STATUS_BUSY, 0, what="ring 0 idle")
+    await bench.enable(0)
+    for _ in range(16):
+        bench.add_job(0, gaussian(rng, 3), job.IN_B32, job.OUT_B16)
+    for _ in range(24):
+        bench.add_job(1, gaussian(rng, int(rng.integers(2, 6))))
+    await bench.push(1)
+    await bench.push(0)
+    await bench.wait_until(lambda: state.fetched and bench.rings[1].fetched > SHARED_JOBS,
+                           20_000, "both rings fetching")
+    if await bench.write_cq_cons(0, STALE_CQ_CONS):
+        raise BenchError("the bench took the old CQ_CONS as valid")
+    readback = await bench.rread(0, CQ_CONS)
+    errors = await bench.read(CNT_INDEX_ERROR)
+    bench.log.info("cycle %d: old CQ_CONS 0x%04x written on ring 0 after the re-enable, reads "
+                   "back %d, %d index errors", bench.last_axil_b(), STALE_CQ_CONS, readback,
+                   errors)
+    if readback != state.cq_cons & 0xFFFF or errors != 2:
+        raise BenchError(f"ring 0 CQ_CONS reads {readback} and CNT_INDEX_ERROR {errors} after "
+                         f"the old value, expected {state.cq_cons} and 2")
+
+    # Both rings run to the end with nothing held
+    start = bench.cycle
+    await bench.drain(cycles=SHARED_LIMIT, interval=50)
+    await bench.finish()
+    bench.log.info("both rings drained %d cycles after the old CQ_CONS", bench.cycle - start)
 
 
 def record_cycle(state, k):

@@ -3,8 +3,8 @@
 import cocotb
 import numpy as np
 
-from mdp import (CNT_INDEX_ERROR, CQ_CONS, CQ_PROD, INT_ABORT_DONE, INT_ENABLE, INT_STATUS,
-                 JOB_ENTRIES, NUM_RINGS, SCALE, STATUS, STATUS_ABORTING, STATUS_BUSY,
+from mdp import (CNT_INDEX_ERROR, CQ_CONS, INT_ABORT_DONE, INT_ENABLE, INT_STATUS, NUM_RINGS,
+                 SCALE, STATUS, STATUS_ABORTING, STATUS_BUSY,
                  STATUS_ENABLED, WEIGHT, Bench, BenchError, RingSetup, gaussian, job)
 
 FORMATS = [(i, o) for i in (job.IN_B16, job.IN_B32, job.IN_FIXED)
@@ -20,15 +20,16 @@ FIRST_PHASE = 800
 SETTLE = 360
 DESC_BURST = 8
 
-# Abort of a ring behind a stale CQ_CONS: the ring, its first pass, and the cycles it is held
+# Abort of a ring after a stale CQ_CONS: the ring, its first pass, and the short jobs of the
+# new pass behind its long head job
 STALE_RING = 2
 FIRST_PASS = 20
-STALE_HOLD = 3_000
-# Short jobs added to the held pass, so that the other rings run out of shared entries
 STALE_EXTRA = 31
 STALE_BATCH = 48 * SCALE
-# Read latency while the other rings run, long enough for them to fill the shared entries
-STALE_LATENCY = 400
+# Bench allowance from the ring's last record B handshake to ABORT_DONE on irq_o, because the
+# interface gives no latest time for the end of an abort
+ABORT_END_SLACK = 64
+ABORT_END_WAIT = 20_000
 
 
 def mixed_jobs(bench, r, rng, count, orders=range(2, 9)):
@@ -367,22 +368,6 @@ def input_read(bench, desc):
                for b in bench.monitor.reads)
 
 
-async def check_held(bench, r, what):
-    """The ring still aborting, holding its jobs and publishing nothing."""
-    state = bench.rings[r]
-    status = await bench.rread(r, STATUS)
-    prod = await bench.rread(r, CQ_PROD)
-    int_status = await bench.rread(r, INT_STATUS)
-    if not status & STATUS_ABORTING or not status & STATUS_BUSY or status & STATUS_ENABLED:
-        raise BenchError(f"ring {r} {what}: STATUS 0x{status:x}, expected aborting and busy")
-    if prod or state.published or state.record_bursts or int_status & INT_ABORT_DONE or \
-            bench.env.irq(r):
-        raise BenchError(f"ring {r} {what}: CQ_PROD {prod}, {len(state.record_bursts)} record "
-                         f"bursts, INT_STATUS 0x{int_status:x}, irq_o {bench.env.irq(r)}")
-    bench.log.info("ring %d %s: STATUS 0x%x, CQ_PROD 0, no record burst and no ABORT_DONE", r,
-                   what, status)
-
-
 @cocotb.test()
 async def test_abort_stale_cq_cons(dut):
     bench = Bench(dut, read_latency=40, write_latency=40, watchdog=2_000_000)
@@ -408,20 +393,30 @@ async def test_abort_stale_cq_cons(dut):
     await bench.enable(r)
     errors_before = await bench.read(CNT_INDEX_ERROR)
 
-    # Fetch the new pass, then write back the CQ_CONS of the first pass
+    # Fetch the new pass while the other rings run
     decided, short = plan_stale_abort(bench, rng)
     specs = state.specs
+    add_stale_batch(bench, rng, others)
+    for other in others:
+        await bench.push(other)
     await bench.push(r)
     await bench.wait_until(lambda: state.fetched == state.written, 20_000,
                            f"ring {r} new pass fetched")
     if state.published:
         raise BenchError(f"ring {r} published {state.published} records before the stale write")
-    await bench.rwrite(r, CQ_CONS, stale)
-    state.cq_cons = stale
-    bench.index_errors += 1
+
+    # Write back the CQ_CONS of the first pass, which the block must refuse
+    if await bench.write_cq_cons(r, stale, cq_prod=0):
+        raise BenchError("the bench took a stale CQ_CONS as valid")
     held = state.fetched
-    bench.log.info("ring %d: CQ_CONS %d written in cycle %d, with CQ_PROD 0 and %d jobs "
-                   "fetched", r, stale, bench.last_axil_b(), held)
+    readback = await bench.rread(r, CQ_CONS)
+    errors = await bench.read(CNT_INDEX_ERROR) - errors_before
+    bench.log.info("ring %d: CQ_CONS %d written in cycle %d with %d jobs fetched, reads back "
+                   "%d, %d index errors", r, stale, bench.last_axil_b(), held, readback, errors)
+    if readback != 0:
+        raise BenchError(f"ring {r} CQ_CONS reads {readback} after a refused write, expected 0")
+    if errors != 1:
+        raise BenchError(f"the stale CQ_CONS counted {errors} times in CNT_INDEX_ERROR")
 
     # Let the short jobs store and the screened ones finish their reads, then abort
     def settled():
@@ -435,55 +430,32 @@ async def test_abort_stale_cq_cons(dut):
     if any(b.id < 16 and b.addr == head.out_addr for b in bench.monitor.writes):
         raise BenchError(f"ring {r}: the head job began storing before the abort")
     await bench.abort(r)
-    await check_held(bench, r, "after the abort")
-    errors = await bench.read(CNT_INDEX_ERROR) - errors_before
-    if errors != 1:
-        raise BenchError(f"the stale CQ_CONS counted {errors} times in CNT_INDEX_ERROR")
+    abort_cycle = state.abort_cycle
 
-    # Run the other rings at a long read latency, so that they fill the shared entries while
-    # the aborted ring holds its own
-    add_stale_batch(bench, rng, others)
-    bench.mem.read_latency = STALE_LATENCY
-    await bench.drain(list(others), cycles=1_500_000, interval=50)
-    bench.mem.read_latency = 40
-    await bench.clocks(STALE_HOLD)
-    await check_held(bench, r, f"{STALE_HOLD} cycles after the other rings drained")
-    if state.fetched != held:
-        raise BenchError(f"ring {r} fetched {state.fetched - held} descriptors after the abort")
-    most = bench.cover.maxima.get("entries_held", 0)
-    bench.log.info("rings %s completed %s jobs while ring %d held %d jobs, at most %d "
-                   "job-table entries held in all", others,
-                   [bench.rings[other].published for other in others], r, held, most)
-
-    # The ports show an entry from its descriptor beat to its record's B handshake, so they
-    # lag the table by up to a burst at either end. Coming within a burst of the table shows
-    # that the other rings ran out of shared entries while the held ones were missing.
-    if most < JOB_ENTRIES - DESC_BURST:
-        raise BenchError(f"at most {most} of {JOB_ENTRIES} job-table entries held, so the other "
-                         f"rings did not press on the shared entries beside the {held} held ones")
-
-    # Write a valid CQ_CONS, which lets the records out and ends the abort
-    await bench.rwrite(r, CQ_CONS, 0)
-    state.cq_cons = 0
-    commit = max(bench.monitor.axil["aw"][-1], bench.monitor.axil["w"][-1]) + 1
-    await bench.drain([r], cycles=200_000, interval=20)
-    await bench.wait_until(lambda: bench.env.irq(r), 20_000, f"ABORT_DONE on ring {r}")
+    # The abort ends without any further CQ_CONS write, once the ring's last record is out
+    await bench.wait_until(lambda: bench.env.irq(r), ABORT_END_WAIT, f"ABORT_DONE on ring {r}")
     done_cycle = bench.monitor.irq_rises[r][-1]
-    first_record = state.record_bursts[0].cycle
     status = await bench.rread(r, STATUS)
     if status & (STATUS_ABORTING | STATUS_BUSY | STATUS_ENABLED):
         raise BenchError(f"ring {r} STATUS 0x{status:x} after ABORT_DONE")
     if not await bench.rread(r, INT_STATUS) & INT_ABORT_DONE:
         raise BenchError(f"ring {r} INT_STATUS.ABORT_DONE not set with irq_o high")
-    if first_record < commit + 2 or done_cycle <= first_record:
-        raise BenchError(f"ring {r}: first record burst in cycle {first_record} and ABORT_DONE "
-                         f"on irq_o in cycle {done_cycle}, valid CQ_CONS committed in cycle "
-                         f"{commit}")
     await bench.rwrite(r, INT_STATUS, INT_ABORT_DONE)
-    bench.log.info("ring %d: CQ_CONS 0 committed in cycle %d, first record burst in cycle %d, "
-                   "ABORT_DONE on irq_o in cycle %d", r, commit, first_record, done_cycle)
+    if state.published != held or any(b.b_cycle is None for b in state.record_bursts):
+        raise BenchError(f"ring {r}: ABORT_DONE with {state.published} of {held} records "
+                         f"published")
+    last_record = max(b.b_cycle for b in state.record_bursts)
+    bench.log.info("ring %d: abort in cycle %d, last record B in cycle %d, ABORT_DONE on irq_o "
+                   "in cycle %d", r, abort_cycle, last_record, done_cycle)
+    if not last_record < done_cycle <= last_record + ABORT_END_SLACK:
+        raise BenchError(f"ring {r}: ABORT_DONE on irq_o in cycle {done_cycle}, last record B "
+                         f"in cycle {last_record}, allowance {ABORT_END_SLACK} cycles")
+    if state.cq_cons_writes:
+        raise BenchError(f"ring {r}: CQ_CONS was written during the abort")
 
-    # Check every held job's status in ring order
+    # Let the other rings finish, then check every held job's status in ring order
+    await bench.drain(list(others), cycles=1_500_000, interval=50)
+    await bench.drain([r], cycles=20_000, interval=20)
     await bench.finish()
     if state.published != held:
         raise BenchError(f"ring {r} published {state.published} of {held} records")
@@ -498,6 +470,9 @@ async def test_abort_stale_cq_cons(dut):
     if state.outcomes[0].status != job.ST_ABORTED:
         raise BenchError(f"ring {r}: the head job, computing at the abort, ended "
                          f"{job.STATUS_NAMES[state.outcomes[0].status]}")
+    errors = await bench.read(CNT_INDEX_ERROR) - errors_before
+    if errors != 1:
+        raise BenchError(f"{errors} index errors counted after the refused write, expected 1")
 
     # Enable the ring again and run a short pass
     await bench.enable(r)
