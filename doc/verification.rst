@@ -81,8 +81,8 @@ Checks made in every test
    * - Counters
      - ``CNT_STATUS[1..12]`` and ``CNT_REC_ERROR`` equal the totals of the
        records (and of jobs ended without a record in the error state) while
-       ``GSTATUS.IDLE`` is 1, and ``CNT_INDEX_ERROR`` equals the stale
-       ``CQ_CONS`` writes of the test
+       ``GSTATUS.IDLE`` is 1, and ``CNT_INDEX_ERROR`` equals the ``CQ_CONS``
+       writes of the test that the block must refuse
    * - Quota rule
      - Where a test sets it, the entries that the ports show each ring
        holding, with the quotas, never sum to more than 128
@@ -90,7 +90,8 @@ Checks made in every test
      - Where a test sets it, the descriptors that a ring has fetched in its
        pass never exceed the last ``CQ_CONS`` the bench wrote plus the
        completion ring's size, so a ring never holds more jobs than it has
-       free record slots. A stale ``CQ_CONS`` allows no fetch at all.
+       free record slots. A refused ``CQ_CONS`` write leaves the room as it
+       was.
 
 Running the tests
 -----------------
@@ -592,14 +593,17 @@ Rings (``test_rings``)
        wrapped completion ring and a record burst ending at the wrap
      - Ring wrap, 4 KB splits
    * - ``test_abort_stale_cq_cons``
-     - Ring 2 fetches 40 jobs behind a long EVD job, software writes back
-       an old ``CQ_CONS`` with every quota 0, and the ring is aborted.
-       ``CNT_INDEX_ERROR`` counts the write once, and while the value is
-       stale the ring stays aborting and busy, publishes and fetches
-       nothing and raises no ``ABORT_DONE``, while rings 0, 1 and 3 complete
-       all 144 jobs. After a valid ``CQ_CONS`` the held records come out in
-       ring order, then ``ABORT_DONE`` rises, and after a re-enable the ring
-       runs four more jobs
+     - Ring 2 fetches 40 jobs behind a long EVD job while rings 0, 1 and 3
+       run 144 jobs, software writes back the ``CQ_CONS`` of the ring's
+       previous pass with every quota 0, and the ring is aborted. The write
+       is refused, so ``CQ_CONS`` reads 0 and ``CNT_INDEX_ERROR`` counts it
+       once. The abort ends without any further ``CQ_CONS`` write: every
+       held record comes out in ring order, with the head job
+       ``ST_ABORTED``, the decided jobs keeping their status and the stored
+       jobs ``ST_OK``, and ``ABORT_DONE`` rises on ``irq_o`` after the last
+       record's B handshake and at most 64 cycles after it. Rings 0, 1 and
+       3 complete every job, and after a re-enable the ring runs four more
+       jobs
      - Stale ``CQ_CONS``, abort, R1, R3
 
 Rejections (``test_reject``)
@@ -736,13 +740,24 @@ Flow control (``test_flow``)
        160 in order. The completion-ring room check is on.
      - Completion-ring room with a shared table, R4, R23
    * - ``test_stale_cq_cons``
-     - Ring 0 runs 24 jobs, is disabled and enabled again (indices cleared),
-       and then gets ``CQ_CONS`` 0x0100 with 16 new jobs, while rings 1 to 3
-       run 20 mixed jobs each. Rings 1 to 3 complete everything, ring 0
-       fetches nothing and is not busy, and ``CNT_INDEX_ERROR`` counts the
-       stale write exactly once. After ``CQ_CONS`` is written with 0, ring 0
-       completes its jobs in order and the counter does not move again.
+     - Ring 0 runs 24 jobs and is disabled and enabled again (indices
+       cleared). While rings 1 to 3 run 20 mixed jobs each, ring 0 gets
+       ``CQ_CONS`` 0x0100, which is refused: it reads back 0 and
+       ``CNT_INDEX_ERROR`` counts it once. Ring 0 then runs 16 new jobs in
+       order beside the other rings, every ring completes, and the counter
+       does not move again.
      - Stale ``CQ_CONS``, index error, R22
+   * - ``test_stale_cq_cons_shared_entries``
+     - Every quota 0. Ring 0 holds all 128 job-table entries with 255
+       jobs rejected for their order behind an 8x8 GMD job, and gets
+       ``CQ_CONS`` 0x8000. The write is refused (``CQ_CONS`` reads 0,
+       ``CNT_INDEX_ERROR`` 1), and ring 1 then completes its four jobs
+       within 30,000 cycles of its doorbell. Ring 0 completes all 256
+       jobs in order. After a re-enable of ring 0, with both rings
+       fetching, a late write of the old ``CQ_CONS`` 0x0100 is refused and
+       counted, and both rings complete within 30,000 cycles. Cover point:
+       entries ring 0 holds at the refused write (aim 128).
+     - Stale ``CQ_CONS`` with a shared table, index error, R22
    * - ``test_small_cq_rate``
      - 128 4x4 QRD jobs with binary32 output on one ring with a completion
        ring of 32 records, at 100 cycles of memory latency, consumed every
@@ -1041,6 +1056,9 @@ The bench prints its cover points at the end of each test.
    * - ``descriptors_ahead_of_cq_cons``
      - Most descriptors fetched past the last ``CQ_CONS`` written, where the
        room check is on
+   * - ``cq_cons_refused``, ``entries_held_at_refused_cq_cons``
+     - ``CQ_CONS`` writes that the bench expects the block to refuse, and
+       the most job-table entries their ring held at such a write
    * - ``random_kind_KIND``, ``random_mode_M_order_N``
      - Jobs drawn by the random regression, by special kind and by mode
        and order, before and after the reset
@@ -1365,8 +1383,8 @@ it ran. ``make coverage`` fails unless all of these are met:
   ``dv/coverage.py``) is reported in the test logs, with
   ``contexts_in_flight_at_read_error`` and ``sqrd_in_flight_at_read_error``
   at 31 or more. The plan points are the points of the table above except
-  ``descriptors_ahead_of_cq_cons`` and the ``random_`` points, which are
-  printed but not required;
+  ``descriptors_ahead_of_cq_cons``, the two ``CQ_CONS`` refusal points and
+  the ``random_`` points, which are printed but not required;
 - every test passes or is listed in ``dv/known_issues.txt``.
 
 The status points take every status except ``ST_UNSUPPORTED``. This build
