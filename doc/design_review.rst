@@ -355,9 +355,15 @@ worked through (``unit/um_ld`` with the skid and page assertions,
      - minor
      - An occupancy above the completion ring's size counts as no free slot,
        so the ring stalls only itself, and counts once as an index error in
-       ``CNT_INDEX_ERROR``.
-     - ``tests/test_flow.test_stale_cq_cons`` with the other rings busy, and
-       ``unit/um_jobq``
+       ``CNT_INDEX_ERROR``. That still let a ring holding every shared entry
+       behind a slow job stop the other rings until a valid write, so a
+       ``CQ_CONS`` write is now refused unless it advances over published
+       records. A refused write keeps the old value and counts once as an
+       index error, and the occupancy guard stays as a second line of defence.
+     - ``tests/test_flow.test_stale_cq_cons`` with the other rings busy,
+       ``tests/test_flow.test_stale_cq_cons_shared_entries`` (a ring holding
+       all 128 entries, and the late write of 0x0100 after a re-enable),
+       ``tests/test_rings.test_abort_stale_cq_cons`` and ``unit/um_jobq``
    * - R23
      - Weights all 1, quotas 0, and ring 0 with a 2-record completion ring.
        Ring 0 holds at most 2 entries and gets about 20 of 645 descriptors in
