@@ -26,7 +26,11 @@ watchdog) and adds three parts:
   records, field by field.
 - A software side that keeps the submission ring filled within its size,
   reads ``CQ_PROD``, checks the records below it in memory and advances
-  ``CQ_CONS``.
+  ``CQ_CONS``. A test that writes some other ``CQ_CONS`` value calls
+  ``write_cq_cons``, which applies the block's rule: the write is taken only
+  when it advances ``CQ_CONS`` over published records, and otherwise the
+  register keeps its value and the write counts as an index error. The test
+  fails when the outcome depends on when ``CQ_PROD`` moves.
 
 Test inputs are built by the tests themselves from NumPy generators with
 fixed seeds, so the top-level tests add no files to ``dv/tests/cases/``.
