@@ -355,11 +355,12 @@ worked through (``unit/um_ld`` with the skid and page assertions,
      - minor
      - An occupancy above the completion ring's size counts as no free slot,
        so the ring stalls only itself, and counts once as an index error in
-       ``CNT_INDEX_ERROR``. That still let a ring holding every shared entry
-       behind a slow job stop the other rings until a valid write, so a
-       ``CQ_CONS`` write is now refused unless it advances over published
-       records. A refused write keeps the old value and counts once as an
-       index error, and the occupancy guard stays as a second line of defence.
+       ``CNT_INDEX_ERROR``. This guard alone still let a ring that held every
+       shared entry behind a slow job stop the other rings until a valid
+       write. A ``CQ_CONS`` write is therefore refused unless it advances over
+       published records. A refused write keeps the old value and counts
+       once as an index error, and the guard stays as a second line of
+       defence.
      - ``tests/test_flow.test_stale_cq_cons`` with the other rings busy,
        ``tests/test_flow.test_stale_cq_cons_shared_entries`` (a ring holding
        all 128 entries, and the late write of 0x0100 after a re-enable),
