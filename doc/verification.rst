@@ -746,8 +746,9 @@ Flow control (``test_flow``)
    * - ``test_stale_cq_cons``
      - Ring 0 runs 24 jobs and is disabled and enabled again (indices
        cleared). While rings 1 to 3 run 20 mixed jobs each, ring 0 gets
-       ``CQ_CONS`` 0x0100, which is refused: it reads back 0 and
-       ``CNT_INDEX_ERROR`` counts it once. Ring 0 then runs 16 new jobs in
+       ``CQ_CONS`` 0x0100, which is refused: it reads back 0,
+       ``CNT_INDEX_ERROR`` counts it once, and neither ``STATUS.REFUSED``
+       nor ``CNT_REFUSED`` shows it. Ring 0 then runs 16 new jobs in
        order beside the other rings, every ring completes, and the counter
        does not move again.
      - Stale ``CQ_CONS``, index error, R22

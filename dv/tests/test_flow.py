@@ -3,8 +3,8 @@
 import cocotb
 import numpy as np
 
-from mdp import (CNT_INDEX_ERROR, CQ_CONS, CQ_PROD, JOB_ENTRIES, NUM_RINGS, SCALE, SQ_CONS,
-                 STATUS, STATUS_BUSY, Bench, BenchError, gaussian, job)
+from mdp import (CNT_INDEX_ERROR, CNT_REFUSED, CQ_CONS, CQ_PROD, JOB_ENTRIES, NUM_RINGS, SCALE,
+                 SQ_CONS, STATUS, STATUS_BUSY, STATUS_REFUSED, Bench, BenchError, gaussian, job)
 
 RATE_SLACK = 1.15
 FULL = (0, 1)
@@ -231,6 +231,7 @@ async def test_stale_cq_cons(dut):
     await bench.wait_status(0, STATUS_BUSY, 0, what="ring 0 idle")
     await bench.enable(0)
     errors_before = await bench.read(CNT_INDEX_ERROR)
+    refused_before = await bench.read(CNT_REFUSED)
 
     # Start the other rings, so that they are busy when the old value arrives
     add_mixed(bench, rng, (1, 2, 3), 20 * SCALE)
@@ -251,6 +252,11 @@ async def test_stale_cq_cons(dut):
     if errors != 1:
         raise BenchError(f"the stale CQ_CONS counted {errors} times as an index error, "
                          f"expected once")
+
+    # Check that the refusal is not reported as a refused register write
+    refused = await bench.read(CNT_REFUSED) - refused_before
+    if refused or await bench.rread(0, STATUS) & STATUS_REFUSED:
+        raise BenchError(f"the stale CQ_CONS shows in STATUS.REFUSED or CNT_REFUSED (+{refused})")
 
     # Ring 0 runs its new pass beside the busy rings
     for _ in range(16):
