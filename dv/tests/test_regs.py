@@ -21,9 +21,10 @@ RING_RESET = {SQ_BASE_LO: 0, SQ_BASE_HI: 0, SQ_SIZE: 1, SQ_PROD: 0, SQ_CONS: 0, 
               WIN_LIMIT_LO: 0, WIN_LIMIT_HI: 0, WEIGHT: 1, QUOTA: 0, CTRL: 0, STATUS: 0,
               ERR_INDEX: 0, INT_STATUS: 0, INT_ENABLE: 0, COAL_COUNT: 1, COAL_TIMER: 0}
 
-# Plain read-write fields, without QUOTA, whose sum is checked
+# Plain read-write fields, without QUOTA, whose sum is checked, and CQ_CONS, whose writes
+# are checked against CQ_PROD
 RING_RW = {SQ_BASE_LO: 0xFFFFFFE0, SQ_BASE_HI: 0xFF, SQ_SIZE: 0xF, SQ_PROD: 0xFFFF,
-           CQ_BASE_LO: 0xFFFFFFE0, CQ_BASE_HI: 0xFF, CQ_SIZE: 0xF, CQ_CONS: 0xFFFF,
+           CQ_BASE_LO: 0xFFFFFFE0, CQ_BASE_HI: 0xFF, CQ_SIZE: 0xF,
            WIN_BASE_LO: 0xFFFFFFFF, WIN_BASE_HI: 0xFF, WIN_LIMIT_LO: 0xFFFFFFFF,
            WIN_LIMIT_HI: 0xFF, WEIGHT: 0xF, INT_ENABLE: 0x7, COAL_COUNT: 0xFF,
            COAL_TIMER: 0xFFFFFF}
@@ -81,6 +82,17 @@ async def test_read_write(dut):
             restore = 1 if offset in (SQ_SIZE, CQ_SIZE, WEIGHT, COAL_COUNT) else 0
             await bench.rwrite(r, offset, restore)
         bench.log.info("ring %d: %d fields written and read back", r, len(RING_RW))
+
+    # Refuse every CQ_CONS write but that of its own value while no record is published
+    index_errors = await bench.read(CNT_INDEX_ERROR)
+    for r in range(NUM_RINGS):
+        for pattern in PATTERNS:
+            await bench.rwrite(r, CQ_CONS, pattern)
+            await read_expect(bench, ring_reg(r, CQ_CONS), 0, f"ring {r} CQ_CONS")
+            if pattern & 0xFFFF:
+                index_errors += 1
+            await read_expect(bench, CNT_INDEX_ERROR, index_errors, f"ring {r} CQ_CONS count")
+    bench.log.info("CQ_CONS writes beyond CQ_PROD refused and counted on every ring")
 
     # Write the tolerance register
     for pattern in PATTERNS:
