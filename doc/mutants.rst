@@ -362,13 +362,13 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M12
      - um_regs
-     - ``um_regs_ring.sv:203``
+     - ``um_regs_ring.sv:210``
      - and-to-or
      - ``unit/um_regs``
      - killed
    * - M14
      - um_regs
-     - ``um_regs_ring.sv:225``
+     - ``um_regs_ring.sv:232``
      - invert-if
      - ``tests/test_regs.test_coalescing``
      - killed
@@ -386,7 +386,7 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M18
      - um_regs
-     - ``um_regs_ring.sv:146``
+     - ``um_regs_ring.sv:153``
      - flip-constant
      - ``unit/um_regs``
      - killed
@@ -398,13 +398,13 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M22
      - um_regs
-     - ``um_regs_ring.sv:164``
+     - ``um_regs_ring.sv:171``
      - flip-constant
      - ``tests/test_regs.test_read_write``
      - killed
    * - M23
      - um_regs
-     - ``um_regs_ring.sv:413``
+     - ``um_regs_ring.sv:431``
      - flip-constant
      - ``unit/um_regs``
      - killed

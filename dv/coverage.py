@@ -121,12 +121,14 @@ PLAN_POINTS = ([f"desc_burst_{n}" for n in range(1, 9)] + [f"record_burst_{n}" f
                + [f"gmd_overtaken_n{order}" for order in (3, 5, 6, 7)]
                + ["gmd_zero_line", "gmd_zero_iterations", "gmd_last_round", "gmd_odd_lone_first",
                   "gmd_odd_lone_last", "gmd_beside_other_modes", "gmd_aborted_at_reread",
-                  "gmd_reread_error", "gmd_aborted_in_equalization"])
+                  "gmd_reread_error", "gmd_aborted_in_equalization"]
+               + ["cq_cons_refused"])
 PLAN_MAXIMA = {"reads_outstanding": None, "writes_outstanding": None, "entries_held": None,
                "contexts_in_flight_at_read_error": 31, "output_bursts_started_in_stall": None,
                "worst_recon_log2": None, "worst_unitarity_log2": None,
                "sqrd_qrd_pairs_in_flight": None, "sqrd_computing_at_reset": None,
-               "sqrd_in_flight_at_read_error": 31, "evd_other_pairs_in_flight": None}
+               "sqrd_in_flight_at_read_error": 31, "evd_other_pairs_in_flight": None,
+               "entries_held_at_refused_cq_cons": 128}
 
 CHECKER_REASON = ("checker logic under `ifndef SYNTHESIS, which feeds an assertion, is not "
                   "synthesized and takes its error branch only when the design is wrong")
