@@ -51,6 +51,72 @@ set_input_delay  -clock clk_i {*}$reference -min $input_min  $data_inputs
 set_output_delay -clock clk_i {*}$reference -max $output_max $data_outputs
 set_output_delay -clock clk_i {*}$reference -min $output_min $data_outputs
 
+# Port groups
+# A connection with logic after the driver's last register and before the
+# receiver's first register is timed in both unit layouts, so its output
+# delay at the driver and its input delay at the receiver add up to the
+# period plus the uncertainty, and the logic at both ends fits in one period.
+# The split leaves both ends about the same slack in their units'
+# synthesized netlists. Each group lists its output ports, their maximum
+# output delay, and the input ports that receive them, in ps. The whole
+# design times these paths itself and keeps the defaults.
+set design [current_design]
+catch {set design [get_name $design]}
+set pair_delay [expr {$clock_period + 50}]
+set port_groups {}
+
+# Descriptor request ready, from the request valid through um_ld
+lappend port_groups {desc_req_ready um_ld desc_req_ready_o 580 um_jobq desc_req_ready_i}
+# Job ready, from the context and slot state of um_ld
+lappend port_groups {job_ready um_ld job_ready_o 980 um_jobq job_ready_i}
+# Record request ready, from the record buffer pointers of um_st
+lappend port_groups {rec_req_ready um_st rec_req_ready_o 1030 um_jobq rec_req_ready_i}
+# Record request valid, decoded from the record state of um_jobq
+lappend port_groups {rec_req_valid um_jobq rec_req_valid_o 1160 um_st rec_req_valid_i}
+# Re-read request, selected from the context table by the re-read context
+lappend port_groups {reread um_seq {reread_addr_o reread_block_exp_o reread_fmt_o reread_job_o
+  reread_order_o reread_ring_o} 850 um_ld {reread_addr_i reread_block_exp_i reread_fmt_i
+  reread_job_i reread_order_i reread_ring_i}}
+# Re-read ready, from the control state of um_ld
+lappend port_groups {reread_ready um_ld reread_ready_o 1250 um_seq reread_ready_i}
+# Store reservation ready, from the reservation itself through um_st
+lappend port_groups {resv_ready um_st resv_ready_o 940 um_seq resv_ready_i}
+# Ring enable, gated by the start of each ring
+lappend port_groups {ring_enable um_regs {ring_cfg_o[212] ring_cfg_o[425] ring_cfg_o[638]
+  ring_cfg_o[851]} 820 um_jobq {ring_cfg_i[212] ring_cfg_i[425] ring_cfg_i[638] ring_cfg_i[851]}}
+# Ring busy, from the record state of um_jobq
+lappend port_groups {ring_busy um_jobq {ring_status_o[18] ring_status_o[69] ring_status_o[120]
+  ring_status_o[171]} 990 um_regs {ring_status_i[18] ring_status_i[69] ring_status_i[120]
+  ring_status_i[171]}}
+# Start ready, from the start itself through um_seq, and the start valid of
+# um_gmd and um_evd, which is ANDed with it in um_mdp
+lappend port_groups {start_ready um_seq start_ready_o 860 um_ld start_ready_i}
+lappend port_groups {start_ready um_seq start_ready_o 860 um_gmd start_valid_i}
+lappend port_groups {start_ready um_seq start_ready_o 860 um_evd start_valid_i}
+
+foreach group $port_groups {
+  lassign $group name driver outputs output_delay receiver inputs
+  if {$design eq $driver} {
+    set ports $outputs
+  } elseif {$design eq $receiver} {
+    set ports $inputs
+  } else {
+    continue
+  }
+  foreach port $ports {
+    if {[llength [get_ports -quiet $port]] == 0} {
+      error "constraints: port group $name, no port $port in $design"
+    }
+  }
+  if {$ports eq $outputs} {
+    set_output_delay -clock clk_i {*}$reference -max $output_delay [get_ports $ports]
+  } else {
+    set input_delay [expr {$pair_delay - $output_delay}]
+    set_input_delay -clock clk_i {*}$reference -max $input_delay [get_ports $ports]
+  }
+  puts "constraints: port group $name in $design"
+}
+
 # Reset
 # rst_ni is released in step with clk_i, so its release is timed as recovery
 # and removal. Synthesis leaves the reset net unbuffered for layout, so it is
