@@ -1,5 +1,12 @@
 #!/usr/bin/env python3
-"""Connections between units with logic at both ends."""
+"""Connections between units with logic at both ends.
+
+Reads the port lists that tools/port_logic.tcl writes for each unit's
+synthesized netlist and pairs the ports through the instances of um_mdp.
+A need is the time a bit's worst path takes inside its unit, from the
+launching clock to the port for an output, and from the port to the
+capturing clock, setup included, for an input.
+"""
 
 import argparse
 import collections
@@ -9,7 +16,7 @@ from pathlib import Path
 UNITS = ("um_regs", "um_jobq", "um_ld", "um_seq", "um_gmd", "um_evd", "um_ctx",
          "um_pev", "um_peb", "um_st")
 PERIOD = 1739
-INPUT_DELAY = OUTPUT_DELAY = 0.30 * PERIOD
+INPUT_DELAY = 0.30 * PERIOD
 UNCERTAINTY = 50
 
 
@@ -26,23 +33,22 @@ def instances(top):
 def read_ports(path):
     """Read the per-bit lines of port_logic.tcl, grouped by port name.
 
-    A bit with a path through the unit keeps the far port of that path, and
-    its slack and cells from the line of its worst path to a register.
+    A bit whose worst path passes through the unit keeps the far port.
     """
     ports = collections.defaultdict(dict)
     for line in Path(path).read_text().splitlines():
         direction, bit, kind, cells, slack, far, far_kind = line.split("\t")
         name, index = re.fullmatch(r"([^\[]+)(?:\[(\d+)\])?", bit).groups()
-        through = ports[name].get(int(index or 0), (0,) * 5 + (set(),))[5]
-        if far_kind == "port":
-            through = through | {re.sub(r"\[.*", "", far)}
+        through = {re.sub(r"\[.*", "", far)} if far_kind == "port" else set()
         ports[name][int(index or 0)] = (direction, kind, int(cells), slack, far, through)
     return ports
 
 
 def need(slack):
-    """Time inside the unit that the worst path of a port bit takes (ps)."""
-    return None if slack in ("-", "unconstrained") else round(PERIOD - UNCERTAINTY - INPUT_DELAY - float(slack), 1)
+    """Time inside the unit of a bit's worst path at the default port delays (ps)."""
+    if slack in ("-", "unconstrained"):
+        return None
+    return round(PERIOD - UNCERTAINTY - INPUT_DELAY - float(slack), 1)
 
 
 def main():
@@ -58,7 +64,7 @@ def main():
     for unit in UNITS:
         path = Path(args.build) / unit / "synth" / "ports.tsv"
         if not path.exists():
-            raise SystemExit(f"port-pairs: no {path}, run port_logic.tcl on {unit}")
+            raise SystemExit(f"port-pairs: no {path}, run tools/port_logic.tcl on {unit}")
         ports[unit] = read_ports(path)
 
     # Find the driver and receivers of each net
