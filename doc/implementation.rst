@@ -69,6 +69,278 @@ defaults:
 - ``syn/report_corners.tcl`` records the setup and hold slack of each corner,
   which ``syn/check_layout.py`` checks beside the router's figures.
 
+Port budgets
+------------
+
+A unit laid out alone keeps 70% of the period on its side of each port,
+since the constraints give the other side 30% as input or output delay.
+That share covers a neighbour whose port is a register, with its
+clock-to-output or setup time and the wire. A connection with logic after
+the driver's last register and before the receiver's first register would
+be given 140% of the period across the two layouts, and only the whole
+design's synthesis, which has no wires between units, times it in full.
+Such a connection therefore belongs to a port group in
+``syn/um_mdp.sdc``: its output delay at the driver and its input delay at
+the receiver add up to the period plus the clock uncertainty (1,789 ps), so
+the logic at both ends shares 1,689 ps. A group takes effect only in the
+units it names, which the constraints read from ``current_design``. That
+command returns the design in synthesis and its name in the router, so
+``get_name`` is tried on it. The whole design and ``um_pe_pair`` match no
+group. A group whose port is missing from its unit stops the constraints
+with an error.
+
+Finding the connections
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each unit was synthesized alone with ``make synth TOP_MODULE=<unit>
+TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit> SYNTH_THREADS=1`` on
+commit ``a0c678a`` (the RTL of ``09cb57e``), with the default port delays.
+``tools/port_logic.tcl`` then classifies every port bit of the netlist by
+the cell that drives or loads it through buffers and inverters (a register,
+a constant or logic), follows the worst slack from a port with logic to the
+far register, counts the logic cells on the way, and writes the port's slack
+in the same timing of the written netlist that ``make synth`` prints.
+``syn/port_pairs.py`` pairs the bits through the instances of
+``rtl/um_mdp.sv`` and prints the connections with logic at both ends. The
+need of a side is the time of its worst path inside the unit, which is
+1,167.3 ps less the port's slack at the default delays. ``tools/README.rst``
+gives the command that runs the script on a netlist, and the pairing reads
+its results from ``build/impl/<unit>/synth/ports.tsv``::
+
+   python3 syn/port_pairs.py --build build/impl
+
+Every output of ``um_ctx``, ``um_gmd``, ``um_evd``, ``um_pev`` and
+``um_peb`` comes from a register. The outputs with logic behind them are
+these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Logic cells
+     - Launched by
+   * - ``um_regs``
+     - ``ring_cfg_o`` enable bit of each ring, ``s_axil_awready_o``,
+       ``s_axil_wready_o``, ``s_axil_arready_o``
+     - 1
+     - registers
+   * - ``um_jobq``
+     - ``ring_status_o`` busy bit of each ring, ``rec_req_valid_o``
+     - 3, 1
+     - registers
+   * - ``um_ld``
+     - ``desc_req_ready_o``
+     - 1
+     - ``desc_req_valid_i``
+   * - ``um_ld``
+     - ``job_ready_o``, ``reread_ready_o``
+     - 12, 6
+     - registers
+   * - ``um_seq``
+     - ``reread_addr_o``, ``reread_block_exp_o``, ``reread_fmt_o``,
+       ``reread_job_o``, ``reread_order_o``, ``reread_ring_o``
+     - 5 to 7
+     - registers
+   * - ``um_seq``
+     - ``start_ready_o``
+     - 8
+     - ``start_i``
+   * - ``um_st``
+     - ``rec_req_ready_o``
+     - 5
+     - registers
+   * - ``um_st``
+     - ``resv_ready_o``
+     - 4
+     - ``resv_i`` and ``resv_valid_i``
+
+The AXI4-Lite ready outputs are ports of the whole design and keep the
+defaults. Every other output on this list reaches logic in the unit that
+receives it, which gives the ten groups below, with 17 port pairs. The
+three outputs launched by an input pass through their unit, so their need
+includes the default input delay of 521.7 ps at that input. The driver of
+each of those inputs is a register (``desc_req_valid_o`` of ``um_jobq``,
+``resv_o`` and ``resv_valid_o`` of ``um_seq``, ``start_o`` of ``um_ld``),
+so the input keeps its default delay.
+
+Groups
+~~~~~~
+
+Each split was chosen so that both ends kept about the same slack in the
+netlists above, with the output delay near (1,789 ps + receiver need -
+driver need) / 2, rounded to 10 ps. The slacks after are the port slacks
+of the netlists of ``make synth`` of each changed unit on commit
+``c6fd787``, and for ``um_regs`` of the synthesis in ``make pnr-unit-um_regs
+PNR_CORES=2 SYNTH_THREADS=2`` on ``4f3c7bf``, which has the same
+constraints. Needs are in ps, with the logic cells of the worst path in
+parentheses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Driver port
+     - Receiver port
+     - Driver need
+     - Receiver need
+     - Output and input delay (ps)
+     - Slack after, driver and receiver (ps)
+   * - ``desc_req_ready``
+     - ``um_ld.desc_req_ready_o``
+     - ``um_jobq.desc_req_ready_i``
+     - 685.7 (1)
+     - 62.6 (1)
+     - 580, 1,209
+     - +425.8, +417.4
+   * - ``job_ready``
+     - ``um_ld.job_ready_o``
+     - ``um_jobq.job_ready_i``
+     - 782.6 (12)
+     - 954.8 (10)
+     - 980, 809
+     - +109.3, +1.6
+   * - ``rec_req_ready``
+     - ``um_st.rec_req_ready_o``
+     - ``um_jobq.rec_req_ready_i``
+     - 512.3 (5)
+     - 781.3 (10)
+     - 1,030, 759
+     - +287.8, +164.4
+   * - ``rec_req_valid``
+     - ``um_jobq.rec_req_valid_o``
+     - ``um_st.rec_req_valid_i``
+     - 193.2 (1)
+     - 729.6 (3)
+     - 1,160, 629
+     - +340.2, +321.8
+   * - ``reread``
+     - ``um_seq.reread_addr_o``, ``_block_exp_o``, ``_fmt_o``, ``_job_o``,
+       ``_order_o``, ``_ring_o``
+     - ``um_ld.reread_addr_i`` and the same five
+     - 735.9 (7)
+     - 637.5 (5)
+     - 850, 939
+     - +264.9, +163.9
+   * - ``reread_ready``
+     - ``um_ld.reread_ready_o``
+     - ``um_seq.reread_ready_i``
+     - 411.8 (6)
+     - 1,126.5 (11)
+     - 1,250, 539
+     - +181.6, -27.2
+   * - ``resv_ready``
+     - ``um_st.resv_ready_o``
+     - ``um_seq.resv_ready_i``
+     - 803.0 (4)
+     - 900.7 (11)
+     - 940, 849
+     - +34.5, -27.5
+   * - ``ring_enable``
+     - ``um_regs.ring_cfg_o`` bits 212, 425, 638, 851
+     - ``um_jobq.ring_cfg_i``, same bits
+     - 234.0 (1)
+     - 78.9 (1)
+     - 820, 969
+     - +669.6, +640.1
+   * - ``ring_busy``
+     - ``um_jobq.ring_status_o`` bits 18, 69, 120, 171
+     - ``um_regs.ring_status_i``, same bits
+     - 707.0 (3)
+     - 900.6 (7)
+     - 990, 799
+     - +362.4, +77.4
+   * - ``start_ready``
+     - ``um_seq.start_ready_o``
+     - ``um_ld.start_ready_i``, and ``start_valid_i`` of ``um_gmd`` and
+       ``um_evd``
+     - 1,001.0 (8)
+     - 836.3 (8), 929.8 (10), 804.8 (13)
+     - 860, 929
+     - -93.9, and +13.4, -64.5, +10.6
+
+The start valid of ``um_gmd`` and ``um_evd`` is ``start_valid_o`` of
+``um_ld`` ANDed with ``start_ready_o`` of ``um_seq`` in ``um_mdp``, and that
+gate is in no unit's budget. The needs of ``start_ready`` add up to 1,931
+ps against the 1,589 ps that two units can use, so no split meets it, and
+the synthesis of ``um_seq`` puts its worst estimate on ``start_i`` to
+``start_ready_o``. The path from a register of ``um_ld`` through
+``um_seq`` to the start registers of ``um_gmd`` and ``um_evd`` fits the
+period only if one of its ends is registered, which is an RTL change.
+
+Synthesis with the groups
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units that the groups touch were synthesized again with ``make synth``
+as above (``BUILD=build/after/<unit>``) on ``c6fd787``, and ``um_regs``
+inside ``make pnr-unit-um_regs`` on ``4f3c7bf``. Before are the figures of
+the same command on ``a0c678a``. ``um_ctx``, ``um_pev`` and ``um_peb`` have
+no group and were not synthesized again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Estimate before, after (ps)
+     - Written netlist before, after (ps)
+     - Worst after
+   * - ``um_regs``
+     - +44, +40
+     - +77.0, +66.2
+     - ``ring_status_i[121]``, which keeps the default delay, to
+       ``index_error_q``
+   * - ``um_jobq``
+     - +9, +2
+     - -167.9, -30.0
+     - estimate at ``ring_status_o[69]``, netlist from ``u_check.job_data_q``
+       to ``u_table.done_q``
+   * - ``um_ld``
+     - +2, -93
+     - -29.2, -36.5
+     - estimate at ``reread_ready_o``, netlist from ``reread_valid_i`` (a
+       default delay) to ``u_beat``
+   * - ``um_seq``
+     - +10, -114
+     - -144.7, -188.2
+     - estimate from ``start_i`` to ``start_ready_o``, netlist in the
+       packer's use stage
+   * - ``um_st``
+     - +1, -50
+     - -31.5, -12.1
+     - estimate from ``resv_i`` to ``resv_ready_o``, netlist at a bank's
+       word register
+   * - ``um_gmd``
+     - +58, +2
+     - +7.9, -164.5
+     - netlist from ``g_wait_q`` to a node copy of ``u_track``, register to
+       register
+   * - ``um_evd``
+     - +73, +73
+     - +138.5, +10.6
+     - netlist from ``start_valid_i``
+
+The estimate of synthesis adds the buffers at the ports, so it misses on
+three ready outputs whose netlist port slack is positive: ``reread_ready_o``
+of ``um_ld`` by 93 ps, ``resv_ready_o`` of ``um_st`` by 50 ps and
+``start_ready_o`` of ``um_seq`` by 114 ps. The written-netlist figure of
+``um_gmd`` fell by 172 ps on a path that no group touches, after only the
+input delay of ``start_valid_i`` changed, which shows again how far that
+figure moves between builds. ``make pnr-unit-um_regs PNR_CORES=2
+SYNTH_THREADS=2`` on ``4f3c7bf`` passed: 12,974 cells, setup +93.2 ps
+and hold +32.7 ps at WC, setup +565.2 ps and hold +9.4 ps at BC, no DRC,
+equivalent, in 2 minutes. The router's log shows both groups of
+``um_regs`` taken, and its written constraints hold 799 ps as the maximum
+input delay of ``ring_status_i[18]``.
+
+Outside the units
+~~~~~~~~~~~~~~~~~
+
+``um_mdp`` itself holds ``um_seq_pivot``, the AND of the start valid and
+ready, and the select of the snooped scalar writes of ``um_gmd``. These
+are in no unit's file list, so no unit synthesis or layout times them. The
+ports of ``um_seq`` and ``um_gmd`` on the pivot and the snoop are
+registers, while the AND feeds the ``start_ready`` group.
+
 Running the flow
 ----------------
 
