@@ -2,8 +2,9 @@
 
 # Clock, 575 MHz in ps
 set clock_period 1739
+set clock_uncertainty 50
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 50 [get_clocks clk_i]
+set_clock_uncertainty $clock_uncertainty [get_clocks clk_i]
 
 # Port budgets
 # A neighbouring unit takes 30% of the period on its side of a port, in
@@ -56,20 +57,21 @@ set_output_delay -clock clk_i {*}$reference -min $output_min $data_outputs
 # receiver's first register is timed in both unit layouts, so its output
 # delay at the driver and its input delay at the receiver add up to the
 # period plus the uncertainty, and the logic at both ends fits in one period.
-# The split leaves both ends about the same slack in their units'
-# synthesized netlists. Each group lists its output ports, their maximum
-# output delay, and the input ports that receive them, in ps. The whole
-# design times these paths itself and keeps the defaults.
+# The split left both ends about the same slack in their units' netlists
+# at the default delays. Each group lists its output ports, their maximum
+# output delay in ps, and the input ports that receive them. The whole
+# design times these paths itself and keeps the defaults. Synthesis returns
+# the current design as an object and the router as a name.
 set design [current_design]
 catch {set design [get_name $design]}
-set pair_delay [expr {$clock_period + 50}]
+set pair_delay [expr {$clock_period + $clock_uncertainty}]
 set port_groups {}
 
 # Descriptor request ready, from the request valid through um_ld
 lappend port_groups {desc_req_ready um_ld desc_req_ready_o 580 um_jobq desc_req_ready_i}
-# Job ready, from the context and slot state of um_ld
+# Job ready, from the control state of um_ld
 lappend port_groups {job_ready um_ld job_ready_o 980 um_jobq job_ready_i}
-# Record request ready, from the record buffer pointers of um_st
+# Record request ready, from the record output pointer of um_st
 lappend port_groups {rec_req_ready um_st rec_req_ready_o 1030 um_jobq rec_req_ready_i}
 # Record request valid, decoded from the record state of um_jobq
 lappend port_groups {rec_req_valid um_jobq rec_req_valid_o 1160 um_st rec_req_valid_i}
@@ -84,7 +86,7 @@ lappend port_groups {resv_ready um_st resv_ready_o 940 um_seq resv_ready_i}
 # Ring enable, gated by the start of each ring
 lappend port_groups {ring_enable um_regs {ring_cfg_o[212] ring_cfg_o[425] ring_cfg_o[638]
   ring_cfg_o[851]} 820 um_jobq {ring_cfg_i[212] ring_cfg_i[425] ring_cfg_i[638] ring_cfg_i[851]}}
-# Ring busy, from the record state of um_jobq
+# Ring busy, from the current record of um_jobq
 lappend port_groups {ring_busy um_jobq {ring_status_o[18] ring_status_o[69] ring_status_o[120]
   ring_status_o[171]} 990 um_regs {ring_status_i[18] ring_status_i[69] ring_status_i[120]
   ring_status_i[171]}}
@@ -98,8 +100,10 @@ foreach group $port_groups {
   lassign $group name driver outputs output_delay receiver inputs
   if {$design eq $driver} {
     set ports $outputs
+    set direction output
   } elseif {$design eq $receiver} {
     set ports $inputs
+    set direction input
   } else {
     continue
   }
@@ -108,7 +112,7 @@ foreach group $port_groups {
       error "constraints: port group $name, no port $port in $design"
     }
   }
-  if {$ports eq $outputs} {
+  if {$direction eq "output"} {
     set_output_delay -clock clk_i {*}$reference -max $output_delay [get_ports $ports]
   } else {
     set input_delay [expr {$pair_delay - $output_delay}]
