@@ -325,7 +325,11 @@ of ``um_ld`` by 93 ps, ``resv_ready_o`` of ``um_st`` by 50 ps and
 ``start_ready_o`` of ``um_seq`` by 114 ps. The written-netlist figure of
 ``um_gmd`` fell by 172 ps on a path that no group touches, after only the
 input delay of ``start_valid_i`` changed, which shows again how far that
-figure moves between builds. ``make pnr-unit-um_regs PNR_CORES=2
+figure moves between builds. A second split, with output delays of 1,150
+ps on ``reread_ready_o`` and 910 ps on ``resv_ready_o``, gave estimates of
+-3 ps in ``um_ld``, -20 ps in ``um_st`` and -131 ps in ``um_seq``, with
+``reread_ready_i`` at -138.6 ps in the netlist of ``um_seq``, so the even
+split was kept. ``make pnr-unit-um_regs PNR_CORES=2
 SYNTH_THREADS=2`` on ``4f3c7bf`` passed: 12,974 cells, setup +93.2 ps
 and hold +32.7 ps at WC, setup +565.2 ps and hold +9.4 ps at BC, no DRC,
 equivalent, in 2 minutes. The router's log shows both groups of
