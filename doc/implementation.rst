@@ -80,9 +80,9 @@ the driver's last register and before the receiver's first register would
 be given 140% of the period across the two layouts, and only the whole
 design's synthesis, which has no wires between units, times it in full.
 Such a connection therefore belongs to a port group in
-``syn/um_mdp.sdc``: its output delay at the driver and its input delay at
-the receiver add up to the period plus the clock uncertainty (1,789 ps), so
-the logic at both ends shares 1,689 ps. A group takes effect only in the
+``syn/um_mdp.sdc``, which sets the output delay at the driver and the input
+delay at the receiver so that they add up to the period plus the clock
+uncertainty (1,789 ps), and the logic at both ends shares 1,689 ps. A group takes effect only in the
 units it names, which the constraints read from ``current_design``. That
 command returns the design in synthesis and its name in the router, so
 ``get_name`` is tried on it. The whole design and ``um_pe_pair`` match no
