@@ -172,7 +172,7 @@ netlists above, with the output delay near (1,789 ps + receiver need -
 driver need) / 2, rounded to 10 ps. The slacks after are the port slacks
 of the netlists of ``make synth`` of each changed unit on commit
 ``c6fd787``, and for ``um_regs`` of the synthesis in ``make pnr-unit-um_regs
-PNR_CORES=2 SYNTH_THREADS=2`` on ``4f3c7bf``, which has the same
+PNR_CORES=2 SYNTH_THREADS=2`` on ``097b6c7``, which has the same
 constraints. Needs are in ps, with the logic cells of the worst path in
 parentheses.
 
@@ -273,7 +273,7 @@ Synthesis with the groups
 
 The units that the groups touch were synthesized again with ``make synth``
 as above (``BUILD=build/after/<unit>``) on ``c6fd787``, and ``um_regs``
-inside ``make pnr-unit-um_regs`` on ``4f3c7bf``. Before are the figures of
+inside ``make pnr-unit-um_regs`` on ``097b6c7``. Before are the figures of
 the same command on ``a0c678a``. ``um_ctx``, ``um_pev`` and ``um_peb`` have
 no group and were not synthesized again.
 
@@ -329,10 +329,13 @@ figure moves between builds. A second split, with output delays of 1,150
 ps on ``reread_ready_o`` and 910 ps on ``resv_ready_o``, gave estimates of
 -3 ps in ``um_ld``, -20 ps in ``um_st`` and -131 ps in ``um_seq``, with
 ``reread_ready_i`` at -138.6 ps in the netlist of ``um_seq``, so the even
-split was kept. ``make pnr-unit-um_regs PNR_CORES=2
-SYNTH_THREADS=2`` on ``4f3c7bf`` passed: 12,974 cells, setup +93.2 ps
-and hold +32.7 ps at WC, setup +565.2 ps and hold +9.4 ps at BC, no DRC,
-equivalent, in 2 minutes. The router's log shows both groups of
+split was kept.
+
+``make pnr-unit-um_regs PNR_CORES=2 SYNTH_THREADS=2`` passed on
+``4f3c7bf`` and again on ``097b6c7`` with the same figures: 12,974 cells,
+setup +93.2 ps and hold +32.7 ps at WC, setup +565.2 ps and hold +9.4 ps at
+BC, no DRC, equivalent, in 2 minutes. The layout of ``d6f60f5`` shown in
+Running the flow gave +69.3, +75.8, +647.0 and +9.0 ps. The router's log shows both groups of
 ``um_regs`` taken, and its written constraints hold 799 ps as the maximum
 input delay of ``ring_status_i[18]``.
 
