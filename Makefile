@@ -137,8 +137,9 @@ pnr:
 
 # Lay out every unit, each in its own build folder, and print a line for each
 # um_pe_pair stands for the PE arrays, whose 16 copies a side are too large
-# for one layout run.
-PNR_UNITS ?= um_regs um_jobq um_gmd um_evd um_seq um_pe_pair um_ld um_st um_ctx
+# for one layout run. um_seq_pivot sits beside the sequencer in um_mdp and is
+# laid out on its own.
+PNR_UNITS ?= um_regs um_jobq um_gmd um_evd um_seq um_seq_pivot um_pe_pair um_ld um_st um_ctx
 unit_filelist = $(firstword $(wildcard rtl/$(1).f syn/$(1).f))
 
 pnr-units:
