@@ -4,6 +4,7 @@ package um_seq_evd_pkg;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_step_desc_pkg::*;
 
   // Scalar entries of the shift
   localparam logic [SCALAR_IDX_W-1:0] MU_ENTRY = 5'd16;

@@ -4,6 +4,7 @@ package um_seq_gen_pkg;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_step_desc_pkg::*;
   import um_seq_gmd_pkg::*;
   import um_seq_evd_pkg::*;
 

@@ -4,6 +4,7 @@ package um_seq_gmd_pkg;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_step_desc_pkg::*;
 
   // Scalar entries of GMD
   function automatic logic [SCALAR_IDX_W-1:0] log_entry(logic [2:0] i);

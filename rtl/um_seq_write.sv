@@ -3,6 +3,7 @@
 module um_seq_write
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_step_desc_pkg::*;
   import um_seq_gen_pkg::*;
 (
     input logic clk_i,

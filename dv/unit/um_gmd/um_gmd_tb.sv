@@ -4,6 +4,7 @@ module um_gmd_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_step_desc_pkg::*;
   import um_seq_gmd_pkg::*;
   import um_gmd_pkg::*;
   import um_dec_tb_pkg::*;

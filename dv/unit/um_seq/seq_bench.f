@@ -2,6 +2,7 @@
 -f dv/macros/macros.f
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
+rtl/um_step_desc_pkg.sv
 rtl/um_seq_gmd_pkg.sv
 rtl/um_seq_evd_pkg.sv
 rtl/um_seq_gen_pkg.sv

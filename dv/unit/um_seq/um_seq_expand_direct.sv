@@ -3,6 +3,7 @@
 module um_seq_expand_direct
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_step_desc_pkg::*;
   import um_seq_gmd_pkg::*;
   import um_seq_evd_pkg::*;
   import um_seq_gen_pkg::*;

@@ -4,6 +4,7 @@ module um_seq_evd_tb;
 
   import um_pkg::*;
   import um_step_pkg::*;
+  import um_step_desc_pkg::*;
   import um_seq_tb_pkg::*;
   import um_seq_evd_pkg::*;
   import um_seq_gen_pkg::*;

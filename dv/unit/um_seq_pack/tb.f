@@ -1,5 +1,6 @@
 rtl/um_pkg.sv
 rtl/um_step_pkg.sv
+rtl/um_step_desc_pkg.sv
 rtl/um_seq_gmd_pkg.sv
 rtl/um_seq_evd_pkg.sv
 rtl/um_seq_gen_pkg.sv
