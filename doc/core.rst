@@ -423,7 +423,7 @@ Group descriptions
 ~~~~~~~~~~~~~~~~~~
 
 Both halves of a step are expanded from group descriptions
-(``um_group_desc_t`` in ``um_step_pkg``), one per group, which
+(``um_group_desc_t`` in ``um_step_desc_pkg``), one per group, which
 ``step_desc`` of ``um_seq_gen_pkg`` returns. A QRD or sorted-QRD group is
 described by ``qrd_desc`` with its columns taken through the column map, a
 GMD group by ``gmd_desc`` and an EVD group by ``evd_desc``. The packer

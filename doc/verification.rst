@@ -1426,8 +1426,9 @@ proved. The saturation row rests on the value bounds given in its reason.
 Two limits of Verilator 5.052 shape the figures. It writes no point for a
 function declared in a package, so the functions of the ``*_pkg.sv`` files
 (about 1,800 lines, most of them the sequencer's step generators in
-``um_step_pkg.sv`` and ``um_seq_*_pkg.sv``) are not in the table and are
-unmeasured. These tests check what the generators produce:
+``um_step_pkg.sv``, ``um_step_desc_pkg.sv`` and ``um_seq_*_pkg.sv``) are not
+in the table and are unmeasured. These tests check what the generators
+produce:
 
 - ``unit/um_seq`` compares the group sequence of its QRD, sorted-QRD and
   GMD contexts (GMD of orders 2, 4 and 8) with the reference model, and its

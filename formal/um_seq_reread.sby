@@ -18,8 +18,8 @@ smtbmc bitwuzla
 [script]
 ! sed -e 's/NUM_CTX = 32;/NUM_CTX = 4;/' -e 's/CTX_W = 5;/CTX_W = 2;/' um_pkg.sv > um_pkg_proof.sv
 ! grep -q 'NUM_CTX = 4;' um_pkg_proof.sv && grep -q 'CTX_W = 2;' um_pkg_proof.sv
-~full: read_slang --no-implicit-memories -D FORMAL um_pkg_proof.sv um_step_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
-full: read_slang --no-implicit-memories -D FORMAL um_pkg.sv um_step_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
+~full: read_slang --no-implicit-memories -D FORMAL um_pkg_proof.sv um_step_pkg.sv um_step_desc_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
+full: read_slang --no-implicit-memories -D FORMAL um_pkg.sv um_step_pkg.sv um_step_desc_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
 hierarchy -top um_seq
 cutpoint -blackbox
 proc
@@ -32,6 +32,7 @@ opt_clean
 rtl/um_pkg.sv
 rtl/um_assert.svh
 rtl/um_step_pkg.sv
+rtl/um_step_desc_pkg.sv
 rtl/um_seq_gmd_pkg.sv
 rtl/um_seq_evd_pkg.sv
 rtl/um_seq_gen_pkg.sv

@@ -14,8 +14,8 @@ lint_off -rule UNUSEDPARAM -file "*/um_step_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/um_seq_*_pkg.sv"
 
 // The group descriptions and generator state are structs, and each helper
-// of the step and sequence packages reads only the fields its group kind uses.
-lint_off -rule UNUSEDSIGNAL -file "*/um_step_pkg.sv" -match "*Bits of function variable are not used*"
+// of the descriptor and sequence packages reads only the fields its group
+// kind uses.
 lint_off -rule UNUSEDSIGNAL -file "*/um_step_desc_pkg.sv" -match "*Bits of function variable are not used*"
 lint_off -rule UNUSEDSIGNAL -file "*/um_seq_*_pkg.sv" -match "*Bits of function variable are not used*"
 

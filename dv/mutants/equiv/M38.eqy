@@ -6,11 +6,11 @@
 # whole unit did not finish within the time limit.
 
 [gold]
-read_slang -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv gold/um_seq_gmd_pkg.sv gold/um_gmd_pkg.sv gold/um_ram_1r1w.sv gold/um_gmd_fix.sv gold/um_gmd_track.sv gold/um_dec_port.sv gold/um_gmd.sv --top um_gmd
+read_slang -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv gold/um_step_desc_pkg.sv gold/um_seq_gmd_pkg.sv gold/um_gmd_pkg.sv gold/um_ram_1r1w.sv gold/um_gmd_fix.sv gold/um_gmd_track.sv gold/um_dec_port.sv gold/um_gmd.sv --top um_gmd
 script equiv/span_cut.ys
 
 [gate]
-read_slang -D SYNTHESIS -I gate gate/um_pkg.sv gate/um_step_pkg.sv gate/um_seq_gmd_pkg.sv gate/um_gmd_pkg.sv gate/um_ram_1r1w.sv gate/um_gmd_fix.sv gate/um_gmd_track.sv gate/um_dec_port.sv gate/um_gmd.sv --top um_gmd
+read_slang -D SYNTHESIS -I gate gate/um_pkg.sv gate/um_step_pkg.sv gate/um_step_desc_pkg.sv gate/um_seq_gmd_pkg.sv gate/um_gmd_pkg.sv gate/um_ram_1r1w.sv gate/um_gmd_fix.sv gate/um_gmd_track.sv gate/um_dec_port.sv gate/um_gmd.sv --top um_gmd
 script equiv/span_cut.ys
 
 # Prove the cut as one partition to keep the run short

@@ -20,7 +20,7 @@ issue: smtbmc yices
 ctx: smtbmc bitwuzla
 
 [script]
-issue: read_slang -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv gold/um_seq_gmd_pkg.sv gold/um_seq_evd_pkg.sv gold/um_seq_gen_pkg.sv gold/um_seq_place.sv gold/um_seq_issue.sv equiv/issue_scalar_check.sv --top issue_scalar_check
+issue: read_slang -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv gold/um_step_desc_pkg.sv gold/um_seq_gmd_pkg.sv gold/um_seq_evd_pkg.sv gold/um_seq_gen_pkg.sv gold/um_seq_place.sv gold/um_seq_issue.sv equiv/issue_scalar_check.sv --top issue_scalar_check
 issue: prep -flatten -top issue_scalar_check
 ctx: read_slang --empty-blackboxes -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv equiv/ctx_read_model.sv gold/um_ctx.sv gate/um_ctx.sv equiv/ctx_pe_miter.sv --top ctx_pe_miter
 ctx: delete t:*proof_word*

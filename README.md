@@ -244,13 +244,14 @@ results, and `doc/verification.rst` the test plan with its cover points.
   from reset. Each group has one or two planted bugs, which shows that it
   can fail, not that it catches every fault it describes.
 - The coverage simulator counts nothing inside package functions, so the
-  sequence generators of `rtl/um_seq_*_pkg.sv` and `rtl/um_step_pkg.sv`
-  (about 1,800 lines) are outside the coverage figures. They are checked by
-  `unit/um_seq`, `unit/um_seq_evd`, `unit/um_seq_pack` and the bit-exact
-  top-level tests of every mode. The coverage build with the PEs as
-  hierarchical blocks crashes at time 0 after a test that skips itself
-  (the 546-job slot and the long random seeds without `UM_LONG=1`), and
-  `make coverage` counts such a run as skipped.
+  sequence generators of `rtl/um_seq_*_pkg.sv`, `rtl/um_step_pkg.sv` and
+  `rtl/um_step_desc_pkg.sv` (about 1,800 lines) are outside the coverage
+  figures. They are checked by `unit/um_seq`, `unit/um_seq_evd`,
+  `unit/um_seq_pack` and the bit-exact top-level tests of every mode. The
+  coverage build with the PEs as hierarchical blocks crashes at time 0
+  after a test that skips itself (the 546-job slot and the long random
+  seeds without `UM_LONG=1`), and `make coverage` counts such a run as
+  skipped.
 - The top-level tests run on a compiled two-state build, which does not
   check the sequence operators `or`, `within` and `[->N]` (the RTL uses
   none) and in which `$isunknown` checks cannot fire inside the design.
