@@ -446,25 +446,25 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M32
      - um_seq
-     - ``um_seq_issue.sv:277``
+     - ``um_seq_issue.sv:278``
      - drop-d-term
      - ``unit/um_seq_evd``
      - killed
    * - M33
      - um_seq
-     - ``um_seq_issue.sv:228``
+     - ``um_seq_issue.sv:229``
      - eq-to-ne
      - ``unit/um_seq_evd``
      - killed
    * - M34
      - um_seq
-     - ``um_seq_write.sv:157``
+     - ``um_seq_write.sv:158``
      - flip-constant
      - ``unit/um_seq_evd``
      - killed
    * - M35
      - um_seq
-     - ``um_seq_write.sv:276``
+     - ``um_seq_write.sv:277``
      - drop-d-term
      - ``unit/um_seq_evd``
      - killed
@@ -530,37 +530,37 @@ M46, M47 and M48) and 20 are not.
      - equivalent (SymbiYosys miter)
    * - M46
      - um_seq
-     - ``um_seq_write.sv:212``
+     - ``um_seq_write.sv:213``
      - invert-if
      - ``unit/um_seq``
      - killed
    * - M47
      - um_seq
-     - ``um_seq_write.sv:265``
+     - ``um_seq_write.sv:266``
      - invert-if
      - ``unit/um_seq``
      - killed
    * - M48
      - um_seq
-     - ``um_seq_issue.sv:269``
+     - ``um_seq_issue.sv:270``
      - minus-to-plus
      - ``unit/um_seq``
      - equivalent (SymbiYosys miter)
    * - M49
      - um_seq
-     - ``um_seq_issue.sv:168``
+     - ``um_seq_issue.sv:169``
      - plus-to-minus
      - ``unit/um_seq``
      - killed
    * - M50
      - um_seq
-     - ``um_seq_issue.sv:242``
+     - ``um_seq_issue.sv:243``
      - flip-constant
      - ``unit/um_seq``
      - killed
    * - M51
      - um_seq
-     - ``um_seq_issue.sv:165``
+     - ``um_seq_issue.sv:166``
      - plus-to-minus
      - ``unit/um_seq``
      - killed
