@@ -24,6 +24,9 @@ rtl/um_pe_lzc.sv
 rtl/um_pe_norm.sv
 rtl/um_pe_post.sv
 rtl/um_pe_rot_stage.sv
+rtl/um_pe_value_pkg.sv
+rtl/um_pe_start.sv
+rtl/um_pe_chain.sv
 rtl/um_pe_value.sv
 rtl/um_peb.sv
 rtl/um_pe_lock_check.sv
