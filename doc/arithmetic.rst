@@ -355,6 +355,34 @@ add/subtract terms and the shift selects of its micro-rotations, so each of
 them adds zero. The zero word has no quadrant bit, so a passing operand is
 never negated.
 
+The value PE (``um_pe_value``) is built from one module for each part of
+its pipeline, each in a file of the same name. The control it carries from
+stage to stage, the gain kinds and the chain length are in
+``um_pe_value_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Stages
+     - Contents
+   * - ``um_pe_start``
+     - 0 to 3
+     - Alignment (``um_pe_align``), angle (``um_pe_angle``), stored word,
+       quadrant and zero bits, log rows, pre-add and start values
+   * - ``um_pe_hexp``
+     - 0 to 4
+     - Range reduction of the exponential argument
+   * - ``um_pe_chain``
+     - 3 to 24
+     - Rotation control, lane controls and the 21 chain stages
+       (``um_pe_rot_stage``)
+   * - ``um_pe_value``
+     - 0 to 30
+     - Valid bits of every stage, control from stage 4 on, the gain coefficients,
+       the gain and normalization lanes (``um_pe_post``) and the emitted
+       direction word
+
 The constants ``L_PE``, ``PE_QUAD_STAGE``, ``PE_ROT_STAGE`` and
 ``PE_LOCK_LAG`` are in ``um_pkg``. The time from issue to dependent issue
 (T) stays at 34 cycles, within the limit of 35.

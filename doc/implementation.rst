@@ -254,6 +254,11 @@ issue stage (-128.3 ps), the read engine of ``um_ld`` from
 ps). The written-netlist misses that remain are listed in the README's
 known issues.
 
+The value PE has since been split into stage modules. Its registers are
+named here as they were measured. The rotation chain (``g_rot``,
+``lane_q``) now lies under ``u_chain`` and the alignment (``u_align``) under
+``u_start``, which also holds for the unit table below.
+
 Units
 -----
 
