@@ -291,9 +291,9 @@ became the registers ``vpe_q`` and ``bpe_q``). Their statements are still
 in the file under the new names, so these rows had moved, not left, and
 they are back in the table with their own numbers, operators and tests.
 The old text of each now reads as the file does, and the new text makes
-the same change on the renamed operands. M32 points to line 277, M33 to
-228, M48 to 269 (the second line of its statement, as before), M49 to 168
-and M51 to 165. The proof of M48 and its miter are back too, and the proof
+the same change on the renamed operands. M32 points to line 278, M33 to
+229, M48 to 270 (the second line of its statement, as before), M49 to 169
+and M51 to 166. The proof of M48 and its miter are back too, and the proof
 now also reads ``um_seq_place.sv``, which places the lanes of both halves.
 
 Of the 42 rows, 35 are killed and 7 are proved equivalent (M26, M37, M38,
