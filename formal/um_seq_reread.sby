@@ -18,12 +18,12 @@ smtbmc bitwuzla
 [script]
 ! sed -e 's/NUM_CTX = 32;/NUM_CTX = 4;/' -e 's/CTX_W = 5;/CTX_W = 2;/' um_pkg.sv > um_pkg_proof.sv
 ! grep -q 'NUM_CTX = 4;' um_pkg_proof.sv && grep -q 'CTX_W = 2;' um_pkg_proof.sv
-~full: read_slang --no-implicit-memories -D FORMAL um_pkg_proof.sv um_step_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
-full: read_slang --no-implicit-memories -D FORMAL um_pkg.sv um_step_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
+~full: read_slang --no-implicit-memories -D FORMAL um_pkg_proof.sv um_step_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_flow_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq_ctx.sv um_seq_select.sv um_seq_decide.sv um_seq_release.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
+full: read_slang --no-implicit-memories -D FORMAL um_pkg.sv um_step_pkg.sv um_seq_gmd_pkg.sv um_seq_evd_pkg.sv um_seq_gen_pkg.sv um_seq_flow_pkg.sv um_seq_pack.sv um_seq_place.sv um_seq_issue.sv um_seq_write.sv um_seq_ctx.sv um_seq_select.sv um_seq_decide.sv um_seq_release.sv um_seq.sv um_seq_reread_props.sv --top um_seq --blackboxed-module um_seq_pack --blackboxed-module um_seq_issue --blackboxed-module um_seq_write
 hierarchy -top um_seq
 cutpoint -blackbox
 proc
-cutpoint um_seq/w:gen_q um_seq/w:map_q um_seq/w:pending_q um_seq/w:spending_q um_seq/w:dpending_q
+cutpoint um_seq_ctx/w:gen_q um_seq_ctx/w:map_q um_seq_ctx/w:pending_q um_seq_ctx/w:spending_q um_seq_ctx/w:dpending_q
 hierarchy -top um_seq
 flatten
 opt_clean
@@ -35,9 +35,14 @@ rtl/um_step_pkg.sv
 rtl/um_seq_gmd_pkg.sv
 rtl/um_seq_evd_pkg.sv
 rtl/um_seq_gen_pkg.sv
+rtl/um_seq_flow_pkg.sv
 rtl/um_seq_pack.sv
 rtl/um_seq_place.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
+rtl/um_seq_ctx.sv
+rtl/um_seq_select.sv
+rtl/um_seq_decide.sv
+rtl/um_seq_release.sv
 rtl/um_seq.sv
 formal/um_seq_reread_props.sv

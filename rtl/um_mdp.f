@@ -33,6 +33,11 @@ rtl/um_seq_pack.sv
 rtl/um_seq_place.sv
 rtl/um_seq_issue.sv
 rtl/um_seq_write.sv
+rtl/um_seq_flow_pkg.sv
+rtl/um_seq_ctx.sv
+rtl/um_seq_select.sv
+rtl/um_seq_decide.sv
+rtl/um_seq_release.sv
 rtl/um_seq.sv
 rtl/um_seq_pivot.sv
 rtl/um_gmd_fix.sv
