@@ -23,7 +23,7 @@ full: read_slang --no-implicit-memories -D FORMAL um_pkg.sv um_step_pkg.sv um_se
 hierarchy -top um_seq
 cutpoint -blackbox
 proc
-cutpoint um_seq_ctx/w:gen_q um_seq_ctx/w:map_q um_seq_ctx/w:pending_q um_seq_ctx/w:spending_q um_seq_ctx/w:dpending_q
+cutpoint um_seq/w:u_ctx.gen_q um_seq/w:u_ctx.map_q um_seq/w:u_ctx.pending_q um_seq/w:u_ctx.spending_q um_seq/w:u_ctx.dpending_q
 hierarchy -top um_seq
 flatten
 opt_clean

@@ -229,9 +229,9 @@ module um_seq_reread_props
 endmodule
 
 bind um_seq um_seq_reread_props #(
-    .FLIGHT_DEPTH(FLIGHT_DEPTH),
-    .CLEAR_TAP(CLEAR_TAP),
-    .INFLIGHT_W(INFLIGHT_W)
+    .FLIGHT_DEPTH(um_seq_flow_pkg::FLIGHT_DEPTH),
+    .CLEAR_TAP(um_seq_flow_pkg::CLEAR_TAP),
+    .INFLIGHT_W(um_seq_flow_pkg::INFLIGHT_W)
 ) u_reread_props (
     .*
 );
