@@ -125,6 +125,51 @@ a store step. The sequencer issues at most one step per cycle, and a context
 never issues in two consecutive cycles. Every step has the same timing, so
 the writes of one step never meet the writes of another.
 
+Sequencer modules
+~~~~~~~~~~~~~~~~~
+
+The sequencer ``um_seq`` connects the modules below by name and carries the
+assertions that span more than one of them. The step timing constants
+(``ISSUE_LEAD`` and the flight taps) and the round-robin picks are in the
+package ``um_seq_flow_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Contents
+   * - ``um_seq_ctx``
+     - ``rtl/um_seq_ctx.sv``
+     - Context table (phase, job, generator state, column map, packed steps,
+       pending bits and in-flight count of every context), ring abort
+       levels, starts and the packer pick
+   * - ``um_seq_select``
+     - ``rtl/um_seq_select.sv``
+     - Select, hold and commit stages, the flight line with its clear and
+       write taps, and the load request
+   * - ``um_seq_issue``
+     - ``rtl/um_seq_issue.sv``
+     - Describe, place and read stages of the issue half
+   * - ``um_seq_write``
+     - ``rtl/um_seq_write.sv``
+     - Write half, expanded from the flight record
+   * - ``um_seq_place``
+     - ``rtl/um_seq_place.sv``
+     - Placement of group lanes onto the PEs, used by the issue and write
+       halves
+   * - ``um_seq_pack``
+     - ``rtl/um_seq_pack.sv``
+     - Packer
+   * - ``um_seq_decide``
+     - ``rtl/um_seq_decide.sv``
+     - Decision requests, the registered pivot, GMD and EVD answers, and the
+       generator states after them
+   * - ``um_seq_release``
+     - ``rtl/um_seq_release.sv``
+     - Store reservation, context release, and the re-read request and
+       answer
+
 Step pipeline
 ~~~~~~~~~~~~~
 
@@ -234,7 +279,7 @@ time T is therefore 34 cycles. The pending bits of a step clear, and its
 in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 4, because a step
 selected in the following cycle issues four cycles later, after the write.
 The sequencer takes this time from its own flight record (``ISSUE_LEAD`` in
-``um_seq`` is the select-to-issue distance of 4), expands the write half
+``um_seq_flow_pkg`` is the select-to-issue distance of 4), expands the write half
 from the same record, and checks that the write half and ``wb`` arrive for
 the same context three and four cycles later. A deeper expansion therefore
 moves the select and the clear earlier by the same amount and leaves T

@@ -228,7 +228,7 @@ tasks in ``formal/um_seq_reread.sby``.
      - No ``start`` of the context is accepted in that window.
    * - ``reread_held``
      - While ``reread`` is presented, its context is in the re-read phase
-       (``seq_reread_held`` of ``um_seq``).
+       (``seq_reread_held`` of ``um_seq_release``).
    * - ``reread_answer``
      - The cycle after ``reread_done``, the answered context is in the held
        phase (``seq_reread_answer`` of ``um_seq``).
@@ -246,7 +246,8 @@ The elaboration of ``um_seq`` as a whole stops in ``um_seq_write`` with
 (``--blackboxed-module``), and ``cutpoint -blackbox`` turns their outputs
 into free inputs. It also cuts the generator state (``gen_q``), the column
 maps (``map_q``) and the pending masks of elements, scalars and directions
-(``pending_q``, ``spending_q``, ``dpending_q``), which then take any value
+(``pending_q``, ``spending_q``, ``dpending_q``) of the context table
+``um_seq_ctx`` (``u_ctx``), which then take any value
 in every cycle, so the sequence generator functions drop out. Every cut only
 adds behaviour, so a pass holds for the real ``um_seq``, because the
 properties are safety properties. The inputs of ``um_seq`` are free, apart
@@ -325,7 +326,7 @@ What this proof leaves out:
 
 The rule is also checked in simulation, by ``ld_reread_not_freed`` and
 ``ld_reread_not_claimed`` of ``um_ld`` in ``unit/um_ld``, by
-``seq_reread_held`` and ``seq_reread_answer`` of ``um_seq`` in
+``seq_reread_held`` and ``seq_reread_answer`` of ``um_seq_release`` in
 ``unit/um_seq``, and by all four in every top-level test.
 
 Job queue

@@ -282,6 +282,15 @@ read stage of ``um_seq_issue.sv`` renamed the registers on their lines
 became the registers ``vpe_q`` and ``bpe_q``), so their lines are gone. The
 proof of M48 and its miter went with it. No row was drawn in their place.
 
+The sequencer was then split into modules (see doc/core.rst, Sequencer
+modules). The line of M09 moved with the select stage from
+``um_seq.sv:800`` to ``um_seq_select.sv:195``, where its text is the only
+match in the file, so the row now points there. ``python3 dv/mutants/run.py
+M09 --jobs 1`` on the split RTL passed the baseline of ``unit/um_seq`` and
+killed M09 in 29 s with the same assertion, ``seq_idle_until_start``, which
+now sits in ``um_seq_ctx``. The other rows of the table are in files that the
+split did not change.
+
 Of the 37 rows, 31 are killed and 6 are proved equivalent (M26, M37, M38,
 M43, M44 and M45). No survivor is waived. 19 rows are control
 logic by the rule above (M01 to M15 of the first draw as far as they
@@ -329,7 +338,7 @@ remain, M31, M36, M38, M40, M42, M43, M46 and M47) and 18 are not.
      - killed (assertion ``herm_result_checking``)
    * - M09
      - um_seq
-     - ``um_seq.sv:800``
+     - ``um_seq_select.sv:195``
      - flip-constant
      - ``unit/um_seq``
      - killed (assertion ``seq_idle_until_start``)
