@@ -657,6 +657,28 @@ keeps its 16,226 registers but grows from 53,127 to 53,963 cells
 +180.0 to +138.5 ps, with its worst path in the unchanged copy logic.
 ``um_seq`` was not synthesized again, and no unit was laid out again.
 
+The sequencer was later split along its stages into ``um_seq_ctx`` (the
+context table, starts and the packer pick), ``um_seq_select`` (select, hold
+and commit stages, flight line and load request), ``um_seq_decide``
+(decision requests and answers) and ``um_seq_release`` (store reservation,
+context release and re-read), with the step timing constants and
+round-robin picks in the package ``um_seq_flow_pkg`` (see doc/core.rst,
+Sequencer modules). Every register kept its name. The equivalence of the
+split RTL with the RTL of commit 09cb57e is not proved. ``make rtl-equiv TOP_MODULE=um_seq TOP_FILELIST=rtl/um_seq.f
+EQUIV_BASE=09cb57e SYNTH_THREADS=1`` ended undecided in its first direction
+after its 1,800 s budget, and the checker reported 70,194 registers without
+a partner, because in the split netlist the register names carry the
+instance prefix (``u_ctx.`` and the others). The second direction was not
+run. Runs of the checker on the same netlists, with the prefixes removed
+from the split side for the first direction and added to the 09cb57e side
+for the second, also ended undecided (1,574 s and 1,568 s), with 8,266 and
+8,205 registers still without a partner. The
+split rests instead on ``unit/um_seq``, ``unit/um_seq_evd`` and
+``unit/um_seq_pack``, the proof ``um_seq_reread``, the lint of
+``rtl/um_seq.f`` and ``rtl/um_mdp.f``, and the top-level tests
+``tests/test_qrd``, ``tests/test_gmd.test_gmd8_rate`` and
+``tests/test_abort``, which all pass on the split RTL with seed 1.
+
 ``um_ctx`` builds its operand and result crossbars only for the sources
 that the step generators give each input. A source outside an input's set
 reads as zero, and the assertions ``ctx_operand_source`` and
