@@ -296,6 +296,15 @@ the same change on the renamed operands. M32 points to line 278, M33 to
 and M51 to 166. The proof of M48 and its miter are back too, and the proof
 now also reads ``um_seq_place.sv``, which places the lanes of both halves.
 
+The sequencer was then split into modules (see doc/core.rst, Sequencer
+modules). The line of M09 moved with the select stage from
+``um_seq.sv:800`` to ``um_seq_select.sv:195``, where its text is the only
+match in the file, so the row now points there. ``python3 dv/mutants/run.py
+M09 --jobs 1`` on the split RTL passed the baseline of ``unit/um_seq`` and
+killed M09 in 29 s with the same assertion, ``seq_idle_until_start``, which
+now sits in ``um_seq_ctx``. The other rows of the table are in files that the
+split did not change.
+
 Of the 42 rows, 35 are killed and 7 are proved equivalent (M26, M37, M38,
 M43, M44, M45 and M48), by the last run of each row. No survivor is
 waived. 22 rows are control logic by the rule above (M01 to M15 of the
@@ -344,7 +353,7 @@ M46, M47 and M48) and 20 are not.
      - killed (assertion ``herm_result_checking``)
    * - M09
      - um_seq
-     - ``um_seq.sv:800``
+     - ``um_seq_select.sv:195``
      - flip-constant
      - ``unit/um_seq``
      - killed (assertion ``seq_idle_until_start``)
