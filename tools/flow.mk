@@ -221,8 +221,12 @@ sim_gate = command -v cocotb-config > /dev/null || \
 # Equivalence of a unit's RTL with its RTL at an earlier commit
 # Each side is synthesized and proved against the other side's reference, so
 # the proof runs in both directions. Both sides take the current constraints.
-#   make rtl-equiv TOP_MODULE=U TOP_FILELIST=rtl/U.f EQUIV_BASE=COMMIT
+# EQUIV_DROP_LEVELS names instances that a module split added, comma
+# separated. equiv_rename.py drops them from the names of the work tree's
+# side, one to one, so that the checker can pair the moved registers.
+#   make rtl-equiv TOP_MODULE=U TOP_FILELIST=rtl/U.f EQUIV_BASE=COMMIT [EQUIV_DROP_LEVELS=u_a,u_b]
 EQUIV_BASE ?=
+EQUIV_DROP_LEVELS ?=
 EQUIV_DIR   = $(abspath $(BUILD))/rtl-equiv/$(TOP_MODULE)
 
 #   $(call equiv_side,SOURCE_ROOT,OUT_DIR)
@@ -251,6 +255,7 @@ rtl-equiv:
 	( $(call equiv_side,$(EQUIV_DIR)/base-src,$(EQUIV_DIR)/base) ) & base=$$!; \
 	( $(call equiv_side,$(CURDIR),$(EQUIV_DIR)/current) ) & current=$$!; \
 	wait $$base && wait $$current
+	$(if $(EQUIV_DROP_LEVELS),$(PYTHON) tools/equiv_rename.py --levels $(EQUIV_DROP_LEVELS) $(EQUIV_DIR)/current)
 	@echo "rtl-equiv: proving the work tree against the reference of $(EQUIV_BASE)"
 	$(call equiv_prove,base,current)
 	@echo "rtl-equiv: proving $(EQUIV_BASE) against the reference of the work tree"
