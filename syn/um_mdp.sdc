@@ -92,9 +92,9 @@ lappend port_groups {ring_busy um_jobq {ring_status_o[18] ring_status_o[69] ring
   ring_status_i[171]}}
 # Start ready, from the start itself through um_seq, and the start valid of
 # um_gmd and um_evd, which is ANDed with it in um_mdp
-lappend port_groups {start_ready um_seq start_ready_o 860 um_ld start_ready_i}
-lappend port_groups {start_ready um_seq start_ready_o 860 um_gmd start_valid_i}
-lappend port_groups {start_ready um_seq start_ready_o 860 um_evd start_valid_i}
+lappend port_groups {start_ready um_seq start_ready_o 950 um_ld start_ready_i}
+lappend port_groups {start_ready um_seq start_ready_o 950 um_gmd start_valid_i}
+lappend port_groups {start_ready um_seq start_ready_o 950 um_evd start_valid_i}
 
 foreach group $port_groups {
   lassign $group name driver outputs output_delay receiver inputs
@@ -119,6 +119,33 @@ foreach group $port_groups {
     set_input_delay -clock clk_i {*}$reference -max $input_delay [get_ports $ports]
   }
   puts "constraints: port group $name in $design"
+}
+
+# Fed-through inputs
+# Three ready outputs of the groups above are formed from an input of the
+# same unit, so the path from that input to the output runs inside the
+# unit. Each of these inputs comes straight from a register of the
+# neighbouring unit, so its maximum input delay stands for that register's
+# clock-to-output and the wire between the units, taken as 250 ps, and not
+# for 30% of the period of neighbouring logic.
+set registered_input_max 250
+set fed_through {
+  {um_st  {resv_valid_i resv_i}}
+  {um_seq {start_valid_i start_i}}
+  {um_ld  {desc_req_valid_i desc_req_i}}
+}
+foreach entry $fed_through {
+  lassign $entry unit ports
+  if {$design ne $unit} {
+    continue
+  }
+  foreach port $ports {
+    if {[llength [get_ports -quiet $port]] == 0} {
+      error "constraints: fed-through input $port missing in $design"
+    }
+  }
+  set_input_delay -clock clk_i {*}$reference -max $registered_input_max [get_ports $ports]
+  puts "constraints: fed-through inputs of $design"
 }
 
 # Reset
