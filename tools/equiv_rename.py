@@ -4,9 +4,12 @@
 A module split adds instance levels to the names of the registers it moves,
 and the equivalence checker pairs registers by name. The script removes the
 given levels from every name in the side's netlist, reference and synthesis
-stages, in place. The renaming must be one to one: a name that would meet an
-existing name keeps the level as a suffix, and any collision left stops the
-script, so a proof of the renamed files holds for the originals.
+stages, in place. The renaming must be one to one. A moved name that meets
+a name of the top module, typically the wire that carries a moved
+register's value out of its new module, takes the plain name, and the top
+module's name gets a suffix. A moved name that meets a port keeps its level
+as a suffix. Any collision left stops the script, so a proof of the renamed
+files holds for the originals.
 """
 import argparse
 import gzip
@@ -17,6 +20,7 @@ import sys
 ESCAPED = re.compile(r"\\(\S+)")
 PLAIN = re.compile(r"(?<![\S])([A-Za-z_][^\s\\]*)")
 IDENT = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*")
+PORT = re.compile(r"^\s*(?:input|output|inout)\b[^;]*?(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*;", re.M)
 
 
 def read_text(path):
@@ -39,20 +43,24 @@ def strip_levels(name, levels):
 
 def build_map(texts, levels):
     names = set()
+    ports = set()
     for text in texts:
         names.update(ESCAPED.findall(text))
         names.update(IDENT.findall(ESCAPED.sub(" ", text)))
+        ports.update(name.lstrip("\\") for name in PORT.findall(text))
     moved = {name for name in names
              if any(part in levels for part in name.split(".")) and strip_levels(name, levels)[0]}
     fixed = names - moved
     mapping = {}
     for name in sorted(moved):
         stripped, dropped = strip_levels(name, levels)
-        if stripped in fixed or stripped in mapping.values():
+        if stripped in ports or stripped in mapping.values():
             stripped = f"{stripped}__{dropped}"
+        elif stripped in fixed:
+            mapping[stripped] = f"{stripped}__top"
         mapping[name] = stripped
     targets = list(mapping.values())
-    if len(set(targets)) != len(targets) or set(targets) & fixed:
+    if len(set(targets)) != len(targets) or set(targets) & (fixed - set(mapping)):
         sys.exit("equiv_rename: the renaming is not one to one")
     return mapping
 
