@@ -37,8 +37,15 @@ export MACRO_PLACE_HALO = 2 2
 # routing undoes its own fixes and leaves input paths failing. A sparser
 # placement leaves the chains room.
 ifeq ($(DESIGN_NAME),um_st)
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY    = 0.45
+export CORE_UTILIZATION = 30
+export PLACE_DENSITY    = 0.35
+endif
+
+# The pivot unit has 1,336 port bits for about 1,100 cells, so its die is
+# sized by its pins. At the common utilization the pins need a die
+# perimeter of 128 um against 76 um.
+ifeq ($(DESIGN_NAME),um_seq_pivot)
+export CORE_UTILIZATION = 8
 endif
 
 # The operand and result crossbars of the context unit and its 13,128 port
@@ -58,12 +65,6 @@ endif
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN  = 10
 
-# Hold repair on the store buffer reaches its buffer limit while it pads
-# paths to the margin above. A 3 ps margin leaves buffers for the paths
-# that are still short.
-ifeq ($(DESIGN_NAME),um_st)
-export HOLD_SLACK_MARGIN = 3
-endif
 
 # The register-file macros have no GDS
 export GDS_ALLOW_EMPTY = fake.*
