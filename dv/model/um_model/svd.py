@@ -2,7 +2,7 @@
 
 from dataclasses import dataclass, field
 
-from . import evd, fp, gmd, job, pe, qrd
+from . import evd, fp, gmd, job, pe, qrd, sqrd
 
 MODE_SVD = 4
 SVD_SHIFT_RESET = 16
@@ -14,18 +14,24 @@ ORDER_ROUND_LIMIT = 64
 S1 = 's1'
 S2 = 's2'
 
+# Ordering by rounds of node operations, or by a map that the store unit applies
+ORDER_ROUNDS = 'rounds'
+ORDER_MAP = 'map'
+
+# Right rotation from the GMD retarget groups, or straight from s1 and the angle w
+NODE_RETARGET = 'retarget'
+NODE_DIRECT = 'direct'
+
 
 @dataclass
-class Decision:
-    """A round decision of um_gmd for an SVD context."""
-    name: str
-    parity: int
+class Decision(gmd.Decision):
+    """A round decision of um_gmd for an SVD context, with the elements it waits for."""
+    parity: int = 0
     nodes: tuple = ()
     passed: tuple = ()
     targets: tuple = ()
     done: bool = False
     flags: int = 0
-    value: frozenset = frozenset()
 
 
 @dataclass
@@ -38,6 +44,9 @@ class SvdResult:
     order_rounds: int
     flags: int
     trace: list = field(default_factory=list)
+    perm: int = 0
+    # Value matrix before the clear groups
+    iterate: list = None
 
     @property
     def singular_values(self):
@@ -59,8 +68,9 @@ def sweep_nodes(n, parity):
 
 
 class _Context(gmd._Context):
-    def __init__(self, words, n):
+    def __init__(self, words, n, node_rule=NODE_RETARGET):
         super().__init__(words, n)
+        self.node_rule = node_rule
 
         # Copy of um_gmd, filled by the load steps
         self.diagonal = [self.value[i][i][0] for i in range(n)]
@@ -192,6 +202,15 @@ class _Context(gmd._Context):
                   value=[(r, c) for r in (k - 1, k) for c in range(k - 1, n)],
                   left=[k - 1, k])
 
+    def eqfs(self, k, target):
+        """CROTA of (s1, zero) or (zero, s1) by w: v along the right singular vector of t."""
+        t0, _, t2, t3, _ = gmd.node_entries(k)
+        s1 = self.scalars[t0]
+        x, y = (s1, 0) if target == S1 else (0, s1)
+        result = pe.vpe('CROTA', x, y, self.scalars[t2])
+        self.scalars[t0], self.scalars[t3] = result.x, result.y
+        self._add('EQFS', (k, target), 1, reads=[t0, t2], writes=[t0, t3])
+
     def node_round(self, nodes, targets):
         """Node groups of one round in the GMD issue order; targets[k] is S1 or S2."""
         for k in nodes:
@@ -200,13 +219,17 @@ class _Context(gmd._Context):
             self.eqb(k)
         for k in nodes:
             self.eqc(k)
-        for k in reversed(nodes):
-            t0, t1 = gmd.node_entries(k)[:2]
-            self.eqd(k, t0 if targets[k] == S1 else t1)
-        for k in nodes:
-            self.eqe(k)
-        for k in reversed(nodes):
-            self.eqf(k)
+        if self.node_rule == NODE_DIRECT:
+            for k in reversed(nodes):
+                self.eqfs(k, targets[k])
+        else:
+            for k in reversed(nodes):
+                t0, t1 = gmd.node_entries(k)[:2]
+                self.eqd(k, t0 if targets[k] == S1 else t1)
+            for k in nodes:
+                self.eqe(k)
+            for k in reversed(nodes):
+                self.eqf(k)
         for k in nodes:
             self.eqr(k)
         for k in reversed(nodes):
@@ -221,7 +244,7 @@ class _Context(gmd._Context):
         self.check_copy()
         elements = {(k - 1, k - 1) for k in nodes} | {(k, k) for k in nodes}
         elements |= {(k - 1, k) for k in nodes}
-        decision = Decision(name, parity, tuple(nodes), value=frozenset(elements), **answer)
+        decision = Decision(name, frozenset(elements), (), parity, tuple(nodes), **answer)
         self.trace.append(decision)
         return decision
 
@@ -247,13 +270,29 @@ class _Context(gmd._Context):
         self._add('SCLR', (k,), 0, value=[(k, c) for c in range(k + 1, self.n)])
 
 
-def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX):
+def descending_map(diagonal):
+    """Positions by falling magnitude, equal magnitudes in position order."""
+    return sorted(range(len(diagonal)), key=lambda i: (-magnitude_key(diagonal[i]), i))
+
+
+def mapped(sigma, left, right, column_map):
+    """Sigma, U and V as the store unit writes them under a column map."""
+    n = len(column_map)
+    sigma_out = [[sigma[column_map[r]][column_map[r]] if r == c else (0, 0) for c in range(n)]
+                 for r in range(n)]
+    left_out = [[left[r][column_map[c]] for c in range(n)] for r in range(n)]
+    right_out = [[right[r][column_map[c]] for c in range(n)] for r in range(n)]
+    return sigma_out, left_out, right_out
+
+
+def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORDER_ROUNDS,
+        node_rule=NODE_RETARGET):
     """Bit-exact SVD of a normalized N x N matrix of complex words."""
     if not 2 <= n <= 8:
         raise ValueError("order must be 2 to 8")
     if not 1 <= iter_cap <= ITER_CAP_MAX:
         raise ValueError("sweep cap must be 1 to 64")
-    context = _Context(words, n)
+    context = _Context(words, n, node_rule)
     flags = 1 << job.FLAG_ZERO_LINE if job.has_zero_line(context.value) else 0
     context.bidiagonalize()
 
@@ -286,7 +325,7 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX):
 
     # Sort the diagonal by odd-even transposition
     order_rounds = 0
-    quiet = 0
+    quiet = 2 if ordering == ORDER_MAP else 0
     while quiet < 2:
         if order_rounds == ORDER_ROUND_LIMIT:
             raise AssertionError(f"ordering did not end within {ORDER_ROUND_LIMIT} rounds")
@@ -306,18 +345,27 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX):
     for k in range(n):
         if fp.unpack(context.value[k][k][0])[0] and not fp.is_zero(context.value[k][k][0]):
             context.sign(k)
+    iterate = qrd.frozen(context.value)
     for k in range(n - 1):
         context.clear(k)
 
     sweeps = -(-rounds // n)
-    return SvdResult(qrd.frozen(context.value), qrd.frozen(context.left),
-                     qrd.frozen(context.right), sweeps, rounds, order_rounds, flags,
-                     context.trace)
+    sigma, left, right = (qrd.frozen(context.value), qrd.frozen(context.left),
+                          qrd.frozen(context.right))
+    perm = 0
+    if ordering == ORDER_MAP:
+        column_map = descending_map(context.diagonal)
+        context.decide('MAP', parity, [], targets=tuple(column_map), done=True, flags=flags)
+        sigma, left, right = mapped(sigma, left, right, column_map)
+        perm = sqrd.encode_perm(column_map)
+    return SvdResult(sigma, left, right, sweeps, rounds, order_rounds, flags, context.trace,
+                     perm, iterate)
 
 
-def svd_decompose(words, order, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX):
+def svd_decompose(words, order, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX,
+                  ordering=ORDER_ROUNDS):
     """(Sigma, U, V, sweeps, flags) of a normalized N x N matrix of complex words."""
-    result = run(words, order, svd_shift, iter_cap)
+    result = run(words, order, svd_shift, iter_cap, ordering)
     return result.sigma, result.u, result.v, result.sweeps, result.flags
 
 
@@ -348,7 +396,8 @@ def validate(desc, win_base, win_limit):
     return job.ST_OK
 
 
-def run_job(desc, read, win_base, win_limit, index=0, svd_shift=SVD_SHIFT_RESET):
+def run_job(desc, read, win_base, win_limit, index=0, svd_shift=SVD_SHIFT_RESET,
+            ordering=ORDER_ROUNDS):
     """Whole SVD job: validation, read, screening, decomposition, store and record.
 
     Jobs of other modes go to job.run_job. The region holds Sigma scaled by
@@ -374,7 +423,7 @@ def run_job(desc, read, win_base, win_limit, index=0, svd_shift=SVD_SHIFT_RESET)
         return job.JobResult(desc, index, loaded.status, reads=reads,
                              record=job.failed_record(desc.tag, index, loaded.status))
 
-    result = run(loaded.words, desc.order, svd_shift, desc.iter_cap)
+    result = run(loaded.words, desc.order, svd_shift, desc.iter_cap, ordering)
     matrices = [result.sigma, result.u, result.v]
     region, store_flags = job.store_region(matrices, desc.out_fmt, loaded.scale)
     flags = loaded.flags | result.flags | store_flags
@@ -388,7 +437,7 @@ def run_job(desc, read, win_base, win_limit, index=0, svd_shift=SVD_SHIFT_RESET)
     return job.JobResult(desc, index, job.ST_OK, flags, loaded.words, loaded.scale, factors,
                          region, reads, writes,
                          job.Record(tag=desc.tag, index=index, status=job.ST_OK, flags=flags,
-                                    iterations=result.sweeps))
+                                    perm=result.perm, iterations=result.sweeps))
 
 
 def decode_region(region, order, out_fmt):
