@@ -38,10 +38,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test model-test gmd-study evd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean
+.PHONY: help venv format lint test model-test gmd-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean
 
 help:
-	@echo "Targets: lint test model-test gmd-study evd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean venv format"
+	@echo "Targets: lint test model-test gmd-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -82,7 +82,7 @@ test:
 # Check the reference model against NumPy
 model-test:
 	cd dv/model && $(PYTHON) -m um_model.selftest && $(PYTHON) tests/test_job_ring.py \
-	  && $(PYTHON) tests/test_gmd.py && $(PYTHON) tests/test_evd.py
+	  && $(PYTHON) tests/test_gmd.py && $(PYTHON) tests/test_evd.py && $(PYTHON) tests/test_svd.py
 
 # Run the GMD diagonal accuracy study on the bit-exact model
 gmd-study:
@@ -93,6 +93,11 @@ gmd-study:
 evd-study:
 	@mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/studies/evd_accuracy.py --csv $(BUILD)/model/evd_accuracy.csv
+
+# Run the SVD accuracy and sweep study on the bit-exact model
+svd-study:
+	@mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/studies/svd_accuracy.py --jobs 2 --csv $(BUILD)/model/svd_accuracy.csv
 
 elab:
 	@mkdir -p $(BUILD)/elab
