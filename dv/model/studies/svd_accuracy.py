@@ -125,7 +125,7 @@ def order_sets(count):
 
 def study_one(task):
     """Run one matrix as a binary32 job; the references come from the submitted binary32 input."""
-    variant, name, index, h = task
+    variant, name, index, h, svd_shift = task
     node_rule, ordering = VARIANTS[variant]
     n = h.shape[0]
     desc, data = job.make_job(h, job.IN_B32, job.OUT_B32)
@@ -134,7 +134,7 @@ def study_one(task):
     submitted = (submitted[0::2] + 1j * submitted[1::2]).reshape(n, n)
     item = {'variant': variant, 'set': name, 'index': index, 'order': n}
     try:
-        result = svd.run(loaded.words, n, ordering=ordering, node_rule=node_rule)
+        result = svd.run(loaded.words, n, svd_shift, ordering=ordering, node_rule=node_rule)
     except AssertionError as error:
         item.update(error=str(error))
         return item
@@ -160,7 +160,7 @@ def study_one(task):
         unitarity_v=float(np.max(np.abs(v.conj().T @ v - eye))),
         singular=float(np.max(np.abs(values - reference)) / largest) if largest
         else float(np.max(np.abs(values))),
-        negative=int(np.sum(values < 0)),
+        negative=int(np.sum(values < 0)), signs=result.signs,
         descending=bool(np.all(np.diff(values) <= 0)),
         inversion=float(max(0.0, np.max(np.diff(values), initial=0.0)) / largest) if largest
         else 0.0,
@@ -239,7 +239,9 @@ def summarize(name, results):
               f" 2^{log2(max(item['residual'] for item in good)):.2f} of the largest value")
         print(f"  negative values {row['negative']}, jobs out of order {row['unordered']},"
               f" sweep cap {sum(1 for i in good if i['flags'] >> job.FLAG_ITER_CAP & 1)},"
-              f" zero-line flag {sum(1 for i in good if i['flags'] & 1 << job.FLAG_ZERO_LINE)}")
+              f" zero-line flag {sum(1 for i in good if i['flags'] & 1 << job.FLAG_ZERO_LINE)},"
+              f" sign groups {sum(i['signs'] for i in good)}"
+              f" (in {sum(1 for i in good if i['signs'])} jobs)")
     for item in failed:
         if 'error' in item:
             print(f"  miss: matrix {item['index']}: {item['error']}")
@@ -254,8 +256,8 @@ def summarize(name, results):
     return row
 
 
-def run_all(variants, sets, jobs):
-    tasks = [(variant, name, index, h) for variant in variants
+def run_all(variants, sets, jobs, svd_shift):
+    tasks = [(variant, name, index, h, svd_shift) for variant in variants
              for name, matrices in sets for index, h in enumerate(matrices)]
     results = collections.defaultdict(list)
     start = time.time()
@@ -306,6 +308,8 @@ def main():
     parser.add_argument('--count', type=int, default=GAUSSIAN_COUNT)
     parser.add_argument('--order-count', type=int, default=ORDER_COUNT)
     parser.add_argument('--jobs', type=int, default=2, help="worker processes (default 2)")
+    parser.add_argument('--svd-shift', type=int, default=svd.SVD_SHIFT_RESET,
+                        help="TOL.SVD_SHIFT (default: the reset value)")
     parser.add_argument('--no-stress', action='store_true', help="run the 8x8 set alone")
     parser.add_argument('--variants', default=','.join(VARIANTS),
                         help="comma-separated variants to run (default: all; 'plan' is the"
@@ -317,12 +321,12 @@ def main():
         parser.error(f"unknown variant {', '.join(unknown)}")
 
     start = time.time()
-    print(f"SVD study: TOL.SVD_SHIFT {svd.SVD_SHIFT_RESET}, sweep cap {svd.ITER_CAP_MAX},"
+    print(f"SVD study: TOL.SVD_SHIFT {args.svd_shift}, sweep cap {svd.ITER_CAP_MAX},"
           f" seed {SEED}")
     sets = [(REQUIRED, gaussian_set(np.random.default_rng(SEED), 8, args.count))]
     if not args.no_stress:
         sets += stress_sets() + order_sets(args.order_count)
-    results = run_all(variants, sets, max(1, args.jobs))
+    results = run_all(variants, sets, max(1, args.jobs), args.svd_shift)
 
     outcome = {}
     for variant in variants:
@@ -345,7 +349,7 @@ def main():
         os.makedirs(os.path.dirname(os.path.abspath(args.csv)), exist_ok=True)
         fields = ['variant', 'set', 'index', 'order', 'cond', 'rounds', 'sweeps', 'order_rounds',
                   'flags', 'reconstruction', 'unitarity_u', 'unitarity_v', 'singular', 'negative',
-                  'descending', 'residual', 'steps', 'depth', 'error']
+                  'descending', 'residual', 'signs', 'steps', 'depth', 'error']
         with open(args.csv, 'w', newline='') as handle:
             writer = csv.DictWriter(handle, fields, extrasaction='ignore')
             writer.writeheader()

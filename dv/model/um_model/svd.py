@@ -47,6 +47,7 @@ class SvdResult:
     perm: int = 0
     # Value matrix before the clear groups
     iterate: list = None
+    signs: int = 0
 
     @property
     def singular_values(self):
@@ -342,9 +343,10 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORD
         parity ^= 1
 
     # Make the diagonal non-negative and clear what is left above it
-    for k in range(n):
-        if fp.unpack(context.value[k][k][0])[0] and not fp.is_zero(context.value[k][k][0]):
-            context.sign(k)
+    negative = [k for k in range(n) if fp.unpack(context.value[k][k][0])[0]
+                and not fp.is_zero(context.value[k][k][0])]
+    for k in negative:
+        context.sign(k)
     iterate = qrd.frozen(context.value)
     for k in range(n - 1):
         context.clear(k)
@@ -359,7 +361,7 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORD
         sigma, left, right = mapped(sigma, left, right, column_map)
         perm = sqrd.encode_perm(column_map)
     return SvdResult(sigma, left, right, sweeps, rounds, order_rounds, flags, context.trace,
-                     perm, iterate)
+                     perm, iterate, len(negative))
 
 
 def svd_decompose(words, order, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX,
