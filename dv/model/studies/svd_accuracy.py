@@ -56,7 +56,8 @@ def with_spectrum(generator, singular, count):
 
 
 def complex_gaussian(generator, shape):
-    return (generator.standard_normal(shape) + 1j * generator.standard_normal(shape)) / math.sqrt(2)
+    real = generator.standard_normal(shape)
+    return (real + 1j * generator.standard_normal(shape)) / math.sqrt(2)
 
 
 def fill_in(diagonal, row, column):
@@ -94,8 +95,8 @@ def stress_sets():
         h[:, columns] = 0
         zero_lines.append(h)
     sets.append(('zero rows and columns', zero_lines))
-    sets.append(('rank 1', [complex_gaussian(generator, (8, 1)) @ complex_gaussian(generator, (1, 8))
-                            for _ in range(STRESS_COUNT)]))
+    sets.append(('rank 1', [complex_gaussian(generator, (8, 1))
+                            @ complex_gaussian(generator, (1, 8)) for _ in range(STRESS_COUNT)]))
     sets.append(('all zero', [np.zeros((n, n), complex) for n in (2, 3, 8)]))
 
     # Diagonal inputs and fill-in far from a sorted diagonal
@@ -247,7 +248,8 @@ def summarize(name, results):
             print(f"  miss: matrix {item['index']}: {item['error']}")
             continue
         print(f"  miss: matrix {item['index']} ({', '.join(misses(item))}) cond {item['cond']:.1f}"
-              f" sweeps {item['sweeps']} ordering {item['order_rounds']} flags 0x{item['flags']:02x}"
+              f" sweeps {item['sweeps']} ordering {item['order_rounds']}"
+              f" flags 0x{item['flags']:02x}"
               f" reconstruction 2^{log2(item['reconstruction']):.2f}"
               f" unitarity 2^{log2(max(item['unitarity_u'], item['unitarity_v'])):.2f}"
               f" singular 2^{log2(item['singular']):.2f}")
@@ -288,17 +290,19 @@ def schedule_report(results):
     depth = np.array([item['depth'] for item in good])
     alone = np.array([item['alone'] for item in good])
     rounds = np.array([item['rounds'] + item['order_rounds'] for item in good])
-    print(f"  schedule (T = {T_DEPENDENT}): compute steps mean {steps.mean():.0f}, max {steps.max()};"
+    print(f"  schedule (T = {T_DEPENDENT}): compute steps mean {steps.mean():.0f},"
+          f" max {steps.max()};"
           f" depth mean {depth.mean():.0f} T, max {depth.max()} T;"
           f" one job alone mean {alone.mean():.0f} cycles, max {alone.max()}")
     slope = np.polyfit(rounds, depth, 1)[0] if len(set(rounds)) > 1 else float('nan')
     print(f"  depth grows by {slope:.2f} T per round (sweep and ordering rounds)")
-    packed = [item['packed'] for item in sorted(good, key=lambda i: i['index']) if 'packed' in item]
+    ordered = sorted(good, key=lambda item: item['index'])
+    packed = [item['packed'] for item in ordered if 'packed' in item]
     if packed:
         jobs = [packed[index % len(packed)] for index in range(BATCH)]
         completions = batch(jobs, 8)
-        print(f"  batch of {BATCH} jobs on {CONTEXTS} contexts: {completions[-1] + 1} cycles from the"
-              f" first load step, {(completions[-1] + 1) / BATCH:.0f} cycles per job"
+        print(f"  batch of {BATCH} jobs on {CONTEXTS} contexts: {completions[-1] + 1} cycles"
+              f" from the first load step, {(completions[-1] + 1) / BATCH:.0f} cycles per job"
               f" (no target; memory, job queue and store unit not modelled)")
 
 

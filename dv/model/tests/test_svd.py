@@ -17,7 +17,8 @@ WINDOW = (0, 1 << 20)
 
 
 def gaussian(generator, n):
-    return (generator.standard_normal((n, n)) + 1j * generator.standard_normal((n, n))) / math.sqrt(2)
+    real = generator.standard_normal((n, n))
+    return (real + 1j * generator.standard_normal((n, n))) / math.sqrt(2)
 
 
 def loaded(h):
@@ -71,7 +72,8 @@ def test_orders():
                 result, _ = check(h, f"N = {n} matrix {index} {rule}", node_rule=rule)
                 assert result.flags == 0 and 1 <= result.sweeps <= 6, \
                     f"N = {n}: flags {result.flags}, {result.sweeps} sweeps"
-                assert result.order_rounds <= n + 2, f"N = {n}: {result.order_rounds} ordering rounds"
+                assert result.order_rounds <= n + 2, \
+                    f"N = {n}: {result.order_rounds} ordering rounds"
 
 
 def test_all_zero():
@@ -92,7 +94,8 @@ def test_identity_and_diagonal():
     print("identity and diagonal inputs: one sweep for the identity, bounds for both")
     for n in (2, 3, 8):
         result, _ = check(np.eye(n, dtype=complex), f"identity N = {n}")
-        assert result.sweeps == 1 and result.rounds == n - 1, f"identity N = {n}: {result.rounds} rounds"
+        assert result.sweeps == 1 and result.rounds == n - 1, \
+            f"identity N = {n}: {result.rounds} rounds"
         assert all(abs(fp.to_float(value) - 1) <= 2 ** -17 for value in result.singular_values)
     generator = np.random.default_rng(SEED + 1)
     phases = np.exp(2j * np.pi * generator.uniform(size=8))

@@ -241,10 +241,11 @@ class _Context(gmd._Context):
 
     # Decisions
 
-    def decide(self, name, parity, nodes, **answer):
+    def decide(self, name, parity, nodes, waits=None, **answer):
         self.check_copy()
-        elements = {(k - 1, k - 1) for k in nodes} | {(k, k) for k in nodes}
-        elements |= {(k - 1, k) for k in nodes}
+        waits = nodes if waits is None else waits
+        elements = {(k - 1, k - 1) for k in waits} | {(k, k) for k in waits}
+        elements |= {(k - 1, k) for k in waits}
         decision = Decision(name, frozenset(elements), (), parity, tuple(nodes), **answer)
         self.trace.append(decision)
         return decision
@@ -332,8 +333,8 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORD
             raise AssertionError(f"ordering did not end within {ORDER_ROUND_LIMIT} rounds")
         nodes = sweep_nodes(n, parity)
         active = [k for k in nodes if context.out_of_order(k)]
-        context.decide('ORDER', parity, nodes, targets=tuple(S1 for _ in active),
-                       passed=tuple(active), done=not active and quiet == 1, flags=flags)
+        context.decide('ORDER', parity, active, waits=nodes, targets=tuple(S1 for _ in active),
+                       done=not active and quiet == 1, flags=flags)
         if active:
             context.node_round(active, {k: S1 for k in active})
             quiet = 0
