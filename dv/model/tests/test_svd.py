@@ -179,6 +179,26 @@ def test_job_level():
     assert reconstruction <= FACTOR_BOUND, f"reconstruction {reconstruction:.2e}"
 
 
+def test_repeated_pairs():
+    print("repeated pairs: the direct rule leaves nothing above the diagonal beyond 2^-16")
+    generator = np.random.default_rng(SEED + 31)
+    u, v = (np.linalg.qr(gaussian(generator, 8))[0] for _ in range(2))
+    h = u @ np.diag([1, 1, 0.5, 0.5, 0.25, 0.25, 0.125, 0.125]) @ v.conj().T
+
+    def residual(result):
+        iterate = job.words_to_numpy(result.iterate)
+        return np.max(np.abs(np.triu(iterate, 1))) / np.max(np.abs(np.diag(iterate)))
+
+    # The ordering map runs no ordering rounds, which could hide the fill-in
+    result, _ = check(h, "repeated pairs", node_rule=svd.NODE_DIRECT, ordering=svd.ORDER_MAP)
+    assert residual(result) <= 2.0 ** -16, f"direct rule leaves {residual(result):.2e}"
+
+    # Report the retarget rule, whose pairs of equal values can stay unswapped
+    result = svd.run(loaded(h).words, 8, node_rule=svd.NODE_RETARGET, ordering=svd.ORDER_MAP)
+    print(f"  known issue of the retarget rule: 2^{math.log2(residual(result)):.2f} of the"
+          " largest value left above the diagonal (studies README, Findings)")
+
+
 def test_ordering_map():
     print("ordering map: descending Sigma and the map in the record's perm field")
     generator = np.random.default_rng(SEED + 5)
