@@ -32,7 +32,7 @@ BATCH = 64
 
 # Node rule and ordering of each variant; the first is the specification
 VARIANTS = {
-    'plan': (svd.NODE_RETARGET, svd.ORDER_ROUNDS),
+    'retarget': (svd.NODE_RETARGET, svd.ORDER_ROUNDS),
     'direct': (svd.NODE_DIRECT, svd.ORDER_ROUNDS),
     'direct-map': (svd.NODE_DIRECT, svd.ORDER_MAP),
 }
@@ -316,8 +316,8 @@ def main():
                         help="TOL.SVD_SHIFT (default: the reset value)")
     parser.add_argument('--no-stress', action='store_true', help="run the 8x8 set alone")
     parser.add_argument('--variants', default=','.join(VARIANTS),
-                        help="comma-separated variants to run (default: all; 'plan' is the"
-                             " specification)")
+                        help="comma-separated variants to run (default: all; 'retarget' is"
+                             " the mode as specified)")
     args = parser.parse_args()
     variants = [name for name in args.variants.split(',') if name]
     unknown = [name for name in variants if name not in VARIANTS]
