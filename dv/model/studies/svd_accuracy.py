@@ -32,9 +32,10 @@ BATCH = 64
 
 # Node rule and ordering of each variant; the first is the specification
 VARIANTS = {
-    'retarget': (svd.NODE_RETARGET, svd.ORDER_ROUNDS),
-    'direct': (svd.NODE_DIRECT, svd.ORDER_ROUNDS),
-    'direct-map': (svd.NODE_DIRECT, svd.ORDER_MAP),
+    'retarget': (svd.NODE_RETARGET, svd.ORDER_ROUNDS, False),
+    'direct': (svd.NODE_DIRECT, svd.ORDER_ROUNDS, False),
+    'direct-floor': (svd.NODE_DIRECT, svd.ORDER_ROUNDS, True),
+    'direct-floor-map': (svd.NODE_DIRECT, svd.ORDER_MAP, True),
 }
 
 
@@ -97,6 +98,16 @@ def stress_sets():
     sets.append(('zero rows and columns', zero_lines))
     sets.append(('rank 1', [complex_gaussian(generator, (8, 1))
                             @ complex_gaussian(generator, (1, 8)) for _ in range(STRESS_COUNT)]))
+    sets.append(('rank 2 to 7', [complex_gaussian(generator, (8, rank))
+                                 @ complex_gaussian(generator, (rank, 8))
+                                 for rank in range(2, 8) for _ in range(4)]))
+    tiny = []
+    for n in (4, 8):
+        for small in (1e-7, 1e-10, 1e-30):
+            singular = np.array([1.0, small] * (n // 2))
+            tiny.append(np.diag(singular).astype(complex))
+            tiny += with_spectrum(generator, singular, 2)
+    sets.append(('tiny pairs (1, s) with s = 1e-7, 1e-10, 1e-30', tiny))
     sets.append(('all zero', [np.zeros((n, n), complex) for n in (2, 3, 8)]))
 
     # Diagonal inputs and fill-in far from a sorted diagonal
@@ -127,7 +138,7 @@ def order_sets(count):
 def study_one(task):
     """Run one matrix as a binary32 job; the references come from the submitted binary32 input."""
     variant, name, index, h, svd_shift = task
-    node_rule, ordering = VARIANTS[variant]
+    node_rule, ordering, floor = VARIANTS[variant]
     n = h.shape[0]
     desc, data = job.make_job(h, job.IN_B32, job.OUT_B32)
     loaded = job.load(desc, data)
@@ -135,7 +146,8 @@ def study_one(task):
     submitted = (submitted[0::2] + 1j * submitted[1::2]).reshape(n, n)
     item = {'variant': variant, 'set': name, 'index': index, 'order': n}
     try:
-        result = svd.run(loaded.words, n, svd_shift, ordering=ordering, node_rule=node_rule)
+        result = svd.run(loaded.words, n, svd_shift, ordering=ordering, node_rule=node_rule,
+                         floor=floor)
     except AssertionError as error:
         item.update(error=str(error))
         return item
@@ -334,8 +346,9 @@ def main():
 
     outcome = {}
     for variant in variants:
-        node_rule, ordering = VARIANTS[variant]
-        print(f"\n=== variant {variant}: node rule {node_rule}, ordering {ordering} ===")
+        node_rule, ordering, floor = VARIANTS[variant]
+        print(f"\n=== variant {variant}: node rule {node_rule}, ordering {ordering},"
+              f" absolute floor {'2^-(d + %d)' % svd.FLOOR_MARGIN if floor else 'none'} ===")
         rows = []
         for name, _ in sets:
             rows.append(summarize(name, results[variant, name]))

@@ -199,6 +199,18 @@ def test_repeated_pairs():
           " largest value left above the diagonal (studies README, Findings)")
 
 
+def test_tiny_pairs():
+    print("tiny pairs: diag(1, 1e-10, 1, 1e-10) ends without the cap with the absolute floor")
+    h = np.diag([1, 1e-10, 1, 1e-10]).astype(complex)
+    result, _ = check(h, "tiny pairs", node_rule=svd.NODE_DIRECT, floor=True)
+    assert result.sweeps <= 3, f"tiny pairs: {result.sweeps} sweeps"
+
+    # Report the relative test alone, which pairs of noise-level values do not pass
+    result = svd.run(loaded(h).words, 4)
+    print(f"  known issue of the relative test alone: {result.sweeps} sweeps,"
+          f" flags 0x{result.flags:02x} (studies README, Findings)")
+
+
 def test_ordering_map():
     print("ordering map: descending Sigma and the map in the record's perm field")
     generator = np.random.default_rng(SEED + 5)

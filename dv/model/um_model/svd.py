@@ -22,6 +22,9 @@ ORDER_MAP = 'map'
 NODE_RETARGET = 'retarget'
 NODE_DIRECT = 'direct'
 
+# Absolute floor of the convergence test, this much below 2^-d when enabled
+FLOOR_MARGIN = 4
+
 
 @dataclass
 class Decision(gmd.Decision):
@@ -59,8 +62,14 @@ def magnitude_key(word):
     return word & ((1 << fp.SIGN_BIT) - 1)
 
 
-def node_passes(a, b, c, svd_shift):
-    """|b| <= 2^-d (|a| + |c|), the deflation comparison of EVD; a zero b always passes."""
+def node_passes(a, b, c, svd_shift, floor=None):
+    """|b| <= 2^-d (|a| + |c|), the deflation comparison of EVD; a zero b always passes.
+
+    With a floor f, b also passes when |b| < 2^-f on the block-normalized
+    scale, where the largest singular value is at least 1.
+    """
+    if floor is not None and fp.unpack(b)[1] < fp.BIAS - floor:
+        return True
     return evd.deflates(b, a, c, svd_shift)
 
 
@@ -288,13 +297,14 @@ def mapped(sigma, left, right, column_map):
 
 
 def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORDER_ROUNDS,
-        node_rule=NODE_RETARGET):
+        node_rule=NODE_RETARGET, floor=False):
     """Bit-exact SVD of a normalized N x N matrix of complex words."""
     if not 2 <= n <= 8:
         raise ValueError("order must be 2 to 8")
     if not 1 <= iter_cap <= ITER_CAP_MAX:
         raise ValueError("sweep cap must be 1 to 64")
     context = _Context(words, n, node_rule)
+    floor_shift = svd_shift + FLOOR_MARGIN if floor else None
     flags = 1 << job.FLAG_ZERO_LINE if job.has_zero_line(context.value) else 0
     context.bidiagonalize()
 
@@ -305,7 +315,7 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORD
     while True:
         nodes = sweep_nodes(n, parity)
         passed = [k for k in nodes if node_passes(context.diagonal[k - 1], context.upper[k],
-                                                  context.diagonal[k], svd_shift)]
+                                                  context.diagonal[k], svd_shift, floor_shift)]
         passing = passing + 1 if len(passed) == len(nodes) else 0
         if passing >= n:
             context.decide('ROUND', parity, nodes, passed=tuple(passed), done=True,
@@ -317,7 +327,7 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORD
                            flags=flags)
             return SvdResult(qrd.frozen(context.value), qrd.frozen(context.left),
                              qrd.frozen(context.right), iter_cap, rounds, 0, flags,
-                             context.trace)
+                             context.trace, 0, qrd.frozen(context.value))
         targets = {k: context.target(k) for k in nodes}
         context.decide('ROUND', parity, nodes, passed=tuple(passed),
                        targets=tuple(targets[k] for k in nodes), flags=flags)
