@@ -168,7 +168,10 @@ def test_job_level():
     def read(addr, length):
         return data[addr:addr + length]
 
+    sigma_words, _, _, sweeps, flags = svd.svd_decompose(job.load(desc, data).words, 4)
+    assert flags == 0 and sweeps >= 1
     result = svd.run_job(desc, read, *WINDOW, index=7)
+    assert result.factors['Sigma'] == sigma_words
     assert result.status == job.ST_OK and result.record.status == job.ST_OK
     assert result.record.iterations == result.factors['sweeps'] and result.record.index == 7
     assert len(result.region) == svd.region_size(4, job.OUT_B32)

@@ -375,10 +375,9 @@ def run(words, n, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, ordering=ORD
                      perm, iterate, len(negative))
 
 
-def svd_decompose(words, order, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX,
-                  ordering=ORDER_ROUNDS):
+def svd_decompose(words, order, svd_shift=SVD_SHIFT_RESET, iter_cap=ITER_CAP_MAX, **options):
     """(Sigma, U, V, sweeps, flags) of a normalized N x N matrix of complex words."""
-    result = run(words, order, svd_shift, iter_cap, ordering)
+    result = run(words, order, svd_shift, iter_cap, **options)
     return result.sigma, result.u, result.v, result.sweeps, result.flags
 
 
@@ -409,12 +408,12 @@ def validate(desc, win_base, win_limit):
     return job.ST_OK
 
 
-def run_job(desc, read, win_base, win_limit, index=0, svd_shift=SVD_SHIFT_RESET,
-            ordering=ORDER_ROUNDS):
+def run_job(desc, read, win_base, win_limit, index=0, svd_shift=SVD_SHIFT_RESET, **options):
     """Whole SVD job: validation, read, screening, decomposition, store and record.
 
     Jobs of other modes go to job.run_job. The region holds Sigma scaled by
-    the block exponent, then U and V, in the GMD layout.
+    the block exponent, then U and V, in the GMD layout. Options (ordering,
+    node_rule, floor) go to run.
     """
     if not isinstance(desc, job.Descriptor):
         desc = job.Descriptor.from_bytes(desc)
@@ -436,7 +435,7 @@ def run_job(desc, read, win_base, win_limit, index=0, svd_shift=SVD_SHIFT_RESET,
         return job.JobResult(desc, index, loaded.status, reads=reads,
                              record=job.failed_record(desc.tag, index, loaded.status))
 
-    result = run(loaded.words, desc.order, svd_shift, desc.iter_cap, ordering)
+    result = run(loaded.words, desc.order, svd_shift, desc.iter_cap, **options)
     matrices = [result.sigma, result.u, result.v]
     region, store_flags = job.store_region(matrices, desc.out_fmt, loaded.scale)
     flags = loaded.flags | result.flags | store_flags
