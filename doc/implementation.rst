@@ -261,12 +261,27 @@ parentheses.
 
 The start valid of ``um_gmd`` and ``um_evd`` is ``start_valid_o`` of
 ``um_ld`` ANDed with ``start_ready_o`` of ``um_seq`` in ``um_mdp``, and that
-gate is in no unit's budget. The needs of ``start_ready`` add up to 1,931
-ps against the 1,589 ps that two units can use, so no split meets it, and
-the synthesis of ``um_seq`` puts its worst estimate on ``start_i`` to
-``start_ready_o``. The path from a register of ``um_ld`` through
-``um_seq`` to the start registers of ``um_gmd`` and ``um_evd`` fits the
-period only if one of its ends is registered, which is an RTL change.
+gate is in no unit's budget.
+
+The needs above count the default input delay of 522 ps at the input that
+a fed-through ready output is formed from, because the path runs from that
+input port to the output port inside the unit. These inputs are
+``start_valid_i`` and ``start_i`` of ``um_seq``, ``resv_valid_i`` and
+``resv_i`` of ``um_st`` and ``desc_req_valid_i`` and ``desc_req_i`` of
+``um_ld``, and each of them is driven straight from a register of the
+neighbouring unit. The constraints give them 250 ps instead, which stands
+for that register's clock-to-output and the wire between the units, and
+the start ready then takes an output delay of 950 ps rather than 860 ps.
+Less the 522 ps, the start ready needs 479 ps in ``um_seq``, so the path
+from the start register of ``um_ld`` through ``um_seq`` and back needs
+250 + 479 + 836 ps, within the 1,689 ps of one period less the
+uncertainty. The first layout of ``um_st`` with the groups alone (commit
+``76c8586``) missed setup by 56.5 ps at the slow corner on ``resv_i`` to
+``resv_ready_o``, whose 260 ps of logic met 522 ps of input delay and 940
+ps of output delay. With the fed-through inputs (commit ``e8ac9c7``) the
+same path met. The receivers of the start ready keep 900 ps for their own
+logic, against a need of 929.8 ps that the synthesis of ``um_gmd`` gave
+at the default delays, so the layouts decide (see Layout).
 
 Synthesis with the groups
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -429,6 +444,40 @@ the lint commands of ``make lint``.
 
 Whole design
 ------------
+
+On the RTL of the release, ``make synth SYNTH_THREADS=2`` on commit
+``e8ac9c7`` gave 1,816,336 cells, 339,959 of them registers, with the 128
+register-file macros, and 277,316.9 um². Synthesis's estimate meets the
+clock with +29.0 ps, and the written netlist misses it by 271.7 ps (total
+negative slack -239,568.4 ps). The worst written-netlist endpoint of each
+instance that misses:
+
+.. list-table:: Written-netlist misses, ``make synth`` on commit ``e8ac9c7``
+   :header-rows: 1
+
+   * - Instance
+     - Slack (ps)
+     - Endpoint
+     - Start
+   * - ``u_seq``
+     - -271.7
+     - ``u_pack.use_usage_q[181]``
+     - ``u_pack.gen_group_q[188]``, the packer's use stage
+   * - ``u_jobq``
+     - -222.8
+     - ``u_table.retire_mask_q[126]``
+     - ``u_table.retire_q[57]``, the job table's retire mask
+   * - ``u_gmd``
+     - -43.0
+     - ``u_track.g_slot_copy[3].u_s2.rd_data_o[16]``
+     - ``g_wait_q[1][1]``
+   * - ``u_st``
+     - -23.7
+     - ``u_buf.g_bank[15].wr_word_q[49]``
+     - ``u_buf.job_q[0]``
+
+Every other instance meets in the written netlist, ``u_ctx`` with +223.7 ps.
+The earlier run below is kept for its path analysis.
 
 The whole design was synthesized with ``make synth SYNTH_THREADS=3`` on
 commit ``100fe44``, with the narrowed crossbars of ``um_ctx`` and the shared
@@ -781,6 +830,145 @@ at the fast corner, where layout must meet it on every macro input.
 Layout
 ------
 
+Release layout
+~~~~~~~~~~~~~~
+
+Every unit was laid out on commit ``6c15f20``, the RTL of the release,
+with ``make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N``, N being 3 for
+``um_ctx``, ``um_ld``, ``um_regs`` and ``um_seq_pivot`` and 2 for the
+others, three units at a time on six cores beside proofs and simulations.
+Every unit routed every net with no DRC violation, met setup and hold at
+both corners, and its routed netlist was proved equal to its RTL (verdict
+EQUIVALENT). The minutes include synthesis and the equivalence check.
+
+.. list-table:: ``make pnr-unit-<unit>`` on commit ``6c15f20``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um²)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - Minutes
+   * - ``um_regs``
+     - 12,734
+     - 0
+     - 1,645.9
+     - +382.9
+     - +26.1
+     - +651.8
+     - +9.0
+     - 3
+   * - ``um_jobq``
+     - 194,363
+     - 0
+     - 25,058.2
+     - +267.6
+     - +25.8
+     - +383.1
+     - +8.3
+     - 7
+   * - ``um_ld``
+     - 101,775
+     - 16
+     - 17,239.9
+     - +81.5
+     - +35.5
+     - +134.2
+     - +8.3
+     - 7
+   * - ``um_seq``
+     - 398,404
+     - 0
+     - 48,537.9
+     - +76.5
+     - +36.0
+     - +273.1
+     - +7.1
+     - 29
+   * - ``um_seq_pivot``
+     - 1,947
+     - 0
+     - 194.4
+     - +426.4
+     - +24.1
+     - +805.7
+     - +9.6
+     - 2
+   * - ``um_gmd``
+     - 100,639
+     - 0
+     - 12,880.6
+     - +105.5
+     - +35.5
+     - +532.8
+     - +8.4
+     - 4
+   * - ``um_evd``
+     - 81,989
+     - 0
+     - 10,767.3
+     - +325.3
+     - +34.8
+     - +598.0
+     - +9.4
+     - 3
+   * - ``um_pe_pair``
+     - 62,845
+     - 0
+     - 8,101.6
+     - +494.8
+     - +37.7
+     - +851.3
+     - +7.5
+     - 4
+   * - ``um_st``
+     - 124,611
+     - 64
+     - 21,540.8
+     - +250.5
+     - +5.5
+     - +376.5
+     - +6.0
+     - 7
+   * - ``um_ctx``
+     - 440,689
+     - 48
+     - 65,818.8
+     - +149.3
+     - +22.7
+     - +309.3
+     - +7.9
+     - 20
+
+Two units needed a second setting. ``um_seq_pivot``, which ``um_mdp``
+places beside the sequencer and which is now laid out on its own, has
+1,336 port bits for about 1,100 cells, and at the common utilization its
+pins did not fit the die perimeter (76 um against the 128 um needed). It is
+laid out at a core utilization of 8%. ``um_st`` missed setup at the slow
+corner by 56.5 ps on commit ``76c8586``, from ``resv_i`` to
+``resv_ready_o`` (see Port budgets), and with the fed-through inputs on
+``e8ac9c7`` it met setup with +172.0 ps but missed hold by 7.3 ps at the
+slow corner and 2.6 ps at the fast one, on input paths into the store
+buffer's registers, after hold repair reached its buffer limit. Runs of
+the same commit with the settings given on the command line gave -12.3 ps
+(hold margin 0), -4.7 ps (core utilization 35%, placement density 0.40),
+-3.2 ps (hold margin 10 ps) and -3.8 ps (35%, 0.40 and 10 ps) at the slow
+corner. At 30%, 0.35 and the common margin of 10 ps it met hold with
++5.5 ps and +6.0 ps, and ``syn/config.mk`` now sets these for ``um_st``.
+The routed ``um_seq`` of ``e8ac9c7``, with the same RTL, met setup and
+hold, but its equivalence proof ended undecided after the budget of
+1,800 s with 8,267 registers of the golden without a partner. A rerun of
+that job with the reset named (``rst_ni`` low for one cycle) proved it
+equivalent in about five minutes. The release layout of ``um_seq`` was
+proved equivalent by the job as it stands.
+
+Earlier layouts
+~~~~~~~~~~~~~~~
+
 Each unit is laid out from its own synthesis with ``make pnr-unit-<unit>
 PNR_CORES=3 SYNTH_THREADS=3`` (see Running the flow), from the one
 ``syn/config.mk`` and ``syn/um_mdp.sdc``. The table gives the figures of
@@ -943,27 +1131,57 @@ keeps its 16,226 registers but grows from 53,127 to 53,963 cells
 +180.0 to +138.5 ps, with its worst path in the unchanged copy logic.
 ``um_seq`` was not synthesized again, and no unit was laid out again.
 
-The sequencer was later split along its stages into ``um_seq_ctx`` (the
-context table, starts and the packer pick), ``um_seq_select`` (select, hold
-and commit stages, flight line and load request), ``um_seq_decide``
+Three files past about 600 lines of logic were then split, with no change
+of function. The sequencer was split along its stages into ``um_seq_ctx``
+(the context table, starts and the packer pick), ``um_seq_select`` (select,
+hold and commit stages, flight line and load request), ``um_seq_decide``
 (decision requests and answers) and ``um_seq_release`` (store reservation,
 context release and re-read), with the step timing constants and
 round-robin picks in the package ``um_seq_flow_pkg`` (see doc/core.rst,
-Sequencer modules). Every register kept its name. The equivalence of the
-split RTL with the RTL of commit 09cb57e is not proved. ``make rtl-equiv TOP_MODULE=um_seq TOP_FILELIST=rtl/um_seq.f
-EQUIV_BASE=09cb57e SYNTH_THREADS=1`` ended undecided in its first direction
-after its 1,800 s budget, and the checker reported 70,194 registers without
-a partner, because in the split netlist the register names carry the
-instance prefix (``u_ctx.`` and the others). The second direction was not
-run. Runs of the checker on the same netlists, with the prefixes removed
-from the split side for the first direction and added to the 09cb57e side
-for the second, also ended undecided (1,574 s and 1,568 s), with 8,266 and
-8,205 registers still without a partner. The
-split rests instead on ``unit/um_seq``, ``unit/um_seq_evd`` and
-``unit/um_seq_pack``, the proof ``um_seq_reread``, the lint of
-``rtl/um_seq.f`` and ``rtl/um_mdp.f``, and the top-level tests
-``tests/test_qrd``, ``tests/test_gmd.test_gmd8_rate`` and
-``tests/test_abort``, which all pass on the split RTL with seed 1.
+Sequencer modules). The value PE was split into ``um_pe_start`` (stages 0
+to 3), ``um_pe_chain`` (the angle tables and the micro-rotation chain) and
+the rest in ``um_pe_value``, with their shared types in
+``um_pe_value_pkg``. The lane descriptors and step expansion of
+``um_step_pkg`` moved into ``um_step_desc_pkg``. Every register kept its
+name within its module.
+
+``make rtl-equiv`` proves a unit equal to its RTL at an earlier commit. It
+synthesizes both sides and proves each netlist against the other side's
+reference, so the proof runs in both directions. The checker pairs
+registers by name, and a split adds an instance level to the name of every
+register it moves (``u_chain.`` and the others), so that before the names
+were matched the proofs of ``um_pe_value`` and ``um_pev`` ended undecided
+with some 4,200 registers of ``um_pe_value`` without a partner.
+``EQUIV_DROP_LEVELS`` now drops the named levels from every name of the
+split side (``tools/equiv_rename.py``), one to one, and the proof of the
+renamed files holds for the originals. Against the RTL of commit
+``09cb57e``, before any of the splits, these proofs passed (verdict
+EQUIVALENT in both directions), each run with ``SYNTH_THREADS=1``:
+
+.. list-table:: ``make rtl-equiv EQUIV_BASE=09cb57e``
+   :header-rows: 1
+
+   * - Unit
+     - Levels dropped
+     - Proof, each direction
+     - Whole run
+   * - ``um_gmd``, ``um_evd``, ``um_ctx``
+     - none (package split only)
+     - EQUIVALENT
+     - 33 s, 31 s and 136 s
+   * - ``um_seq`` (package split only, before the sequencer split)
+     - none
+     - EQUIVALENT
+     - 1,198 s
+   * - ``um_pe_value``
+     - ``u_start``, ``u_chain``
+     - EQUIVALENT, 11 s and 15 s
+     - 38 s
+   * - ``um_pev``
+     - ``u_start``, ``u_chain``
+     - EQUIVALENT, 234 s and 258 s
+     - 1,121 s
+SEQ_ROWS
 
 ``um_ctx`` builds its operand and result crossbars only for the sources
 that the step generators give each input. A source outside an input's set

@@ -13,6 +13,19 @@ MIMO Transceiver Design" (Sections 2 and 3): Givens rotations by CORDIC,
 complex elements made real and then nulled, basis PEs that replay the value
 PEs' directions, and floating point outside the PEs with fixed point inside.
 
+## Release 1.0
+
+This is release 1.0 of the block. It decomposes complex matrices of every
+order from 2 to 8 in four modes: QRD, sorted QRD, EVD of Hermitian
+matrices and GMD, each with its full unitary bases. Inputs are complex
+binary16, binary32 or 16-bit fixed I/Q with a block exponent, and outputs
+binary16 or binary32, chosen per job. The RTL of the release is that of
+commit 6c15f20, and every figure of the tables below names the make target
+and the commit that measured it. The commits since 76c8586 change only the
+layout constraints and settings (`syn/`), the scripts in `tools/`, the
+documents and the model. SVD is the first item of the later work and is not
+in this release.
+
 ## Block diagram
 
 ```
@@ -76,10 +89,13 @@ irq <--| um_regs |<-------------->| um_jobq |<------------->|      |    |
   never over-commit the table, address windows, abort, error state and a
   coalesced level interrupt each. A ring takes a job-table entry only while
   its completion ring has a free slot for that job's record, so a ring whose
-  software stops consuming records stalls only itself, and a stale
-  `CQ_CONS` counts as an index error.
-- Validation before any memory access, NaN and Inf screening, zero-line
-  flag, and AXI errors that fail only their own job.
+  software stops consuming records stalls only itself. A `CQ_CONS` write
+  that does not advance over published records is refused and counted as
+  an index error, so it can hold no job-table entry.
+- Validation before any memory access, NaN and Inf screening and a
+  zero-line flag. An AXI error on an input read or an output write fails
+  only its own job, one on a descriptor read fails the descriptors of its
+  burst, and one on a record write puts only its ring in its error state.
 - 32 contexts interleaved in the CORDIC pipelines, one step per cycle.
 - The context memories (48 banks), the staging buffer and the store buffer
   in 128 ASAP7 register-file macros behind the RAM wrapper, with the
@@ -135,79 +151,101 @@ cycles of read and write latency, answering out of order across AXI IDs.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
-| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), commit cf07a39, and 11.59 at seed 1 on 026ca60 | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
-| Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit cf07a39 | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2), commit cf07a39, and 248.4 at seed 1 on 026ca60 | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
-| 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1 (commits efa7b23, a028aad and 2caf5f2) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), release RTL (commit e8ac9c7) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
+| Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit cf07a39 (not rerun on the release RTL) | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2), release RTL (commit e8ac9c7) | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
+| 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1, release RTL (commit e8ac9c7) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
-| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), and 100 of 100 odd-order GMD matrices at each odd order, all bit-exact to the model, on commit a028aad, with the same figures as on 41b3a46 and on 2caf5f2. CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
+| Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), all bit-exact to the model, on the release RTL (commit e8ac9c7), with the same figures as on a028aad and 2caf5f2, and 100 of 100 odd-order GMD matrices at each odd order on 2caf5f2 (not rerun on the release RTL). CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| Top-level and unit tests | 104 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 026ca60 | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 39.3 minutes under `taskset -c 0,1` (commit 58c03e5) and 12.8 minutes under `taskset -c 2-7` (commit 026ca60, whose sources differ only in the package install of `.ci/run`), run at the same time, every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 42 rows: 35 killed, 7 proved equivalent (M26, M37, M38, M43, M44, M45, M48), none waived. The 37 other rows ran in `.ci/run` on commit 026ca60, and M32, M33, M48, M49 and M51, put back at their renamed lines of `um_seq_issue.sv`, ran alone with `dv/mutants/run.py M32 M33 M48 M49 M51 --jobs 2` on commit 1f297b8 (145 s wall) | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 99.2% of lines (4,935 of 4,976) and 99.0% of branches (1,246 of 1,259) of `rtl/` in `.ci/run` on commit 026ca60 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 026ca60, 503 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
+| Top-level and unit tests | 105 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on the release RTL (commit 76c8586) | all pass | `make test` |
+| CI time from a clean clone with no `HOME` | 38.6 minutes under `taskset -c 0,1` (commit 76c8586, beside the release layouts on the other cores) and 13.6 minutes on 8 cores (commit 6c15f20, whose sources differ from 76c8586 only in `syn/` and `tools/`, beside a netlist simulation), every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Mutant table | 42 rows: 35 killed, 7 proved equivalent (M26, M37, M38, M43, M44, M45, M48), none waived, in `.ci/run` on commit 76c8586, with M32, M33, M48, M49 and M51 back at their renamed lines of `um_seq_issue.sv` | at most 2 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | 99.2% of lines (4,905 of 4,946) and 99.0% of branches (1,244 of 1,257) of `rtl/` in `.ci/run` on commit 76c8586 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 76c8586, 586 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
-| Whole-design synthesis, ASAP7 slow corner | 1,809,078 cells, 339,965 registers, 128 register-file macros, 276,971.5 µm² (commit 100fe44). Worst setup slack +23.0 ps by synthesis's estimate and -268.5 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the job table's retire mask of `um_jobq` | 575 MHz, no negative slack in either figure | `make synth` |
-| Units synthesized alone, written-netlist and estimated worst setup slack | `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_seq` -205.1 and +1 ps, `um_jobq` -54.7 and +8 ps, `um_regs` +77.0 and +44 ps, `um_ctx` -211.0 and +12 ps, `um_ld` -29.2 and +2 ps, `um_st` -31.5 and +1 ps, `um_gmd` +7.9 and +58 ps, `um_evd` +180.0 and +6 ps | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL (table below). `um_ctx` routed at its third attempt, with its crossbars built only for the sources that the step generators use | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Whole-design synthesis, ASAP7 slow corner | 1,816,336 cells, 339,959 registers, 128 register-file macros, 277,316.9 µm² (commit e8ac9c7, whose RTL is the release's). Worst setup slack +29.0 ps by synthesis's estimate and -271.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
+| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps, `um_jobq` -30.0 and +2 ps, `um_ld` +32.5 and -94 ps, `um_seq` -397.1 and +22 ps, `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -130.5 and +14 ps, `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -211.0 and +12 ps, each in its `make pnr-unit-<unit>` on commit 6c15f20 | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
+| Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on commit 6c15f20 (table below). `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized alone and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095, and `um_ctx` with its narrowed crossbars on 7251fff), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commits b7fb81a and 7251fff). The netlists of `um_seq`, `um_evd`, `um_gmd` and `um_jobq` come from RTL before the shared modules, proved equal to the current RTL. The whole design's netlist (`make synth` on commit 100fe44, 1,809,078 cells) runs the same job list on the compiled build with every output and record equal to the model (42 s, build 94 s at 14.3 GB), and leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (684 s, about 16 GB). The job list did not run event-driven on the whole netlist | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
 
 ## Layout
 
-Each unit was synthesized and laid out alone with `make pnr-unit-<unit>
-PNR_CORES=3 SYNTH_THREADS=3` (4 and 4 for `um_ctx`), from the one
-`syn/config.mk` and `syn/um_mdp.sdc`, at 575 MHz. Every unit ran whole except the PE arrays,
+Each unit was synthesized and laid out alone on commit 6c15f20, the RTL of
+the release, with `make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N` (N of
+3 for `um_ctx`, `um_ld`, `um_regs` and `um_seq_pivot`, and 2 for the
+others), from the one `syn/config.mk` and
+`syn/um_mdp.sdc`, at 575 MHz. Every unit ran whole except the PE arrays,
 which are laid out as `um_pe_pair`: one value PE and one basis PE with the
 lockstep ports between them, leaving out the other 15 PEs of each array and
-the select of each lockstep direction bit over the 16 value PEs. Slacks are
-in ps; cells are standard cells after layout, and the area is theirs. The
-RTL of each unit is the same in the commit named and in the current one,
-with one exception. Logic that `um_seq_issue` and `um_seq_write`, `um_evd` and
-`um_gmd`, and the descriptor fetch and record writer of `um_jobq` each
-held twice has since moved into the shared modules `um_seq_place`,
-`um_dec_port` and `um_jobq_slot_addr`. The equivalence checker proved each
-changed module equal to its RTL of the commit named, in both directions,
-but the units were not laid out again, and `um_evd` now synthesizes to 836
-more cells (see `doc/implementation.rst`).
+the select of each lockstep direction bit over the 16 value PEs. The
+sorted-QRD pivot unit `um_seq_pivot`, which `um_mdp` places beside the
+sequencer, is laid out on its own. Slacks are in ps; cells are standard
+cells after layout, and the area is theirs. The routed netlist of every
+unit was proved equal to its RTL.
 
 | Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `um_regs` | 12,820 | 0 | 1,642.4 | +86.6 | +33.3 | +639.7 | +9.3 | 0 | equivalent | a65ee38 |
-| `um_jobq` | 194,426 | 0 | 25,044.1 | +312.5 | +27.0 | +753.2 | +8.8 | 0 | equivalent | e772bf6 |
-| `um_ld` | 101,485 | 16 | 17,259.5 | +314.3 | +33.2 | +509.9 | +8.8 | 0 | equivalent | a028aad |
-| `um_seq` | 395,031 | 0 | 48,264.0 | +160.8 | +23.8 | +402.5 | +7.0 | 0 | equivalent | a028aad |
-| `um_gmd` | 100,689 | 0 | 12,892.2 | +101.8 | +23.4 | +780.6 | +8.1 | 0 | equivalent | eff22a8 |
-| `um_evd` | 82,147 | 0 | 10,826.8 | +396.6 | +23.7 | +826.3 | +9.2 | 0 | equivalent | eff22a8 |
-| `um_pe_pair` (reduced PE arrays) | 62,728 | 0 | 8,086.4 | +497.6 | +31.0 | +853.5 | +7.3 | 0 | equivalent | eff22a8 |
-| `um_st` | 119,096 | 64 | 20,950.1 | +328.2 | +2.4 | +493.1 | +3.7 | 0 | equivalent | a65ee38 |
-| `um_ctx` | 440,689 | 48 | 65,818.8 | +149.3 | +22.7 | +309.3 | +7.9 | 0 | equivalent | 7251fff |
+| `um_regs` | 12,734 | 0 | 1,645.9 | +382.9 | +26.1 | +651.8 | +9.0 | 0 | equivalent | 6c15f20 |
+| `um_jobq` | 194,363 | 0 | 25,058.2 | +267.6 | +25.8 | +383.1 | +8.3 | 0 | equivalent | 6c15f20 |
+| `um_ld` | 101,775 | 16 | 17,239.9 | +81.5 | +35.5 | +134.2 | +8.3 | 0 | equivalent | 6c15f20 |
+| `um_seq` | 398,404 | 0 | 48,537.9 | +76.5 | +36.0 | +273.1 | +7.1 | 0 | equivalent | 6c15f20 |
+| `um_seq_pivot` | 1,947 | 0 | 194.4 | +426.4 | +24.1 | +805.7 | +9.6 | 0 | equivalent | 6c15f20 |
+| `um_gmd` | 100,639 | 0 | 12,880.6 | +105.5 | +35.5 | +532.8 | +8.4 | 0 | equivalent | 6c15f20 |
+| `um_evd` | 81,989 | 0 | 10,767.3 | +325.3 | +34.8 | +598.0 | +9.4 | 0 | equivalent | 6c15f20 |
+| `um_pe_pair` (reduced PE arrays) | 62,845 | 0 | 8,101.6 | +494.8 | +37.7 | +851.3 | +7.5 | 0 | equivalent | 6c15f20 |
+| `um_st` | 124,611 | 64 | 21,540.8 | +250.5 | +5.5 | +376.5 | +6.0 | 0 | equivalent | 6c15f20 |
+| `um_ctx` | 440,689 | 48 | 65,818.8 | +149.3 | +22.7 | +309.3 | +7.9 | 0 | equivalent | 6c15f20 |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
 results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- The written netlist of the whole design misses the clock by -268.5 ps
-  (`make synth`, commit 100fe44), while synthesis's estimate meets it by
-  +23.0 ps. The written netlist is timed with ideal clocks, wire loads by
-  fan-out and wide nets unbuffered, and its figure for a path moved by up
-  to 211 ps between builds of the same RTL, so it ranks paths and is no
-  sign-off. Its misses are the job table's retire mask of `um_jobq`
-  (-268.5 ps, -87.1 ps in the build of 2fa85e6), the packer's use stage of
-  `um_seq` (-216.3 ps, `u_pack.gen_group_q` to `u_pack.use_usage_q`),
-  `um_gmd`'s plan register (-17.1 ps) and the Hermitian compare of `um_ld`
-  (-9.0 ps). Every one of these units meets setup and hold at both corners
-  when laid out alone (see Layout). The whole design was not laid out, and
-  the packer's use stage, which forms the PE counts, bank masks and
-  touched elements of four groups in one cycle, cannot take another pack
-  cycle within the GMD rate margin of 0.8 cycles as the sequencer stands.
-- Hold at the fast corner is the tightest layout figure of every unit,
-  2.4 to 9.3 ps, so a small change of the RTL or of the settings can bring
-  hold misses back.
+- The written netlist of the whole design misses the clock by -271.7 ps
+  (`make synth` on commit e8ac9c7, whose RTL is the release's), while
+  synthesis's estimate meets it by +29.0 ps. The written netlist is timed
+  with ideal clocks, wire loads by fan-out and wide nets unbuffered, and
+  its figure for one path moved by 181 ps between two builds of the same
+  RTL, so it ranks paths and is no sign-off. Its misses are the packer's
+  use stage of `um_seq` (-271.7 ps, `u_pack.gen_group_q` to
+  `u_pack.use_usage_q`), the job table's retire mask of `um_jobq`
+  (-222.8 ps), a node copy of `um_gmd`'s tracker (-43.0 ps) and a bank's
+  word register in the store buffer of `um_st` (-23.7 ps). Every unit
+  meets setup and hold at both corners when laid out alone (see Layout),
+  and the whole design was not laid out. The packer's use stage, which
+  forms the PE counts, bank masks and touched elements of four groups in
+  one cycle, cannot take another pack cycle within the GMD rate margin of
+  0.8 cycles as the sequencer stands.
+- The unit layouts time each connection between units with the port
+  budgets of `syn/um_mdp.sdc`, which add up to one period where both ends
+  have logic (`doc/implementation.rst`, Port budgets). Two pieces of glue
+  in `um_mdp` lie in no unit: the AND of the start valid and ready that
+  `um_gmd` and `um_evd` take, and the source select of the scalar writes
+  that `um_gmd` snoops. Only the whole design's synthesis times them. The
+  inputs that three ready outputs are formed from take 250 ps of input
+  delay, which stands for a neighbouring register and the wire between
+  the units, and the whole design was not laid out to confirm it. The
+  synthesis estimate of `um_ld` alone misses by 94 ps at `reread_ready_o`,
+  whose group leaves it 489 ps, and that of `um_st` meets with 0 ps to
+  spare at `rec_req_ready_o`. The layouts of both meet setup.
+- Hold is the tightest layout figure of every unit, 6.0 to 9.6 ps at the
+  fast corner and 5.5 ps at the slow corner in `um_st`, so a small change of
+  the RTL or of the settings can bring hold misses back. `um_st` met hold
+  only at its third layout setting (core utilization 30%, placement
+  density 0.35), after -7.3 ps at 40% and 0.45 with a 3 ps margin, and
+  -3.2 to -12.3 ps at the settings tried between.
+- The equivalence checker's verdict on the routed `um_seq` depends on the
+  netlist. On commit e8ac9c7, with the same RTL as the release, it ended
+  undecided after its 1,800 s budget and passed in a rerun with the reset
+  named (`rst_ni` low for one cycle), while the release layout passed
+  without it. The proof of the split sequencer against its RTL before the
+  split (`make rtl-equiv`) ended undecided in its first direction, with
+  8,267 registers of the context table without a partner, so the split of
+  `um_seq.sv` rests on the unit and top-level tests that pass on it.
 - The written netlist of `um_ctx` synthesized alone misses the clock by
   211.0 ps on the read registers of the scalar file and direction store,
   because synthesis shares one decode of the issued context number over
@@ -224,24 +262,18 @@ results, and `doc/verification.rst` the test plan with its cover points.
   `um_peb`; the other units ran before this check was added), while on
   the flat whole netlist it reads the top outputs only.
 - The record progress bound of the job queue (`rec_progress`) is proved
-  only at the reduced size, with a bound of 36 counted cycles. The bound of
-  64 that the simulation checks at full size is not proved. The proof
-  found that the completion ring's used count was formed at 17 bits, so
-  that a ring published no record after the 16-bit index wrap until
-  software had read every earlier one. That is fixed, and
-  `unit/um_jobq` now drives a ring past the wrap. The ordering proof is
-  unbounded only at its reduced size (4 table entries, dispatch depth 4,
-  record bursts of 4), and its ring-wrap cover runs in a narrowed
-  environment (ring 0 only, every request answered at once, no aborts or
-  errors). The earlier `assembly` invariant group was false in a reachable
-  state, so the groups that assumed it had been proved under a wrong
-  assumption; the corrected `collect` group replaced it and every group was
-  proved again.
+  only at the reduced size (4 table entries, dispatch depth 4, record
+  bursts of 4), with a bound of 36 counted cycles. The bound of 64 that the
+  simulation checks at full size is not proved. The ordering proof is
+  unbounded only at the same reduced size, and its ring-wrap cover runs
+  with ring 0 only, every request answered at once and no aborts or
+  errors.
 - Two of the planted bugs of the job queue proof (F17 of `assembly` and F19
   of `collect`) fail the induction step only from states that the design
   cannot reach, so they do not show that their group catches the bug in a
   real run. `assembly` has a second bug (F25) that a bounded check reaches
-  from reset. Each group has one or two planted bugs, which shows that it
+  from reset. F24 and F27 were not run from reset long enough to reach
+  them, so they too are caught only in the induction step. Each group has one or two planted bugs, which shows that it
   can fail, not that it catches every fault it describes.
 - The coverage simulator counts nothing inside package functions, so the
   sequence generators of `rtl/um_seq_*_pkg.sv`, `rtl/um_step_pkg.sv` and
@@ -262,8 +294,11 @@ results, and `doc/verification.rst` the test plan with its cover points.
   checked in simulation only.
 - The enables and write masks of the register-file macros are taken as
   active high, because the platform's Liberty files give no polarity and
-  its Verilog views disagree with their LEF. The one Liberty file of each
-  macro serves both corners. The store buffer's 32x46 macros use 16 of
+  its Verilog views disagree with their LEF. The project's macro models
+  make the same assumption, so no simulation can show a wrong polarity,
+  which would corrupt every memory write. The polarity of the macros used
+  for a tape-out must be confirmed from their own documentation. The one
+  Liberty file of each macro serves both corners. The store buffer's 32x46 macros use 16 of
   their 32 words.
 - M43 (scalar-file reads of `um_ctx` without the step's valid bit) is
   proved equivalent only on the steps that the issue stage builds and only
@@ -288,15 +323,12 @@ results, and `doc/verification.rst` the test plan with its cover points.
   no latest time for publishing a record, and it does not measure the
   arbitration shares after its `WEIGHT` writes. Its re-read faults fall in
   the first 4 KB burst of the input only.
-- A stale `CQ_CONS` stalls only its own ring for new entries, but the
-  entries that ring held before the stale write stay held until software
-  writes a valid value, and with every quota 0 they are lost to the other
-  rings until then. `tests/test_rings.test_abort_stale_cq_cons` aborts a
-  ring in that state, whose abort ends only after a valid write. The test
-  saw the other rings take up to 125 of the 128 job-table entries, not a
-  full table. `doc/interface.rst` gives no latest time from the valid
-  write to the ring's first record or to `ABORT_DONE`, so the test checks
-  their order only.
+- A `CQ_CONS` write is checked against `CQ_PROD` in its commit cycle. A
+  write in the cycle in which `CQ_PROD` advances is checked in
+  `unit/um_regs` only, because the top-level bench cannot place it.
+  `tests/test_rings.test_abort_stale_cq_cons` allows 64 cycles from the
+  last record's B handshake to `ABORT_DONE`, an allowance of the bench,
+  because the interface gives no latest time for the end of an abort.
 - `tests/test_counters` moves a counter clear across its event by one-cycle
   steps at the ports. `unit/um_regs` places events around the clear's
   commit cycle at the unit's ports and fails a design that counts one
@@ -307,8 +339,9 @@ results, and `doc/verification.rst` the test plan with its cover points.
   checked on crafted candidates in `unit/um_seq_pack`, because no sequence
   of any mode reaches it.
 - An 8x8 EVD job alone needs more compute steps than
-  `doc/decompositions.rst` estimates: the reduction packs into 86 steps
-  against 74 (`unit/um_seq_evd`, run by `make test`, prints the count), because a left-basis element takes the pending bit of the
+  `doc/decompositions.rst` estimates: the reduction packs into 85 steps
+  against 74 (`unit/um_seq_evd`, run by `make test`, prints the count),
+  because a left-basis element takes the pending bit of the
   value element with the same row and column, which orders consecutive
   reduction groups. Results are not affected.
 - In the GMD model, 11 of 20 stress matrices of condition 1,000 with seven
@@ -323,10 +356,22 @@ results, and `doc/verification.rst` the test plan with its cover points.
   which is checked in simulation only, and that the allocator cannot claim
   a context that the sequencer has not freed, which follows from the
   allocator proof but is not proved together with it.
-- The re-read inputs of a GMD job are kept with its context. A re-read
-  always takes a free staging slot at once or after a job that already has
-  its context, but one slot is not set aside for it, so that jobs waiting
-  for a context never hold more than 15 of the 16 slots.
+- A GMD re-read has no staging slot of its own. Jobs that wait for a
+  context never hold more than 15 of the 16 slots, and a re-read goes
+  ahead of new jobs, so it takes a slot at once or after a job that
+  already has its context has loaded. This is checked in simulation, not
+  proved.
 - The EVD model's `chain` counts one value PE more than the
   specification's table for `CHAIN(i)`. This changes only the step counts
   that the accuracy study prints, not any result.
+- `sw/include/um_mdp_regs.h` was checked against the RTL field by field by
+  reading, and it compiles as C99 and C++, but no test includes it. The
+  top-level bench keeps its own register map.
+- SVD is not part of this release. The bit-exact model has an SVD mode of
+  its own (`dv/model/um_model/svd.py`), which the top-level model does not
+  use, and `make svd-study` runs its accuracy study. The study shows that
+  the planned node rule leaves fill-in when a block's two singular values
+  round to the same word, that pairs of very small singular values never
+  pass the relative convergence test, and that ordering rounds are not
+  bounded by N + 2 with equal values, so the target stays exit 1 until the
+  specification changes (see `dv/model/studies/README.rst`).
