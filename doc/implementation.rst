@@ -1181,7 +1181,18 @@ EQUIVALENT in both directions), each run with ``SYNTH_THREADS=1``:
      - ``u_start``, ``u_chain``
      - EQUIVALENT, 234 s and 258 s
      - 1,121 s
-SEQ_ROWS
+   * - ``um_seq`` (sequencer split)
+     - ``u_ctx``, ``u_select``, ``u_decide``, ``u_release``
+     - undecided in the first direction after the 1,800 s budget, with
+       8,267 registers of the context table without a partner; the second
+       direction did not run
+     - 2,104 s
+
+Before the names were matched, the sequencer split's proof ended undecided
+with 70,194 registers without a partner. The split of ``um_seq.sv`` is
+therefore not proved. It rests on ``unit/um_seq``, ``unit/um_seq_evd`` and
+``unit/um_seq_pack``, the proof ``um_seq_reread``, lint, and every
+top-level test, which pass on the split RTL (``.ci/run`` on ``76c8586``).
 
 ``um_ctx`` builds its operand and result crossbars only for the sources
 that the step generators give each input. A source outside an input's set
