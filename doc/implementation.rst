@@ -1375,6 +1375,15 @@ added. Data bit 0 of two ports of ``um_ctx``, added to the list in a trial
 that was not committed, was reported unknown and failed the test, so the
 check reads the bits it names.
 
+On the RTL of the release, ``make gate-test`` ran on the whole design's
+netlist from ``make synth`` on commit ``e8ac9c7`` (1,816,336 cells). The
+reset from unknown values, event-driven, kept the 13 AXI, AXI4-Lite and
+interrupt control outputs known for 20 cycles (658 s of simulation), and
+the short job list (a 4x4 QRD, an 8x8 GMD and an 8x8 EVD, 8,105 cycles) ran
+on the compiled build with every output region and record equal to the
+model (32 s). Both ran beside the 8-core ``.ci/run`` of ``6c15f20``. The
+runs below are of an earlier netlist.
+
 The whole design's netlist (1,809,078 cells, flat, from ``make synth`` on
 commit ``100fe44``, whose RTL is the current one) passed both tests of
 ``make gate-test``, run alone on the machine. Every one of the 13 control

@@ -170,7 +170,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Whole-design synthesis, ASAP7 slow corner | 1,816,336 cells, 339,959 registers, 128 register-file macros, 277,316.9 µm² (commit e8ac9c7, whose RTL is the release's). Worst setup slack +29.0 ps by synthesis's estimate and -271.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps, `um_jobq` -30.0 and +2 ps, `um_ld` +32.5 and -94 ps, `um_seq` -397.1 and +22 ps, `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -130.5 and +14 ps, `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -211.0 and +12 ps, each in its `make pnr-unit-<unit>` on commit 6c15f20 | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on commit 6c15f20 (table below). `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
-| Netlist simulation | The netlist of each of the ten units (`um_regs`, `um_jobq`, `um_ld`, `um_seq`, `um_gmd`, `um_evd`, `um_ctx`, `um_pev`, `um_peb`, `um_st`), synthesized alone and placed in the RTL of `um_mdp`, runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD with every output and record equal to the model, compiled and event-driven from unknown values, and leaves a reset from unknown values with every control output known (commit 3c51095, and `um_ctx` with its narrowed crossbars on 7251fff), and with every valid bit inside the struct ports known on `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and `um_peb` (commits b7fb81a and 7251fff). The netlists of `um_seq`, `um_evd`, `um_gmd` and `um_jobq` come from RTL before the shared modules, proved equal to the current RTL. The whole design's netlist (`make synth` on commit 100fe44, 1,809,078 cells) runs the same job list on the compiled build with every output and record equal to the model (42 s, build 94 s at 14.3 GB), and leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (684 s, about 16 GB). The job list did not run event-driven on the whole netlist | whole netlist | `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state`; `make gate-test` for the whole netlist |
+| Netlist simulation | The whole design's netlist (`make synth` on commit e8ac9c7, whose RTL is the release's, 1,816,336 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (658 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (8,105 cycles) on the compiled build with every output and record equal to the model (32 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
 ## Layout
 
@@ -254,13 +254,10 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - The short job list ran on the whole design's netlist only on the
   compiled two-state build. Event-driven from unknown values it would take
   some three hours at the rate of the largest unit netlist, and was not
-  run. Each unit's netlist also passed the job list event-driven inside
-  the RTL of `um_mdp` (`make gate-test GATE_UNIT=<unit>`). The reset check
-  of a unit netlist reads its one-bit valid and ready ports and the valid
-  bits inside its struct ports (34 bits of `um_ctx`, 16 of `um_peb`,
-  checked on the netlists of `um_regs`, `um_jobq`, `um_ld`, `um_ctx` and
-  `um_peb`; the other units ran before this check was added), while on
-  the flat whole netlist it reads the top outputs only.
+  run. On the flat whole netlist the reset check reads the top outputs
+  only. The unit netlists ran inside the RTL of `um_mdp` on RTL before the
+  release (before the file splits, the shared modules and the `CQ_CONS`
+  range check), and were not rerun on the release RTL.
 - The record progress bound of the job queue (`rec_progress`) is proved
   only at the reduced size (4 table entries, dispatch depth 4, record
   bursts of 4), with a bound of 36 counted cycles. The bound of 64 that the
