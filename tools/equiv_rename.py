@@ -20,6 +20,7 @@ import sys
 ESCAPED = re.compile(r"\\(\S+)")
 PLAIN = re.compile(r"(?<![\S])([A-Za-z_][^\s\\]*)")
 IDENT = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*")
+TOKEN = re.compile(r"\\(\S+)|([A-Za-z_][A-Za-z0-9_$]*)")
 PORT = re.compile(r"^\s*(?:input|output|inout)\b[^;]*?(\\\S+|[A-Za-z_][A-Za-z0-9_$]*)\s*;", re.M)
 
 
@@ -65,7 +66,14 @@ def build_map(texts, levels):
     return mapping
 
 
-def rename(text, mapping):
+def rename(text, mapping, verilog):
+    if verilog:
+        def swap(match):
+            if match.group(1) is not None:
+                return "\\" + mapping.get(match.group(1), match.group(1))
+            name = match.group(2)
+            return mapping.get(name, name)
+        return TOKEN.sub(swap, text)
     text = ESCAPED.sub(lambda m: "\\" + mapping.get(m.group(1), m.group(1)), text)
     return PLAIN.sub(lambda m: mapping.get(m.group(1), m.group(1)), text)
 
@@ -88,7 +96,7 @@ def main():
     mapping = build_map([contents[path][0] for path in files[:2]], levels)
     print(f"equiv_rename: {len(mapping)} names lose a level of {sorted(levels)}")
     for path, (text, zipped) in contents.items():
-        write_text(path, rename(text, mapping), zipped)
+        write_text(path, rename(text, mapping, path.suffix == ".v"), zipped)
         print(f"equiv_rename: renamed {path}")
 
 
