@@ -125,6 +125,7 @@ make venv      # Python environment with the pinned packages of dv/requirements.
 make lint      # Verilator -Wall and slang on every file list in rtl/
 make test      # unit and top-level tests, ends with "test: N passed, N failed"
 make model-test  # the reference model against NumPy
+make svd-study   # the accuracy study of the SVD model (exits 1 while the study finds misses)
 make elab      # synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 make mutants   # the enabled rows of the mutant table
 make coverage  # line and branch coverage of the top-level tests
@@ -132,6 +133,7 @@ make formal    # SymbiYosys proofs that CI runs (make formal-open runs the open 
 make formal-mutants  # the proofs against deliberate test bugs, outside CI
 make synth     # ASAP7 synthesis at the slow corner
 make pnr-units # synthesis, layout and equivalence of every unit, one build folder each
+make rtl-equiv TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f EQUIV_BASE=<commit>  # a unit's RTL against an earlier commit
 make gate-test # a short job list on a synthesized netlist (GATE_UNIT=um_gmd for one unit)
 ```
 
