@@ -224,9 +224,12 @@ sim_gate = command -v cocotb-config > /dev/null || \
 # EQUIV_DROP_LEVELS names instances that a module split added, comma
 # separated. equiv_rename.py drops them from the names of the work tree's
 # side, one to one, so that the checker can pair the moved registers.
-#   make rtl-equiv TOP_MODULE=U TOP_FILELIST=rtl/U.f EQUIV_BASE=COMMIT [EQUIV_DROP_LEVELS=u_a,u_b]
+# EQUIV_RESET=1 names the reset in the job (rst_ni low for one cycle), so
+# that registers without a reset are compared from a reset state.
+#   make rtl-equiv TOP_MODULE=U TOP_FILELIST=rtl/U.f EQUIV_BASE=COMMIT [EQUIV_DROP_LEVELS=u_a,u_b] [EQUIV_RESET=1]
 EQUIV_BASE ?=
 EQUIV_DROP_LEVELS ?=
+EQUIV_RESET ?=
 EQUIV_DIR   = $(abspath $(BUILD))/rtl-equiv/$(TOP_MODULE)
 
 #   $(call equiv_side,SOURCE_ROOT,OUT_DIR)
@@ -243,6 +246,7 @@ equiv_prove = mkdir -p $(EQUIV_DIR)/$(1)-ref/in && \
 	cp $(EQUIV_DIR)/$(2)/net.v $(EQUIV_DIR)/$(1)-ref/in/net.v && \
 	cp -r $(EQUIV_DIR)/$(2)/stages $(EQUIV_DIR)/$(1)-ref/in/stages && \
 	$(call eqcheck_job,in/ref.v,in/net.v,in/stages,$(SYNTH_LIBS)) > $(EQUIV_DIR)/$(1)-ref/job.yaml && \
+	$(if $(filter 1,$(EQUIV_RESET)),printf '%s\n' "reset: {rst_ni: 0}" "reset_cycles: 1" >> $(EQUIV_DIR)/$(1)-ref/job.yaml &&) \
 	$(call eqcheck_cmd,$(EQUIV_DIR)/$(1)-ref,job.yaml)
 
 .PHONY: rtl-equiv
