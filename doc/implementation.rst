@@ -1189,10 +1189,18 @@ EQUIVALENT in both directions), each run with ``SYNTH_THREADS=1``:
      - 2,104 s
 
 Before the names were matched, the sequencer split's proof ended undecided
-with 70,194 registers without a partner. The split of ``um_seq.sv`` is
-therefore not proved. It rests on ``unit/um_seq``, ``unit/um_seq_evd`` and
-``unit/um_seq_pack``, the proof ``um_seq_reread``, lint, and every
-top-level test, which pass on the split RTL (``.ci/run`` on ``76c8586``).
+with 70,194 registers without a partner. Its two jobs were then run again
+by hand with the reset named (``rst_ni`` low for one cycle, what
+``EQUIV_RESET=1`` now adds), on the same synthesized sides. The netlist of
+commit ``09cb57e`` against the reference of the split RTL proved
+EQUIVALENT in about 9 minutes. The netlist of the split RTL against the
+reference of ``09cb57e`` ended undecided again after its 1,800 s budget,
+with the checker reporting that the reset leaves registers unset. The split
+of ``um_seq.sv`` is therefore proved in one direction only. It also rests
+on ``unit/um_seq``, ``unit/um_seq_evd`` and ``unit/um_seq_pack``, the proof
+``um_seq_reread``, lint, and every top-level test, which pass on the split
+RTL (``.ci/run`` on ``76c8586``), and on the release layout of ``um_seq``,
+whose routed netlist is equivalent to the split RTL.
 
 ``um_ctx`` builds its operand and result crossbars only for the sources
 that the step generators give each input. A source outside an input's set

@@ -244,10 +244,14 @@ results, and `doc/verification.rst` the test plan with its cover points.
   netlist. On commit e8ac9c7, with the same RTL as the release, it ended
   undecided after its 1,800 s budget and passed in a rerun with the reset
   named (`rst_ni` low for one cycle), while the release layout passed
-  without it. The proof of the split sequencer against its RTL before the
-  split (`make rtl-equiv`) ended undecided in its first direction, with
-  8,267 registers of the context table without a partner, so the split of
-  `um_seq.sv` rests on the unit and top-level tests that pass on it.
+  without it. The split of `um_seq.sv` is proved equal to the sequencer
+  before the split (commit 09cb57e) in one direction only: the earlier
+  netlist against the split RTL's reference passed with the reset named,
+  and the split netlist against the earlier reference ended undecided
+  after 1,800 s, with registers of the context table that no reset sets
+  and no partner found (`make rtl-equiv` with `EQUIV_DROP_LEVELS` and
+  `EQUIV_RESET=1`, `doc/implementation.rst`). The split also rests on the
+  unit and top-level tests that pass on it.
 - The written netlist of `um_ctx` synthesized alone misses the clock by
   211.0 ps on the read registers of the scalar file and direction store,
   because synthesis shares one decode of the issued context number over
