@@ -121,31 +121,47 @@ foreach group $port_groups {
   puts "constraints: port group $name in $design"
 }
 
-# Fed-through inputs
+# Fed-through connections
 # Three ready outputs of the groups above are formed from an input of the
 # same unit, so the path from that input to the output runs inside the
 # unit. Each of these inputs comes straight from a register of the
-# neighbouring unit, so its maximum input delay stands for that register's
-# clock-to-output and the wire between the units, taken as 250 ps, and not
-# for 30% of the period of neighbouring logic.
+# neighbouring unit, so the connection is given 250 ps from the clock to
+# the receiving port, for that register's clock-to-output and the wire
+# between the units, and not 30% of the period. The receiver takes 250 ps
+# as its maximum input delay. The driver's own timing subtracts the
+# uncertainty, so its output delay is the period less the uncertainty less
+# 250 ps (1,439 ps), which holds its port to the same 250 ps. Each entry
+# lists the driving unit and its outputs, then the receiving unit and its
+# inputs.
 set registered_input_max 250
+set registered_output_max [expr {$clock_period - $clock_uncertainty - $registered_input_max}]
 set fed_through {
-  {um_st  {resv_valid_i resv_i}}
-  {um_seq {start_valid_i start_i}}
-  {um_ld  {desc_req_valid_i desc_req_i}}
+  {um_seq  {resv_valid_o resv_o}         um_st  {resv_valid_i resv_i}}
+  {um_ld   {start_valid_o start_o}       um_seq {start_valid_i start_i}}
+  {um_jobq {desc_req_valid_o desc_req_o} um_ld  {desc_req_valid_i desc_req_i}}
 }
 foreach entry $fed_through {
-  lassign $entry unit ports
-  if {$design ne $unit} {
+  lassign $entry driver outputs receiver inputs
+  if {$design eq $driver} {
+    set ports $outputs
+    set direction output
+  } elseif {$design eq $receiver} {
+    set ports $inputs
+    set direction input
+  } else {
     continue
   }
   foreach port $ports {
     if {[llength [get_ports -quiet $port]] == 0} {
-      error "constraints: fed-through input $port missing in $design"
+      error "constraints: fed-through port $port missing in $design"
     }
   }
-  set_input_delay -clock clk_i {*}$reference -max $registered_input_max [get_ports $ports]
-  puts "constraints: fed-through inputs of $design"
+  if {$direction eq "output"} {
+    set_output_delay -clock clk_i {*}$reference -max $registered_output_max [get_ports $ports]
+  } else {
+    set_input_delay -clock clk_i {*}$reference -max $registered_input_max [get_ports $ports]
+  }
+  puts "constraints: fed-through ${direction}s $ports of $design"
 }
 
 # Reset
