@@ -72,8 +72,9 @@ defaults:
 Port budgets
 ------------
 
-A unit laid out alone keeps 70% of the period on its side of each port,
-since the constraints give the other side 30% as input or output delay.
+A unit laid out alone keeps 70% of the period less the uncertainty
+(1,167.3 ps) on its side of each port, since the constraints give the
+other side 30% as input or output delay.
 That share covers a neighbour whose port is a register, with its
 clock-to-output or setup time and the wire. A connection with logic after
 the driver's last register and before the receiver's first register would
@@ -82,7 +83,10 @@ design's synthesis, which has no wires between units, times it in full.
 Such a connection therefore belongs to a port group in
 ``syn/um_mdp.sdc``, which sets the output delay at the driver and the input
 delay at the receiver so that they add up to the period plus the clock
-uncertainty (1,789 ps), and the logic at both ends shares 1,689 ps. A group takes effect only in the
+uncertainty (1,789 ps). The timing of each unit subtracts the uncertainty
+as well, so the logic at both ends shares 1,589 ps (1,739 - 3 x 50 ps).
+That is 100 ps less than the whole design's timing gives the same path,
+which is the period less the uncertainty. A group takes effect only in the
 units it names, which the constraints read from ``current_design``. That
 command returns the design in synthesis and its name in the router, so
 ``get_name`` is tried on it. The whole design and ``um_pe_pair`` match no
@@ -160,9 +164,8 @@ defaults. Every other output on this list reaches logic in the unit that
 receives it, which gives the ten groups below, with 17 port pairs. The
 three outputs launched by an input pass through their unit, so their need
 includes the default input delay of 521.7 ps at that input. The driver of
-each of those inputs is a register (``desc_req_valid_o`` of ``um_jobq``,
-``resv_o`` and ``resv_valid_o`` of ``um_seq``, ``start_o`` of ``um_ld``),
-so the input keeps its default delay.
+each of those inputs is a register, and these connections have a budget of
+their own (see Fed-through connections).
 
 Groups
 ~~~~~~
@@ -263,25 +266,47 @@ The start valid of ``um_gmd`` and ``um_evd`` is ``start_valid_o`` of
 ``um_ld`` ANDed with ``start_ready_o`` of ``um_seq`` in ``um_mdp``, and that
 gate is in no unit's budget.
 
-The needs above count the default input delay of 522 ps at the input that
-a fed-through ready output is formed from, because the path runs from that
-input port to the output port inside the unit. These inputs are
-``start_valid_i`` and ``start_i`` of ``um_seq``, ``resv_valid_i`` and
-``resv_i`` of ``um_st`` and ``desc_req_valid_i`` and ``desc_req_i`` of
-``um_ld``, and each of them is driven straight from a register of the
-neighbouring unit. The constraints give them 250 ps instead, which stands
-for that register's clock-to-output and the wire between the units, and
-the start ready then takes an output delay of 950 ps rather than 860 ps.
-Less the 522 ps, the start ready needs 479 ps in ``um_seq``, so the path
-from the start register of ``um_ld`` through ``um_seq`` and back needs
+Fed-through connections
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Three ready outputs of the groups are formed from inputs of their own
+unit, and each of these inputs is driven straight from a register of the
+neighbouring unit. The connection is given 250 ps from the clock to the
+receiving port, which stands for that register's clock-to-output and the
+wire between the units. The receiver takes 250 ps as its maximum input
+delay. The driver takes an output delay of 1,439 ps, the period less the
+uncertainty less 250 ps, because its own timing subtracts the uncertainty,
+so its layout holds the port to the same 250 ps. Unlike a group's, this
+pair adds up to the period less the uncertainty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Driver outputs (1,439 ps)
+     - Receiver inputs (250 ps)
+     - Ready output formed from the inputs
+   * - ``um_ld.start_valid_o``, ``start_o``
+     - ``um_seq.start_valid_i``, ``start_i``
+     - ``um_seq.start_ready_o``
+   * - ``um_seq.resv_valid_o``, ``resv_o``
+     - ``um_st.resv_valid_i``, ``resv_i``
+     - ``um_st.resv_ready_o``
+   * - ``um_jobq.desc_req_valid_o``, ``desc_req_o``
+     - ``um_ld.desc_req_valid_i``, ``desc_req_i``
+     - ``um_ld.desc_req_ready_o``
+
+The needs in the tables above count the default input delay of 521.7 ps at
+these inputs, because the path runs from the input port to the ready output
+inside the unit. With 250 ps at the input, the start ready takes an output
+delay of 950 ps rather than the 860 ps of the table. Less the 521.7 ps, the
+start ready needs 479 ps in ``um_seq``, against the 489 ps that the
+constraints leave it (1,739 - 50 - 250 - 950 ps). Its receivers take an
+input delay of 839 ps and keep 850 ps for their own logic, against needs of
+836.3 ps in ``um_ld``, 929.8 ps in ``um_gmd`` and 804.8 ps in ``um_evd``
+at the default delays, so the layouts decide (see Layout). The path from
+the start register of ``um_ld`` through ``um_seq`` and back needs
 250 + 479 + 836 ps, within the 1,689 ps of one period less the
-uncertainty. The first layout of ``um_st`` with the groups alone (commit
-``76c8586``) missed setup by 56.5 ps at the slow corner on ``resv_i`` to
-``resv_ready_o``, whose 260 ps of logic met 522 ps of input delay and 940
-ps of output delay. With the fed-through inputs (commit ``e8ac9c7``) the
-same path met. The receivers of the start ready keep 900 ps for their own
-logic, against a need of 929.8 ps that the synthesis of ``um_gmd`` gave
-at the default delays, so the layouts decide (see Layout).
+uncertainty.
 
 Synthesis with the groups
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,8 +618,8 @@ Units
 Each unit was synthesized alone with ``make synth TOP_MODULE=<unit>
 TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit> SYNTH_THREADS=2`` (one or
 two threads), which prints both slack figures. The inputs carry 30% of the
-period as input delay, so a path from a port has 70% of the period for its
-logic. The figures of a unit whose RTL did not change in the latest timing work come
+period as input delay, so a path from a port has 70% of the period less
+the uncertainty for its logic. The figures of a unit whose RTL did not change in the latest timing work come
 from its last build, and the commit column says which RTL was built. The
 machine was shared during these runs, and repeated builds of the same RTL
 moved the written-netlist figure of a path by up to about 100 ps, so that

@@ -223,8 +223,11 @@ results, and `doc/verification.rst` the test plan with its cover points.
   one cycle, cannot take another pack cycle within the GMD rate margin of
   0.8 cycles as the sequencer stands.
 - The unit layouts time each connection between units with the port
-  budgets of `syn/um_mdp.sdc`, which add up to one period where both ends
-  have logic (`doc/implementation.rst`, Port budgets). Two pieces of glue
+  budgets of `syn/um_mdp.sdc` (`doc/implementation.rst`, Port budgets).
+  Where both ends have logic, they share 1,589 ps, 100 ps less than the
+  whole design gives such a path, because the output and input delays add
+  up to the period plus the uncertainty and the timing of each unit
+  subtracts the uncertainty as well. Two pieces of glue
   in `um_mdp` lie in no unit: the AND of the start valid and ready that
   `um_gmd` and `um_evd` take, and the source select of the scalar writes
   that `um_gmd` snoops. Only the whole design's synthesis times them. The
@@ -232,7 +235,7 @@ results, and `doc/verification.rst` the test plan with its cover points.
   delay, which stands for a neighbouring register and the wire between
   the units, and the whole design was not laid out to confirm it. The
   synthesis estimate of `um_ld` alone misses by 94 ps at `reread_ready_o`,
-  whose group leaves it 489 ps, and that of `um_st` meets with 0 ps to
+  whose group leaves it 439 ps, and that of `um_st` meets with 0 ps to
   spare at `rec_req_ready_o`. The layouts of both meet setup.
 - Hold is the tightest layout figure of every unit, 6.0 to 9.6 ps at the
   fast corner and 5.5 ps at the slow corner in `um_st`, so a small change of
