@@ -862,11 +862,18 @@ Every unit was laid out on commit ``6c15f20``, the RTL of the release,
 with ``make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N``, N being 3 for
 ``um_ctx``, ``um_ld``, ``um_regs`` and ``um_seq_pivot`` and 2 for the
 others, three units at a time on six cores beside proofs and simulations.
-Every unit routed every net with no DRC violation, met setup and hold at
-both corners, and its routed netlist was proved equal to its RTL (verdict
-EQUIVALENT). The minutes include synthesis and the equivalence check.
+``um_ld``, ``um_jobq`` and ``um_seq``, whose outputs drive the fed-through
+inputs, were laid out again with ``PNR_CORES=2 SYNTH_THREADS=2``, two units
+at a time, once those outputs took their output delay of 1,439 ps (see
+Fed-through connections). ``um_ld`` and ``um_seq`` ran on commit
+``e5a0735`` and ``um_jobq`` on ``074bfa4``, which changes only documents.
+The other units were not laid out again, because neither their RTL nor
+their constraints changed. Every unit routed every net with no DRC
+violation, met setup and hold at both corners, and its routed netlist was
+proved equal to its RTL (verdict EQUIVALENT). The minutes include
+synthesis and the equivalence check.
 
-.. list-table:: ``make pnr-unit-<unit>`` on commit ``6c15f20``
+.. list-table:: ``make pnr-unit-<unit>``
    :header-rows: 1
 
    * - Unit
@@ -878,6 +885,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - Setup BC (ps)
      - Hold BC (ps)
      - Minutes
+     - Commit
    * - ``um_regs``
      - 12,734
      - 0
@@ -887,33 +895,37 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +651.8
      - +9.0
      - 3
+     - ``6c15f20``
    * - ``um_jobq``
-     - 194,363
+     - 193,952
      - 0
-     - 25,058.2
-     - +267.6
-     - +25.8
-     - +383.1
-     - +8.3
-     - 7
+     - 24,928.0
+     - +80.3
+     - +29.1
+     - +167.5
+     - +8.1
+     - 6
+     - ``074bfa4``
    * - ``um_ld``
-     - 101,775
+     - 100,475
      - 16
-     - 17,239.9
-     - +81.5
-     - +35.5
-     - +134.2
-     - +8.3
-     - 7
-   * - ``um_seq``
-     - 398,404
-     - 0
-     - 48,537.9
+     - 17,146.7
      - +76.5
-     - +36.0
-     - +273.1
-     - +7.1
-     - 29
+     - +16.8
+     - +134.3
+     - +4.0
+     - 4
+     - ``e5a0735``
+   * - ``um_seq``
+     - 399,064
+     - 0
+     - 48,638.3
+     - +64.6
+     - +36.4
+     - +164.3
+     - +7.6
+     - 16
+     - ``e5a0735``
    * - ``um_seq_pivot``
      - 1,947
      - 0
@@ -923,6 +935,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +805.7
      - +9.6
      - 2
+     - ``6c15f20``
    * - ``um_gmd``
      - 100,639
      - 0
@@ -932,6 +945,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +532.8
      - +8.4
      - 4
+     - ``6c15f20``
    * - ``um_evd``
      - 81,989
      - 0
@@ -941,6 +955,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +598.0
      - +9.4
      - 3
+     - ``6c15f20``
    * - ``um_pe_pair``
      - 62,845
      - 0
@@ -950,6 +965,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +851.3
      - +7.5
      - 4
+     - ``6c15f20``
    * - ``um_st``
      - 124,611
      - 64
@@ -959,6 +975,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +376.5
      - +6.0
      - 7
+     - ``6c15f20``
    * - ``um_ctx``
      - 440,689
      - 48
@@ -968,6 +985,14 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +309.3
      - +7.9
      - 20
+     - ``6c15f20``
+
+In the layouts of ``um_ld``, ``um_jobq`` and ``um_seq`` on ``e5a0735`` and
+``074bfa4``, the worst setup path at both corners ends at a driving output
+of a fed-through connection (``start_o[106]``, ``desc_req_o[45]`` and
+``resv_o[68]``), with 76.5, 80.3 and 64.6 ps to spare at the slow corner.
+Each path runs from its register through an inverter and a port buffer,
+and in ``um_seq`` through a hold buffer as well.
 
 Two units needed a second setting. ``um_seq_pivot``, which ``um_mdp``
 places beside the sequencer and which is now laid out on its own, has
@@ -988,8 +1013,8 @@ The routed ``um_seq`` of ``e8ac9c7``, with the same RTL, met setup and
 hold, but its equivalence proof ended undecided after the budget of
 1,800 s with 8,267 registers of the golden without a partner. A rerun of
 that job with the reset named (``rst_ni`` low for one cycle) proved it
-equivalent in about five minutes. The release layout of ``um_seq`` was
-proved equivalent by the job as it stands.
+equivalent in about five minutes. The release layout of ``um_seq`` and its
+layout of ``e5a0735`` were proved equivalent by the job as it stands.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~

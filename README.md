@@ -180,7 +180,11 @@ Each unit was synthesized and laid out alone on commit 6c15f20, the RTL of
 the release, with `make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N` (N of
 3 for `um_ctx`, `um_ld`, `um_regs` and `um_seq_pivot`, and 2 for the
 others), from the one `syn/config.mk` and
-`syn/um_mdp.sdc`, at 575 MHz. Every unit ran whole except the PE arrays,
+`syn/um_mdp.sdc`, at 575 MHz. `um_ld`, `um_jobq` and `um_seq` were laid out
+again with N of 2 on the commits in the table, once their outputs to the
+fed-through inputs took an output delay of 1,439 ps. The other units were
+not laid out again, because neither their RTL nor their constraints
+changed. Every unit ran whole except the PE arrays,
 which are laid out as `um_pe_pair`: one value PE and one basis PE with the
 lockstep ports between them, leaving out the other 15 PEs of each array and
 the select of each lockstep direction bit over the 16 value PEs. The
@@ -192,9 +196,9 @@ unit was proved equal to its RTL.
 | Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `um_regs` | 12,734 | 0 | 1,645.9 | +382.9 | +26.1 | +651.8 | +9.0 | 0 | equivalent | 6c15f20 |
-| `um_jobq` | 194,363 | 0 | 25,058.2 | +267.6 | +25.8 | +383.1 | +8.3 | 0 | equivalent | 6c15f20 |
-| `um_ld` | 101,775 | 16 | 17,239.9 | +81.5 | +35.5 | +134.2 | +8.3 | 0 | equivalent | 6c15f20 |
-| `um_seq` | 398,404 | 0 | 48,537.9 | +76.5 | +36.0 | +273.1 | +7.1 | 0 | equivalent | 6c15f20 |
+| `um_jobq` | 193,952 | 0 | 24,928.0 | +80.3 | +29.1 | +167.5 | +8.1 | 0 | equivalent | 074bfa4 |
+| `um_ld` | 100,475 | 16 | 17,146.7 | +76.5 | +16.8 | +134.3 | +4.0 | 0 | equivalent | e5a0735 |
+| `um_seq` | 399,064 | 0 | 48,638.3 | +64.6 | +36.4 | +164.3 | +7.6 | 0 | equivalent | e5a0735 |
 | `um_seq_pivot` | 1,947 | 0 | 194.4 | +426.4 | +24.1 | +805.7 | +9.6 | 0 | equivalent | 6c15f20 |
 | `um_gmd` | 100,639 | 0 | 12,880.6 | +105.5 | +35.5 | +532.8 | +8.4 | 0 | equivalent | 6c15f20 |
 | `um_evd` | 81,989 | 0 | 10,767.3 | +325.3 | +34.8 | +598.0 | +9.4 | 0 | equivalent | 6c15f20 |
@@ -233,11 +237,15 @@ results, and `doc/verification.rst` the test plan with its cover points.
   that `um_gmd` snoops. Only the whole design's synthesis times them. The
   inputs that three ready outputs are formed from take 250 ps of input
   delay, which stands for a neighbouring register and the wire between
-  the units, and the whole design was not laid out to confirm it. The
-  synthesis estimate of `um_ld` alone misses by 94 ps at `reread_ready_o`,
-  whose group leaves it 439 ps, and that of `um_st` meets with 0 ps to
-  spare at `rec_req_ready_o`. The layouts of both meet setup.
-- Hold is the tightest layout figure of every unit, 6.0 to 9.6 ps at the
+  the units, and the layouts of the units that drive them hold their
+  outputs to the same 250 ps. The synthesis estimates of the units alone
+  miss at ports with tight budgets, while their layouts meet setup:
+  `um_ld` by 102 ps at `reread_ready_o`, whose group leaves it 439 ps,
+  and `um_jobq` and `um_seq` by 41 and 51 ps at `desc_req_o` and
+  `resv_valid_o`, which their fed-through connections leave 250 ps (in
+  `make pnr-unit-<unit>` on the commits of the layout table). That of
+  `um_st` meets with 0 ps to spare at `rec_req_ready_o` (commit 6c15f20).
+- Hold is the tightest layout figure of every unit, 4.0 to 9.6 ps at the
   fast corner and 5.5 ps at the slow corner in `um_st`, so a small change of
   the RTL or of the settings can bring hold misses back. `um_st` met hold
   only at its third layout setting (core utilization 30%, placement
