@@ -72,8 +72,9 @@ defaults:
 Port budgets
 ------------
 
-A unit laid out alone keeps 70% of the period on its side of each port,
-since the constraints give the other side 30% as input or output delay.
+A unit laid out alone keeps 70% of the period less the uncertainty
+(1,167.3 ps) on its side of each port, since the constraints give the
+other side 30% as input or output delay.
 That share covers a neighbour whose port is a register, with its
 clock-to-output or setup time and the wire. A connection with logic after
 the driver's last register and before the receiver's first register would
@@ -82,7 +83,10 @@ design's synthesis, which has no wires between units, times it in full.
 Such a connection therefore belongs to a port group in
 ``syn/um_mdp.sdc``, which sets the output delay at the driver and the input
 delay at the receiver so that they add up to the period plus the clock
-uncertainty (1,789 ps), and the logic at both ends shares 1,689 ps. A group takes effect only in the
+uncertainty (1,789 ps). The timing of each unit subtracts the uncertainty
+as well, so the logic at both ends shares 1,589 ps (1,739 - 3 x 50 ps).
+That is 100 ps less than the whole design's timing gives the same path,
+which is the period less the uncertainty. A group takes effect only in the
 units it names, which the constraints read from ``current_design``. That
 command returns the design in synthesis and its name in the router, so
 ``get_name`` is tried on it. The whole design and ``um_pe_pair`` match no
@@ -160,9 +164,8 @@ defaults. Every other output on this list reaches logic in the unit that
 receives it, which gives the ten groups below, with 17 port pairs. The
 three outputs launched by an input pass through their unit, so their need
 includes the default input delay of 521.7 ps at that input. The driver of
-each of those inputs is a register (``desc_req_valid_o`` of ``um_jobq``,
-``resv_o`` and ``resv_valid_o`` of ``um_seq``, ``start_o`` of ``um_ld``),
-so the input keeps its default delay.
+each of those inputs is a register, and these connections have a budget of
+their own (see Fed-through connections).
 
 Groups
 ~~~~~~
@@ -263,25 +266,47 @@ The start valid of ``um_gmd`` and ``um_evd`` is ``start_valid_o`` of
 ``um_ld`` ANDed with ``start_ready_o`` of ``um_seq`` in ``um_mdp``, and that
 gate is in no unit's budget.
 
-The needs above count the default input delay of 522 ps at the input that
-a fed-through ready output is formed from, because the path runs from that
-input port to the output port inside the unit. These inputs are
-``start_valid_i`` and ``start_i`` of ``um_seq``, ``resv_valid_i`` and
-``resv_i`` of ``um_st`` and ``desc_req_valid_i`` and ``desc_req_i`` of
-``um_ld``, and each of them is driven straight from a register of the
-neighbouring unit. The constraints give them 250 ps instead, which stands
-for that register's clock-to-output and the wire between the units, and
-the start ready then takes an output delay of 950 ps rather than 860 ps.
-Less the 522 ps, the start ready needs 479 ps in ``um_seq``, so the path
-from the start register of ``um_ld`` through ``um_seq`` and back needs
+Fed-through connections
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Three ready outputs of the groups are formed from inputs of their own
+unit, and each of these inputs is driven straight from a register of the
+neighbouring unit. The connection is given 250 ps from the clock to the
+receiving port, which stands for that register's clock-to-output and the
+wire between the units. The receiver takes 250 ps as its maximum input
+delay. The driver takes an output delay of 1,439 ps, the period less the
+uncertainty less 250 ps, because its own timing subtracts the uncertainty,
+so its layout holds the port to the same 250 ps. Unlike a group's, this
+pair adds up to the period less the uncertainty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Driver outputs (1,439 ps)
+     - Receiver inputs (250 ps)
+     - Ready output formed from the inputs
+   * - ``um_ld.start_valid_o``, ``start_o``
+     - ``um_seq.start_valid_i``, ``start_i``
+     - ``um_seq.start_ready_o``
+   * - ``um_seq.resv_valid_o``, ``resv_o``
+     - ``um_st.resv_valid_i``, ``resv_i``
+     - ``um_st.resv_ready_o``
+   * - ``um_jobq.desc_req_valid_o``, ``desc_req_o``
+     - ``um_ld.desc_req_valid_i``, ``desc_req_i``
+     - ``um_ld.desc_req_ready_o``
+
+The needs in the tables above count the default input delay of 521.7 ps at
+these inputs, because the path runs from the input port to the ready output
+inside the unit. With 250 ps at the input, the start ready takes an output
+delay of 950 ps rather than the 860 ps of the table. Less the 521.7 ps, the
+start ready needs 479 ps in ``um_seq``, against the 489 ps that the
+constraints leave it (1,739 - 50 - 250 - 950 ps). Its receivers take an
+input delay of 839 ps and keep 850 ps for their own logic, against needs of
+836.3 ps in ``um_ld``, 929.8 ps in ``um_gmd`` and 804.8 ps in ``um_evd``
+at the default delays, so the layouts decide (see Layout). The path from
+the start register of ``um_ld`` through ``um_seq`` and back needs
 250 + 479 + 836 ps, within the 1,689 ps of one period less the
-uncertainty. The first layout of ``um_st`` with the groups alone (commit
-``76c8586``) missed setup by 56.5 ps at the slow corner on ``resv_i`` to
-``resv_ready_o``, whose 260 ps of logic met 522 ps of input delay and 940
-ps of output delay. With the fed-through inputs (commit ``e8ac9c7``) the
-same path met. The receivers of the start ready keep 900 ps for their own
-logic, against a need of 929.8 ps that the synthesis of ``um_gmd`` gave
-at the default delays, so the layouts decide (see Layout).
+uncertainty.
 
 Synthesis with the groups
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,8 +618,8 @@ Units
 Each unit was synthesized alone with ``make synth TOP_MODULE=<unit>
 TOP_FILELIST=rtl/<unit>.f BUILD=build/impl/<unit> SYNTH_THREADS=2`` (one or
 two threads), which prints both slack figures. The inputs carry 30% of the
-period as input delay, so a path from a port has 70% of the period for its
-logic. The figures of a unit whose RTL did not change in the latest timing work come
+period as input delay, so a path from a port has 70% of the period less
+the uncertainty for its logic. The figures of a unit whose RTL did not change in the latest timing work come
 from its last build, and the commit column says which RTL was built. The
 machine was shared during these runs, and repeated builds of the same RTL
 moved the written-netlist figure of a path by up to about 100 ps, so that
@@ -837,11 +862,18 @@ Every unit was laid out on commit ``6c15f20``, the RTL of the release,
 with ``make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N``, N being 3 for
 ``um_ctx``, ``um_ld``, ``um_regs`` and ``um_seq_pivot`` and 2 for the
 others, three units at a time on six cores beside proofs and simulations.
-Every unit routed every net with no DRC violation, met setup and hold at
-both corners, and its routed netlist was proved equal to its RTL (verdict
-EQUIVALENT). The minutes include synthesis and the equivalence check.
+``um_ld``, ``um_jobq`` and ``um_seq``, whose outputs drive the fed-through
+inputs, were laid out again with ``PNR_CORES=2 SYNTH_THREADS=2``, two units
+at a time, once those outputs took their output delay of 1,439 ps (see
+Fed-through connections). ``um_ld`` and ``um_seq`` ran on commit
+``e5a0735`` and ``um_jobq`` on ``074bfa4``, which changes only documents.
+The other units were not laid out again, because neither their RTL nor
+their constraints changed. Every unit routed every net with no DRC
+violation, met setup and hold at both corners, and its routed netlist was
+proved equal to its RTL (verdict EQUIVALENT). The minutes include
+synthesis and the equivalence check.
 
-.. list-table:: ``make pnr-unit-<unit>`` on commit ``6c15f20``
+.. list-table:: ``make pnr-unit-<unit>``
    :header-rows: 1
 
    * - Unit
@@ -853,6 +885,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - Setup BC (ps)
      - Hold BC (ps)
      - Minutes
+     - Commit
    * - ``um_regs``
      - 12,734
      - 0
@@ -862,33 +895,37 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +651.8
      - +9.0
      - 3
+     - ``6c15f20``
    * - ``um_jobq``
-     - 194,363
+     - 193,952
      - 0
-     - 25,058.2
-     - +267.6
-     - +25.8
-     - +383.1
-     - +8.3
-     - 7
+     - 24,928.0
+     - +80.3
+     - +29.1
+     - +167.5
+     - +8.1
+     - 6
+     - ``074bfa4``
    * - ``um_ld``
-     - 101,775
+     - 100,475
      - 16
-     - 17,239.9
-     - +81.5
-     - +35.5
-     - +134.2
-     - +8.3
-     - 7
-   * - ``um_seq``
-     - 398,404
-     - 0
-     - 48,537.9
+     - 17,146.7
      - +76.5
-     - +36.0
-     - +273.1
-     - +7.1
-     - 29
+     - +16.8
+     - +134.3
+     - +4.0
+     - 4
+     - ``e5a0735``
+   * - ``um_seq``
+     - 399,064
+     - 0
+     - 48,638.3
+     - +64.6
+     - +36.4
+     - +164.3
+     - +7.6
+     - 16
+     - ``e5a0735``
    * - ``um_seq_pivot``
      - 1,947
      - 0
@@ -898,6 +935,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +805.7
      - +9.6
      - 2
+     - ``6c15f20``
    * - ``um_gmd``
      - 100,639
      - 0
@@ -907,6 +945,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +532.8
      - +8.4
      - 4
+     - ``6c15f20``
    * - ``um_evd``
      - 81,989
      - 0
@@ -916,6 +955,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +598.0
      - +9.4
      - 3
+     - ``6c15f20``
    * - ``um_pe_pair``
      - 62,845
      - 0
@@ -925,6 +965,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +851.3
      - +7.5
      - 4
+     - ``6c15f20``
    * - ``um_st``
      - 124,611
      - 64
@@ -934,6 +975,7 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +376.5
      - +6.0
      - 7
+     - ``6c15f20``
    * - ``um_ctx``
      - 440,689
      - 48
@@ -943,6 +985,14 @@ EQUIVALENT). The minutes include synthesis and the equivalence check.
      - +309.3
      - +7.9
      - 20
+     - ``6c15f20``
+
+In the layouts of ``um_ld``, ``um_jobq`` and ``um_seq`` on ``e5a0735`` and
+``074bfa4``, the worst setup path at both corners ends at a driving output
+of a fed-through connection (``start_o[106]``, ``desc_req_o[45]`` and
+``resv_o[68]``), with 76.5, 80.3 and 64.6 ps to spare at the slow corner.
+Each path runs from its register through an inverter and a port buffer,
+and in ``um_seq`` through a hold buffer as well.
 
 Two units needed a second setting. ``um_seq_pivot``, which ``um_mdp``
 places beside the sequencer and which is now laid out on its own, has
@@ -963,8 +1013,8 @@ The routed ``um_seq`` of ``e8ac9c7``, with the same RTL, met setup and
 hold, but its equivalence proof ended undecided after the budget of
 1,800 s with 8,267 registers of the golden without a partner. A rerun of
 that job with the reset named (``rst_ni`` low for one cycle) proved it
-equivalent in about five minutes. The release layout of ``um_seq`` was
-proved equivalent by the job as it stands.
+equivalent in about five minutes. The release layout of ``um_seq`` and its
+layout of ``e5a0735`` were proved equivalent by the job as it stands.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
