@@ -787,7 +787,8 @@ from ``EQL`` and the log from ``EQU0``), which ``um_gmd`` ignores.
 Round 1 takes every odd node. Later rounds alternate in parity, and each
 takes the nodes of its parity that are not within tolerance, its active set
 K. K' is the active set of the round before. A round counts when its active
-set is not empty. A round with an empty active set still updates K' and
+set is not empty and its step 4 runs, so the round at whose decision a job
+ends does not count. A round with an empty active set still updates K' and
 makes its decision, and the next round has the other parity.
 
 A round after the first runs, in this order:

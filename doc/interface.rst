@@ -38,7 +38,7 @@ also ARESETn of both AXI interfaces.
    * - ``rst_ni``
      - in
      - 1
-     - Asynchronous reset, active low
+     - Asynchronous reset, active low, released synchronously to ``clk_i``
    * - ``m_axi_awid_o``
      - out
      - 5
@@ -557,7 +557,8 @@ Because the four quotas sum to at most 128, the sum over all rings of
 max(h_s, q_s) never exceeds 128 while the quotas are unchanged, and the
 table is never over-committed. Note that a ring with a quota never uses the
 shared entries, even when they are free. Leave ``QUOTA`` at 0 on every ring
-for a fully shared table.
+for a fully shared table. While the quotas sum to 128, no entry is shared,
+so a ring with quota 0 fetches nothing.
 
 A ring is eligible when it is enabled, not in its error state, not
 aborting, has descriptors to fetch, has fewer than two descriptor bursts in
@@ -637,10 +638,10 @@ the register refuses any ``CQ_CONS`` outside the published records, and the
 job queue keeps it only as a guard. Put another way, the jobs of ring r whose
 records are not yet published never outnumber the free slots,
 ``cq_size - (CQ_PROD - CQ_CONS) mod 2^16``. An entry whose record has been
-published no longer counts, although the job table frees it a few cycles
-later. A ring whose completion ring is full therefore holds no entry once
-its jobs have ended, and it takes no shared entry that another ring could
-use.
+published no longer counts, although the job table frees it later (see
+Enable and re-enable). A ring whose completion ring is full therefore holds
+no entry once its jobs have ended, and it takes no shared entry that another
+ring could use.
 
 The job queue sees a new ``CQ_CONS`` in the second cycle after its commit
 cycle and sizes the bursts that it grants from the sixth cycle on with it.
@@ -754,10 +755,10 @@ that is loaded. A rejected job writes nothing but its record.
 A GMD job whose bidiagonal is rank deficient restarts as sorted QRD and
 reads its input again, so you must leave the input unchanged until the job's
 record is written. The second read is screened by rules 1 and 2. If it fails
-them, the job completes with that status, and if its ring's abort started
-before the last beat of the second read, the job completes with
-``ST_ABORTED``. The job keeps its context until the last response of the
-second read, and the context is then freed as for any other failed job.
+them, the job completes with that status, and in an abort of its ring the
+rules for an input read in Abort apply to the second read. The job keeps its
+context until the last response of the second read, and the context is then
+freed as for any other failed job.
 
 AXI manager usage
 -----------------
@@ -820,11 +821,14 @@ Up to 4 record bursts, of one ring or of several, can be in flight at once,
 so the next burst is sent before the B response of the previous one has
 returned. The bursts of one ring are sent in ring order and cover disjoint,
 consecutive slots of its completion ring. ``CQ_PROD`` advances by a burst's
-count when its B response returns with OKAY. The new value holds from the
-third cycle after the B handshake at the earliest, and later when the B
-response of an earlier record burst has not returned yet. The B responses of record
+count when its B response returns with OKAY. The B responses of record
 bursts are handled in the order in which the bursts were sent, over all
-rings, so ``CQ_PROD`` of a ring always moves in ring order.
+rings, one burst per cycle, so ``CQ_PROD`` of a ring always moves in ring
+order. Let L be the cycle of the later of the burst's B handshake and those
+of the record bursts sent before it. The new value holds from cycle L + 3 at
+the earliest and from cycle L + 6 at the latest, except that every cycle
+after L that carries the last B handshake of a job's output region can
+delay it by one more cycle.
 
 A record burst that returns SLVERR or DECERR puts its ring in the error
 state (see Ring error state). The error state begins when the failure is
@@ -843,23 +847,39 @@ Abort
 -----
 
 Writing 1 to a ring's ``CTRL.ABORT`` clears ``CTRL.ENABLE`` and starts an
-abort. The ring stops fetching. Each of its jobs that has no final status
-and has not started storing completes with ``ST_ABORTED``. A job whose
-status is already decided (rejected, screened out, read error) keeps it, and
-a job that has started storing completes with ``ST_OK`` or
-``ST_WRITE_ERROR``. A descriptor whose beat arrives after the abort started
-is still checked. It completes with ``ST_DESC_ERROR`` if its burst failed,
-with its validation status if it fails validation, and with ``ST_ABORTED``
-otherwise. A job whose input read ends (last beat) after the abort started
-completes with ``ST_ABORTED``, whatever the read returned. Records are
-written in ring order, or none if the ring is in its error state.
+abort in the commit cycle of the write. The ring stops fetching. Each of its
+jobs that has no final status and has not started storing completes with
+``ST_ABORTED``. A job whose status is already decided (rejected, screened
+out, read error) keeps it, and a job that has started storing writes its
+output region and completes with ``ST_OK`` or ``ST_WRITE_ERROR``. A job
+starts storing when the sequencer requests space for its output in the store
+unit, and no job of the ring starts storing from the third cycle after the
+commit cycle on. A job of the ring that issues an output burst therefore
+never completes with ``ST_ABORTED``. A descriptor whose beat arrives in the
+commit cycle or later is still checked. It completes with ``ST_DESC_ERROR``
+if its burst failed, with its validation status if it fails validation, and
+with ``ST_ABORTED`` otherwise. Records are written in ring order, or none if
+the ring is in its error state.
 
-``STATUS.ABORTING`` is set from the cycle after the commit until the ring
-has no job-table entry and no AXI transaction left. Its fall raises the
-``ABORT_DONE`` interrupt cause. An abort of an idle ring finishes within a
-few cycles and raises ``ABORT_DONE`` as well. An abort written while the ring
-is already aborting has no further effect, and one ``ABORT_DONE`` is raised.
-A write of ``CTRL`` with both ``ENABLE`` and ``ABORT`` set acts as an abort.
+The load unit decides the screening status of a job (see Screening) in the
+eighth cycle after the last beat of its input read. A decision in the third
+cycle after the commit cycle or later gives ``ST_ABORTED``, whatever the
+read returned, so a job whose last input beat comes in the fifth cycle
+before the commit cycle or later completes with ``ST_ABORTED``. An EVD job
+that passes these rules waits for its Hermitian test, which the load unit
+runs for one job at a time. The job gets ``ST_NOT_HERMITIAN`` only if its test
+ends before the third cycle after the commit cycle, and ``ST_ABORTED``
+otherwise.
+
+``STATUS.ABORTING`` is set from the cycle after the commit cycle until the
+ring has no job-table entry and no AXI transaction left. It reads 0 from
+the cycle after ``STATUS.BUSY`` reads 0 (see Enable and re-enable for the
+latest cycle), and its fall raises the ``ABORT_DONE`` interrupt cause from
+the next cycle. On an idle ring (``BUSY`` 0 and no descriptor to fetch),
+``ABORTING`` reads 0 from the third cycle after the commit cycle and
+``ABORT_DONE`` is set from the fourth. An abort written while the ring is
+already aborting has no further effect, and one ``ABORT_DONE`` is raised. A
+write of ``CTRL`` with both ``ENABLE`` and ``ABORT`` set acts as an abort.
 
 Ring error state
 ----------------
@@ -872,6 +892,13 @@ records, and ``CQ_PROD`` no longer moves. Other rings continue. The records
 of the failed burst and of every later burst of the ring are not valid, even
 if memory holds them. ``STATUS.ERROR`` stays set until the ring is enabled
 again.
+
+With L the cycle of the later of the failed burst's B handshake and those of
+the record bursts of any ring sent before it, ``STATUS.ERROR`` and
+``ERR_INDEX`` take effect from cycle L + 3 at the earliest and from cycle
+L + 6 at the latest, with the extra delay described in Completion ordering
+and record bursts. ``ENABLE`` reads 0 and the ``ERR`` cause is set from the
+cycle after.
 
 Enable and re-enable
 --------------------
@@ -886,6 +913,15 @@ refused enable leaves ``ENABLE`` at 0, sets ``STATUS.REFUSED`` and counts in
 ``CNT_REFUSED``. You should therefore wait for ``STATUS.BUSY`` to read 0
 after an abort, an error or a disable, before enabling again. This keeps
 records of old jobs out of a new pass.
+
+Once the ring has stopped fetching, ``BUSY`` reads 0 from the second cycle
+after ``CQ_PROD`` takes its last value at the earliest and from the 129th at
+the latest, because the job table frees one entry per cycle for all rings
+together. In the error state, which publishes no records, these bounds count
+instead from the later of the end of the ring's last job and the cycle in
+which its last record burst in flight would have moved ``CQ_PROD``. A job
+that stores ends in the third cycle after the last B handshake of its output
+region.
 
 Writing ``ENABLE`` from 1 to 0 stops fetching. Jobs already fetched complete
 with records as usual. Writing 1 while ``ENABLE`` is 1 has no effect.
@@ -923,7 +959,9 @@ event was published. Clearing the status bit does not clear ``pending``. A new v
 ``COAL_COUNT`` or ``COAL_TIMER`` applies from the cycle after its commit, so
 lowering the count to ``pending`` or below raises CPL at once. With both
 registers 0, CPL is never raised. ``COAL_COUNT`` resets to 1, so by default
-every published burst raises CPL.
+every published burst raises CPL. ``pending`` stops at ``cq_size`` while no
+record is consumed, so a consumer that waits for CPL needs ``COAL_COUNT`` at
+most ``cq_size`` or a nonzero ``COAL_TIMER``.
 
 ``ERR`` is set by every failed record burst of the ring, and ``ABORT_DONE``
 by the end of every abort. An accepted enable clears ``pending`` and
@@ -1381,8 +1419,12 @@ block, or two events meet.
        new descriptors are fetched by a later burst. Nothing is lost or
        fetched twice.
    * - Abort in the same cycle as a job's final status
-     - Order free. The job completes either with its own status or with
+     - Order free, except for a screening decision, whose side is given in
+       Abort. The job completes either with its own status or with
        ``ST_ABORTED``, exactly once and in ring order.
+   * - Last input beat or descriptor beat in the commit cycle of an abort
+     - The beat counts as arriving after the abort started, and the job
+       completes as described in Abort.
    * - Records of two rings ready in the same cycle
      - Order between the rings free. Each ring keeps its own order.
    * - Register access in the first cycle after reset
@@ -1406,7 +1448,9 @@ block, or two events meet.
        number of events of that cycle). An event one cycle or more before
        the commit cycle is cleared.
    * - Record error in the same cycle as an enable write
-     - The ring is busy, so the enable is refused.
+     - Refused if ``ENABLE`` is 0. If ``ENABLE`` is 1, the write has no
+       effect, ``REFUSED`` stays 0, and the ring ends disabled in its error
+       state.
    * - Read of a register in its commit cycle
      - Order free. The read returns the old or the new value.
    * - Write to a locked register while ``ENABLE`` or ``BUSY``
@@ -1420,7 +1464,9 @@ Reset
 There is one clock domain, and ``rst_ni`` resets the whole block together
 with both AXI interfaces. Every register and counter takes its reset value,
 every ring is disabled, and memory contents inside the block are not
-cleared. No transaction survives a reset on either side.
+cleared. No transaction survives a reset on either side. ``rst_ni`` may fall
+at any time and must rise synchronously to ``clk_i``, for example from the
+SoC's reset synchronizer.
 
 While ``rst_ni`` is low, ``s_axil_awready_o``, ``s_axil_wready_o``,
 ``s_axil_arready_o``, ``s_axil_bvalid_o``, ``s_axil_rvalid_o``,
