@@ -38,10 +38,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test model-test gmd-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean
+.PHONY: help venv format lint test model-test gmd-study gmd-rank-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean
 
 help:
-	@echo "Targets: lint test model-test gmd-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean venv format"
+	@echo "Targets: lint test model-test gmd-study gmd-rank-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -88,6 +88,11 @@ model-test:
 gmd-study:
 	@mkdir -p $(BUILD)/model
 	$(PYTHON) dv/model/studies/gmd_diag.py --csv $(BUILD)/model/gmd_diag.csv
+
+# Run the GMD rank test study on the bit-exact model
+gmd-rank-study:
+	@mkdir -p $(BUILD)/model
+	$(PYTHON) dv/model/studies/gmd_rank.py --jobs 2 --csv $(BUILD)/model/gmd_rank.csv
 
 # Run the EVD accuracy study on the bit-exact model
 evd-study:
