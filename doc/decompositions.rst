@@ -639,7 +639,52 @@ rank once the last of them has arrived. Let b_max and b_min be the largest
 and the smallest of them, compared as unsigned 26-bit integers of exponent
 and fraction. B is rank deficient when b_min is zero, or when
 (e_min + p, f_min) is less than (e_max, f_max) as a pair of integers, which
-is exactly b_min < 2^-p b_max. The exponent p is ``TOL.RANK_SHIFT``.
+is exactly b_min < 2^-p b_max. The exponent p is ``TOL.RANK_SHIFT``, whose
+reset value is 11.
+
+B has the singular values of H up to rounding, and b_min and b_max lie
+between its smallest and largest singular values, so b_min / b_max is at
+least 1 / cond(H). At the condition bound of 1,000 of the accuracy
+targets that is 2^-9.97, and the reset value leaves 1.03 bits below it. An
+exactly singular H leaves b_min at the rounding level of the
+bidiagonalization, about 2^-19 of b_max, but that level is multiplied when
+a neighbouring diagonal element of B is small as well, so a few singular
+inputs come out far above it. The rank study (``make gmd-rank-study``,
+described in ``dv/model/studies/README.rst``) gives these counts at commit
+5c2bbdb:
+
+.. list-table::
+   :header-rows: 1
+
+   * - p
+     - Singular inputs that pass (of 10,550)
+     - Inputs of condition at most 1,000 that fall back (of 2,430)
+   * - 10
+     - 0
+     - 0, with 0.03 bits to spare
+   * - 11 (reset)
+     - 1
+     - 0
+   * - 12
+     - 1
+     - 0
+   * - 13
+     - 5
+     - 0
+   * - 14
+     - 16
+     - 0
+   * - 16
+     - 223
+     - 0
+
+At the reset value one singular input of the study (order 7, one row a
+copy of another, b_min at 2^-10.85 of b_max) passes the test and returns
+an ordinary GMD, and every other one lies at least 1.06 bits below the
+threshold. The test cannot separate the two sets with margin on both
+sides, because they are only 0.88 bits apart. You can raise p to run GMD on
+channels of higher condition. At p = 11, 6 of 40 order-8 matrices of
+condition 2^12 fall back in the study, and 30 of 40 of condition 2^13.
 
 The outcome is given at the round decision of round 1, where a
 rank-deficient job restarts as sorted QRD (see Fallback below). The context

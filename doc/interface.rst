@@ -1075,8 +1075,8 @@ Global registers
      - 21:16
      - ``RANK_SHIFT``
      - RW
-     - 16
-     - GMD rank test exponent p
+     - 11
+     - GMD rank test exponent p (falls back when b_min < 2^-p b_max)
    * - 0x00C
      - ``QUOTA_SUM``
      - 7:0

@@ -15,7 +15,7 @@ from scipy.linalg import svdvals
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABORTING,  # noqa: E402
-                 STATUS_BUSY, Bench, BenchError, accuracy_matrices, conditioned, gaussian,
+                 STATUS_BUSY, TOL, Bench, BenchError, accuracy_matrices, conditioned, gaussian,
                  gmd_errors, job, rank_deficient, scaled, sqrd)
 from um_model import gmd  # noqa: E402
 import decomp_bench  # noqa: E402
@@ -52,8 +52,10 @@ LONE_OUTLIERS = (64.0, 1.0 / 64.0)
 SPREAD_ROUNDS = {3: 3, 5: 4, 6: 5, 7: 5}
 SPREAD_FORMATS = ((job.IN_B32, job.OUT_B32), (job.IN_B32, job.OUT_B32),
                   (job.IN_FIXED, job.OUT_B16), (job.IN_B16, job.OUT_B32))
-# Condition at which orders 3, 5 and 7 reach the round cap in a few draws
-CAP_CONDITION = {3: 2.0 ** 15, 5: 2.0 ** 16, 7: 2.0 ** 16}
+# Condition at which each order reaches the round cap in a few draws
+CAP_CONDITION = {2: 2.0 ** 14, 3: 2.0 ** 15, 4: 2.0 ** 15, 5: 2.0 ** 16, 7: 2.0 ** 16}
+# The round-cap inputs are nearly singular, so they run with a rank shift above the reset value
+CAP_RANK_SHIFT = 16
 
 
 @dataclass
@@ -107,19 +109,20 @@ def model_job(case, rank_shift=job.RANK_SHIFT_RESET):
                        0, 1 << 20, rank_shift=rank_shift)
 
 
-def model_gmd(matrix, in_fmt=job.IN_B32):
+def model_gmd(matrix, in_fmt=job.IN_B32, rank_shift=job.RANK_SHIFT_RESET):
     """Flags and rounds of GMD in the model, for every order whatever the build supports."""
     desc, data = job.make_job(matrix, in_fmt, job.OUT_B32, mode=job.MODE_GMD)
     loaded = job.load(desc, data)
-    result = gmd.run(loaded.words, matrix.shape[0])
+    result = gmd.run(loaded.words, matrix.shape[0], rank_shift)
     return loaded.flags | result.flags, result.rounds
 
 
-def draw_until(rng, make, accept, tries, what, in_fmt=job.IN_B32):
+def draw_until(rng, make, accept, tries, what, in_fmt=job.IN_B32,
+               rank_shift=job.RANK_SHIFT_RESET):
     """Draw matrices until the model accepts the flags and rounds, so that a plan keeps its case."""
     for _ in range(tries):
         matrix = make(rng)
-        if accept(*model_gmd(matrix, in_fmt)):
+        if accept(*model_gmd(matrix, in_fmt, rank_shift)):
             return matrix
     raise BenchError(f"plan: no {what} in {tries} draws")
 
@@ -202,12 +205,6 @@ def plan_special():
             if rank >= 1:
                 add(0, "rank", rank_deficient(rng, n, rank), rank=rank)
                 add(1, "rank", rank_deficient(rng, n, rank), job.IN_B32, job.OUT_B16, rank=rank)
-
-    # Round cap at the reset rank shift, from near-singular matrices
-    for n, exponent in ((2, 14), (4, 15)):
-        matrix = draw_until(rng, lambda g: conditioned(g, n, 2.0 ** exponent),
-                            has_flags(ROUND_CAP), 40, f"round cap of order {n}")
-        add(0, "round cap", matrix)
     return cases
 
 
@@ -251,17 +248,25 @@ def plan_odd_special():
         for rank in (n - 1, n - 2) if n in (5, 7) else (n - 1,):
             add(2, "rank", rank_deficient(rng, n, rank), rank=rank)
             add(3, "rank", rank_deficient(rng, n, rank), job.IN_B32, job.OUT_B16, rank=rank)
+    return cases
 
-    # Reach the round cap at every odd order
-    for n in (3, 5, 7):
+
+def plan_round_cap():
+    rng = np.random.default_rng(86)
+    cases = []
+    add = case_adder(cases)
+
+    # Reach the round cap from near-singular matrices
+    for n in sorted(CAP_CONDITION):
         matrix = draw_until(rng, lambda g: conditioned(g, n, CAP_CONDITION[n]),
-                            has_flags(ROUND_CAP), 80, f"round cap of order {n}")
+                            has_flags(ROUND_CAP), 80, f"round cap of order {n}",
+                            rank_shift=CAP_RANK_SHIFT)
         add(n % NUM_RINGS, "round cap", matrix)
 
     # Converge in the last round before the cap, which must not set the flag
     matrix = draw_until(rng, lambda g: conditioned(g, 3, CAP_CONDITION[3]),
                         lambda flags, rounds: not flags and rounds == 6, 400,
-                        "order-3 input that converges in round 6")
+                        "order-3 input that converges in round 6", rank_shift=CAP_RANK_SHIFT)
     add(1, "last round", matrix)
     return cases
 
@@ -522,11 +527,40 @@ async def test_orders_and_formats(dut):
 async def test_special_inputs(dut):
     cases = plan_special()
     bench = await run_cases(dut, cases, submit, 20, 3_000_000, 2_500_000,
-                            "%d GMD jobs with equal singular values, zero lines, zero matrices, "
-                            "rank deficiency and the round cap", len(cases))
+                            "%d GMD jobs with equal singular values, zero lines, zero matrices "
+                            "and rank deficiency", len(cases))
     kinds = check_all(bench_items(bench, len(cases)), log_of(bench))
-    if not kinds["round cap ST_OK"] or not kinds["rank ST_OK"]:
-        raise BenchError("the round cap or the rank fallback was not reached")
+    if not kinds["rank ST_OK"]:
+        raise BenchError("the rank fallback was not reached")
+
+
+@cocotb.test()
+async def test_round_cap(dut):
+    cases = plan_round_cap()
+    bench = Bench(dut, read_latency=20, write_latency=20, watchdog=3_000_000)
+    submit(bench, cases)
+    for state in bench.rings.values():
+        state.model.rank_shift = CAP_RANK_SHIFT
+    await bench.start()
+
+    # Raise the rank shift before the rings start
+    value = job.HERM_SHIFT_RESET | job.DEFL_SHIFT_RESET << 8 | CAP_RANK_SHIFT << 16
+    await bench.write(TOL, value)
+    if await bench.read(TOL) != value:
+        raise BenchError(f"TOL does not read 0x{value:08x} after the write")
+    for r in sorted(bench.rings):
+        await bench.setup_ring(r)
+    bench.log.info("%d near-singular GMD jobs of orders %s with TOL.RANK_SHIFT = %d",
+                   len(cases), sorted(CAP_CONDITION), CAP_RANK_SHIFT)
+    await bench.drain(cycles=2_500_000)
+    await bench.finish()
+    items = bench_items(bench, len(cases))
+    log_rounds(bench, items)
+    kinds = check_all(items, log_of(bench))
+    require_gmd_ran(items)
+    for kind in ("round cap", "last round"):
+        if not kinds[f"{kind} ST_OK"]:
+            raise BenchError(f"no {kind} job ended ST_OK")
 
 
 # Orders 3, 5, 6 and 7
@@ -558,15 +592,13 @@ async def test_odd_orders(dut):
 async def test_odd_special(dut):
     cases = plan_odd_special()
     bench = await run_cases(dut, cases, submit, 20, 3_000_000, 2_500_000,
-                            "%d GMD jobs of orders %s with equal singular values, zero inputs, "
-                            "rank deficiency, the round cap and convergence in the last round",
-                            len(cases), SCALE_ORDERS)
+                            "%d GMD jobs of orders %s with equal singular values, zero inputs "
+                            "and rank deficiency", len(cases), SCALE_ORDERS)
     items = bench_items(bench, len(cases))
     log_rounds(bench, items)
     kinds = check_all(items, log_of(bench))
     require_gmd_ran(items)
-    for kind in ("equal", "zero matrix", "zero row", "zero column", "rank", "round cap",
-                 "last round"):
+    for kind in ("equal", "zero matrix", "zero row", "zero column", "rank"):
         if not kinds[f"{kind} ST_OK"]:
             raise BenchError(f"no {kind} job ended ST_OK")
 

@@ -29,6 +29,8 @@ LONE_SEED = 6101
 CAP_SEED = 6102
 CAP_COUNT = 40
 CAP_EXPONENT = 15
+# The cap set is nearly singular, so it runs with a rank shift above the reset value
+CAP_RANK_SHIFT = 16
 
 
 def order_set(n, count):
@@ -61,12 +63,12 @@ def cap_set(n, count):
     return matrices
 
 
-def study_one(h):
+def study_one(h, rank_shift=gmd.RANK_SHIFT_RESET):
     """Whole job path with binary32 input and output, bypassing the build's order check."""
     n = h.shape[0]
     desc, data = job.make_job(h, job.IN_B32, job.OUT_B32, mode=job.MODE_GMD)
     loaded = job.load(desc, data)
-    result = gmd.run(loaded.words, n)
+    result = gmd.run(loaded.words, n, rank_shift)
     region, _ = job.store_region([result.r, result.q, result.p], job.OUT_B32, loaded.scale)
     r, q, p = job.decode_region(region, job.MODE_GMD, n, job.OUT_B32)
 
@@ -121,8 +123,8 @@ def summarize(name, results, misses_allowed):
     return count - within <= misses_allowed
 
 
-def run_set(matrices):
-    return [study_one(h) for h in matrices]
+def run_set(matrices, rank_shift=gmd.RANK_SHIFT_RESET):
+    return [study_one(h, rank_shift) for h in matrices]
 
 
 def main():
@@ -157,13 +159,13 @@ def main():
 
     # Look for the round cap at condition 2^15
     for n in (3, 5, 7):
-        results = run_set(cap_set(n, CAP_COUNT))
+        results = run_set(cap_set(n, CAP_COUNT), CAP_RANK_SHIFT)
         capped = [item for item in results if item['flags'] >> job.FLAG_ROUND_CAP & 1]
         rounds = collections.Counter(item['rounds'] for item in results)
         worst = max((max(i['reconstruction'], i['unitarity']) for i in capped), default=0.0)
-        print(f"{n}x{n} condition 2^{CAP_EXPONENT}: {len(capped)} of {len(results)} reach the "
-              f"cap of {2 * n} rounds (worst reconstruction or unitarity among them "
-              f"2^{log2(worst):.2f}); rounds " +
+        print(f"{n}x{n} condition 2^{CAP_EXPONENT}, rank shift {CAP_RANK_SHIFT}: {len(capped)} of"
+              f" {len(results)} reach the cap of {2 * n} rounds (worst reconstruction or unitarity"
+              f" among them 2^{log2(worst):.2f}); rounds " +
               ", ".join(f"{key} ({value})" for key, value in sorted(rounds.items())))
         if not capped:
             print(f"  no job of order {n} reached the cap")

@@ -9,7 +9,7 @@ SCALAR_ENTRIES = 32
 SCALAR_BANKS = 8
 # Equalization tolerance: a node is done when |S_k| < 2^-TOL_EXP
 TOL_EXP = 13
-RANK_SHIFT_RESET = 16
+RANK_SHIFT_RESET = 11
 
 MEAN = 0
 SLOT_ENTRIES = ((16, 20, 22), (18, 21, 23), (24, 17, 19), (26, 28, 30))
