@@ -173,9 +173,9 @@ def rank_ratio(task):
     desc, data = job.make_job(h, in_fmt, job.OUT_B32, mode=job.MODE_GMD)
     loaded = job.load(desc, data)
     if loaded.status != job.ST_OK:
-        return ('status', loaded.status, None, None)
+        return ('status', loaded.status, None, None, None)
     if loaded.flags & 1 << job.FLAG_ZERO_LINE:
-        return ('zero line', None, None, None)
+        return ('zero line', None, None, None, None)
 
     # Bidiagonalize as um_gmd sees it
     context = gmd._Context(loaded.words, n)
@@ -193,7 +193,10 @@ def rank_ratio(task):
     singular = scipy.linalg.svdvals(job.words_to_numpy(loaded.words))
     input_ratio = math.log2(singular[-1] / singular[0]) if singular[-1] > 0 else float('-inf')
     superdiagonal = [abs(fp.cpx_to_complex(context.value[k][k + 1])) for k in range(n - 1)]
-    return ('ok', ratio, input_ratio, estimate_ratio(magnitudes, superdiagonal))
+    exponents = [fp.unpack(word)[1] for word in diagonal]
+    above = [max(fp.unpack(part)[1] for part in context.value[k][k + 1]) for k in range(n - 1)]
+    return ('ok', ratio, input_ratio, estimate_ratio(magnitudes, superdiagonal),
+            exponent_estimate(exponents, above))
 
 
 def estimate_ratio(diagonal, superdiagonal):
@@ -208,6 +211,19 @@ def estimate_ratio(diagonal, superdiagonal):
         smallest = min(smallest, mu)
     top = max(diagonal + superdiagonal)
     return math.log2(smallest / top) if smallest > 0 else float('-inf')
+
+
+def exponent_estimate(diagonal, superdiagonal):
+    """The same recurrence on exponents alone, l_k = d_k - max(0, e_(k-1) - l_(k-1)).
+
+    The superdiagonal exponent is that of its larger part. The result is the smallest l_k less
+    the largest exponent of B, an integer.
+    """
+    level = smallest = diagonal[0]
+    for d, e in zip(diagonal[1:], superdiagonal):
+        level = d - max(0, e - level)
+        smallest = min(smallest, level)
+    return smallest - max(diagonal + superdiagonal)
 
 
 def run_all(sets, jobs):
@@ -307,11 +323,18 @@ def report_shifts(results):
           f" {text(np.max(singular))}, full-rank inputs at least {text(np.min(full))}, gap"
           f" {np.min(full) - np.max(singular):.2f} bits; rounded products median"
           f" {text(np.median(rounded))}, largest {text(np.max(rounded))}")
+    singular_exponent = pooled(results, SINGULAR, 4)
+    full_exponent = pooled(results, FULL, 4)
+    print("the same on exponents alone: singular inputs at most"
+          f" {int(np.max(singular_exponent))}, full-rank inputs at least"
+          f" {int(np.min(full_exponent))}")
     for name, kind, outcomes in results:
         if kind == SWEEP:
             estimates = np.array([o[3] for o in outcomes if o[0] == 'ok'])
+            exponents = np.array([o[4] for o in outcomes if o[0] == 'ok'])
             print(f"  {name}: estimate worst {text(np.min(estimates))},"
-                  f" median {text(np.median(estimates))}")
+                  f" median {text(np.median(estimates))}, on exponents worst"
+                  f" {int(np.min(exponents))}")
     return rows
 
 
@@ -338,10 +361,10 @@ def main():
         with open(args.csv, 'w', newline='') as handle:
             writer = csv.writer(handle)
             writer.writerow(['set', 'kind', 'index', 'outcome', 'ratio_log2', 'input_log2',
-                             'estimate_log2'])
+                             'estimate_log2', 'exponent_estimate'])
             for name, kind, outcomes in results:
-                for index, (outcome, ratio, input_ratio, estimate) in enumerate(outcomes):
-                    writer.writerow([name, kind, index, outcome, ratio, input_ratio, estimate])
+                for index, outcome in enumerate(outcomes):
+                    writer.writerow([name, kind, index, *outcome])
         print(f"per-matrix ratios in {args.csv}")
 
     default = next(row for row in rows if row['p'] == gmd.RANK_SHIFT_RESET)
