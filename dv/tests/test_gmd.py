@@ -17,7 +17,7 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABORTING,  # noqa: E402
                  STATUS_BUSY, Bench, BenchError, accuracy_matrices, conditioned, gaussian,
                  gmd_errors, job, rank_deficient, scaled, sqrd)
-from um_model import gmd  # noqa: E402
+from um_model import fp, gmd  # noqa: E402
 import decomp_bench  # noqa: E402
 from decomp_bench import (FORMATS_IN, FORMATS_OUT, ORDERS, STORE_FLAGS, ZERO_LINE,  # noqa: E402
                           mode_overlaps, power_text, record_cycle, run_cases, start_rings,
@@ -36,6 +36,10 @@ DIAGONAL_BOUND = 2.0 ** -11
 RANK_BOUND = 2.0 ** -12
 MEMORY_LATENCY = 100
 RATE_BATCH = 64
+# Batches of the rate tests, the eight of seeds 1 to 120 that need the most rounds in the model,
+# ties to the lower seed
+RATE_SEEDS = (93, 30, 57, 79, 14, 25, 27, 34)
+RATE_SEED_RANGE = range(1, 121)
 TARGET_GMD8_CYCLES = 250
 SLOT_BATCH = 546
 TARGET_SLOT_CYCLES = 136_500
@@ -54,6 +58,28 @@ SPREAD_FORMATS = ((job.IN_B32, job.OUT_B32), (job.IN_B32, job.OUT_B32),
                   (job.IN_FIXED, job.OUT_B16), (job.IN_B16, job.OUT_B32))
 # Condition at which orders 3, 5 and 7 reach the round cap in a few draws
 CAP_CONDITION = {3: 2.0 ** 15, 5: 2.0 ** 16, 7: 2.0 ** 16}
+# Exactly singular inputs and their full-rank counterparts at condition 1,000
+SINGULAR_SEED = 8600
+SINGULAR_SCALE = 0.2 * math.sqrt(2)
+# Standard deviation of the integer factors of the singular products
+SINGULAR_INTEGER = 8
+SINGULAR_POOL = 200 if LONG else 40
+SINGULAR_KEEP = {"row copy": 4 if LONG else 2, "column copy": 2 if LONG else 1,
+                 "product": 2 if LONG else 1}
+SINGULAR_RANDOM = 4 if LONG else 0
+# Singular draws whose b_min / b_max in the model exceeds 2^-13, found by searching 1,500 draws
+# of each kind at orders 2 to 5 and 500 at orders 6 to 8 from the seeds 9000 + 10 N + kind
+SINGULAR_KINDS = ("row copy", "column copy", "product")
+SINGULAR_HARDEST = ((3, "product", 137), (4, "column copy", 1193), (4, "product", 979),
+                    (5, "row copy", 885), (6, "row copy", 275), (7, "column copy", 44),
+                    (7, "column copy", 65), (7, "column copy", 204), (7, "column copy", 298),
+                    (7, "column copy", 376), (7, "column copy", 424), (7, "column copy", 478),
+                    (8, "row copy", 39), (8, "row copy", 157), (8, "row copy", 377),
+                    (8, "column copy", 350), (8, "column copy", 468), (8, "product", 265))
+FULL_RANK_POOL = 100 if LONG else 20
+FULL_RANK_KEEP = 4 if LONG else 2
+# Orders that no accuracy test draws Gaussian inputs for
+FULL_RANK_GAUSSIAN = {2: 12 if LONG else 4, 4: 12 if LONG else 4}
 
 
 @dataclass
@@ -295,6 +321,129 @@ def plan_mixed():
     return cases
 
 
+def rank_ratio(matrix):
+    """log2 of b_min / b_max on the diagonal of the model's B, which the rank test compares."""
+    desc, data = job.make_job(matrix, job.IN_B32, job.OUT_B32, mode=job.MODE_GMD)
+    n = matrix.shape[0]
+    context = gmd._Context(job.load(desc, data).words, n)
+    context.bidiagonalize()
+    values = []
+    for k in range(n):
+        _, exponent, fraction = fp.unpack(context.value[k][k][0])
+        values.append(math.ldexp(1 + fraction / fp.HIDDEN, exponent) if exponent else 0.0)
+    return math.log2(min(values) / max(values)) if min(values) else -math.inf
+
+
+def integer_product(rng, n):
+    """Product of N x (N - 1) and (N - 1) x N small Gaussian integers, without a zero element.
+
+    Every element is an integer that binary32 holds exactly, so the rank stays N - 1."""
+    while True:
+        parts = [np.rint(SINGULAR_INTEGER * (rng.standard_normal(shape)
+                                            + 1j * rng.standard_normal(shape)))
+                 for shape in ((n, n - 1), (n - 1, n))]
+        matrix = parts[0] @ parts[1]
+        if np.all(matrix != 0):
+            return matrix
+
+
+def singular_matrix(rng, n, construction):
+    """A matrix of rank N - 1 in binary32 without a zero element."""
+    if construction == "product":
+        return integer_product(rng, n)
+    matrix = gaussian(rng, n, SINGULAR_SCALE)
+    if construction == "row copy":
+        matrix[n - 1, :] = matrix[0, :]
+    else:
+        source, target = rng.choice(n, 2, replace=False)
+        matrix[:, target] = matrix[:, source]
+    return matrix
+
+
+def kept_draws(rng, make, count, keep, hardest_first):
+    """Draw count matrices and keep those whose rank ratio is nearest the threshold."""
+    draws = [(rank_ratio(matrix), index, matrix)
+             for index, matrix in ((index, make(rng)) for index in range(count))]
+    draws.sort(key=lambda draw: draw[0], reverse=hardest_first)
+    return draws[:keep]
+
+
+def plan_singular():
+    """Exactly singular inputs of every order, and inputs of condition 1,000 that must not
+    fall back, each pool searched for the draws that come nearest the rank test's threshold."""
+    cases = []
+
+    def add(kind, n, ratio, index, matrix, **detail):
+        cases.append(Case(len(cases) % NUM_RINGS, matrix, kind=kind,
+                          detail=dict(detail, ratio=ratio, draw=index)))
+
+    for n in ORDERS:
+        for number, (construction, keep) in enumerate(SINGULAR_KEEP.items()):
+            rng = np.random.default_rng(SINGULAR_SEED + 10 * n + number)
+            make = lambda g, c=construction: singular_matrix(g, n, c)  # noqa: E731
+            for ratio, index, matrix in kept_draws(rng, make, SINGULAR_POOL, keep, True):
+                add("rank", n, ratio, index, matrix, rank=n - 1, construction=construction)
+            for index in range(SINGULAR_RANDOM):
+                matrix = make(rng)
+                add("rank", n, rank_ratio(matrix), SINGULAR_POOL + index, matrix, rank=n - 1,
+                    construction=construction)
+
+        # Condition 1,000, where the ratio is the lowest that must still pass
+        rng = np.random.default_rng(SINGULAR_SEED + 10 * n + 5)
+        make = lambda g: conditioned(g, n, COND_LIMIT)  # noqa: E731
+        for ratio, index, matrix in kept_draws(rng, make, FULL_RANK_POOL, FULL_RANK_KEEP, False):
+            add("full rank", n, ratio, index, matrix, construction="condition 1,000")
+        for index in range(FULL_RANK_GAUSSIAN.get(n, 0)):
+            matrix = gaussian(rng, n)
+            while np.linalg.cond(matrix) > COND_LIMIT:
+                matrix = gaussian(rng, n)
+            add("full rank", n, rank_ratio(matrix), index, matrix,
+                construction="Gaussian, condition at most 1,000")
+    return cases
+
+
+def hardest_seed(n, construction):
+    return 9000 + 10 * n + SINGULAR_KINDS.index(construction)
+
+
+def plan_singular_hardest():
+    """The singular draws of SINGULAR_HARDEST, replayed from their seeds."""
+    cases = []
+    for n, construction, draw in SINGULAR_HARDEST:
+        rng = np.random.default_rng(hardest_seed(n, construction))
+        for _ in range(draw + 1):
+            matrix = singular_matrix(rng, n, construction)
+        cases.append(Case(len(cases) % NUM_RINGS, matrix, kind="rank",
+                          detail=dict(rank=n - 1, construction=construction, draw=draw,
+                                      ratio=rank_ratio(matrix))))
+    return cases
+
+
+def singular_misses(items, log):
+    """Log every singular input and full-rank input with its flags, and return the misses."""
+    misses = []
+    for where, case, outcome in items:
+        n = case.matrix.shape[0]
+        flags = outcome.flags & ~STORE_FLAGS
+        wanted = FALLBACK if case.kind == "rank" else 0
+        text = (f"{where}: {case.detail['construction']}, draw {case.detail['draw']}, "
+                f"b_min / b_max 2^{case.detail['ratio']:.2f} in the model, "
+                f"{job.STATUS_NAMES.get(outcome.status)} flags 0x{flags:02x} "
+                f"{outcome.record.iterations} rounds")
+        if outcome.status == job.ST_OK and flags == wanted:
+            log(text)
+            continue
+        if outcome.status == job.ST_OK and case.out_fmt == job.OUT_B32:
+            value = job.decode_region(outcome.region, job.MODE_GMD, n, case.out_fmt)[0]
+            diagonal = np.abs(np.diag(value))
+            text += (f", diagonal of R from {diagonal.min():.3g} to {diagonal.max():.3g}, "
+                     f"singular values of H down to "
+                     f"{svdvals(job.words_to_numpy(outcome.words, outcome.scale)).min():.3g}")
+        log(f"miss: {text}, expected ST_OK with flags 0x{wanted:02x}")
+        misses.append(where)
+    return misses
+
+
 def plan_batch(batch, seed):
     rng = np.random.default_rng(seed)
     return [Case(0, gaussian(rng, 8)) for _ in range(batch)]
@@ -367,7 +516,7 @@ def check_gmd(where, case, outcome):
     if kind == "round cap" and (flags != ROUND_CAP or record.iterations != 2 * n):
         raise BenchError(f"{where}: flags 0x{flags:02x} and {record.iterations} rounds, "
                          f"expected the cap of {2 * n}")
-    if kind in ("gaussian", "lone", "spread", "last round") and flags:
+    if kind in ("gaussian", "lone", "spread", "last round", "full rank") and flags:
         raise BenchError(f"{where}: {kind} input gave flags 0x{flags:02x}")
     if kind == "last round" and record.iterations != 2 * n:
         raise BenchError(f"{where}: {record.iterations} rounds, expected {2 * n} without the cap")
@@ -529,6 +678,36 @@ async def test_special_inputs(dut):
         raise BenchError("the round cap or the rank fallback was not reached")
 
 
+@cocotb.test()
+async def test_singular_fallback(dut):
+    cases = plan_singular()
+    singular = sum(1 for case in cases if case.kind == "rank")
+    await run_singular(dut, cases, f"{singular} exactly singular and {len(cases) - singular} of "
+                       f"condition at most 1,000 over orders 2 to 8, binary32, TOL at reset")
+
+
+async def run_singular(dut, cases, what):
+    bench = await run_cases(dut, cases, submit, 40, 3_000_000, 2_500_000, "%d GMD jobs: %s",
+                            len(cases), what)
+    items = bench_items(bench, len(cases))
+    misses = singular_misses(items, log_of(bench))
+    for n in ORDERS:
+        caught = sum(1 for _, case, outcome in items if case.kind == "rank" and
+                     case.matrix.shape[0] == n and outcome.flags & FALLBACK)
+        bench.cover.hit(f"gmd_exact_singular_n{n}", caught)
+    if misses:
+        raise BenchError(f"{len(misses)} of {len(cases)} jobs missed the rank rule, first: "
+                         f"{misses[0]}")
+    check_all(items, log_of(bench))
+
+
+@cocotb.test()
+async def test_singular_hardest(dut):
+    await run_singular(dut, plan_singular_hardest(),
+                       "exactly singular binary32 inputs nearest to passing the rank test, found "
+                       "by a search through the model, TOL at reset")
+
+
 # Orders 3, 5, 6 and 7
 
 def log_rounds(bench, items):
@@ -674,6 +853,68 @@ async def test_gmd8_rate(dut):
     if per_matrix > TARGET_GMD8_CYCLES:
         raise BenchError(f"8x8 GMD rate {per_matrix:.1f} cycles per matrix, target "
                          f"{TARGET_GMD8_CYCLES}")
+
+
+def heaviest_rate_seeds():
+    """The seeds of RATE_SEED_RANGE in the order of the rate tests, with their round counts."""
+    rounds = {}
+    for seed in RATE_SEED_RANGE:
+        rounds[seed] = sum(model_gmd(case.matrix)[1] for case in plan_batch(RATE_BATCH, seed))
+        print(f"rate seeds: seed {seed} needs {rounds[seed]} rounds", flush=True)
+    return sorted(rounds, key=lambda seed: (-rounds[seed], seed)), rounds
+
+
+async def rate_of_seed(dut, seed):
+    """One fresh batch of the rate, which fails above the target."""
+    rounds = sum(model_gmd(case.matrix)[1] for case in plan_batch(RATE_BATCH, seed))
+    bench, cycles = await run_batch(dut, RATE_BATCH, 7, seed, 2_000_000)
+    per_matrix = cycles / RATE_BATCH
+    bench.log.info("8x8 GMD batch of seed %d (%d rounds in the model): %.1f cycles per matrix "
+                   "from the doorbell to the last record, target %d", seed, rounds, per_matrix,
+                   TARGET_GMD8_CYCLES)
+    if per_matrix > TARGET_GMD8_CYCLES:
+        raise BenchError(f"8x8 GMD rate of the batch of seed {seed}: {per_matrix:.1f} cycles per "
+                         f"matrix, target {TARGET_GMD8_CYCLES}")
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_1(dut):
+    await rate_of_seed(dut, RATE_SEEDS[0])
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_2(dut):
+    await rate_of_seed(dut, RATE_SEEDS[1])
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_3(dut):
+    await rate_of_seed(dut, RATE_SEEDS[2])
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_4(dut):
+    await rate_of_seed(dut, RATE_SEEDS[3])
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_5(dut):
+    await rate_of_seed(dut, RATE_SEEDS[4])
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_6(dut):
+    await rate_of_seed(dut, RATE_SEEDS[5])
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_7(dut):
+    await rate_of_seed(dut, RATE_SEEDS[6])
+
+
+@cocotb.test()
+async def test_gmd8_rate_batch_8(dut):
+    await rate_of_seed(dut, RATE_SEEDS[7])
 
 
 @cocotb.test()
@@ -856,12 +1097,17 @@ def model_run(names):
              "odd_special": plan_odd_special, "mixed": plan_mixed,
              "accuracy": lambda: plan_accuracy(300 if LONG else 16),
              "odd_accuracy": lambda: plan_odd_accuracy(100 if LONG else 8),
+             "singular": plan_singular, "singular_hardest": plan_singular_hardest,
              "rate": lambda: plan_batch(RATE_BATCH, 91)}
 
     def check(name, items):
         if name in ("orders", "odd", "odd_special", "mixed", "odd_accuracy"):
             require_gmd_ran(items)
-        if name == "accuracy":
+        if name.startswith("singular"):
+            misses = singular_misses(items, print)
+            if misses:
+                raise BenchError(f"{len(misses)} of {len(items)} jobs missed the rank rule")
+        elif name == "accuracy":
             misses = accuracy_misses(items, print)
             if misses > len(items) // 100:
                 raise BenchError(f"{misses} of {len(items)} matrices miss the bounds")
@@ -873,5 +1119,16 @@ def model_run(names):
     return decomp_bench.run_plans(plans, names, model_items, check)
 
 
+def check_rate_seeds():
+    """Draw every batch of RATE_SEED_RANGE again and compare the choice with RATE_SEEDS."""
+    order, rounds = heaviest_rate_seeds()
+    chosen = tuple(order[:len(RATE_SEEDS)])
+    print(f"rate seeds: heaviest {chosen} with {[rounds[seed] for seed in chosen]} rounds, "
+          f"RATE_SEEDS {RATE_SEEDS}", flush=True)
+    return chosen == RATE_SEEDS
+
+
 if __name__ == "__main__":
+    if sys.argv[1:] == ["rate_seeds"]:
+        sys.exit(0 if check_rate_seeds() else 1)
     sys.exit(0 if model_run(sys.argv[1:]) else 1)
