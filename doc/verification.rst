@@ -357,6 +357,34 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        model reaches the cap) end with ``FLAG_ROUND_CAP`` and 2N
        ``iterations`` at the reset value of ``TOL.RANK_SHIFT``.
      - Fallback, round cap
+   * - ``test_singular_fallback``
+     - Exactly singular binary32 inputs of every order from 2 to 8 with
+       ``TOL`` at its reset value: the last row a copy of the first
+       (entries with a standard deviation of 0.2 per part), one column a
+       copy of another, and the product of an N x (N - 1) and an
+       (N - 1) x N matrix of complex Gaussian integers (standard deviation
+       8 per part), redrawn until no element is zero, whose elements
+       binary32 holds exactly. From a pool
+       of 40 draws of each kind and order, the test keeps the two row
+       copies, the column copy and the product whose b_min / b_max in the
+       model's rank test is largest, so the inputs are those nearest to
+       passing the rank test. Each must end ``ST_OK`` with
+       ``FLAG_RANK_FALLBACK`` alone and a sorted QR, whatever the model
+       gives. Beside them, two matrices of condition 1,000 per order (the
+       two of 20 draws with the smallest b_min / b_max) and four Gaussian
+       matrices of condition at most 1,000 at orders 2 and 4 must end
+       without a flag. The log gives every job's construction, draw and
+       ratio, and every miss with the diagonal of R. With ``UM_LONG=1``
+       the pools hold 200 draws, twice as many are kept, and four random
+       draws of each kind are added.
+     - Rank fallback of exactly singular inputs, R1
+   * - ``test_singular_hardest``
+     - 18 exactly singular draws of the same kinds at orders 3 to 8,
+       whose b_min / b_max in the model exceeds 2^-13, found by searching
+       1,500 draws of each kind at orders 2 to 5 and 500 at orders 6 to 8.
+       The test draws them again from their seeds (``SINGULAR_HARDEST``).
+       Each must end ``ST_OK`` with ``FLAG_RANK_FALLBACK`` alone.
+     - Rank fallback nearest its threshold, R1
    * - ``test_mixed_modes``
      - Each ring starts with one GMD job of each of the orders 3, 5, 6 and 7,
        each followed by a 2x2 QRD or sorted-QRD job, and goes on with 14
@@ -419,6 +447,18 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        burst that carries the last record, divided by 64, must be at most
        250. The test prints the figure and the rounds per job.
      - GMD rate, R12, R14, R18, R20
+   * - ``test_gmd8_rate_batch_1`` to ``test_gmd8_rate_batch_8``
+     - The measure of ``test_gmd8_rate`` on eight more batches, each a test
+       of its own so that the runner spreads them over its workers. Each
+       batch is a fresh draw of 64 complex Gaussian 8x8 matrices from its
+       own seed (``RATE_SEEDS``). The seeds are the eight of 1 to 120 whose
+       batches need the most equalization rounds in the model (ties to the
+       lower seed), so the batches are among the slowest that the draw
+       gives. ``python3 dv/tests/test_gmd.py rate_seeds`` draws the 120
+       batches again through the model and checks the choice. Each test prints
+       the model's round count of its batch and its figure, and fails above
+       250 cycles per matrix.
+     - GMD rate over several draws, R12
    * - ``test_gmd8_slot``
      - 546 8x8 GMD jobs measured in the same way, which must complete
        within 136,500 cycles. It runs only with ``UM_LONG=1`` because of its
@@ -447,7 +487,7 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
 The plans of these tests can also be run through the model alone. Run
 ``python3 dv/tests/test_gmd.py`` with the Python of ``build/venv`` and any of
 ``orders``, ``special``, ``odd``, ``odd_special``, ``mixed``, ``accuracy``,
-``odd_accuracy`` and ``rate`` (all of them by default, and the accuracy sets
+``odd_accuracy``, ``singular``, ``singular_hardest`` and ``rate`` (all of them by default, and the accuracy sets
 of 300 and of 100 per order with ``UM_LONG=1``). It runs every
 job of the plan through the model, applies the checks above and prints a
 line for each plan.
@@ -802,6 +842,47 @@ Reset (``test_reset``)
        cycle after it, then reset values, then 40 jobs on four rings (160
        with ``UM_LONG=1``) checked bit-exact.
      - Reset of one cycle, R2
+   * - ``test_power_up_stopped_clock``
+     - Power-up with the clock held low from time 0 and every register at
+       its random start value. ``rst_ni`` falls, stays low for 3 ns with no
+       clock edge and rises while the clock is still low, and the clock
+       then starts low. A read and a write queued during the reset must be
+       accepted in the first cycle, then reset values, no memory traffic,
+       and 12 jobs on four rings checked bit-exact, with no assertion
+       failing.
+     - Reset without a clock edge, R2
+   * - ``test_reset_clock_stopped_irq``
+     - The same power-up, then jobs on four rings with ``INT_ENABLE.CPL``
+       set on rings 0 and 1, left pending so that ``irq_o`` of both is
+       high. The clock is stopped low, ``rst_ni`` is low for 3 ns with no
+       edge, and the clock restarts on its old grid of edges. ``irq_o``
+       must be low, the accesses of the first cycle accepted, reset values
+       read, and 12 further jobs complete with no assertion failing.
+     - Reset without a clock edge after activity, R2
+   * - ``test_reset_without_edge_mid_traffic``
+     - While a write burst is half sent and reads are outstanding,
+       ``rst_ni`` is low from 0.1 to 0.4 of a period after a falling edge,
+       so no rising edge sees it. The bench clears its monitor and models
+       at the reset. Accesses in the first cycle after it, reset values,
+       and 40 jobs on four rings again, with no assertion failing.
+     - Reset without a clock edge in traffic, R2
+
+The compiled build tests ``disable iff`` only at clock edges, where the
+standard ends an attempt as soon as the condition holds. After a reset
+without a clock edge it therefore disables an assertion only if the
+disable condition still holds at the first edge after the reset, and an
+attempt that began before the reset is otherwise kept. The event-driven
+simulator ends such an attempt at the reset. ``test_reset_without_edge_mid_traffic``
+therefore passes on the compiled build only if the disable condition of
+every assertion with a multi-cycle sequence or ``|=>`` still holds at the
+first clock edge after the reset.
+
+From a random two-state start, both simulators give ``$past`` at the first
+clock edge of a run the value after the reset, not the start value. An
+assertion that looks back across the power-up reset therefore fails
+``test_power_up_stopped_clock`` only in a run from X (``RANDOM_START=0``),
+where that value is unknown. ``test_reset_clock_stopped_irq`` resets after
+activity, so it finds such an assertion in every mode.
 
 Corner cases (``test_corners``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1115,6 +1196,10 @@ The bench prints its cover points at the end of each test.
    * - ``gmd_rank_fallback_nN``, ``gmd_zero_line``
      - GMD jobs of order N that failed the rank test, and jobs sent to the
        sorted QRD by a zero row or column
+   * - ``gmd_exact_singular_nN``
+     - Exactly singular GMD inputs of order N that took the fallback
+   * - ``reset_without_clock_edge``
+     - A reset in which no rising clock edge saw ``rst_ni`` low
    * - ``gmd_round_cap_nN`` (N = 2, 3, 4, 5, 7), ``gmd_last_round``,
        ``gmd_zero_iterations``
      - GMD jobs that ended with ``FLAG_ROUND_CAP``, jobs that ended after
