@@ -997,6 +997,33 @@ Memory order (every module)
        (``test_rate``, ``test_host``)
      - AXI4 ordering across IDs
 
+Assertions
+~~~~~~~~~~
+
+Every module checks its handshakes and invariants with the macros of
+``rtl/um_assert.svh`` (``UM_ASSERT``, ``UM_ASSERT_KNOWN`` and ``UM_COVER``).
+Each is clocked by ``clk_i``, disabled while ``rst_ni`` is low, and left out
+of synthesis.
+
+Because ``rst_ni`` is asynchronous, a reset can begin and end between two
+rising edges, for example at power-up with the clock stopped. At the edge
+after such a reset, ``$past``, ``$rose``, ``$fell`` and ``$stable`` still
+see the values sampled before it, and a simulator that tests
+``disable iff`` only at clock edges keeps the ``|=>`` and ``##N`` attempts
+that began before it. A module whose assertions look back therefore places
+``UM_ASSERT_EDGES(depth)``, with ``depth`` its deepest look-back. It
+declares ``since_reset_q``, whose bit n is set by the n-th rising edge after
+a reset. An assertion that looks n edges back starts only where
+``since_reset_q[n]`` is set, and a consequent checked n edges after the
+attempt began is written ``!since_reset_q[n] || expr``, which also holds
+when a reset came in between. You must guard a new assertion that looks back
+in the same way. Only the first n edges after a reset go unchecked.
+
+``unit/um_regs`` pulses the reset for 3 ns with no rising edge inside it
+at power-up with the clock stopped and again in mid-traffic, and
+``unit/um_alloc``, ``unit/um_jobq`` and ``unit/um_seq`` do so in
+mid-traffic.
+
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 

@@ -291,10 +291,15 @@ module um_alloc_props
 `endif
 
 `ifndef SYNTHESIS
+  `include "um_assert.svh"
+
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   // Same rules for the simulator
   alloc_claim_hold :
   assume property (@(posedge clk_i) disable iff (!rst_ni)
-    claim_valid_i && !claim_ready_o |=> claim_valid_i && $stable(
+    claim_valid_i && !claim_ready_o |=> !since_reset_q[1] || claim_valid_i && $stable(
       claim_large_i
   ));
   alloc_free_of_held :

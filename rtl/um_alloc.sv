@@ -185,9 +185,13 @@ module um_alloc
   `UM_ASSERT(alloc_claim_quarters_free, claim |-> (claim_mask & quarter_held_q) == '0)
   `UM_ASSERT(alloc_claim_not_freed, claim && free_valid_i |-> claim_ctx_o != free_ctx_i)
   `UM_ASSERT(alloc_free_quarters_held, (free_mask & ~quarter_held_q) == '0)
+
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   `UM_ASSERT(
       alloc_progress,
-      claim_valid_i && !claim_ready_o && space_now |=> !(claim_valid_i && !claim_ready_o && space_now && $stable
+      claim_valid_i && !claim_ready_o && space_now |=> !since_reset_q[1] || !(claim_valid_i && !claim_ready_o && space_now && $stable
       (claim_large_i)))
   `UM_ASSERT(alloc_large_aligned, claim && claim_large_i |-> claim_quarter_o[1:0] == 2'b00)
   `UM_ASSERT_KNOWN(alloc_ready_known, claim_ready_o)

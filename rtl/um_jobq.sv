@@ -460,8 +460,12 @@ module um_jobq
     end
   end
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(2)
+
   // Check handshakes
-  `UM_ASSERT(job_stable, job_valid_o && !job_ready_i |=> job_valid_o && $stable(job_o))
+  `UM_ASSERT(job_stable,
+             job_valid_o && !job_ready_i |=> !since_reset_q[1] || job_valid_o && $stable(job_o))
   `UM_ASSERT(job_entry_live, job_valid_o |-> used[job_o.job] && !done[job_o.job])
   `UM_ASSERT(beat_has_entry, desc_beat_valid_i |-> alloc_free)
   `UM_ASSERT(start_only_idle, (ring_start_i & busy) == '0)
@@ -538,7 +542,7 @@ module um_jobq
                !ring_error[r] |-> (RING_IDX_W'(cq_prod[r] + in_flight[r]) == issue_ptr[r]))
     // Burst reports are registered once before they move CQ_PROD
     `UM_ASSERT(cq_prod_moves_on_done,
-               !(rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r))) |=> ##1 $stable(
+               !(rec_done_valid_i && (rec_done_i.ring == um_ring_t'(r))) |=> ##1 !since_reset_q[2] || $stable(
                    cq_prod[r]
                ) || $past(
                    ring_start_i[r]

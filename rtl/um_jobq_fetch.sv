@@ -463,6 +463,9 @@ module um_jobq_fetch
   assign reserved_o = reserved_q;
   assign outstanding_o = outstanding_q;
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   // Check handshake, quota and credit rules
   logic [SUM_W-1:0] committed_after;
 
@@ -474,8 +477,10 @@ module um_jobq_fetch
     committed_after = committed_after + (load ? SUM_W'(size_q[pick]) : '0);
   end
 
-  `UM_ASSERT(desc_req_stable, desc_req_valid_o && !desc_req_ready_i |=> desc_req_valid_o && $stable
-                              (desc_req_o))
+  `UM_ASSERT(
+      desc_req_stable,
+      desc_req_valid_o && !desc_req_ready_i |=> !since_reset_q[1] || desc_req_valid_o && $stable
+      (desc_req_o))
   `UM_ASSERT(
       desc_req_size,
       desc_req_valid_o |-> (desc_req_o.beats != '0) && (desc_req_o.beats <= 4'(DESC_BURST_MAX)))

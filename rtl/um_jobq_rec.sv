@@ -504,9 +504,13 @@ module um_jobq_rec
   end
   assign rec_error_o = rec_error_q;
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   // Check handshake and ordering rules
-  `UM_ASSERT(rec_req_stable, rec_req_valid_o && !rec_req_ready_i |=> rec_req_valid_o && $stable
-                             (rec_req_o))
+  `UM_ASSERT(rec_req_stable,
+             rec_req_valid_o && !rec_req_ready_i |=> !since_reset_q[1] || rec_req_valid_o && $stable
+             (rec_req_o))
   `UM_ASSERT(rec_done_expected, done_valid_q |-> fifo_valid)
   `UM_ASSERT(rec_done_in_order, done_valid_q |-> (done_q.ring == fifo_data.ring))
   `UM_ASSERT(rec_push_room, fifo_push |-> fifo_ready)

@@ -351,8 +351,12 @@ module um_ld
     reread_addr_i
   };
 
-  `UM_ASSERT(ld_reread_stable, reread_valid_i && !reread_ready_o |=> reread_valid_i && $stable
-                               (reread_request))
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
+  `UM_ASSERT(ld_reread_stable,
+             reread_valid_i && !reread_ready_o |=> !since_reset_q[1] || reread_valid_i && $stable
+             (reread_request))
 
   // Follow the contexts that the sequencer holds and the re-read in flight
   logic       [NUM_CTX-1:0] ctx_held_q;

@@ -601,15 +601,20 @@ module um_ld_ctl
   assign release_valid = load_read && delay_req_q[LOAD_DELAY-1].last;
   assign release_slot = read_slot_o;
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   // Handshakes
-  `UM_ASSERT(ctl_job_stable, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
+  `UM_ASSERT(ctl_job_stable,
+             job_valid_i && !job_ready_o |=> !since_reset_q[1] || job_valid_i && $stable(job_i))
   `UM_ASSERT(
       ctl_job_order,
       job_valid_i |-> job_i.order >= um_order_t'(ORDER_MIN) && job_i.order <= um_order_t'(ORDER_MAX))
   `UM_ASSERT(ctl_job_fmt, job_valid_i |-> job_i.in_fmt != um_in_fmt_e'(2'd3))
   `UM_ASSERT(ctl_in_req_taken, in_req_valid_o |-> in_req_ready_i)
-  `UM_ASSERT(ctl_start_stable, start_valid_o && !start_ready_i |=> start_valid_o && $stable(start_o
-                                                                                               ))
+  `UM_ASSERT(ctl_start_stable,
+             start_valid_o && !start_ready_i |=> !since_reset_q[1] || start_valid_o && $stable
+             (start_o))
   `UM_ASSERT_KNOWN(ctl_start_valid_known, start_valid_o)
   `UM_ASSERT_KNOWN(ctl_fin_valid_known, fin_valid_o)
 

@@ -302,9 +302,13 @@ module um_ld_rd
     end
   end
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   // Read address channel
-  `UM_ASSERT(rd_ar_stable, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable
-                           ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
+  `UM_ASSERT(rd_ar_stable,
+             m_axi_arvalid_o && !m_axi_arready_i |=> !since_reset_q[1] || m_axi_arvalid_o && $stable
+             ({m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o}))
   `UM_ASSERT(
       rd_ar_page,
       m_axi_arvalid_o |-> 13'(m_axi_araddr_o[11:0]) + (13'(m_axi_arlen_o) + 13'd1) * 13'd32 <= 13'd4096)
@@ -314,13 +318,16 @@ module um_ld_rd
       m_axi_arvalid_o |-> 32'(m_axi_arid_o) < SLOTS || (m_axi_arid_o >= DESC_ID_BASE && 32'(m_axi_arid_o) < NUM_IDS))
   `UM_ASSERT(rd_outstanding_max, outstanding_q <= COUNT_W'(AXI_MAX_OUTSTANDING))
   `UM_ASSERT(rd_skid_behind_ar, skid_valid_q |-> ar_valid_q)
-  `UM_ASSERT(rd_skid_fills_on_stall, ar_load && !ar_free |=> skid_valid_q)
-  `UM_ASSERT(rd_skid_moves_out, skid_valid_q && ar_free |=> !skid_valid_q && ar_valid_q)
+  `UM_ASSERT(rd_skid_fills_on_stall, ar_load && !ar_free |=> !since_reset_q[1] || skid_valid_q)
+  `UM_ASSERT(rd_skid_moves_out,
+             skid_valid_q && ar_free |=> !since_reset_q[1] || !skid_valid_q && ar_valid_q)
   `UM_ASSERT_KNOWN(rd_arvalid_known, m_axi_arvalid_o)
 
   // Requests
-  `UM_ASSERT(rd_desc_req_stable,
-             desc_req_valid_i && !desc_req_ready_o |=> desc_req_valid_i && $stable(desc_req_i))
+  `UM_ASSERT(
+      rd_desc_req_stable,
+      desc_req_valid_i && !desc_req_ready_o |=> !since_reset_q[1] || desc_req_valid_i && $stable
+      (desc_req_i))
   `UM_ASSERT(rd_desc_req_beats,
              desc_req_valid_i |-> desc_req_i.beats != '0 && desc_req_i.beats <= 4'(DESC_BURST_MAX))
   `UM_ASSERT(rd_desc_req_aligned, desc_req_valid_i |-> desc_req_i.addr[4:0] == 5'd0)

@@ -17,6 +17,9 @@ module um_peb
   logic       [NUM_BPE-1:0]            lock_zero;
   um_pe_idx_t [NUM_BPE-1:0][DIR_W-1:0] lock_sel;
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(L_PE)
+
   for (genvar p = 0; p < NUM_BPE; p++) begin : g_pe
     um_pe_basis u_pe (
         .clk_i      (clk_i),
@@ -39,9 +42,10 @@ module um_peb
     `UM_ASSERT(
         a_lock_index,
         in_i[p].ctrl.valid && in_i[p].ctrl.dsrc == DSRC_LOCK |-> 32'(in_i[p].ctrl.dir_pe) < NUM_VPE)
-    `UM_ASSERT(a_latency_out, in_i[p].ctrl.valid |-> ##L_PE out_o[p].valid)
+    `UM_ASSERT(a_latency_out, in_i[p].ctrl.valid |-> ##L_PE !since_reset_q[L_PE] || out_o[p].valid)
     /* verilator lint_off TICKCOUNT */
-    `UM_ASSERT(a_latency_in, out_o[p].valid |-> $past(in_i[p].ctrl.valid, L_PE))
+    `UM_ASSERT(a_latency_in,
+               since_reset_q[L_PE] && out_o[p].valid |-> $past(in_i[p].ctrl.valid, L_PE))
     /* verilator lint_on TICKCOUNT */
   end
 

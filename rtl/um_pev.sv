@@ -31,6 +31,9 @@ module um_pev
     return valid && op inside {PE_CROT, PE_CROTZ} && dsrc == DSRC_LOCK;
   endfunction
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(L_PE)
+
   for (genvar p = 0; p < NUM_VPE; p++) begin : g_pe
     um_pe_value u_pe (
         .clk_i      (clk_i),
@@ -73,9 +76,10 @@ module um_pev
                    in_i[in_i[p].ctrl.dir_pe].ctrl.op,
                    in_i[in_i[p].ctrl.dir_pe].ctrl.dsrc
                ))
-    `UM_ASSERT(a_latency_out, in_i[p].ctrl.valid |-> ##L_PE out_o[p].valid)
+    `UM_ASSERT(a_latency_out, in_i[p].ctrl.valid |-> ##L_PE !since_reset_q[L_PE] || out_o[p].valid)
     /* verilator lint_off TICKCOUNT */
-    `UM_ASSERT(a_latency_in, out_o[p].valid |-> $past(in_i[p].ctrl.valid, L_PE))
+    `UM_ASSERT(a_latency_in,
+               since_reset_q[L_PE] && out_o[p].valid |-> $past(in_i[p].ctrl.valid, L_PE))
     /* verilator lint_on TICKCOUNT */
   end
 

@@ -166,26 +166,36 @@ module um_regs_axil
   assign s_axil_rresp_o  = r_resp_q;
   assign s_axil_rdata_o  = r_data_q;
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(2)
+
   // Check that the manager holds requests
-  `UM_ASSERT(AwValidHeld, s_axil_awvalid_i && !s_axil_awready_o |=> s_axil_awvalid_i && $stable
-                          (s_axil_awaddr_i))
-  `UM_ASSERT(WValidHeld, s_axil_wvalid_i && !s_axil_wready_o |=> s_axil_wvalid_i && $stable
-                         (s_axil_wdata_i) && $stable(s_axil_wstrb_i))
-  `UM_ASSERT(ArValidHeld, s_axil_arvalid_i && !s_axil_arready_o |=> s_axil_arvalid_i && $stable
-                          (s_axil_araddr_i))
+  `UM_ASSERT(
+      AwValidHeld,
+      s_axil_awvalid_i && !s_axil_awready_o |=> !since_reset_q[1] || s_axil_awvalid_i && $stable
+      (s_axil_awaddr_i))
+  `UM_ASSERT(WValidHeld,
+             s_axil_wvalid_i && !s_axil_wready_o |=> !since_reset_q[1] || s_axil_wvalid_i && $stable
+             (s_axil_wdata_i) && $stable(s_axil_wstrb_i))
+  `UM_ASSERT(
+      ArValidHeld,
+      s_axil_arvalid_i && !s_axil_arready_o |=> !since_reset_q[1] || s_axil_arvalid_i && $stable
+      (s_axil_araddr_i))
 
   // Check that responses wait to be taken
-  `UM_ASSERT(BValidHeld, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable
-                         (s_axil_bresp_o))
-  `UM_ASSERT(RValidHeld, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
-                         (s_axil_rresp_o) && $stable(s_axil_rdata_o))
+  `UM_ASSERT(BValidHeld,
+             s_axil_bvalid_o && !s_axil_bready_i |=> !since_reset_q[1] || s_axil_bvalid_o && $stable
+             (s_axil_bresp_o))
+  `UM_ASSERT(RValidHeld,
+             s_axil_rvalid_o && !s_axil_rready_i |=> !since_reset_q[1] || s_axil_rvalid_o && $stable
+             (s_axil_rresp_o) && $stable(s_axil_rdata_o))
 
   // Check one write and one read at a time
   `UM_ASSERT(OneWrite, s_axil_bvalid_o |-> !s_axil_awready_o && !s_axil_wready_o)
   `UM_ASSERT(OneRead, (ar_held_q || s_axil_rvalid_o) |-> !s_axil_arready_o)
-  `UM_ASSERT(CommitOnce, commit |=> !commit)
-  `UM_ASSERT(CommitAnswered, commit |=> s_axil_bvalid_o)
-  `UM_ASSERT(ReadAnswered, ar_fire |=> ##1 s_axil_rvalid_o)
+  `UM_ASSERT(CommitOnce, commit |=> !since_reset_q[1] || !commit)
+  `UM_ASSERT(CommitAnswered, commit |=> !since_reset_q[1] || s_axil_bvalid_o)
+  `UM_ASSERT(ReadAnswered, ar_fire |=> ##1 !since_reset_q[2] || s_axil_rvalid_o)
 
   // Check outputs are known
   `UM_ASSERT_KNOWN(AwReadyKnown, s_axil_awready_o)

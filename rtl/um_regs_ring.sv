@@ -521,20 +521,24 @@ module um_regs_ring
   assign cq_cons_moved = cq_cons_q - cq_cons_past_q;
 `endif
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   // Check pulses and enable rules
-  `UM_ASSERT(StartPulse, start_o |=> !start_o)
-  `UM_ASSERT(AbortPulse, abort_o |=> !abort_o)
+  `UM_ASSERT(StartPulse, start_o |=> !since_reset_q[1] || !start_o)
+  `UM_ASSERT(AbortPulse, abort_o |=> !since_reset_q[1] || !abort_o)
   `UM_ASSERT(StartNotBusy, start_o |-> !status_i.aborting)
-  `UM_ASSERT(EnableOnlyWhenIdle, $rose(enable_q) |-> $past(!ring_busy))
+  `UM_ASSERT(EnableOnlyWhenIdle, since_reset_q[1] && $rose(enable_q) |-> $past(!ring_busy))
   `UM_ASSERT(StartWithEnable, start_o |-> enable_q && !cfg_o.enable)
   `UM_ASSERT(NoStartAndAbort, !(start_o && abort_o))
   `UM_ASSERT(SizeNonZero, sq_log2_size_q != '0 && cq_log2_size_q != '0)
   `UM_ASSERT(PublishedFitsStep, published == um_ring_idx_t'(step))
-  `UM_ASSERT(IrqFollowsStatus, irq_o == $past(|(int_status_q & int_enable_q)))
+  `UM_ASSERT(IrqFollowsStatus, since_reset_q[1] |-> irq_o == $past(|(int_status_q & int_enable_q)))
 
   // Keep CQ_CONS between its last value and CQ_PROD unless an enable clears it
-  `UM_ASSERT(CqConsWithinPublished, !$past(enable_accept) |-> cq_cons_moved <= cq_unconsumed_q)
-  `UM_ASSERT(CqConsEnableClears, $past(enable_accept) |-> cq_cons_q == '0)
+  `UM_ASSERT(CqConsWithinPublished, since_reset_q[1] && !$past(enable_accept)
+                                    |-> cq_cons_moved <= cq_unconsumed_q)
+  `UM_ASSERT(CqConsEnableClears, since_reset_q[1] && $past(enable_accept) |-> cq_cons_q == '0)
 
   // The job queue clears CQ_PROD at the end of the start pulse, so a CQ_CONS write in that
   // cycle would be checked against the CQ_PROD from before the enable. Writes commit at

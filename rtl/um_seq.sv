@@ -431,12 +431,22 @@ module um_seq
   `UM_ASSERT(
       seq_spare_behind,
       pick_valid |-> !spare_q[pick_ctx].valid || sel_valid && sel_ctx == pick_ctx || hold_valid_q && hold_ctx_q == pick_ctx || commit_valid_q && commit_ctx_q == pick_ctx)
-  `UM_ASSERT(seq_write_slot, clear_valid |-> ##(ISSUE_LEAD-1) write.valid && write.ctx == $past
-                             (clear_ctx, ISSUE_LEAD - 1))
-  `UM_ASSERT(seq_write_expected, write.valid |-> $past(clear_valid, ISSUE_LEAD - 1))
-  `UM_ASSERT(seq_writeback_slot, clear_valid |-> ##ISSUE_LEAD wb_i.valid && wb_i.ctx == $past
-                                 (clear_ctx, ISSUE_LEAD))
-  `UM_ASSERT(seq_writeback_expected, wb_i.valid |-> $past(clear_valid, ISSUE_LEAD)
+
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(ISSUE_LEAD)
+
+  `UM_ASSERT(
+      seq_write_slot,
+      clear_valid |-> ##(ISSUE_LEAD-1) !since_reset_q[ISSUE_LEAD-1] || write.valid && write.ctx == $past
+      (clear_ctx, ISSUE_LEAD - 1))
+  `UM_ASSERT(seq_write_expected, since_reset_q[ISSUE_LEAD-1] && write.valid |-> $past
+                                 (clear_valid, ISSUE_LEAD - 1))
+  `UM_ASSERT(
+      seq_writeback_slot,
+      clear_valid |-> ##ISSUE_LEAD !since_reset_q[ISSUE_LEAD] || wb_i.valid && wb_i.ctx == $past
+      (clear_ctx, ISSUE_LEAD))
+  `UM_ASSERT(seq_writeback_expected, since_reset_q[ISSUE_LEAD] && wb_i.valid |-> $past(clear_valid,
+                                                                                       ISSUE_LEAD)
                                      && wb_i.kind == $past(clear_kind, ISSUE_LEAD))
   `UM_ASSERT(seq_load_req_issue, load_req_valid_q == (issue_valid && issue.kind == STEP_LOAD))
   `UM_ASSERT(seq_free_after_write,

@@ -261,8 +261,12 @@ module um_seq_release
   assign done_scale_o = done_scale_q;
   assign done_flags_o = done_flags_q;
 
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
   // Invariants
-  `UM_ASSERT(seq_resv_stable, resv_valid_q && !resv_ready_i |=> resv_valid_q && $stable(resv_q))
+  `UM_ASSERT(seq_resv_stable,
+             resv_valid_q && !resv_ready_i |=> !since_reset_q[1] || resv_valid_q && $stable(resv_q))
   `UM_ASSERT(seq_reread_held, reread_valid_q |-> phase_i[reread_ctx_q] == PH_REREAD)
   `UM_ASSERT(seq_reread_answer, done_valid_q |-> phase_i[done_ctx_q] == PH_HELD)
 

@@ -624,10 +624,15 @@ module um_st_axi
     end
   end
 
-  `UM_ASSERT(axi_aw_stable, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable
-                            ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}))
-  `UM_ASSERT(axi_w_stable, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable
-                           ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
+  `UM_ASSERT(axi_aw_stable,
+             m_axi_awvalid_o && !m_axi_awready_i |=> !since_reset_q[1] || m_axi_awvalid_o && $stable
+             ({m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o}))
+  `UM_ASSERT(axi_w_stable,
+             m_axi_wvalid_o && !m_axi_wready_i |=> !since_reset_q[1] || m_axi_wvalid_o && $stable
+             ({m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o}))
   `UM_ASSERT(axi_wlast_beat, w_in_valid |-> w_in.last == (w_beat_q == order_head_q.beats - 1'b1))
   `UM_ASSERT(axi_w_ahead, w_ahead_q <= pending_beats)
   `UM_ASSERT(
@@ -641,8 +646,9 @@ module um_st_axi
   `UM_ASSERT(axi_b_no_exokay, m_axi_bvalid_i |-> m_axi_bresp_i != AXI_RESP_EXOKAY)
   `UM_ASSERT(axi_rec_count,
              rec_req_valid_i |-> (rec_req_i.count != '0) && (rec_req_i.count <= 4'(REC_BURST_MAX)))
-  `UM_ASSERT(axi_rec_hold, rec_req_valid_i && !rec_req_ready_o |=> rec_req_valid_i && $stable
-                           (rec_req_i))
+  `UM_ASSERT(axi_rec_hold,
+             rec_req_valid_i && !rec_req_ready_o |=> !since_reset_q[1] || rec_req_valid_i && $stable
+             (rec_req_i))
   `UM_ASSERT(
       axi_rec_pointers,
       (rec_held <= ST_REC_PTR_W'(ST_REC_BURSTS)) && (rec_open <= rec_held) && (um_st_rec_ptr_t'(rec_w_ptr_q - rec_out_ptr_q) <= rec_open))

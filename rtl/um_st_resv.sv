@@ -188,7 +188,11 @@ module um_st_resv
   `UM_ASSERT(
       resv_write_live,
       write_valid_q |-> live_q[write_row_q] && !(free_valid_i && (free_job_i == write_row_q)))
-  `UM_ASSERT(resv_hold, resv_valid_i && !resv_ready_o |=> resv_valid_i && $stable(resv_i))
+  // Flag edges since reset for the look-back checks
+  `UM_ASSERT_EDGES(1)
+
+  `UM_ASSERT(resv_hold,
+             resv_valid_i && !resv_ready_o |=> !since_reset_q[1] || resv_valid_i && $stable(resv_i))
   `UM_ASSERT(resv_order_range,
              resv_valid_i |-> resv_i.order >= 4'(ORDER_MIN) && resv_i.order <= 4'(ORDER_MAX))
   `UM_ASSERT_KNOWN(resv_ready_known, resv_ready_o)
