@@ -302,11 +302,14 @@ module um_alloc_tb;
              name, cycles, claims - claims_before, model_held_count(), queue_count);
   endtask
 
+  // Reset for some cycles, or with no cycles for 3 ns inside a low phase of the clock
   task automatic apply_reset(int unsigned cycles);
     @(negedge clk);
+    if (cycles == 0) #1;
     rst_n = 1'b0;
     claim_valid = 1'b0;
     free_valid = 1'b0;
+    if (cycles == 0) #3;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     dropped += model_held_count();
@@ -373,6 +376,14 @@ module um_alloc_tb;
     apply_reset(2);
     check_occupancy();
     run_phase("after-reset", 10000, 50, 40, 40);
+
+    // Reset without a clock edge, with contexts held and claims waiting
+    run_phase("busy-again", 500, 60, 40, 20);
+    $display("um_alloc_tb: reset without a clock edge with %0d held and %0d waiting",
+             model_held_count(), queue_count);
+    apply_reset(0);
+    check_occupancy();
+    run_phase("after-edgeless-reset", 3000, 50, 40, 40);
     drain();
 
     $display("um_alloc_tb: %0d claims, %0d frees, %0d head-waiting cycles, longest wait %0d",

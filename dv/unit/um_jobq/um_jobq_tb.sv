@@ -1067,8 +1067,10 @@ module um_jobq_tb;
     end
   endtask
 
+  // Reset for some cycles, or with no cycles for 3 ns inside a low phase of the clock
   task automatic reset_unit(int unsigned cycles);
     @(negedge clk_i);
+    if (cycles == 0) #1;
     rst_ni = 1'b0;
     flight.delete();
     for (int r = 0; r < RINGS; r++) begin
@@ -1088,6 +1090,7 @@ module um_jobq_tb;
     ring_start = '0;
     ring_abort = '0;
     index_check_hold = cycles + 4;
+    if (cycles == 0) #3;
     wait_cycles(cycles);
     rst_ni = 1'b1;
   endtask
@@ -1632,6 +1635,16 @@ module um_jobq_tb;
     submit_all(200);
     wait_cycles(700);
     reset_unit(4);
+    for (int r = 0; r < RINGS; r++) start_ring(r);
+    set_knobs(30);
+    submit_all(150);
+    wait_idle('1);
+    end_phase();
+
+    begin_phase("reset without a clock edge in mid-traffic");
+    submit_all(200);
+    wait_cycles(700);
+    reset_unit(0);
     for (int r = 0; r < RINGS; r++) start_ring(r);
     set_knobs(30);
     submit_all(150);

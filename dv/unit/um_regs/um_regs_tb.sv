@@ -7,6 +7,7 @@ module um_regs_tb;
   localparam int unsigned WATCHDOG_CYCLES = 20000;
 
   logic                            clk;
+  logic                            clk_run = 1'b0;
   logic                            rst_n;
   int                              commit_seen;
   logic [AXIL_ADDR_W-1:0]          awaddr;
@@ -77,7 +78,10 @@ module um_regs_tb;
   // Clock and watchdog
   initial begin
     clk = 1'b0;
-    forever #5 clk = ~clk;
+    forever begin
+      #5;
+      clk = clk_run ? ~clk : 1'b0;
+    end
   end
 
   always @(posedge clk) begin
@@ -99,9 +103,12 @@ module um_regs_tb;
   um_ring_idx_t cons_seen[NUM_RINGS];
   um_ring_idx_t prod_seen[NUM_RINGS];
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     for (int ring = 0; ring < NUM_RINGS; ring++) begin
-      if (rst_n && ring_cfg[ring].cq_cons != cons_seen[ring] &&
+      if (!rst_n) begin
+        cons_seen[ring] <= '0;
+        prod_seen[ring] <= '0;
+      end else if (ring_cfg[ring].cq_cons != cons_seen[ring] &&
           !(ring_start[ring] && ring_cfg[ring].cq_cons == '0) &&
           um_ring_idx_t'(ring_cfg[ring].cq_cons - cons_seen[ring]) >
           um_ring_idx_t'(prod_seen[ring] - cons_seen[ring])) begin
@@ -109,8 +116,10 @@ module um_regs_tb;
         $error("um_regs_tb: cycle %0d: ring %0d CQ_CONS moved from 0x%04h to 0x%04h, %s 0x%04h",
                cycle, ring, cons_seen[ring], ring_cfg[ring].cq_cons, "CQ_PROD", prod_seen[ring]);
       end
-      cons_seen[ring] <= ring_cfg[ring].cq_cons;
-      prod_seen[ring] <= ring_status[ring].cq_prod;
+      if (rst_n) begin
+        cons_seen[ring] <= ring_cfg[ring].cq_cons;
+        prod_seen[ring] <= ring_status[ring].cq_prod;
+      end
     end
   end
 
@@ -206,6 +215,22 @@ module um_regs_tb;
   task automatic publish(int ring, int count);
     @(negedge clk);
     ring_status[ring].cq_prod = ring_status[ring].cq_prod + um_ring_idx_t'(count);
+  endtask
+
+  // Pulse the reset at power-up with the clock stopped low, then start the clock
+  task automatic test_reset_no_clock;
+    $display("um_regs_tb: reset at power-up with the clock stopped");
+    #2;
+    rst_n = 1'b0;
+    #3;
+    check("awready in a reset without a clock", 32'(awready), 0);
+    check("irq in a reset without a clock", 32'(irq), 0);
+    rst_n = 1'b1;
+    #1;
+    clk_run = 1'b1;
+    repeat (4) @(negedge clk);
+    check("irq after a reset without a clock", 32'(irq), 0);
+    expect_reg(REG_ID, ID_VALUE);
   endtask
 
   task automatic test_reset;
@@ -829,6 +854,47 @@ module um_regs_tb;
     write(ring_reg(0, RING_INT_STATUS), 32'h1);
   endtask
 
+  // Pulse the reset inside a low phase of the clock while the interrupt is raised
+  // and a write and a read are in flight
+  task automatic test_reset_in_traffic;
+    $display("um_regs_tb: reset without a clock edge in mid-traffic");
+    write(ring_reg(0, RING_CTRL), 1);
+    write(ring_reg(0, RING_COAL_TIMER), 0);
+    write(ring_reg(0, RING_COAL_COUNT), 1);
+    write(ring_reg(0, RING_INT_ENABLE), 32'h1);
+    publish(0, 1);
+    repeat (3) @(negedge clk);
+    check("irq before the reset", 32'(irq[0]), 1);
+
+    // Hand over a write and a read, then reset before the answers
+    @(negedge clk);
+    awvalid = 1'b1;
+    awaddr = REG_TOL;
+    wvalid = 1'b1;
+    wdata = 32'h0003_0201;
+    wstrb = 4'hF;
+    arvalid = 1'b1;
+    araddr = REG_ID;
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    arvalid = 1'b0;
+    #1;
+    rst_n = 1'b0;
+    ring_status = '0;
+    #3;
+    check("irq in a reset without a clock edge", 32'(irq), 0);
+    rst_n = 1'b1;
+
+    // Run on from the reset values
+    repeat (8) @(negedge clk);
+    check("irq after the reset", 32'(irq), 0);
+    check("bvalid after the reset", 32'(bvalid), 0);
+    check("rvalid after the reset", 32'(rvalid), 0);
+    expect_reg(REG_ID, ID_VALUE);
+    expect_reg(ring_reg(0, RING_CTRL), 0);
+  endtask
+
   // Run
   initial begin
     cycle = 0;
@@ -851,6 +917,8 @@ module um_regs_tb;
       abort_count[ring] = 0;
     end
 
+    rst_n = 1'b1;
+    test_reset_no_clock();
     test_reset();
     test_reset_values();
     test_decode();
@@ -861,6 +929,7 @@ module um_regs_tb;
     test_index_error();
     test_coalescing();
     test_limits();
+    test_reset_in_traffic();
 
     if (errors == 0) begin
       $display("um_regs_tb: 1 passed, 0 failed");

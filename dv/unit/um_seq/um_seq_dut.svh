@@ -2,8 +2,9 @@
 
   // Clock and reset
   logic clk = 1'b0;
+  logic clk_hold = 1'b0;
   logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  always #1 clk = clk_hold ? 1'b0 : ~clk;
 
   // DUT connections
   um_glob_cfg_t                glob_cfg = '0;

@@ -1295,6 +1295,7 @@ module um_seq_tb;
   // Reset for a number of cycles under QRD traffic
   // The jobs cut by the reset are dropped and the stream starts again, with
   // a start presented in reset so that it meets the first cycle after it.
+  // A length of 0 stops the clock low and pulses the reset with no edge in it.
   task automatic reset_under_traffic(int length, bit after_last_step);
     for (int j = 0; j < main_jobs; j++) begin
       queue_job(j, j % 4, 4, 0);
@@ -1305,8 +1306,18 @@ module um_seq_tb;
       do @(posedge clk);
       while (!(u_seq.sel_valid && u_seq.sel_next.kind == STEP_COMPUTE && u_seq.sel_next.done));
     end
-    rst_n <= 1'b0;
-    @(negedge clk);
+    if (length == 0) begin
+      @(negedge clk);
+      clk_hold = 1'b1;
+      #1;
+      rst_n <= 1'b0;
+      start_valid <= 1'b0;
+      resv_ready <= 1'b0;
+      #1;
+    end else begin
+      rst_n <= 1'b0;
+      @(negedge clk);
+    end
     jobs_reset += busy_now;
     $display("um_seq_tb: reset with %0d contexts busy", busy_now);
     stream_case.delete();
@@ -1319,6 +1330,13 @@ module um_seq_tb;
     last_step_ctx = -1;
     for (int j = 0; j < main_jobs; j++) begin
       queue_job(j, j % 4, 4, 0);
+    end
+    if (length == 0) begin
+      rst_n <= 1'b1;
+      #1;
+      clk_hold = 1'b0;
+      wait_idle("reset without a clock edge under traffic");
+      return;
     end
     present_in_reset = 1'b1;
     for (int c = 0; c < length; c++) begin
@@ -1445,6 +1463,9 @@ module um_seq_tb;
     // One-cycle reset right after a final compute step is selected, so that
     // the hold and commit stages carry a live step into the reset
     reset_under_traffic(1, 1'b1);
+
+    // Reset without a clock edge while writes and writebacks are in flight
+    reset_under_traffic(0, 1'b1);
 
     // Context-memory paths
     direct_start = 1'b1;
