@@ -1016,6 +1016,63 @@ that job with the reset named (``rst_ni`` low for one cycle) proved it
 equivalent in about five minutes. The release layout of ``um_seq`` and its
 layout of ``e5a0735`` were proved equivalent by the job as it stands.
 
+XOR2 and XNOR2 arcs at the fast corner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the slow library, each input of ``XOR2x1``, ``XOR2x2``, ``XNOR2x1`` and
+``XNOR2x2`` has two timing groups to ``Y``: a positive-unate and a
+negative-unate one, each with a ``when`` condition on the other input. The
+fast library of the SIMPLE cells (``FF_nldm_250407``, which the platform's
+``FF_nldm_211120`` file name points to) has the same two and a third,
+non-unate group with no condition. The layout links the slow library, so at
+the fast corner both conditional arcs of every input are timed with the
+fast tables and the third group is left out. The layout log warns of this
+for input ``A`` only, but input ``B`` loses its third group as well. No
+input-to-output arc of these cells goes untimed at BC.
+
+The third group is faster than the conditional arcs on some edges, so
+leaving it out can make BC hold look better than it is. The routed layouts
+of ``um_ld``, ``um_jobq`` and ``um_seq`` in the table above were timed as
+the layout times them and again with the fast library linked, which times
+the third group too, with ``tools/fast_corner_arcs.tcl`` of commit
+``70ed0f8`` (no make target, see ``tools/README.rst``). Both timings gave
+each unit the worst BC slack of the table, and no path through these cells
+came near failing at BC:
+
+.. list-table:: Worst BC slack through the cells' inputs (ps), slow library linked / fast library linked
+   :header-rows: 1
+
+   * - Unit
+     - Hold through ``A``
+     - Hold through ``B``
+     - Setup through ``A``
+     - Setup through ``B``
+   * - ``um_ld``
+     - +12.34 / +12.08
+     - +13.77 / +13.75
+     - +459.03 / +458.99
+     - +437.98 / +437.93
+   * - ``um_jobq``
+     - +9.63 / +9.63
+     - +9.67 / +9.67
+     - +591.51 / +591.51
+     - +736.13 / +736.13
+   * - ``um_seq``
+     - +28.99 / +26.46
+     - +12.07 / +9.34
+     - +968.74 / +968.68
+     - +970.30 / +970.06
+
+``syn/config.mk`` keeps the platform's libraries. Naming the
+``FF_nldm_211120`` file for BC changes nothing, because it is the same
+library. Reading the fast libraries first would time the third group at
+BC, but the slow library has no such group, and the timer then times it at
+WC with the fast tables. WC hold through an ``A`` input then fell from
++92.54 to +61.56 ps in ``um_ld``, from +75.37 to +54.54 ps in ``um_jobq``
+and from +118.12 to +103.89 ps in ``um_seq``. Run the script on a new
+layout and check that its BC hold slack through these cells stays positive
+with the fast library linked.
+
 Earlier layouts
 ~~~~~~~~~~~~~~~
 
