@@ -112,16 +112,37 @@ def test_fallbacks():
 
 
 def test_rank_test():
-    print("rank test: exact comparison with 2^-p times the largest element")
+    print("rank test: exponent recurrence against 2^-p times the largest exponent")
     one = fp.ONE
-    half_ulp_above = fp.pack(0, fp.BIAS - 16, 1)
-    exactly = fp.pack(0, fp.BIAS - 16, 0)
-    below = fp.pack(0, fp.BIAS - 17, fp.FRAC_MASK)
-    assert not gmd.rank_deficient([one, half_ulp_above], 16)
-    assert not gmd.rank_deficient([one, exactly], 16)
-    assert gmd.rank_deficient([one, below], 16)
-    assert gmd.rank_deficient([one, 0], 16)
-    assert gmd.rank_deficient([0, 0], 16)
+    zero = (0, 0)
+    edge = fp.pack(0, fp.BIAS - 13, 0)
+    edge_full = fp.pack(0, fp.BIAS - 13, fp.FRAC_MASK)
+    below = fp.pack(0, fp.BIAS - 14, fp.FRAC_MASK)
+
+    # Diagonal alone: S + p against M, significands ignored
+    assert not gmd.rank_deficient([one, edge], [zero], 13)
+    assert not gmd.rank_deficient([one, edge_full], [zero], 13)
+    assert gmd.rank_deficient([one, below], [zero], 13)
+    assert not gmd.rank_deficient([one, below], [zero], 14)
+
+    # A large superdiagonal lowers the estimate and raises the largest exponent
+    large = fp.pack(0, fp.BIAS + 6, 0)
+    assert not gmd.rank_deficient([one, one], [(large, 0)], 13)
+    assert gmd.rank_deficient([one, one], [(large, 0)], 11)
+    assert gmd.rank_deficient([one, one], [(0, fp.pack(1, fp.BIAS + 7, 0))], 13)
+    assert not gmd.rank_deficient([one, one], [(0, fp.pack(1, fp.BIAS + 7, 0))], 14)
+
+    # A small superdiagonal leaves l_k = D_k
+    assert not gmd.rank_deficient([one, one, one], [(edge, 0), (edge, 0)], 0)
+
+    # The minimum is taken over every l_k, not only the last
+    dip = fp.pack(0, fp.BIAS - 14, 0)
+    assert gmd.rank_deficient([one, dip, one], [zero, zero], 13)
+    assert not gmd.rank_deficient([one, dip, one], [zero, zero], 14)
+
+    # Any zero diagonal element falls back whatever p is
+    assert gmd.rank_deficient([one, 0], [zero], 63)
+    assert gmd.rank_deficient([0, 0], [zero], 63)
 
 
 def main():

@@ -9,7 +9,7 @@ SCALAR_ENTRIES = 32
 SCALAR_BANKS = 8
 # Equalization tolerance: a node is done when |S_k| < 2^-TOL_EXP
 TOL_EXP = 13
-RANK_SHIFT_RESET = 11
+RANK_SHIFT_RESET = 13
 
 MEAN = 0
 SLOT_ENTRIES = ((16, 20, 22), (18, 21, 23), (24, 17, 19), (26, 28, 30))
@@ -89,14 +89,22 @@ def float_key(word):
     return -magnitude if sign else magnitude
 
 
-def rank_deficient(diagonal, rank_shift):
-    """Smallest diagonal element below 2^-p times the largest (non-negative words)."""
-    keys = [(fp.unpack(d)[1], fp.unpack(d)[2]) for d in diagonal]
-    top = max(keys)
-    low = min(keys)
-    if top[0] == 0 or low[0] == 0:
+def rank_deficient(diagonal, superdiagonal, rank_shift):
+    """Exponent-only smallest-singular-value estimate of B more than p below its largest exponent.
+
+    diagonal holds the words d_k, superdiagonal the (re, im) pairs of elements (k, k+1).
+    """
+    d = [fp.unpack(word)[1] for word in diagonal]
+    e = [max(fp.unpack(part)[1] for part in element) for element in superdiagonal]
+    if 0 in d:
         return True
-    return (low[0] + rank_shift, low[1]) < top
+
+    # Run l_k = D_k - max(0, E_(k-1) - l_(k-1)) and keep its minimum
+    level = smallest = d[0]
+    for exponent, above in zip(d[1:], e):
+        level = exponent - max(0, above - level)
+        smallest = min(smallest, level)
+    return smallest + rank_shift < max(d + e)
 
 
 def within_tolerance(mean, v_word):
@@ -445,10 +453,11 @@ def run(words, n, rank_shift=RANK_SHIFT_RESET):
     context = _Context(words, n)
     context.bidiagonalize()
 
-    # Test the rank on the diagonal of B
+    # Test the rank on the exponents of B
     diagonal = [context.value[k][k][0] for k in range(n)]
-    context.decide('RANK', value=[(k, k) for k in range(n)])
-    if rank_deficient(diagonal, rank_shift):
+    superdiagonal = [context.value[k][k + 1] for k in range(n - 1)]
+    context.decide('RANK', value=[(k, k) for k in range(n)] + [(k, k + 1) for k in range(n - 1)])
+    if rank_deficient(diagonal, superdiagonal, rank_shift):
         return _fallback(words, n, job.FLAG_RANK_FALLBACK)
 
     # Form the mean, the first sums and the first block SVDs
