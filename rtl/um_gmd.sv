@@ -26,32 +26,12 @@ module um_gmd
   `include "um_assert.svh"
 
   localparam int unsigned KEY_W = FLT_W - 1;
-  localparam int unsigned RAISED_W = FLT_EXP_W + 1;
   localparam int unsigned KEY_HALF_W = KEY_W / 2;
+  localparam int unsigned LEVEL_W = 12;
+  localparam int unsigned RANK_STAGES = 2 * ORDER_MAX - 1;
 
   typedef logic [NUM_CTX-1:0] ctx_vec_t;
   typedef logic [SCALAR_BANKS-1:0] bank_vec_t;
-
-  // Smallest and largest diagonal element of a subtree
-  typedef struct packed {
-    logic             valid;
-    logic [KEY_W-1:0] low;
-    logic [KEY_W-1:0] high;
-  } span_t;
-
-  function automatic span_t merge(span_t first, span_t second);
-    span_t joined;
-    if (!first.valid) begin
-      return second;
-    end
-    if (!second.valid) begin
-      return first;
-    end
-    joined.valid = 1'b1;
-    joined.low   = (second.low < first.low) ? second.low : first.low;
-    joined.high  = (second.high > first.high) ? second.high : first.high;
-    return joined;
-  endfunction
 
   // Signed order of two internal floats
   function automatic logic float_greater(um_flt_t a, um_flt_t b);
@@ -124,6 +104,10 @@ module um_gmd
   um_flt_t         [SCALAR_BANKS-1:0] node_word;
   um_flt_t         [   GMD_SLOTS-1:0] s1_word;
   um_flt_t         [   GMD_SLOTS-1:0] s2_word;
+  um_gmd_super_t                      super_re;
+  um_gmd_super_t                      super_im;
+  logic                               super_valid;
+  um_ctx_id_t                         super_ctx;
   logic                               copied_valid;
   um_gmd_copied_t                     copied;
   logic                               settled_valid;
@@ -134,16 +118,21 @@ module um_gmd
       .rst_ni         (rst_ni),
       .start_valid_i  (start_valid),
       .start_ctx_i    (start_ctx),
+      .start_wide_i   (start_i.order > um_order_t'(4)),
       .snoop_i        (snoop_i),
       .rd_en_i        (1'b1),
       .rd_ctx_i       (pick_ctx),
       .node_word_o    (node_word),
       .s1_word_o      (s1_word),
       .s2_word_o      (s2_word),
+      .super_re_o     (super_re),
+      .super_im_o     (super_im),
       .copied_valid_o (copied_valid),
       .copied_o       (copied),
       .settled_valid_o(settled_valid),
-      .settled_o      (settled)
+      .settled_o      (settled),
+      .super_valid_o  (super_valid),
+      .super_ctx_o    (super_ctx)
   );
 
   // Pick a rank test, else a waiting context whose writes have all arrived
@@ -226,14 +215,22 @@ module um_gmd
     view_q.settled   <= settled_q[pick_ctx];
   end
 
-  // Compare t0 with s1 and s2, choose the targets, and take the diagonal's first spans
+  // Exponents of B for the rank test
+  typedef struct packed {
+    logic                                zero;
+    logic [ORDER_MAX-1:0][FLT_EXP_W-1:0] diag;
+    um_gmd_super_t                       upper;
+    logic [ORDER_MAX-1:0]                present;
+  } rank_in_t;
+
+  // Compare t0 with s1 and s2, choose the targets, and take the exponents of B
   typedef struct packed {
     view_t                    view;
     um_gmd_nodes_t            next_set;
     logic                     finished;
     logic                     capped;
     logic [DEC_PAYLOAD_W-1:0] payload;
-    span_t [GMD_SLOTS-1:0]    pair;
+    rank_in_t                 rank;
   } plan_t;
 
   // Compare both candidates for t0, the node of either parity
@@ -262,7 +259,6 @@ module um_gmd
   logic                             above;
   logic                             below;
   logic                             member;
-  span_t         [SCALAR_BANKS-1:0] leaf;
 
   always_comb begin
     nodes = order_nodes(view_q.order);
@@ -287,14 +283,16 @@ module um_gmd
       end
     end
 
-    // Entry 8 + b holds G_i with i = b - 1 mod 8
-    for (int unsigned b = 0; b < SCALAR_BANKS; b++) begin
-      leaf[b].valid = ((b + SCALAR_BANKS - 1) % SCALAR_BANKS) < 32'(view_q.order);
-      leaf[b].low   = node_word[b][KEY_W-1:0];
-      leaf[b].high  = node_word[b][KEY_W-1:0];
+    // Take D_k from G_k in entry 8 + (k + 1 mod 8), and E_k, zero beyond the order
+    plan.rank.zero = 1'b0;
+    for (int unsigned k = 0; k < ORDER_MAX; k++) begin
+      plan.rank.present[k] = k < 32'(view_q.order);
+      plan.rank.diag[k] = plan.rank.present[k] ? node_word[(k+1)%SCALAR_BANKS].exponent : '0;
+      plan.rank.zero = plan.rank.zero || (plan.rank.present[k] && plan.rank.diag[k] == '0);
     end
-    for (int unsigned i = 0; i < GMD_SLOTS; i++) begin
-      plan.pair[i] = merge(leaf[2*i], leaf[2*i+1]);
+    for (int unsigned k = 0; k < ORDER_MAX - 1; k++) begin
+      plan.rank.upper[k] = (k + 1 >= 32'(view_q.order)) ? '0 :
+          (super_im[k] > super_re[k]) ? super_im[k] : super_re[k];
     end
   end
 
@@ -310,44 +308,122 @@ module um_gmd
     plan_q <= plan;
   end
 
-  // Join the spans of the rank test
-  um_ctx_id_t                rank_ctx_q   [1:3];
-  span_t      [         1:0] quad_q1;
-  span_t                     span_q2;
-  span_t                     span_q3;
-  logic       [         3:1] rank_valid_q;
-  logic       [RAISED_W-1:0] raised_q3;
-  logic                      test_now;
+  // Run the rank test
+  // One add or compare per stage. Stage 2k - 1 forms E_(k-1) - L_(k-1) and
+  // the running minimum S, stage 2k forms L_k, and the last stage compares
+  // with M - p. M is taken by a tree of maxima over the first stages. Steps
+  // beyond the order keep L, so they change neither S nor the outcome.
+  typedef struct packed {
+    um_ctx_id_t                          ctx;
+    logic                                zero;
+    logic [ORDER_MAX-1:0][FLT_EXP_W-1:0] diag;
+    um_gmd_super_t                       upper;
+    logic [ORDER_MAX-1:0]                present;
+    logic [ORDER_MAX-1:0][FLT_EXP_W-1:0] top;
+    logic signed [LEVEL_W-1:0]           level;
+    logic signed [LEVEL_W-1:0]           excess;
+    logic signed [LEVEL_W-1:0]           least;
+    logic signed [LEVEL_W-1:0]           bound;
+    logic                                low;
+  } rank_t;
+
+  function automatic logic [FLT_EXP_W-1:0] larger(logic [FLT_EXP_W-1:0] a,
+                                                  logic [FLT_EXP_W-1:0] b);
+    return (b > a) ? b : a;
+  endfunction
+
+  function automatic logic signed [LEVEL_W-1:0] smaller(logic signed [LEVEL_W-1:0] a,
+                                                        logic signed [LEVEL_W-1:0] b);
+    return (b < a) ? b : a;
+  endfunction
+
+  rank_t                 rank        [RANK_STAGES];
+  rank_t                 rank_q      [1:RANK_STAGES];
+  logic  [RANK_STAGES:1] rank_valid_q;
+  logic                  test_now;
 
   assign test_now = plan_valid_q && plan_q.view.test;
 
+  always_comb begin
+    rank[0] = '0;
+    rank[0].ctx = plan_q.view.ctx;
+    rank[0].zero = plan_q.rank.zero;
+    rank[0].diag = plan_q.rank.diag;
+    rank[0].upper = plan_q.rank.upper;
+    rank[0].present = plan_q.rank.present;
+    rank[0].level = LEVEL_W'(plan_q.rank.diag[0]);
+
+    // Take the maxima of the first level
+    for (int unsigned j = 0; j < ORDER_MAX - 1; j++) begin
+      rank[0].top[j] = larger(plan_q.rank.diag[j], plan_q.rank.upper[j]);
+    end
+    rank[0].top[ORDER_MAX-1] = plan_q.rank.diag[ORDER_MAX-1];
+
+    for (int unsigned stage = 1; stage < RANK_STAGES; stage++) begin
+      rank[stage] = rank_q[stage];
+    end
+  end
+
+  // Advance the stages
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rank_valid_q <= '0;
     end else begin
       rank_valid_q[1] <= test_now && !killed(test_now, plan_q.view.ctx, start_valid, start_ctx);
-      rank_valid_q[2] <= rank_valid_q[1] && !killed(
-          rank_valid_q[1], rank_ctx_q[1], start_valid, start_ctx
-      );
-      rank_valid_q[3] <= rank_valid_q[2] && !killed(
-          rank_valid_q[2], rank_ctx_q[2], start_valid, start_ctx
-      );
+      for (int unsigned stage = 2; stage <= RANK_STAGES; stage++) begin
+        rank_valid_q[stage] <= rank_valid_q[stage-1] && !killed(
+            rank_valid_q[stage-1], rank_q[stage-1].ctx, start_valid, start_ctx
+        );
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    rank_ctx_q[1] <= plan_q.view.ctx;
-    rank_ctx_q[2] <= rank_ctx_q[1];
-    rank_ctx_q[3] <= rank_ctx_q[2];
-    for (int unsigned i = 0; i < 2; i++) begin
-      quad_q1[i] <= merge(plan_q.pair[2*i], plan_q.pair[2*i+1]);
+  for (genvar stage = 1; stage <= RANK_STAGES; stage++) begin : g_rank
+    localparam int unsigned K = (stage + 1) / 2;
+    localparam int unsigned DIAG_AT = (K < ORDER_MAX) ? K : 0;
+    localparam int unsigned UPPER_AT = (K < ORDER_MAX) ? K - 1 : 0;
+    localparam int unsigned JOINS = (stage <= 3) ? (ORDER_MAX >> stage) : 1;
+    rank_t prior;
+    rank_t next;
+
+    assign prior = rank[stage-1];
+
+    always_comb begin
+      next = prior;
+
+      // Join the maxima, then subtract p
+      if (stage <= 3) begin
+        for (int unsigned j = 0; j < JOINS; j++) begin
+          next.top[j] = larger(prior.top[2*j], prior.top[2*j+1]);
+        end
+      end
+      if (stage == 4) begin
+        next.bound = LEVEL_W'(prior.top[0]) - LEVEL_W'(glob_cfg_i.rank_shift);
+      end
+
+      // Form E_(k-1) - L_(k-1) and fold L_(k-1) into S
+      if (stage % 2 == 1 && stage < RANK_STAGES) begin
+        next.excess = LEVEL_W'(prior.upper[UPPER_AT]) - prior.level;
+        next.least  = (stage == 1) ? prior.level : smaller(prior.least, prior.level);
+      end
+
+      // Form L_k = D_k - max(0, E_(k-1) - L_(k-1))
+      if (stage % 2 == 0 && prior.present[DIAG_AT]) begin
+        next.level = LEVEL_W'(prior.diag[DIAG_AT]) - (prior.excess[LEVEL_W-1] ? '0 : prior.excess);
+      end
+
+      // Compare S, with L_(N-1) folded in, against M - p
+      if (stage == RANK_STAGES) begin
+        next.low = prior.zero || prior.least < prior.bound || prior.level < prior.bound;
+      end
     end
-    span_q2   <= merge(quad_q1[0], quad_q1[1]);
-    span_q3   <= span_q2;
-    raised_q3 <= RAISED_W'(span_q2.low[KEY_W-1:FLT_FRAC_W]) + RAISED_W'(glob_cfg_i.rank_shift);
+
+    always_ff @(posedge clk_i) begin
+      rank_q[stage] <= next;
+    end
   end
 
-  // Test the rank
+  // Take the outcome
   // The state updates below take the rank test, the answer and the copied
   // writes without the start's kill, because a start of the same context
   // overrides them there. This keeps the start off their long paths.
@@ -355,10 +431,9 @@ module um_gmd
   um_ctx_id_t tested_ctx;
   logic       rank_low;
 
-  assign tested = rank_valid_q[3];
-  assign tested_ctx = rank_ctx_q[3];
-  assign rank_low = span_q3.low[KEY_W-1:FLT_FRAC_W] == '0 ||
-      {raised_q3, span_q3.low[FLT_FRAC_W-1:0]} < {1'b0, span_q3.high};
+  assign tested = rank_valid_q[RANK_STAGES];
+  assign tested_ctx = rank_q[RANK_STAGES].ctx;
+  assign rank_low = rank_q[RANK_STAGES].low;
 
   // Answer
   logic          planned;
@@ -541,12 +616,16 @@ module um_gmd
   // Handshakes
   logic unused_inputs;
   assign unused_inputs = ^{req_i.mode, req_i.order, req_i.k, req_i.pair, req_i.round, start_i,
-                           glob_cfg_i.herm_shift, glob_cfg_i.defl_shift, span_q3.valid};
+                           glob_cfg_i.herm_shift, glob_cfg_i.defl_shift, rank_q[RANK_STAGES]};
 
   `UM_ASSERT(gmd_req_mode, take_req |-> req_i.mode == MODE_GMD)
   `UM_ASSERT(gmd_req_point,
              take_req |-> (req_i.point == DEC_RANK) == (stage_q[req_i.ctx] == GMD_AT_RANK))
   `UM_ASSERT(gmd_test_once, pick && pick_test |-> !tested_q[pick_ctx])
+
+  // The rank test ends before the plan of round 1 is asked for
+  `UM_ASSERT(gmd_test_before_round,
+             take_req && stage_q[req_i.ctx] == GMD_AT_FIRST |-> tested_q[req_i.ctx])
 
   // Copied writes of a context that does not start in this cycle
   logic copied_live;
@@ -565,6 +644,14 @@ module um_gmd
   `UM_ASSERT(
       gmd_test_before_t0,
       copied_live && copied.t0 != '0 |-> !test_due_q[copied.ctx] || (pick && pick_test && pick_ctx == copied.ctx))
+
+  // Every superdiagonal element is final once the last G_k has been copied
+  logic super_live;
+
+  assign super_live = super_valid && !killed(super_valid, super_ctx, start_valid, start_ctx);
+
+  `UM_ASSERT(gmd_super_before_test,
+             super_live && test_due_q[super_ctx] |-> g_wait_q[super_ctx] != '0)
   `UM_ASSERT(
       gmd_no_late_settle,
       settled_valid |-> !asked[settled.ctx] || stage_q[settled.ctx] == GMD_AT_RANK || (waiting[settled.ctx] && !ready[settled.ctx]))

@@ -26,7 +26,11 @@ package um_gmd_pkg;
     logic                             valid;
     um_ctx_id_t                       ctx;
     um_gmd_write_t [SCALAR_BANKS-1:0] scalar;
+    um_wb_value_t [NUM_BANKS-1:0]     value;
   } um_gmd_snoop_t;
+
+  // Exponents of the superdiagonal elements (k, k + 1)
+  typedef logic [ORDER_MAX-2:0][FLT_EXP_W-1:0] um_gmd_super_t;
 
   // Writes that have reached the copies
   typedef struct packed {

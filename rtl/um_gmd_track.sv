@@ -11,6 +11,7 @@ module um_gmd_track
     // Context starts
     input logic       start_valid_i,
     input um_ctx_id_t start_ctx_i,
+    input logic       start_wide_i,
 
     // Scalar writes with their sources
     input um_gmd_snoop_t snoop_i,
@@ -21,12 +22,18 @@ module um_gmd_track
     output um_flt_t    [SCALAR_BANKS-1:0] node_word_o,
     output um_flt_t    [   GMD_SLOTS-1:0] s1_word_o,
     output um_flt_t    [   GMD_SLOTS-1:0] s2_word_o,
+    output um_gmd_super_t                 super_re_o,
+    output um_gmd_super_t                 super_im_o,
 
     // Writes that have reached the copies, and V_k writes with their tolerance
     output logic            copied_valid_o,
     output um_gmd_copied_t  copied_o,
     output logic            settled_valid_o,
-    output um_gmd_settled_t settled_o
+    output um_gmd_settled_t settled_o,
+
+    // Superdiagonal writes that have reached the copies
+    output logic       super_valid_o,
+    output um_ctx_id_t super_ctx_o
 );
 
   `include "um_assert.svh"
@@ -126,6 +133,70 @@ module um_gmd_track
         .wr_data_i(snoop_q.scalar[GMD_SLOT_T1[j][2:0]].data)
     );
   end
+
+  // Keep the layout of every context
+  logic [NUM_CTX-1:0] wide_q;
+  logic               wide;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned x = 0; x < NUM_CTX; x++) begin
+      if (start_valid_i && start_ctx_i == CTX_W'(x)) begin
+        wide_q[x] <= start_wide_i;
+      end
+    end
+  end
+
+  assign wide = wide_q[snoop_q.ctx];
+
+  // Keep the exponents of both parts of element (k, k + 1)
+  // Every value write of the element is taken, so the copy holds its last
+  // value. Rows 4 to 7 exist only in the wide layout, where the row pair is
+  // the low bits of the word.
+  logic [ORDER_MAX-2:0] super_re_take;
+  logic [ORDER_MAX-2:0] super_im_take;
+
+  for (genvar k = 0; k < ORDER_MAX - 1; k++) begin : g_super_copy
+    localparam um_bank_t NARROW_BANK = elem_bank(3'(k), 3'(k + 1), 1'b0);
+    localparam um_bank_t WIDE_BANK = elem_bank(3'(k), 3'(k + 1), 1'b1);
+    localparam logic [1:0] ROW_PAIR = 2'(k / 2);
+
+    um_wb_value_t write;
+    logic         hit;
+
+    assign write = wide ? snoop_q.value[WIDE_BANK] : snoop_q.value[NARROW_BANK];
+    assign hit = snoop_valid_q && (wide ? write.word[1:0] == ROW_PAIR : k + 1 < 4);
+    assign super_re_take[k] = hit && write.re;
+    assign super_im_take[k] = hit && write.im;
+
+    um_ram_1r1w #(
+        .WIDTH(FLT_EXP_W),
+        .DEPTH(NUM_CTX)
+    ) u_re (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i),
+        .rd_addr_i(rd_ctx_i),
+        .rd_data_o(super_re_o[k]),
+        .wr_en_i  (super_re_take[k]),
+        .wr_addr_i(snoop_q.ctx),
+        .wr_data_i(write.data.re.exponent)
+    );
+
+    um_ram_1r1w #(
+        .WIDTH(FLT_EXP_W),
+        .DEPTH(NUM_CTX)
+    ) u_im (
+        .clk_i    (clk_i),
+        .rd_en_i  (rd_en_i),
+        .rd_addr_i(rd_ctx_i),
+        .rd_data_o(super_im_o[k]),
+        .wr_en_i  (super_im_take[k]),
+        .wr_addr_i(snoop_q.ctx),
+        .wr_data_i(write.data.im.exponent)
+    );
+  end
+
+  assign super_valid_o = (super_re_take | super_im_take) != '0;
+  assign super_ctx_o   = snoop_q.ctx;
 
   // Convert m and V_k like the HEXP argument
   logic [SCALAR_BANKS-1:0][WIDE_W-1:0] fix_magnitude;
@@ -286,8 +357,8 @@ module um_gmd_track
   end
 
   logic unused_fields;
-  assign unused_fields = ^{snoop_q.valid, tol_q3.mean, fix_magnitude[SCALAR_BANKS-1:1],
-                           fix_operand[0]};
+  assign unused_fields = ^{snoop_q.valid, snoop_q.value, tol_q3.mean,
+                           fix_magnitude[SCALAR_BANKS-1:1], fix_operand[0]};
 
   // Read m three cycles after its write at the earliest. GMW depends on m, so
   // the first V_k write follows it by a whole dependent step.

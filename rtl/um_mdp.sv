@@ -347,10 +347,11 @@ module um_mdp
       .rsp_o      (dec_rsp)
   );
 
-  // Scalar writes of every written step with their source tags
+  // Scalar writes of every written step with their source tags, and its value writes
   always_comb begin
     gmd_snoop.valid = wb_data.valid;
     gmd_snoop.ctx   = wb_data.ctx;
+    gmd_snoop.value = wb_data.value;
     for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
       gmd_snoop.scalar[k].src = wb_data.scalar[k].en ? wb_data.scalar[k].tag
                                                      : um_step_pkg::GMD_SRC_NONE;

@@ -28,10 +28,13 @@ DEC_RANK = 1
 DEC_ROUND = 2
 ITEM_WRITE = 1
 ITEM_REQUEST = 2
+ITEM_VALUE = 3
 ITEM_WORDS = 5
+VALUES_PER_ITEM = 4
+VALUE_HEAD_W = 13
 TARGET_CODE = {0: 0, 1: 1, 4: 2}
 LABELS = {"gaussian": 0, "flat": 1, "graded": 2, "deficient": 3, "lone": 4, "spread": 5,
-          "rising": 6, "boundary": 7}
+          "rising": 6, "boundary": 7, "singular": 8, "near": 9, "hidden": 10, "zero": 11}
 
 # Node entries T0, T1 and T3 of slots 0 to 3 and T2 of odd nodes, as in the design
 SLOT_T0 = (16, 18, 24, 26)
@@ -45,7 +48,10 @@ ODD_T2 = {1: 25, 3: 27, 5: 29, 7: 31}
 # write item has kind 1 in bits 63:60 and the eight banks in the next four words,
 # two per word, each {source, upper entry bits, data}. A request item has kind 2
 # and the point in bits 2:0, then the expected answer: payload in 15:0, done in
-# 16, fallback in 17, flags in 31:24 and iterations in 39:32.
+# 16, fallback in 17, flags in 31:24 and iterations in 39:32. A value item has
+# kind 3 and belongs to the write item before it. Its first word holds up to
+# four element writes of 13 bits, each {valid, re, im, bank, word}, and the
+# next four words their data, the real part in 26:0 and the imaginary in 58:32.
 
 
 class Recorder:
@@ -67,7 +73,8 @@ class Recorder:
             add(context, *args, **kwargs)
             group = context.trace[-1]
             values = {entry: context.scalars[entry] for entry in group.writes}
-            recorder.records.append(("group", group, values, context.n))
+            upper = {(r, c): tuple(context.value[r][c]) for r, c in group.value if c == r + 1}
+            recorder.records.append(("group", group, values, context.n, upper))
 
         def record_decide(context, name, *args, **kwargs):
             decide(context, name, *args, **kwargs)
@@ -110,15 +117,20 @@ def pack_steps(records, rng):
 
     def flush():
         writes = {}
-        for group, values, n in step:
+        upper = {}
+        for group, values, n, elements in step:
+            upper.update(elements)
             tag = source(group, n)
             for model_entry, word in values.items():
                 entry = entry_of(model_entry)
                 bank = entry % gmd.SCALAR_BANKS
                 assert bank not in writes
                 writes[bank] = (tag, entry // gmd.SCALAR_BANKS, word)
-        if writes:
+        if writes or upper:
             items.append(("write", writes))
+            elements = sorted(upper.items())
+            for first in range(0, len(elements), VALUES_PER_ITEM):
+                items.append(("value", elements[first:first + VALUES_PER_ITEM], n))
         step.clear()
 
     def fits(group):
@@ -126,9 +138,9 @@ def pack_steps(records, rng):
             return False
         written = [entry_of(e) for e in group.writes]
         touched = [entry_of(e) for e in group.reads + group.writes]
-        banks = {entry_of(e) % gmd.SCALAR_BANKS for g, _, _ in step for e in g.writes}
-        entries = {entry_of(e) for g, _, _ in step for e in g.reads + g.writes}
-        value = set().union(*(g.value for g, _, _ in step)) if step else set()
+        banks = {entry_of(e) % gmd.SCALAR_BANKS for g, _, _, _ in step for e in g.writes}
+        entries = {entry_of(e) for g, _, _, _ in step for e in g.reads + g.writes}
+        value = set().union(*(g.value for g, _, _, _ in step)) if step else set()
         if banks & {e % gmd.SCALAR_BANKS for e in written}:
             return False
         if entries & set(touched):
@@ -140,10 +152,10 @@ def pack_steps(records, rng):
             flush()
             items.append(("decide", record[1]))
             continue
-        _, group, values, n = record
+        _, group, values, n, upper = record
         if step and (not fits(group) or rng.random() < EARLY_FLUSH):
             flush()
-        step.append((group, values, n))
+        step.append((group, values, n, upper))
     flush()
     return items
 
@@ -236,7 +248,38 @@ def matrix(kind, n, rng):
     if kind == "spread":
         singular = np.where(np.arange(n) % 2 == 0, 1.0, 2.0 ** -24)
         return np.diag(singular).astype(complex)
+    if kind == "singular":
+        h = 0.2 * (rng.standard_normal((n, n)) + 1j * rng.standard_normal((n, n)))
+        h[-1] = h[0]
+        return h
+    if kind == "near":
+        singular = 2.0 ** -rng.uniform(6.0, 14.0, n) * rng.uniform(0.5, 1.0, n)
+        singular[0] = 1.0
+        return unitary(rng, n) @ np.diag(singular) @ unitary(rng, n).conj().T
+    if kind == "hidden":
+        # Equal diagonal under a large superdiagonal, so b_min = b_max and only
+        # the recurrence sees the small singular value
+        upper = 2.0 ** rng.uniform(4.0, 6.0, n - 1)
+        return (np.eye(n) + np.diag(upper, 1)).astype(complex)
+    if kind == "zero":
+        upper = rng.uniform(0.5, 1.0, n - 1)
+        diagonal = rng.uniform(0.5, 1.0, n)
+        diagonal[rng.integers(1, n - 1)] = 0.0
+        return (np.diag(diagonal) + np.diag(upper, 1)).astype(complex)
     raise ValueError(kind)
+
+
+def rank_gap(words, n):
+    """M - S of the rank test, the shift at which the outcome changes."""
+    context = gmd._Context(words, n)
+    context.bidiagonalize()
+    d = [fp.unpack(context.value[k][k][0])[1] for k in range(n)]
+    e = [max(fp.unpack(part)[1] for part in context.value[k][k + 1]) for k in range(n - 1)]
+    level = smallest = d[0]
+    for exponent, above in zip(d[1:], e):
+        level = exponent - max(0, above - level)
+        smallest = min(smallest, level)
+    return max(d + e) - smallest
 
 
 # Job mix: (rank shift, kind, count per order)
@@ -252,7 +295,14 @@ MIX = [
     (4, "boundary", 1),
     (63, "spread", 1),
     (63, "graded", 1),
+    (13, "singular", 3),
+    (13, "hidden", 1),
+    (13, "zero", 1),
+    (None, "near", 4),
 ]
+
+# Orders at which a kind can be drawn
+KIND_ORDERS = {"zero": range(3, 9)}
 
 
 def chooses_s1(records):
@@ -270,6 +320,11 @@ def make_job(kind, n, shift, rng, pack_rng, recorder):
             loaded = job.load(desc, data)
             if loaded.status == job.ST_OK and not loaded.flags:
                 break
+
+        # Put a near job on either side of its threshold
+        if kind == "near":
+            gap = rank_gap(loaded.words, n)
+            shift = min(max(gap - int(rng.integers(0, 2)), 0), 63)
         recorder.records.clear()
         result = gmd.run(loaded.words, n, shift)
         if result.flags & (1 << job.FLAG_RANK_FALLBACK):
@@ -283,8 +338,18 @@ def make_job(kind, n, shift, rng, pack_rng, recorder):
 
     words = []
     answer = iter(answers)
+    quarter = int(pack_rng.randrange(64))
     for item in items:
-        if item[0] == "write":
+        if item[0] == "value":
+            head = ITEM_VALUE << 60
+            data = [0] * VALUES_PER_ITEM
+            for i, ((r, c), (re, im)) in enumerate(item[1]):
+                word = quarter if n <= 4 else (quarter & 0x3C) | (r >> 1)
+                bank = gmd.value_bank(r, c, n)
+                head |= ((1 << 12) | (3 << 10) | (bank << 6) | word) << (VALUE_HEAD_W * i)
+                data[i] = re | (im << 32)
+            words += [head] + data
+        elif item[0] == "write":
             banks = [0] * gmd.SCALAR_BANKS
             for bank, (tag, hi, data) in item[1].items():
                 banks[bank] = (tag << 29) | (hi << 27) | data
@@ -342,7 +407,7 @@ def main():
     jobs = 0
     summary = collections.Counter()
     for shift, kind, count in MIX:
-        for n in ORDERS:
+        for n in KIND_ORDERS.get(kind, ORDERS):
             for _ in range(count):
                 words, result = make_job(kind, n, shift, rng, pack_rng, recorder)
                 lines += words
@@ -353,6 +418,7 @@ def main():
                         summary[f"target T{gmd.node_entries(k).index(entry)}"] += 1
                 if result.flags & (1 << job.FLAG_RANK_FALLBACK):
                     summary["rank fallback"] += 1
+                    summary[f"rank fallback, {kind}"] += 1
                 elif result.flags & (1 << job.FLAG_ROUND_CAP):
                     summary["round cap"] += 1
                 elif result.rounds == 0:

@@ -13,17 +13,18 @@ module um_gmd_tb;
   localparam string CASE_FILE = "dv/tests/cases/gmd_decisions.hex";
   localparam string FIX_FILE = "dv/tests/cases/gmd_fix.hex";
   localparam int FIX_MAX = 8192;
-  localparam int MAX_WORDS = 65536;
+  localparam int MAX_WORDS = 131072;
   localparam int ITEM_WORDS = 5;
   localparam int LANES = 12;
   localparam int EARLY_MAX = 3;
   localparam int RESTART_ROUNDS = 8;
   localparam int MEAN_GAP = 3;
   localparam int PREFIX_GAP = 4;
+  localparam int DIAGONAL_GAP = STEP_WB_OFFSET;
   localparam int ANSWER_LIMIT = 64;
   localparam longint WATCHDOG = 200000;
 
-  localparam string LABEL_NAMES[8] = '{
+  localparam string LABEL_NAMES[12] = '{
       "gaussian",
       "flat",
       "graded",
@@ -31,7 +32,11 @@ module um_gmd_tb;
       "lone",
       "spread",
       "rising",
-      "boundary"
+      "boundary",
+      "singular",
+      "near",
+      "hidden",
+      "zero"
   };
   localparam um_group_kind_e NODE_GROUPS[10] = '{
       GROUP_EQA,
@@ -47,6 +52,8 @@ module um_gmd_tb;
   };
   localparam int ITEM_WRITE = 1;
   localparam int ITEM_REQUEST = 2;
+  localparam int ITEM_VALUE = 3;
+  localparam int VALUE_HEAD_W = 13;
 
   // One job on a lane
   typedef struct {
@@ -100,6 +107,7 @@ module um_gmd_tb;
   int job_shift[$];
 
   int     writes_sent = 0;
+  int     values_sent = 0;
   int     rank_points = 0;
   int     rank_pass = 0;
   int     rank_fallback = 0;
@@ -223,6 +231,7 @@ module um_gmd_tb;
     logic [31:0] bank_word;
     snoop.valid = 1'b1;
     snoop.ctx   = CTX_W'(ctx);
+    snoop.value = '0;
     for (int b = 0; b < SCALAR_BANKS; b++) begin
       bank_word = cases[item_word(job, item, 1+b/2)][32*(b%2)+:32];
       snoop.scalar[b].src = um_gmd_src_e'(bank_word[31:29]);
@@ -230,6 +239,25 @@ module um_gmd_tb;
       snoop.scalar[b].data = bank_word[26:0];
     end
     writes_sent++;
+  endtask
+
+  // Add the value writes of one item to the write of this cycle
+  task automatic send_value(int job, int item);
+    logic [63:0] head;
+    logic [63:0] data;
+    um_bank_t    bank;
+    head = cases[item_word(job, item, 0)];
+    for (int i = 0; i < 4; i++) begin
+      if (!head[VALUE_HEAD_W*i+12]) continue;
+      data = cases[item_word(job, item, 1+i)];
+      bank = head[VALUE_HEAD_W*i+6+:4];
+      snoop.value[bank].re = head[VALUE_HEAD_W*i+11];
+      snoop.value[bank].im = head[VALUE_HEAD_W*i+10];
+      snoop.value[bank].word = head[VALUE_HEAD_W*i+:6];
+      snoop.value[bank].data.re = data[26:0];
+      snoop.value[bank].data.im = data[58:32];
+      values_sent++;
+    end
   endtask
 
   function automatic bit writes_prefix();
@@ -313,32 +341,31 @@ module um_gmd_tb;
 
   // Restart a context while its writes or its decision are inside the unit
   task automatic restart_inside();
-    bit         valid[10];
-    um_ctx_id_t ctx  [10];
-    valid = '{
+    localparam int STAGES = 2 * ORDER_MAX - 1;
+    bit         valid[7+STAGES];
+    um_ctx_id_t ctx  [7+STAGES];
+    valid[0:6] = '{
         u_gmd.u_track.snoop_valid_q,
         u_gmd.u_track.tol_valid_q[1],
         u_gmd.u_track.tol_valid_q[2],
         u_gmd.u_track.tol_valid_q[3],
         u_gmd.pick,
         u_gmd.view_valid_q,
-        u_gmd.plan_valid_q,
-        u_gmd.rank_valid_q[1],
-        u_gmd.rank_valid_q[2],
-        u_gmd.rank_valid_q[3]
+        u_gmd.plan_valid_q
     };
-    ctx = '{
+    ctx[0:6] = '{
         u_gmd.u_track.snoop_q.ctx,
         u_gmd.u_track.tol_q1.ctx,
         u_gmd.u_track.tol_q2.ctx,
         u_gmd.u_track.tol_q3.ctx,
         u_gmd.pick_ctx,
         u_gmd.view_q.ctx,
-        u_gmd.plan_q.view.ctx,
-        u_gmd.rank_ctx_q[1],
-        u_gmd.rank_ctx_q[2],
-        u_gmd.rank_ctx_q[3]
+        u_gmd.plan_q.view.ctx
     };
+    for (int stage = 1; stage <= STAGES; stage++) begin
+      valid[6+stage] = u_gmd.rank_valid_q[stage];
+      ctx[6+stage]   = u_gmd.rank_q[stage].ctx;
+    end
     restart_picked(pick_inside(valid, ctx, 11));
   endtask
 
@@ -370,7 +397,7 @@ module um_gmd_tb;
       lanes[l].answered = 1'b0;
       lanes[l].item++;
       lanes[l].plan = -1;
-      lanes[l].gap  = $urandom_range(0, 4);
+      lanes[l].gap  = (lanes[l].gap > 4) ? lanes[l].gap : $urandom_range(0, 4);
     end
     if (lane_rests(l)) return;
 
@@ -398,7 +425,15 @@ module um_gmd_tb;
       end
       lanes[l].item++;
       if (lanes[l].asked) lanes[l].early--;
+      while (lanes[l].item < job_items[job] && item_kind(job, lanes[l].item) == ITEM_VALUE) begin
+        send_value(job, lanes[l].item);
+        lanes[l].item++;
+        if (lanes[l].asked) lanes[l].early--;
+      end
       lanes[l].gap = ($urandom_range(0, 9) == 0) ? $urandom_range(10, 40) : $urandom_range(0, 3);
+
+      // Keep the groups that read a G_k a whole step behind it, as they are in the design
+      if (writes_diagonal() && lanes[l].gap < DIAGONAL_GAP) lanes[l].gap = DIAGONAL_GAP;
 
       // Keep the mean ahead of GMW, which depends on it in the design
       if (snoop.scalar[0].src == GMD_SRC_MEAN && lanes[l].gap < MEAN_GAP) lanes[l].gap = MEAN_GAP;
@@ -630,8 +665,9 @@ module um_gmd_tb;
     while (next_job < job_count) run_phase(next_job, 1'b0);
     repeat (RESTART_ROUNDS) run_phase(0, 1'b1);
 
-    $display("um_gmd_tb: %0d jobs, %0d writes, %0d answers checked, %0d requests sent early",
-             jobs_done, writes_sent, answers, early_requests);
+    $display("um_gmd_tb: %0d jobs, %0d writes, %0d value writes, %0d answers checked,",
+             jobs_done, writes_sent, values_sent, answers, " %0d requests sent early",
+             early_requests);
     $display("um_gmd_tb: %0d rank points, rank %0d passed and %0d fell back, %0d starts,",
              rank_points, rank_pass, rank_fallback, starts,
              " %0d round plans, %0d ends (%0d at the cap)", rounds_planned, ends, capped);
