@@ -736,8 +736,9 @@ arrived, which may be before or after the marked step writes back.
    * - ``snoop_i``
      - in
      - ``um_gmd_snoop_t``: valid, context and, per scalar bank, the source
-       tag, upper entry bits and data of the write, in the writeback cycle
-       of every load and compute step
+       tag, upper entry bits and data of the write, and the value-memory
+       writes of the writeback data bus, in the writeback cycle of every
+       load and compute step
    * - ``req_valid_i``, ``req_i``
      - in
      - Requests, one per cycle at most. Points other than ``DEC_RANK`` and
@@ -818,8 +819,12 @@ writes, which the group order guarantees.
 The answer leaves four cycles after the request, five cycles after the
 last awaited s1, s2 or t0 write was on ``snoop_i``, or eight cycles after
 the last awaited V_k write, whichever is latest (the unit testbench prints
-the first two). The rank test takes six cycles of its own pick and runs
-ahead of every request in the pick. m must reach the unit at least three
+the first two). The rank test takes 18 cycles from its own pick (two to
+read the copies, 15 stages of the recurrence and one to store the outcome)
+and runs ahead of every request in the pick. The request of round 1 follows
+the last G write by more than two dependent steps (``HLOG``, the mean tree
+and ``EQT`` lie between them), so the outcome is always stored before it
+arrives, which an assertion checks. m must reach the unit at least three
 cycles before the first ``GMP`` write, which the dependency of ``GMW`` on m
 guarantees.
 
@@ -828,8 +833,18 @@ argument, and stores one bit per node. The unit keeps copies of entries 8
 to 15, which hold G_0 to G_(N-1) and later t0 of every node, and of s1 and
 s2 of every slot. The rank test reads its copy of G_0 to G_(N-1) before
 ``EQT`` overwrites entries 9 to 15 with t0, which the group order
-guarantees by several steps and an assertion checks. All copies are arrays
-of 32 words or less and are kept in flops through ``um_ram_1r1w``.
+guarantees by several steps and an assertion checks.
+
+The unit also keeps the biased exponents of the real and the imaginary part
+of every superdiagonal element (k, k + 1), 14 bytes for each context. It
+takes every value write of these elements, found by bank and, in the wide
+layout of orders above 4, by the row pair in the low word bits, so each
+copy holds the element's last value. The last write of element (k, k + 1)
+comes from the last ``RR2Z`` of right step k, or from ``RC2R(N - 2, N - 1)``,
+and left step k + 1 depends on it, so every copy is final once the last G
+write has arrived. An assertion checks that no such write arrives between
+then and the pick of the test. All copies are arrays of 32 words or less
+and are kept in flops through ``um_ram_1r1w``.
 
 EVD decisions
 ~~~~~~~~~~~~~

@@ -692,7 +692,10 @@ does not wait for the test. The sequence stops once after the
 bidiagonalization, at the rank point, which ``um_gmd`` answers at once, and
 the geometric mean and the first half of round 1 run while the test is
 made. A job that falls back drops their results, which touch only the
-scalar file.
+scalar file. ``um_gmd`` takes the exponents of the superdiagonal from the
+value writes of the bidiagonalization and runs the recurrence with one add
+or compare per pipeline stage. The outcome is stored 20 cycles after the
+last G write at the earliest, well before the request of round 1.
 
 Geometric mean and first sums
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
