@@ -634,57 +634,49 @@ Y_k, which is free from the time node k + 1 has read it.
 Rank test
 ~~~~~~~~~
 
-``um_gmd`` keeps the N diagonal elements from their G writes and tests the
-rank once the last of them has arrived. Let b_max and b_min be the largest
-and the smallest of them, compared as unsigned 26-bit integers of exponent
-and fraction. B is rank deficient when b_min is zero, or when
-(e_min + p, f_min) is less than (e_max, f_max) as a pair of integers, which
-is exactly b_min < 2^-p b_max. The exponent p is ``TOL.RANK_SHIFT``, whose
-reset value is 11.
+After the bidiagonalization, B is real and upper bidiagonal, with the
+diagonal d_0 to d_(N-1) in elements (k, k) and the superdiagonal e_0 to
+e_(N-2) in elements (k, k + 1) of the value memory. The rank test estimates
+the smallest singular value of B from the exponents of these elements
+alone, so it needs only adds and compares.
 
-B has the singular values of H up to rounding, and b_min and b_max lie
-between its smallest and largest singular values, so b_min / b_max is at
-least 1 / cond(H). At the condition bound of 1,000 of the accuracy
-targets that is 2^-9.97, and the reset value leaves 1.03 bits below it. An
-exactly singular H leaves b_min at the rounding level of the
-bidiagonalization, about 2^-19 of b_max, but that level is multiplied when
-a neighbouring diagonal element of B is small as well, so a few singular
-inputs come out far above it. The rank study (``make gmd-rank-study``,
-described in ``dv/model/studies/README.rst``) gives these counts at commit
-5c2bbdb:
+Let D_k be the biased 8-bit exponent of the internal float of d_k, which is
+0 when d_k is zero, and let E_k be the larger of the biased exponents of the
+real and the imaginary part of element (k, k + 1). The imaginary part is
+normally zero, but the test takes it as it is. With every quantity an exact
+signed integer (12 bits hold every value that can occur):
 
-.. list-table::
-   :header-rows: 1
+.. code-block:: text
 
-   * - p
-     - Singular inputs that pass (of 10,550)
-     - Inputs of condition at most 1,000 that fall back (of 2,430)
-   * - 10
-     - 0
-     - 0, with 0.03 bits to spare
-   * - 11 (reset)
-     - 1
-     - 0
-   * - 12
-     - 1
-     - 0
-   * - 13
-     - 5
-     - 0
-   * - 14
-     - 16
-     - 0
-   * - 16
-     - 223
-     - 0
+   L_0 = D_0
+   L_k = D_k - max(0, E_(k-1) - L_(k-1))     for k = 1 to N - 1
+   S   = min(L_0, ..., L_(N-1))
+   M   = max(D_0, ..., D_(N-1), E_0, ..., E_(N-2))
 
-At the reset value one singular input of the study (order 7, one row a
-copy of another, b_min at 2^-10.85 of b_max) passes the test and returns
-an ordinary GMD, and every other one lies at least 1.06 bits below the
-threshold. The test cannot separate the two sets with margin on both
-sides, because they are only 0.88 bits apart. You can raise p to run GMD on
-channels of higher condition. At p = 11, 6 of 40 order-8 matrices of
-condition 2^12 fall back in the study, and 30 of 40 of condition 2^13.
+B is rank deficient when some D_k is 0, or when S + p < M. The exponent p
+is ``TOL.RANK_SHIFT``, whose reset value is 13. The fractions and signs of
+the elements play no part.
+
+L_k is the recurrence mu_k = d_k mu_(k-1) / (mu_(k-1) + e_(k-1)) for the
+smallest singular value of a bidiagonal matrix, taken on exponents, with
+the sum in the denominator replaced by the larger of its terms. S - M is
+then a log2 estimate of sigma_min / sigma_max of B in whole steps, and the
+test falls back when it is below -p. For example, d_k = d_(k+1) = 1 with
+e_k = 2^6 gives L_(k+1) = L_k - 6 and M = D_k + 6, so S - M = -12, and that
+2 x 2 block has sigma_min / sigma_max of about 2^-12 although both of its
+diagonal elements are 1. A test on the diagonal alone cannot see this,
+and an exactly singular input can leave its zero shared in just this way
+between two small neighbouring diagonal elements joined by a large
+superdiagonal element.
+
+In the rank study of the bit-exact model (``make gmd-rank-study``,
+described in ``dv/model/studies/README.rst``, at commit 428c65d), S - M was
+at most -16 on every exactly singular input and at least -11 on every
+input of condition at most 1,000. At the reset value of 13 the singular
+inputs lie at least 3 steps below -p and the full-rank inputs at least 2
+steps above it. You can raise p
+to run GMD on inputs of higher condition, at the cost of the margin on the
+singular side.
 
 The outcome is given at the round decision of round 1, where a
 rank-deficient job restarts as sorted QRD (see Fallback below). The context

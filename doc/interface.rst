@@ -1113,8 +1113,9 @@ Global registers
      - 21:16
      - ``RANK_SHIFT``
      - RW
-     - 11
-     - GMD rank test exponent p (falls back when b_min < 2^-p b_max)
+     - 13
+     - GMD rank test exponent p (falls back when S + p < M, see the rank
+       test in ``doc/decompositions.rst``)
    * - 0x00C
      - ``QUOTA_SUM``
      - 7:0

@@ -63,7 +63,7 @@ package um_regs_pkg;
   localparam int unsigned TOL_RANK_LSB = 16;
   localparam logic [TOL_SHIFT_W-1:0] TOL_HERM_RESET = 6'd12;
   localparam logic [TOL_SHIFT_W-1:0] TOL_DEFL_RESET = 6'd18;
-  localparam logic [TOL_SHIFT_W-1:0] TOL_RANK_RESET = 6'd11;
+  localparam logic [TOL_SHIFT_W-1:0] TOL_RANK_RESET = 6'd13;
 
   // Counters, index k at REG_CNT_BASE + 4k
   localparam int unsigned CNT_FIRST = 1;

@@ -37,7 +37,7 @@
 #define UM_TOL_DEFL_MASK         0x00003F00u
 #define UM_TOL_RANK_SHIFT        16u
 #define UM_TOL_RANK_MASK         0x003F0000u
-#define UM_TOL_RESET             0x000B120Cu
+#define UM_TOL_RESET             0x000D120Cu
 
 /* QUOTA_SUM fields */
 #define UM_QUOTA_SUM_MASK        0x000000FFu
