@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # GMD rank test study
-"""Spread of b_min / b_max of the GMD bidiagonal on singular and full-rank inputs."""
+"""GMD rank test on singular and full-rank inputs, with the plain diagonal threshold beside it."""
 
 import argparse
 import csv
@@ -28,6 +28,7 @@ PRODUCT_COUNT = 100
 SPECTRUM_COUNT = 50
 SWEEP_COUNT = 40
 SHIFTS = range(8, 19)
+SWEEP_SHIFTS = range(10, 17)
 FORMATS = {job.IN_B32: 'binary32', job.IN_B16: 'binary16', job.IN_FIXED: 'fixed'}
 SCALES = {job.IN_B32: (-100, 0, 100), job.IN_B16: (-8, 0, 6), job.IN_FIXED: (-40, 0, 40)}
 
@@ -166,8 +167,18 @@ def build_sets(args):
     return sets
 
 
+def plain_deficient(diagonal, rank_shift):
+    """The former rank test: b_min < 2^-p b_max on the diagonal of B, for comparison."""
+    keys = [(fp.unpack(d)[1], fp.unpack(d)[2]) for d in diagonal]
+    top = max(keys)
+    low = min(keys)
+    if top[0] == 0 or low[0] == 0:
+        return True
+    return (low[0] + rank_shift, low[1]) < top
+
+
 def rank_ratio(task):
-    """log2(b_min / b_max) of the model's bidiagonal, and of the loaded matrix's singular values."""
+    """S - M of the rank test, log2(b_min / b_max) of B and the loaded matrix's sigma ratio."""
     in_fmt, h = task
     n = h.shape[0]
     desc, data = job.make_job(h, in_fmt, job.OUT_B32, mode=job.MODE_GMD)
@@ -181,22 +192,25 @@ def rank_ratio(task):
     context = gmd._Context(loaded.words, n)
     context.bidiagonalize()
     diagonal = [context.value[k][k][0] for k in range(n)]
+    superdiagonal = [context.value[k][k + 1] for k in range(n - 1)]
     magnitudes = [abs(fp.to_float(word)) for word in diagonal]
     top, low = max(magnitudes), min(magnitudes)
     ratio = math.log2(low / top) if low > 0 else float('-inf')
+    exponents = [fp.unpack(word)[1] for word in diagonal]
+    above = [max(fp.unpack(part)[1] for part in element) for element in superdiagonal]
+    estimate = exponent_estimate(exponents, above)
 
-    # Cross-check the pair compare of the rank test against the ratio
+    # Cross-check both tests against the figures the study reports
     for shift in SHIFTS:
-        if gmd.rank_deficient(diagonal, shift) != (ratio < -shift):
-            raise AssertionError(f"rank test and ratio disagree at p = {shift}")
+        if gmd.rank_deficient(diagonal, superdiagonal, shift) != (estimate < -shift):
+            raise AssertionError(f"rank test and S - M disagree at p = {shift}")
+        if plain_deficient(diagonal, shift) != (ratio < -shift):
+            raise AssertionError(f"plain test and ratio disagree at p = {shift}")
 
     singular = scipy.linalg.svdvals(job.words_to_numpy(loaded.words))
     input_ratio = math.log2(singular[-1] / singular[0]) if singular[-1] > 0 else float('-inf')
-    superdiagonal = [abs(fp.cpx_to_complex(context.value[k][k + 1])) for k in range(n - 1)]
-    exponents = [fp.unpack(word)[1] for word in diagonal]
-    above = [max(fp.unpack(part)[1] for part in context.value[k][k + 1]) for k in range(n - 1)]
-    return ('ok', ratio, input_ratio, estimate_ratio(magnitudes, superdiagonal),
-            exponent_estimate(exponents, above))
+    element_magnitudes = [abs(fp.cpx_to_complex(element)) for element in superdiagonal]
+    return ('ok', ratio, input_ratio, estimate_ratio(magnitudes, element_magnitudes), estimate)
 
 
 def estimate_ratio(diagonal, superdiagonal):
@@ -214,11 +228,13 @@ def estimate_ratio(diagonal, superdiagonal):
 
 
 def exponent_estimate(diagonal, superdiagonal):
-    """The same recurrence on exponents alone, l_k = d_k - max(0, e_(k-1) - l_(k-1)).
+    """S - M of the rank test, l_k = d_k - max(0, e_(k-1) - l_(k-1)) on biased exponents.
 
-    The superdiagonal exponent is that of its larger part. The result is the smallest l_k less
-    the largest exponent of B, an integer.
+    The superdiagonal exponent is that of its larger part. A zero diagonal element gives -inf,
+    which falls back at every p.
     """
+    if 0 in diagonal:
+        return float('-inf')
     level = smallest = diagonal[0]
     for d, e in zip(diagonal[1:], superdiagonal):
         level = d - max(0, e - level)
@@ -249,93 +265,94 @@ def text(value):
     return '-inf' if value == float('-inf') else f"{value:.2f}"
 
 
+def steps(value):
+    return '-inf' if value == float('-inf') else f"{int(value)}"
+
+
 def report_sets(results):
-    print("log2(b_min / b_max) per set: singular sets give the largest (worst) value,"
-          " full-rank sets the smallest")
+    print("per set: S - M of the rank test and log2(b_min / b_max) of the plain test; singular"
+          " sets give the largest (worst) values, full-rank sets the smallest")
     for name, kind, outcomes in results:
+        estimates = np.array([o[4] for o in outcomes if o[0] == 'ok'])
         ratios = np.array([o[1] for o in outcomes if o[0] == 'ok'])
         inputs = np.array([o[2] for o in outcomes if o[0] == 'ok'])
         others = len(outcomes) - len(ratios)
-        finite = ratios[np.isfinite(ratios)]
-        zero = len(ratios) - len(finite)
+        zero = int(np.sum(~np.isfinite(ratios)))
         if kind in (SINGULAR, ROUNDED):
-            worst = np.max(ratios) if len(ratios) else float('nan')
+            finite = estimates[np.isfinite(estimates)]
             middle = np.median(finite) if len(finite) else float('-inf')
-            print(f"  {name}: {len(ratios)} matrices, worst {text(worst)},"
-                  f" median {text(middle)}, b_min = 0 in {zero}"
+            print(f"  {name}: {len(ratios)} matrices, S - M worst {steps(np.max(estimates))},"
+                  f" median {steps(middle)}; ratio worst {text(np.max(ratios))},"
+                  f" b_min = 0 in {zero}"
                   + (f", {others} not bidiagonalized" if others else "")
                   + (f"; input sigma ratio worst {text(np.max(inputs))}" if kind == ROUNDED
                      else ""))
         else:
-            print(f"  {name}: {len(ratios)} matrices, worst {text(np.min(ratios))},"
-                  f" p1 {text(np.percentile(ratios, 1))}, median {text(np.median(ratios))};"
-                  f" input sigma ratio worst {text(np.min(inputs))}"
+            print(f"  {name}: {len(ratios)} matrices, S - M worst {steps(np.min(estimates))},"
+                  f" median {steps(np.median(estimates))}; ratio worst {text(np.min(ratios))},"
+                  f" median {text(np.median(ratios))}; input sigma ratio worst"
+                  f" {text(np.min(inputs))}"
                   + (f", {others} not bidiagonalized" if others else ""))
 
 
-def pooled(results, kind, position=1):
+def pooled(results, kind, position):
     return np.array([o[position] for _, k, outcomes in results if k == kind
                      for o in outcomes if o[0] == 'ok'])
 
 
-def report_shifts(results):
-    singular = pooled(results, SINGULAR)
-    rounded = pooled(results, ROUNDED)
-    full = pooled(results, FULL)
-    sweeps = {}
-    for name, kind, outcomes in results:
-        if kind == SWEEP:
-            sweeps[name] = np.array([o[1] for o in outcomes if o[0] == 'ok'])
+def shift_table(results, position, title, unit, number):
+    """Counts and margins per p of one test; position 4 is S - M, position 1 the ratio."""
+    singular = pooled(results, SINGULAR, position)
+    rounded = pooled(results, ROUNDED, position)
+    full = pooled(results, FULL, position)
     worst_singular = np.max(singular)
     worst_full = np.min(full)
-    print(f"pooled: {len(singular)} exactly singular inputs, worst {text(worst_singular)};"
-          f" {len(full)} full-rank inputs of condition <= 1000, worst {text(worst_full)}")
-    print(f"  gap between the sets {worst_full - worst_singular:.2f} bits")
-    print("per rank shift p: singular inputs that pass as full rank, full-rank inputs that fall"
-          " back, margins in bits (singular side / full-rank side), rounded products that fall"
-          " back")
+    print(f"{title}: {len(singular)} exactly singular inputs, worst {number(worst_singular)};"
+          f" {len(full)} full-rank inputs of condition <= 1000, worst {number(worst_full)};"
+          f" gap {number(worst_full - worst_singular)} {unit}")
+    print(f"  per p: singular inputs that pass, full-rank inputs that fall back, margins in {unit}"
+          " (singular side / full-rank side), rounded products that fall back")
     rows = []
     for shift in SHIFTS:
-        missed = int(np.sum(singular >= -shift))
-        false = int(np.sum(full < -shift))
-        rounded_back = int(np.sum(rounded < -shift))
-        row = {'p': shift, 'missed': missed, 'false': false,
+        row = {'p': shift, 'missed': int(np.sum(singular >= -shift)),
+               'false': int(np.sum(full < -shift)),
                'singular_margin': -shift - worst_singular, 'full_margin': worst_full + shift,
-               'rounded': rounded_back}
+               'rounded': int(np.sum(rounded < -shift))}
         rows.append(row)
-        marker = ' (default)' if shift == gmd.RANK_SHIFT_RESET else ''
-        print(f"  p = {shift:2d}{marker}: missed {missed:5d} of {len(singular)},"
-              f" false fallbacks {false:4d} of {len(full)},"
-              f" margins {row['singular_margin']:+.2f} / {row['full_margin']:+.2f},"
-              f" rounded products falling back {rounded_back} of {len(rounded)}")
-    print("inputs of the condition sweep that fall back, per p")
-    for name, ratios in sweeps.items():
-        shares = ", ".join(f"{shift}: {int(np.sum(ratios < -shift))}" for shift in SHIFTS
-                           if 10 <= shift <= 16)
-        print(f"  {name} ({len(ratios)}): worst {text(np.min(ratios))}; fall back at p = {shares}")
+        marker = ' (reset)' if shift == gmd.RANK_SHIFT_RESET else ''
+        print(f"  p = {shift:2d}{marker}: pass {row['missed']:5d} of {len(singular)},"
+              f" fall back {row['false']:4d} of {len(full)},"
+              f" margins {number(row['singular_margin'])} / {number(row['full_margin'])},"
+              f" rounded products falling back {row['rounded']} of {len(rounded)}")
+    return rows
 
-    # Compare with an estimate of the smallest singular value, which the rank test does not use
+
+def report_shifts(results):
+    rows = shift_table(results, 4, "rank test, S - M", "steps", steps)
+    plain_rows = shift_table(results, 1, "plain test for comparison, log2(b_min / b_max)", "bits",
+                             text)
+
+    # Show where each test starts to fall back above the condition bound
+    print("inputs of the condition sweep that fall back, per p, rank test / plain test")
+    for name, kind, outcomes in results:
+        if kind != SWEEP:
+            continue
+        estimates = np.array([o[4] for o in outcomes if o[0] == 'ok'])
+        ratios = np.array([o[1] for o in outcomes if o[0] == 'ok'])
+        shares = ", ".join(f"{shift}: {int(np.sum(estimates < -shift))}"
+                           f" / {int(np.sum(ratios < -shift))}" for shift in SWEEP_SHIFTS)
+        print(f"  {name} ({len(ratios)}): S - M worst {steps(np.min(estimates))}, median"
+              f" {steps(np.median(estimates))}; fall back at p = {shares}")
+
+    # Compare with the recurrence on the values, which no test uses
     singular = pooled(results, SINGULAR, 3)
     rounded = pooled(results, ROUNDED, 3)
     full = pooled(results, FULL, 3)
-    print("smallest-singular-value estimate of B over its largest element, log2 (not the rank"
-          " test): singular inputs at most"
-          f" {text(np.max(singular))}, full-rank inputs at least {text(np.min(full))}, gap"
-          f" {np.min(full) - np.max(singular):.2f} bits; rounded products median"
-          f" {text(np.median(rounded))}, largest {text(np.max(rounded))}")
-    singular_exponent = pooled(results, SINGULAR, 4)
-    full_exponent = pooled(results, FULL, 4)
-    print("the same on exponents alone: singular inputs at most"
-          f" {int(np.max(singular_exponent))}, full-rank inputs at least"
-          f" {int(np.min(full_exponent))}")
-    for name, kind, outcomes in results:
-        if kind == SWEEP:
-            estimates = np.array([o[3] for o in outcomes if o[0] == 'ok'])
-            exponents = np.array([o[4] for o in outcomes if o[0] == 'ok'])
-            print(f"  {name}: estimate worst {text(np.min(estimates))},"
-                  f" median {text(np.median(estimates))}, on exponents worst"
-                  f" {int(np.min(exponents))}")
-    return rows
+    print("the recurrence on the values, smallest-singular-value estimate of B over its largest"
+          f" element, log2: singular inputs at most {text(np.max(singular))}, full-rank inputs at"
+          f" least {text(np.min(full))}, gap {np.min(full) - np.max(singular):.2f} bits; rounded"
+          f" products median {text(np.median(rounded))}, largest {text(np.max(rounded))}")
+    return rows, plain_rows
 
 
 def main():
@@ -354,26 +371,27 @@ def main():
     sets = build_sets(args)
     results = run_all(sets, args.jobs)
     report_sets(results)
-    rows = report_shifts(results)
+    rows, _ = report_shifts(results)
 
     if args.csv:
         os.makedirs(os.path.dirname(os.path.abspath(args.csv)), exist_ok=True)
         with open(args.csv, 'w', newline='') as handle:
             writer = csv.writer(handle)
             writer.writerow(['set', 'kind', 'index', 'outcome', 'ratio_log2', 'input_log2',
-                             'estimate_log2', 'exponent_estimate'])
+                             'estimate_log2', 'exponent_s_minus_m'])
             for name, kind, outcomes in results:
                 for index, outcome in enumerate(outcomes):
                     writer.writerow([name, kind, index, *outcome])
-        print(f"per-matrix ratios in {args.csv}")
+        print(f"per-matrix figures in {args.csv}")
 
     default = next(row for row in rows if row['p'] == gmd.RANK_SHIFT_RESET)
     if default['missed'] or default['false']:
-        print(f"rank test at the reset value p = {gmd.RANK_SHIFT_RESET}: {default['missed']}"
-              f" singular inputs pass, {default['false']} full-rank inputs fall back")
+        print(f"FAIL: rank test at the reset value p = {gmd.RANK_SHIFT_RESET}:"
+              f" {default['missed']} singular inputs pass, {default['false']} full-rank inputs"
+              " fall back")
         return 1
-    print(f"rank test at the reset value p = {gmd.RANK_SHIFT_RESET} separates the sets,"
-          f" margins {default['singular_margin']:.2f} and {default['full_margin']:.2f} bits")
+    print(f"rank test at the reset value p = {gmd.RANK_SHIFT_RESET} separates the sets, margins"
+          f" {steps(default['singular_margin'])} and {steps(default['full_margin'])} steps")
     return 0
 
 
