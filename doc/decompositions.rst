@@ -669,14 +669,45 @@ and an exactly singular input can leave its zero shared in just this way
 between two small neighbouring diagonal elements joined by a large
 superdiagonal element.
 
-In the rank study of the bit-exact model (``make gmd-rank-study``,
-described in ``dv/model/studies/README.rst``, at commit 428c65d), S - M was
-at most -16 on every exactly singular input and at least -11 on every
-input of condition at most 1,000. At the reset value of 13 the singular
-inputs lie at least 3 steps below -p and the full-rank inputs at least 2
-steps above it. You can raise p
-to run GMD on inputs of higher condition, at the cost of the margin on the
-singular side.
+The rank study of the bit-exact model (``make gmd-rank-study``, described
+in ``dv/model/studies/README.rst``) gives these counts at commit 4659b62:
+
+.. list-table::
+   :header-rows: 1
+
+   * - p
+     - Singular inputs that pass (of 10,550)
+     - Inputs of condition at most 1,000 that fall back (of 2,430)
+   * - 10
+     - 0
+     - 1
+   * - 11
+     - 0
+     - 0
+   * - 13 (reset)
+     - 0
+     - 0
+   * - 15
+     - 0
+     - 0
+   * - 16
+     - 4
+     - 0
+   * - 17
+     - 66
+     - 0
+
+S - M is at most -16 on every exactly singular input and at least -11 on
+every input of condition at most 1,000. At the reset value the singular
+inputs therefore lie at least 3 steps below -p and the full-rank inputs at
+least 2 steps above it. On the same inputs a plain threshold
+b_min < 2^-p b_max on the diagonal leaves the two sets only 0.88 bits
+apart, and at p = 13 it lets 5 singular inputs through.
+
+You can raise p to run GMD on inputs of higher condition, at the cost of
+the margin on the singular side. At p = 13, 7 of 40 order-8 matrices of
+condition 2^14 fall back in the study, and 38 of 40 of condition 2^15. At
+p = 16 none of condition up to 2^16 falls back, but 4 singular inputs pass.
 
 The outcome is given at the round decision of round 1, where a
 rank-deficient job restarts as sorted QRD (see Fallback below). The context
