@@ -755,7 +755,9 @@ Decision units
    right shift. The lowest ready context is found by a tree of pairs, t0 is
    compared for both parities before the parity picks one, and a start
    leaves the waits and node sets of a context alone, because the answer at
-   the rank point sets all of them before they are read.
+   the rank point sets all of them before they are read. The rank
+   recurrence has one 12-bit add or compare in each of its 15 register
+   stages.
 
 Registers
    Each error counter adds its increment in two halves and forms the upper
