@@ -54,8 +54,9 @@ SPREAD_FORMATS = ((job.IN_B32, job.OUT_B32), (job.IN_B32, job.OUT_B32),
                   (job.IN_FIXED, job.OUT_B16), (job.IN_B16, job.OUT_B32))
 # Condition at which each order reaches the round cap in a few draws
 CAP_CONDITION = {2: 2.0 ** 14, 3: 2.0 ** 15, 4: 2.0 ** 15, 5: 2.0 ** 16, 7: 2.0 ** 16}
-# The round-cap inputs are nearly singular, so they run with a rank shift above the reset value
-CAP_RANK_SHIFT = 16
+# The round-cap inputs are nearly singular (S - M of the rank test -13 to -15), so they run with
+# a rank shift that keeps them at least 3 steps clear of the fallback
+CAP_RANK_SHIFT = 18
 
 
 @dataclass

@@ -12,7 +12,7 @@ from mdp import (Bench, BenchError, CNT_CLEAR, CNT_INDEX_ERROR, CNT_REFUSED, CNT
                  STATUS_REFUSED, TOL, WEIGHT, WIN_BASE_HI, WIN_BASE_LO, WIN_LIMIT_HI, WIN_LIMIT_LO,
                  gaussian, job, ring_reg)
 
-GLOBAL_RESET = {ID: 0x554D0100, GSTATUS: 0x1, TOL: 12 | 18 << 8 | 11 << 16, QUOTA_SUM: 0,
+GLOBAL_RESET = {ID: 0x554D0100, GSTATUS: 0x1, TOL: 12 | 18 << 8 | 13 << 16, QUOTA_SUM: 0,
                 CNT_CLEAR: 0, CNT_REC_ERROR: 0, CNT_REFUSED: 0, CNT_INDEX_ERROR: 0}
 GLOBAL_RESET.update({CNT_STATUS(k): 0 for k in range(1, 13)})
 

@@ -243,14 +243,14 @@ module um_regs_tb;
     @(negedge clk);
     expect_reg(REG_TOL, 32'h0003_0201);
     check("glob_cfg herm", 32'(glob_cfg.herm_shift), 1);
-    write(REG_TOL, 32'h000B_120C);
+    write(REG_TOL, 32'h000D_120C);
   endtask
 
   task automatic test_reset_values;
     $display("um_regs_tb: reset values");
     expect_reg(REG_ID, 32'h554D_0100);
     expect_reg(REG_GSTATUS, 32'h0000_0001);
-    expect_reg(REG_TOL, 32'h000B_120C);
+    expect_reg(REG_TOL, 32'h000D_120C);
     expect_reg(REG_QUOTA_SUM, 0);
     expect_reg(REG_CNT_CLEAR, 0);
     for (int k = CNT_FIRST; k <= CNT_LAST; k++) begin

@@ -1345,7 +1345,7 @@ module um_seq_tb;
     if (!$value$plusargs("gmd=%s", path)) path = "dv/tests/cases/seq_gmd.hex";
     read_gmd(path);
     build_sorted();
-    glob_cfg.rank_shift = 6'd11;
+    glob_cfg.rank_shift = 6'd13;
     ring_aborting = '0;
     load_data = '0;
     space.clear();
