@@ -516,9 +516,11 @@ def check_gmd(where, case, outcome):
         if case.out_fmt == job.OUT_B32:
             value = job.decode_region(outcome.region, job.MODE_GMD, n, case.out_fmt)[0]
             norm = np.linalg.norm(job.words_to_numpy(outcome.words, outcome.scale))
-            tail = np.abs(np.diag(value)[case.detail["rank"]:]) / norm
+            # Least norm comes first, so a column that its twin leaves at zero is taken next
+            # and its zero can stand anywhere on the diagonal
+            tail = np.sort(np.abs(np.diag(value)))[:n - case.detail["rank"]] / norm
             if np.any(tail > RANK_BOUND):
-                raise BenchError(f"{where}: last diagonal elements {tail} of the input norm")
+                raise BenchError(f"{where}: smallest diagonal elements {tail} of the input norm")
     if kind == "round cap" and (flags != ROUND_CAP or record.iterations != 2 * n):
         raise BenchError(f"{where}: flags 0x{flags:02x} and {record.iterations} rounds, "
                          f"expected the cap of {2 * n}")
