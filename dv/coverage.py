@@ -117,12 +117,13 @@ PLAN_POINTS = ([f"desc_burst_{n}" for n in range(1, 9)] + [f"record_burst_{n}" f
                   "evd_capped", "evd_deflated", "evd_aborted_computing"]
                + [f"gmd_order_{order}" for order in range(2, 9)]
                + [f"gmd_rank_fallback_n{order}" for order in range(2, 9)]
+               + [f"gmd_exact_singular_n{order}" for order in range(2, 9)]
                + [f"gmd_round_cap_n{order}" for order in (2, 3, 4, 5, 7)]
                + [f"gmd_overtaken_n{order}" for order in (3, 5, 6, 7)]
                + ["gmd_zero_line", "gmd_zero_iterations", "gmd_last_round", "gmd_odd_lone_first",
                   "gmd_odd_lone_last", "gmd_beside_other_modes", "gmd_aborted_at_reread",
                   "gmd_reread_error", "gmd_aborted_in_equalization"]
-               + ["cq_cons_refused"])
+               + ["cq_cons_refused", "reset_without_clock_edge"])
 PLAN_MAXIMA = {"reads_outstanding": None, "writes_outstanding": None, "entries_held": None,
                "contexts_in_flight_at_read_error": 31, "output_bursts_started_in_stall": None,
                "worst_recon_log2": None, "worst_unitarity_log2": None,
