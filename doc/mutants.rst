@@ -130,6 +130,9 @@ and reaching either is never a kill or a proof.
 longest rows are the proofs of M43 (about 230 s for its two tasks, which
 run side by side) and M44, and the rows of ``um_pe``, whose M37 runs the
 whole of ``unit/um_pe/test_pe``.
+That run still held M38 and M39, which have left the table since. The
+four rows that now stand for ``um_gmd`` (M52 to M55) took 2 s wall in all,
+with the baseline of ``unit/um_gmd`` (see the results below).
 
 Changes since the draw
 ----------------------
@@ -197,7 +200,7 @@ run was stopped after about 4 minutes without a result. M09 moved to
 
 The memories were then moved into register-file macros. The lines of M01
 and M30 (``um_ld_stage.sv``) and M03 (``um_st_buf.sv``) moved, so their rows
-now point to lines 69, 71 and 154, and all three were run again and killed.
+were pointed to lines 69, 71 and 154, and all three were run again and killed.
 ``um_ctx`` had no row and the issue, write and pack stages of ``um_seq`` had
 few, so two more draws with seed 3722 were written to the table before any
 of their rows ran: M42 to M45 with ``--units um_ctx`` on the rebuilt
@@ -207,8 +210,8 @@ um_seq_write.sv um_seq_pack.sv``. The second draw found no line of
 testbench holds the context memory. M44 sits on the last line of a
 function header, which the draw took for code because the line holds no
 keyword of a declaration. It stays in the table as drawn. The line of M43
-later moved from 130 to 147 of ``um_ctx.sv``, where its text is the only
-match in the file, so the row now points to line 147.
+later moved from 130 to 147 of ``um_ctx.sv``, where its text was the only
+match in the file, so the row was pointed to line 147.
 
 Results
 -------
@@ -220,12 +223,13 @@ RTL, all with seed 1, were these:
 * ``run.py --all --jobs 3`` with the tests the table named then (2,086 s at a load
   of 20 to 30). It killed 28 rows, proved M19 and M26 equivalent and left
   M09, M37 and M38 alive. The proof of M38 then covered the whole of
-  ``um_gmd`` and was stopped by the 900 s limit.
+  ``um_gmd`` and was stopped by the 900 s limit. M38 has since left the
+  table (see below).
 * ``run.py ROWS --test unit/um_ld/test_ld`` for the rows of ``um_ld``, and
   ``--test unit/um_st`` for M11, M24 and M25.
 * ``run.py M09 M32 M33 M34 M35 --test unit/um_seq_evd`` (423 s with two
   jobs).
-* ``run.py M37 M38`` with the proof of M38 as it now stands.
+* ``run.py M37 M38`` with the cut proof of M38, which proved it equivalent.
 
 Later runs, after the macro change and the redraw:
 
@@ -275,13 +279,24 @@ Later runs, after the macro change and the redraw:
   proved 6 equivalent, M43 in 266 s and M44 in 124 s, each with its test.
   In the job of M43 the issue task took 221 s wall and the ctx task 230 s,
   side by side. ``dv/mutants/results.tsv`` holds the outcome of this run
-  for every row but the five below.
+  for every row but those of the runs below.
 * ``run.py M32 M33 M48 M49 M51 --jobs 2`` after these five rows were put
   back (145 s wall, both baselines run here, at a load of 5 to 9 on 8
   cores). It killed M32, M33, M49 and M51 in 2 to 5 s each and proved M48
   equivalent (126 s with its test, 113 s of it the proof).
   ``dv/mutants/results.tsv`` holds these five outcomes. The whole of ``make
   mutants`` was not run again with them.
+* ``run.py M52 M53 M54 M55 --jobs 2`` on commit ``ab2859a``, the commit
+  that wrote these rows into the table (2 s wall with the baseline of
+  ``unit/um_gmd`` run here, at a load of about 4 on 8 cores). The testbench
+  killed each row within 1 s: M52 by the assertion ``dec_answer_asked``,
+  M53 by ``gmd_test_once``, M54 by a wrong target in a plan payload and M55
+  by a wrong conversion, which the testbench checks in its first cycle.
+* ``run.py M02 M03 M04 M15 M20 M37 --jobs 2`` on the same commit, after
+  these rows were pointed to their moved lines (107 s wall, every baseline
+  run here). It killed the five rows in 1 to 3 s each and proved M37
+  equivalent again (56 s with its test). The whole of ``make mutants`` was
+  not run on this commit.
 
 M19 left the table, because the PE retiming rewrote its line of
 ``um_pe_norm.sv``. M32, M33, M48, M49 and M51 were taken out later, when
@@ -305,11 +320,33 @@ killed M09 in 29 s with the same assertion, ``seq_idle_until_start``, which
 now sits in ``um_seq_ctx``. The other rows of the table are in files that the
 split did not change.
 
-Of the 42 rows, 35 are killed and 7 are proved equivalent (M26, M37, M38,
-M43, M44, M45 and M48), by the last run of each row. No survivor is
-waived. 22 rows are control logic by the rule above (M01 to M15 of the
-first draw as far as they remain, M31, M32, M33, M36, M38, M40, M42, M43,
-M46, M47 and M48) and 20 are not.
+The rank test of the GMD unit was then rebuilt around the exponent
+recurrence of the bidiagonal. The statements of M38 (the ``joined.low``
+compare of the span merge in ``um_gmd.sv``) and M39 (the ``quad_q1`` merge)
+were removed with the old rank test, so both rows left the table, as the
+rule allows for a row whose line is gone. The proof of M38
+(``equiv/M38.eqy`` and its cut script ``equiv/span_cut.ys``) left with it.
+``um_gmd`` then had no row, so a new draw (seed 3723, four rows, listed in
+``draw.conf``) added M52 to M55 with ``draw.py --append --units um_gmd``.
+It found 141 candidate lines in the unit, 106 of them control logic, and
+took M52 and M53 from control logic and M54 and M55 from the rest. The
+table was committed before any of these rows was run, and each names
+``unit/um_gmd``.
+
+Every row was checked against this RTL with the ``locate`` step of
+``run.py``. Six statements had moved with earlier changes to their files
+(M15 with the changed assertions of ``um_jobq.sv``), and ``run.py`` had
+applied those rows at the nearest match. Their rows now point to the new
+lines: M02 to ``um_jobq_table.sv:189``, M03 to ``um_st_buf.sv:188``, M04 to
+``um_ld_beat.sv:584``, M15 to ``um_jobq.sv:257``, M20 to
+``um_ld_beat.sv:530`` and M37 to ``um_pe_hexp.sv:36``. Each text is the only
+match in its file. The other rows sit on the lines the table names.
+
+Of the 44 rows, 38 are killed and 6 are proved equivalent (M26, M37, M43,
+M44, M45 and M48), by the last run of each row. No survivor is waived. 23
+rows are control logic by the rule above (M01 to M15 of the first draw as
+far as they remain, M31, M32, M33, M36, M40, M42, M43, M46, M47, M48, M52
+and M53) and 21 are not.
 
 .. list-table::
    :header-rows: 1
@@ -329,19 +366,19 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M02
      - um_jobq
-     - ``um_jobq_table.sv:184``
+     - ``um_jobq_table.sv:189``
      - eq-to-ne
      - ``unit/um_jobq``
      - killed
    * - M03
      - um_st
-     - ``um_st_buf.sv:154``
+     - ``um_st_buf.sv:188``
      - and-to-or
      - ``tests/test_qrd.test_special_inputs``
      - killed
    * - M04
      - um_ld
-     - ``um_ld_beat.sv:465``
+     - ``um_ld_beat.sv:584``
      - ne-to-eq
      - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
@@ -383,7 +420,7 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M15
      - um_jobq
-     - ``um_jobq.sv:251``
+     - ``um_jobq.sv:257``
      - and-to-or
      - ``unit/um_jobq``
      - killed
@@ -401,7 +438,7 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M20
      - um_ld
-     - ``um_ld_beat.sv:411``
+     - ``um_ld_beat.sv:530``
      - flip-constant
      - ``unit/um_ld/test_ld.test_evd_hermitian_part``
      - killed
@@ -485,22 +522,10 @@ M46, M47 and M48) and 20 are not.
      - killed
    * - M37
      - um_pe
-     - ``um_pe_hexp.sv:38``
+     - ``um_pe_hexp.sv:36``
      - ge-to-gt
      - ``unit/um_pe/test_pe``
      - equivalent (SymbiYosys miter)
-   * - M38
-     - um_gmd
-     - ``um_gmd.sv:50``
-     - lt-to-le
-     - ``unit/um_gmd``
-     - equivalent (eqy)
-   * - M39
-     - um_gmd
-     - ``um_gmd.sv:307``
-     - plus-to-minus
-     - ``unit/um_gmd``
-     - killed
    * - M40
      - um_evd
      - ``um_evd.sv:97``
@@ -573,6 +598,30 @@ M46, M47 and M48) and 20 are not.
      - plus-to-minus
      - ``unit/um_seq``
      - killed
+   * - M52
+     - um_gmd
+     - ``um_gmd.sv:447``
+     - and-to-or
+     - ``unit/um_gmd``
+     - killed
+   * - M53
+     - um_gmd
+     - ``um_gmd.sv:516``
+     - eq-to-ne
+     - ``unit/um_gmd``
+     - killed
+   * - M54
+     - um_gmd
+     - ``um_gmd.sv:281``
+     - plus-to-minus
+     - ``unit/um_gmd``
+     - killed
+   * - M55
+     - um_gmd
+     - ``um_gmd_fix.sv:31``
+     - flip-constant
+     - ``unit/um_gmd``
+     - killed
 
 Survivors
 ---------
@@ -585,16 +634,6 @@ M26 (``um_ld_herm_cmp``)
    the same ``over_o`` whenever ``valid_o`` is set. This is a SymbiYosys
    miter rather than eqy, because eqy pairs the registers of both versions
    and cannot relate two registers that differ only in their reset value.
-
-M38 (``um_gmd``)
-   The mutant takes the lower bound of two spans with ``<=`` instead of
-   ``<``, which picks the other operand only when both are equal.
-   ``equiv/M38.eqy`` proves it equivalent. The merge function feeds only
-   ``plan_q``, ``quad_q1`` and ``span_q2``, so ``equiv/span_cut.ys`` cuts
-   both versions down to these registers and the logic between them and
-   the registers they read, which become free inputs. A proof of the
-   whole unit, split into about 2,100 partitions, did not finish within
-   900 s.
 
 M09 (``um_seq``)
    The mutant holds ``commit_valid_q`` at 1 through reset. It was waived as
