@@ -37,6 +37,7 @@ module um_seq_tb;
   always_comb begin
     gmd_snoop.valid = wb_data.valid;
     gmd_snoop.ctx = wb_data.ctx;
+    gmd_snoop.value = wb_data.value;
     for (int k = 0; k < SCALAR_BANKS; k++) begin
       gmd_snoop.scalar[k].src = wb_data.scalar[k].en ? wb_data.scalar[k].tag : GMD_SRC_NONE;
       gmd_snoop.scalar[k].hi = wb_data.scalar[k].hi;
