@@ -203,8 +203,9 @@ direction writes. Neither half stores a description per context.
 
 The select is followed by a hold and a commit stage, which move the context
 to its next phase and, for a compute step, move the step behind up.
-A context in the hold or commit stage is not ready, so a context issues at
-most every fourth cycle.
+A context in the hold stage is not ready. In the commit stage its ready bit
+is computed from the step behind, which moves up in that cycle, so a context
+issues at most every third cycle.
 
 The packer works in the background, one context per cycle, and refills the
 packed steps of a context:
@@ -215,8 +216,8 @@ packed steps of a context:
    * - Stage
      - Work
    * - Pick
-     - A context that needs a step is picked round robin, and its generator
-       state, column map and layout are registered.
+     - A context is picked, and its generator state, column map and layout
+       are registered (see below for the order).
    * - Generate 1 to 4
      - The generator produces the next four groups and the state after each,
        one group per stage.
@@ -230,18 +231,33 @@ packed steps of a context:
      - The packed step and the generator state after it are written to the
        context table.
 
-A packed step is therefore ready eight cycles after the pick at the earliest.
-A compute context asks for a pack whenever one of its two places is free
-and its sequence has not stopped at its end or at a decision, and the step
-that has been selected counts as gone from its select on. The step behind
-is therefore packed while the one before it waits, so the packer adds
-nothing to a dependent step, which waits for a writeback 34 cycles after
-its predecessor issues, and a context whose steps are independent, such as
-the first C2R steps of an order-8 column, issues every fourth cycle. A
-step handed over in the cycle of a commit takes the place behind the step
-that moves up. The pick takes no context that is already being packed, and
-the packed steps of a context are written only by the packer, so no stage
-searches the context table.
+The ready bit of a step handed over to an empty place is computed in the
+hand-over cycle, so a packed step can be selected eight cycles after its
+pick at the earliest. A compute context asks for a pack whenever one of its
+two places is free and its sequence has not stopped at its end or at a
+decision, and the step that has been selected counts as gone from its select
+on. The step behind is therefore packed while the one before it waits, so
+the packer adds nothing to a dependent step, which waits for a writeback 34
+cycles after its predecessor issues. A step handed over in the cycle of a
+commit takes the place behind the step that moves up.
+
+The pick takes, in this order:
+
+1. a GMD context in the cycle in which its answer is applied, with the
+   generator state after the answer, unless the answer ends the job or
+   falls back;
+2. the context whose step is handed over in this cycle, with the generator
+   state after that step, when a place stays free behind the step and no
+   other context asks for a pack;
+3. a context that asks for a pack, round robin.
+
+A context whose steps are independent, such as the first C2R steps of an
+order-8 column, therefore issues every third cycle while its two packed
+steps last, and then at best every seventh cycle, at the rate of its chained
+packs. The pick
+takes no context that is already being packed, other than the one whose
+step is handed over, and the packed steps of a context are written only by
+the packer, so no stage searches the context table.
 
 All offsets below are counted from the issue cycle c, the cycle in which
 ``step_valid`` is high.
@@ -624,7 +640,9 @@ committed the context enters the decide phase and sends a request. The
 deciding unit takes its data from the writeback data bus, when the marked
 step writes back, and answers with the context and a payload. The sequencer
 applies the answer in the cycle after it arrives and asks for the next
-step, and the context returns to the compute phase.
+step, and the context returns to the compute phase. The packer picks a GMD
+context in the cycle in which its answer is applied, so its next step can
+be selected eight cycles later.
 
 While a context waits, nothing of it issues and every other context keeps
 issuing. An abort of a waiting context drains it, frees it and reports

@@ -118,6 +118,7 @@ module um_seq
   // Packer
   logic                               pick_valid;
   um_ctx_id_t                         pick_ctx;
+  um_gen_t                            pick_gen;
   logic                               packed_valid;
   um_ctx_id_t                         packed_ctx;
   um_packed_t                         packed_step;
@@ -196,6 +197,7 @@ module um_seq
       .clear_dmask_i    (clear_dmask),
       .pick_valid_o     (pick_valid),
       .pick_ctx_o       (pick_ctx),
+      .pick_gen_o       (pick_gen),
       .packed_valid_i   (packed_valid),
       .packed_ctx_i     (packed_ctx),
       .packed_step_i    (packed_step),
@@ -299,7 +301,7 @@ module um_seq
       .rst_ni  (rst_ni),
       .valid_i (pick_valid),
       .ctx_i   (pick_ctx),
-      .gen_i   (gen_q[pick_ctx]),
+      .gen_i   (pick_gen),
       .map_i   (map_q[pick_ctx]),
       .order_i (layout[pick_ctx].order),
       .wide_i  (layout[pick_ctx].wide),

@@ -39,6 +39,7 @@ module um_seq_ctx
     // Packer
     output logic       pick_valid_o,
     output um_ctx_id_t pick_ctx_o,
+    output um_gen_t    pick_gen_o,
     input  logic       packed_valid_i,
     input  um_ctx_id_t packed_ctx_i,
     input  um_packed_t packed_step_i,
@@ -127,10 +128,23 @@ module um_seq_ctx
   // Packer pick and starts
   logic                            pick_valid;
   um_ctx_id_t                      pick_ctx;
+  um_gen_t                         pick_gen;
+  logic                            rr_valid;
+  um_ctx_id_t                      rr_ctx;
+  logic                            chain_pick;
+  logic                            answer_pick;
   um_ctx_id_t                      pick_rr_q;
   logic                            start_accept;
   ctx_vec_t                        starting_q;
   logic                            active_q;
+
+  // Fields of a packed step that decide its ready bit
+  typedef struct packed {
+    um_step_kind_e   kind;
+    um_elem_mask_t   touch;
+    um_scalar_mask_t stouch;
+    um_dir_mask_t    dtouch;
+  } view_t;
 
   // Layout of every context
   always_comb begin
@@ -158,15 +172,57 @@ module um_seq_ctx
   always_comb begin
     logic [CTX_W:0] pick;
     pick = rr_pick(need_pack_q, pick_rr_q);
-    pick_valid = pick[CTX_W];
-    pick_ctx = pick[CTX_W-1:0];
+    rr_valid = pick[CTX_W];
+    rr_ctx = pick[CTX_W-1:0];
+  end
+
+  // Pack at once after a GMD answer that resumes the sequence
+  // The answered context takes the pick ahead of the round robin, with the
+  // generator state of the answer, so that it does not wait a cycle for its
+  // request bit.
+  assign answer_pick = gmd_valid_i && !gmd_rsp_i.done && !gmd_rsp_i.fallback
+                    && (phase_q[gmd_rsp_i.ctx] == PH_DECIDE) && !abort_now[gmd_rsp_i.ctx];
+
+  // Chain a pack behind the one handed over
+  // The context is picked again in the hand-over cycle, from the generator
+  // state after the handed step, when a place stays free behind it. The
+  // step in the select or hold stage counts as gone, as for the request bit.
+  always_comb begin
+    logic committed;
+    logic to_spare;
+    logic next_gone;
+    committed = commit_valid_i && commit_ctx_i == packed_ctx_i;
+    to_spare = (committed && commit_kind_i == STEP_COMPUTE) ? spare_q[packed_ctx_i].valid
+                                                            : next_q[packed_ctx_i].valid;
+    next_gone = (grant_i[packed_ctx_i] || (hold_valid_i && hold_ctx_i == packed_ctx_i))
+             && next_q[packed_ctx_i].kind == STEP_COMPUTE;
+    chain_pick = packed_valid_i && (phase_q[packed_ctx_i] == PH_COMPUTE)
+              && !abort_now[packed_ctx_i] && !(committed && (commit_done_i || commit_decide_i))
+              && packed_gen_i.seg != SEG_DONE && !seg_decides(packed_gen_i.seg)
+              && (!to_spare || next_gone);
+  end
+
+  always_comb begin
+    if (answer_pick) begin
+      pick_valid = 1'b1;
+      pick_ctx = gmd_rsp_i.ctx;
+      pick_gen = gmd_next_i;
+    end else if (chain_pick && !rr_valid) begin
+      pick_valid = 1'b1;
+      pick_ctx = packed_ctx_i;
+      pick_gen = packed_gen_i;
+    end else begin
+      pick_valid = rr_valid;
+      pick_ctx = rr_ctx;
+      pick_gen = gen_q[rr_ctx];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_rr_q <= '0;
-    end else if (pick_valid) begin
-      pick_rr_q <= pick_ctx + CTX_W'(1);
+    end else if (rr_valid && !answer_pick) begin
+      pick_rr_q <= rr_ctx + CTX_W'(1);
     end
   end
 
@@ -218,6 +274,10 @@ module um_seq_ctx
       logic done_now;
       logic taken;
       logic shift;
+      view_t fresh;
+      logic fresh_valid;
+      logic use_spare;
+      logic use_packed;
       hold_now = hold_valid_i && (hold_ctx_i == CTX_W'(x));
       commit_now = commit_valid_i && (commit_ctx_i == CTX_W'(x)) && (phase_q[x] != PH_DRAIN);
       sel_now = grant_i[x];
@@ -269,10 +329,6 @@ module um_seq_ctx
       // At the commit of a compute step the spare step moves up, and a step
       // handed over in the same cycle takes the place behind it.
       shift = commit_now && (commit_kind_i == STEP_COMPUTE);
-      if (pick_valid && pick_ctx == CTX_W'(x)) begin
-        need_pack_d[x] = 1'b0;
-        packing_d[x]   = 1'b1;
-      end
       if (shift) begin
         next_d[x] = spare_q[x];
         spare_d[x].valid = 1'b0;
@@ -287,6 +343,10 @@ module um_seq_ctx
             next_d[x] = packed_step_i;
           end
         end
+      end
+      if (pick_valid && pick_ctx == CTX_W'(x)) begin
+        need_pack_d[x] = 1'b0;
+        packing_d[x]   = 1'b1;
       end
 
       // Phase
@@ -342,7 +402,7 @@ module um_seq_ctx
       end else if (gmd_now) begin
         phase_d[x] = PH_COMPUTE;
         gen_d[x] = gmd_next_i;
-        need_pack_d[x] = 1'b1;
+        need_pack_d[x] = !(pick_valid && pick_ctx == CTX_W'(x));
       end else if (evd_now) begin
         // A final answer can still leave groups to run, such as the zeroing
         // of deflated elements. The job then ends with the last of them.
@@ -408,19 +468,33 @@ module um_seq_ctx
       end
 
       // Ready for the next select
-      // A context in the hold or commit stage is not ready, because its
-      // pre-packed step is stale. The selection of this cycle is left out of
-      // the ready bit, to keep the arbiter off this path, and is masked in the
+      // A context in the hold stage is not ready, because its pre-packed step
+      // is stale. In the commit stage the step behind, which moves up, is
+      // checked instead, and a step handed over to an empty place is checked
+      // in its hand-over cycle. The selection of this cycle is left out of the
+      // ready bit, to keep the arbiter off this path, and is masked in the
       // next cycle.
+      use_spare = shift && spare_q[x].valid;
+      use_packed = !use_spare && packed_now && packed_step_i.valid && !hold_now
+                && !(shift ? spare_q[x].valid : next_q[x].valid);
+      fresh_valid = use_spare || use_packed || (next_q[x].valid && !hold_now && !commit_now);
+      if (use_spare) begin
+        fresh = '{spare_q[x].kind, spare_q[x].touch, spare_q[x].stouch, spare_q[x].dtouch};
+      end else if (use_packed) begin
+        fresh = '{packed_step_i.kind, packed_step_i.touch, packed_step_i.stouch,
+                  packed_step_i.dtouch};
+      end else begin
+        fresh = '{next_q[x].kind, next_q[x].touch, next_q[x].stouch, next_q[x].dtouch};
+      end
       ready_d[x] = 1'b0;
-      if (next_q[x].valid && !hold_now && !commit_now) begin
-        case (next_q[x].kind)
+      if (fresh_valid) begin
+        case (fresh.kind)
           STEP_LOAD: ready_d[x] = 1'b1;
           STEP_COMPUTE:
           ready_d[x] = (phase_q[x] == PH_COMPUTE)
-                    && ((next_q[x].touch & pending_q[x] & ~cleared[x]) == '0)
-                    && ((next_q[x].stouch & spending_q[x] & ~scleared[x]) == '0)
-                    && ((next_q[x].dtouch & dpending_q[x] & ~dcleared[x]) == '0)
+                    && ((fresh.touch & pending_q[x] & ~cleared[x]) == '0)
+                    && ((fresh.stouch & spending_q[x] & ~scleared[x]) == '0)
+                    && ((fresh.dtouch & dpending_q[x] & ~dcleared[x]) == '0)
                     && !abort_now[x];
           default: ready_d[x] = (inflight_q[x] == INFLIGHT_W'(retiring[x]));
         endcase
@@ -472,6 +546,7 @@ module um_seq_ctx
   // Context state out
   assign pick_valid_o = pick_valid;
   assign pick_ctx_o = pick_ctx;
+  assign pick_gen_o = pick_gen;
   assign phase_o = phase_q;
   assign job_o = job_q;
   assign gen_o = gen_q;
@@ -502,7 +577,8 @@ module um_seq_ctx
              start_accept |-> start_i.mode inside {MODE_QRD, MODE_SQRD, MODE_GMD, MODE_EVD})
   `UM_ASSERT(seq_start_order,
              start_accept |-> start_i.order >= 4'(ORDER_MIN) && start_i.order <= 4'(ORDER_MAX))
-  `UM_ASSERT(seq_pack_alone, pick_valid |-> !packing_q[pick_ctx])
+  `UM_ASSERT(seq_pack_alone,
+             pick_valid |-> !packing_q[pick_ctx] || (packed_valid_i && packed_ctx_i == pick_ctx))
   `UM_ASSERT(
       seq_start_alone,
       start_accept |-> !(hold_valid_i && hold_ctx_i == start_i.ctx) && !(commit_valid_i && commit_ctx_i == start_i.ctx) && !starting_q[start_i.ctx])
