@@ -278,6 +278,7 @@ module um_seq_ctx
       logic fresh_valid;
       logic use_spare;
       logic use_packed;
+      logic ending;
       hold_now = hold_valid_i && (hold_ctx_i == CTX_W'(x));
       commit_now = commit_valid_i && (commit_ctx_i == CTX_W'(x)) && (phase_q[x] != PH_DRAIN);
       sel_now = grant_i[x];
@@ -474,8 +475,9 @@ module um_seq_ctx
       // in its hand-over cycle. The selection of this cycle is left out of the
       // ready bit, to keep the arbiter off this path, and is masked in the
       // next cycle.
-      use_spare = shift && spare_q[x].valid;
-      use_packed = !use_spare && packed_now && packed_step_i.valid && !hold_now
+      ending = commit_now && (commit_done_i || commit_decide_i);
+      use_spare = shift && spare_q[x].valid && !ending;
+      use_packed = !use_spare && packed_now && packed_step_i.valid && !hold_now && !ending
                 && !(shift ? spare_q[x].valid : next_q[x].valid);
       fresh_valid = use_spare || use_packed || (next_q[x].valid && !hold_now && !commit_now);
       if (use_spare) begin
