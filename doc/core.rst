@@ -254,10 +254,9 @@ The pick takes, in this order:
 A context whose steps are independent, such as the first C2R steps of an
 order-8 column, therefore issues every third cycle while its two packed
 steps last, and then at best every seventh cycle, at the rate of its chained
-packs. The pick
-takes no context that is already being packed, other than the one whose
-step is handed over, and the packed steps of a context are written only by
-the packer, so no stage searches the context table.
+packs. The pick takes no context that is already being packed, other than
+the one whose step is handed over, and the packed steps of a context are
+written only by the packer, so no stage searches the context table.
 
 All offsets below are counted from the issue cycle c, the cycle in which
 ``step_valid`` is high.
