@@ -869,8 +869,12 @@ inputs, were laid out again with ``PNR_CORES=2 SYNTH_THREADS=2``, two units
 at a time, once those outputs took their output delay of 1,439 ps (see
 Fed-through connections). ``um_ld`` and ``um_seq`` ran on commit
 ``e5a0735`` and ``um_jobq`` on ``074bfa4``, which changes only documents.
-The other units were not laid out again, because neither their RTL nor
-their constraints changed. Every unit routed every net with no DRC
+``um_gmd``, with its new rank test, and ``um_regs``, with the new reset
+value of ``TOL.RANK_SHIFT``, were laid out again on ``ed5dcda`` with
+``PNR_CORES=2`` and 1, at the same time. ``um_seq`` was laid out once more on
+``e60b9a0`` with ``PNR_CORES=3 SYNTH_THREADS=3``, after its pick and ready
+changes. The other units were not laid out
+again, because neither their RTL nor their constraints changed. Every unit routed every net with no DRC
 violation, met setup and hold at both corners, and its routed netlist was
 proved equal to its RTL (verdict EQUIVALENT). The minutes include
 synthesis and the equivalence check.
@@ -889,15 +893,15 @@ synthesis and the equivalence check.
      - Minutes
      - Commit
    * - ``um_regs``
-     - 12,734
+     - 12,694
      - 0
-     - 1,645.9
-     - +382.9
+     - 1,641.7
+     - +371.9
      - +26.1
-     - +651.8
-     - +9.0
-     - 3
-     - ``6c15f20``
+     - +647.7
+     - +9.4
+     - 2
+     - ``ed5dcda``
    * - ``um_jobq``
      - 193,952
      - 0
@@ -919,15 +923,15 @@ synthesis and the equivalence check.
      - 4
      - ``e5a0735``
    * - ``um_seq``
-     - 399,064
+     - 398,129
      - 0
-     - 48,638.3
-     - +64.6
-     - +36.4
-     - +164.3
-     - +7.6
-     - 16
-     - ``e5a0735``
+     - 48,674.7
+     - +79.2
+     - +22.5
+     - +169.1
+     - +6.3
+     - 13
+     - ``e60b9a0``
    * - ``um_seq_pivot``
      - 1,947
      - 0
@@ -939,15 +943,15 @@ synthesis and the equivalence check.
      - 2
      - ``6c15f20``
    * - ``um_gmd``
-     - 100,639
+     - 122,276
      - 0
-     - 12,880.6
-     - +105.5
-     - +35.5
-     - +532.8
-     - +8.4
-     - 4
-     - ``6c15f20``
+     - 15,664.2
+     - +109.3
+     - +10.8
+     - +549.4
+     - +6.7
+     - 3
+     - ``ed5dcda``
    * - ``um_evd``
      - 81,989
      - 0
@@ -995,6 +999,11 @@ of a fed-through connection (``start_o[106]``, ``desc_req_o[45]`` and
 ``resv_o[68]``), with 76.5, 80.3 and 64.6 ps to spare at the slow corner.
 Each path runs from its register through an inverter and a port buffer,
 and in ``um_seq`` through a hold buffer as well.
+
+In the layout of ``um_seq`` on ``e60b9a0`` the worst setup path at the slow
+corner runs from ``start_i`` to ``start_ready_o`` (+79.2 ps), and the worst
+hold path at the fast corner from ``reread_done_ctx_i`` to
+``u_release.done_ctx_q`` (+6.3 ps).
 
 Two units needed a second setting. ``um_seq_pivot``, which ``um_mdp``
 places beside the sequencer and which is now laid out on its own, has

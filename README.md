@@ -15,16 +15,19 @@ PEs' directions, and floating point outside the PEs with fixed point inside.
 
 ## Release 1.0
 
-This is release 1.0 of the block. It decomposes complex matrices of every
-order from 2 to 8 in four modes: QRD, sorted QRD, EVD of Hermitian
-matrices and GMD, each with its full unitary bases. Inputs are complex
-binary16, binary32 or 16-bit fixed I/Q with a block exponent, and outputs
-binary16 or binary32, chosen per job. The RTL of the release is that of
-commit 6c15f20, and every figure of the tables below names the make target
-and the commit that measured it. The commits since 76c8586 change only the
-layout constraints and settings (`syn/`), the scripts in `tools/`, the
-documents and the model. SVD is the first item of the later work and is not
-in this release.
+This is release 1.0 of the block with its later corrections. It
+decomposes complex matrices of every order from 2 to 8 in four modes: QRD,
+sorted QRD, EVD of Hermitian matrices and GMD, each with its full unitary
+bases. Inputs are complex binary16, binary32 or 16-bit fixed I/Q with a
+block exponent, and outputs binary16 or binary32, chosen per job. The RTL
+of the release was that of commit 6c15f20. Since then the RTL has changed
+in three places: the GMD rank test now runs an exponent recurrence over
+the diagonal and the superdiagonal of the bidiagonal (`TOL.RANK_SHIFT`
+reset value 13), the sequencer picks a context for packing and readies its
+next step earlier, and the assertions that look back across a reset are
+guarded for a reset without a clock edge. Every figure of the tables below
+names the make target and the commit that measured it. SVD is the first
+item of the later work and is not in this release.
 
 ## Block diagram
 
@@ -61,7 +64,7 @@ irq <--| um_regs |<-------------->| um_jobq |<------------->|      |    |
 | `um_jobq` | Weighted round-robin descriptor fetch, validation, 128-entry job table, in-order completion per ring, abort, ring error state |
 | `um_ld` | AXI reads, input conversion and screening, block-exponent normalization, staging buffer, context allocator |
 | `um_seq` | Context table, sequence generation for every mode from per-context state, run-time packing, hazard tracking, decide phase, issue and write expansion over registered stages; `um_seq_pivot` chooses sorted-QRD pivots |
-| `um_gmd` | GMD decisions: rank test, equalization round plans and targets, round cap |
+| `um_gmd` | GMD decisions: rank test on an exponent recurrence over the bidiagonal, equalization round plans and targets, round cap |
 | `um_evd` | EVD decisions: copy of the tridiagonal, deflation test on magnitudes, window, Wilkinson side, iteration cap |
 | `um_ctx` | Value and basis memories, operand and result crossbars, scalar file, direction store |
 | `um_pev`, `um_peb` | 16 value and 16 basis PEs, 30-cycle pipelines with 20 micro-rotations |
@@ -125,6 +128,9 @@ make venv      # Python environment with the pinned packages of dv/requirements.
 make lint      # Verilator -Wall and slang on every file list in rtl/
 make test      # unit and top-level tests, ends with "test: N passed, N failed"
 make model-test  # the reference model against NumPy
+make gmd-study   # the GMD diagonal accuracy study of the model
+make gmd-rank-study  # the GMD rank test on singular and full-rank inputs (exits 1 unless the reset value separates them)
+make evd-study   # the EVD accuracy study of the model
 make svd-study   # the accuracy study of the SVD model (exits 1 while the study finds misses)
 make elab      # synthesis reads the whole design: no latch, loop, undriven or multiply driven net
 make mutants   # the enabled rows of the mutant table
@@ -155,11 +161,12 @@ cycles of read and write latency, answering out of order across AXI IDs.
 |---|---|---|---|
 | 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), release RTL (commit e8ac9c7) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit cf07a39 (not rerun on the release RTL) | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 248.4, 247.6 and 249.2 cycles per matrix at seeds 1 to 3 (worst 249.2), release RTL (commit e8ac9c7) | at most 250 | `make test SEED=N` (`tests/test_gmd.test_gmd8_rate`) |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 243.6 cycles per matrix on the draw of `test_gmd8_rate`, and 247.9, 253.4, 255.5, 246.1, 247.6, 254.4, 249.8 and 250.5 on the eight batches that need the most rounds among the draws of seeds 1 to 120 (worst 255.5, four of eight above 250), at run seed 1 on commit e60b9a0. Missed, see Known issues | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`) |
 | 546 jobs of 8x8 GMD from the first doorbell | 124,569 cycles at seed 1, release RTL (commit e8ac9c7) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
+| GMD rank test on exactly singular inputs (row or column copies and integer products) of every order from 2 to 8, and inputs of condition at most 1,000 | every singular input of `test_singular_fallback` (28) and `test_singular_hardest` (18) returns sorted QR with `FLAG_RANK_FALLBACK`, no input of condition at most 1,000 falls back, all bit-exact to the model, commit f0ab4e7. The model's rank study separates its 10,550 singular inputs from its 2,430 inputs of condition at most 1,000 with 3 and 2 exponent steps at the reset value | every singular input falls back, none of condition at most 1,000 | `make test` (`tests/test_gmd.test_singular_*`), `make gmd-rank-study` |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44) and EVD of the covariances (2^-16.01, 2^-16.16), all bit-exact to the model, on the release RTL (commit e8ac9c7), with the same figures as on a028aad and 2caf5f2, and 100 of 100 odd-order GMD matrices at each odd order on 2caf5f2 (not rerun on the release RTL). CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
@@ -170,8 +177,8 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 76c8586, 586 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,816,336 cells, 339,959 registers, 128 register-file macros, 277,316.9 µm² (commit e8ac9c7, whose RTL is the release's). Worst setup slack +29.0 ps by synthesis's estimate and -271.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
-| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps, `um_jobq` -30.0 and +2 ps, `um_ld` +32.5 and -94 ps, `um_seq` -397.1 and +22 ps, `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -130.5 and +14 ps, `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -211.0 and +12 ps, each in its `make pnr-unit-<unit>` on commit 6c15f20 | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on commit 6c15f20 (table below). `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -304.4 and -56 ps (commit e60b9a0, the estimate at `resv_valid_o`), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -211.0 and +12 ps, each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
+| Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on the commits of the table below. `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | The whole design's netlist (`make synth` on commit e8ac9c7, whose RTL is the release's, 1,816,336 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (658 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (8,105 cycles) on the compiled build with every output and record equal to the model (32 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
 ## Layout
@@ -182,9 +189,11 @@ the release, with `make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N` (N of
 others), from the one `syn/config.mk` and
 `syn/um_mdp.sdc`, at 575 MHz. `um_ld`, `um_jobq` and `um_seq` were laid out
 again with N of 2 on the commits in the table, once their outputs to the
-fed-through inputs took an output delay of 1,439 ps. The other units were
-not laid out again, because neither their RTL nor their constraints
-changed. Every unit ran whole except the PE arrays,
+fed-through inputs took an output delay of 1,439 ps, `um_gmd` and
+`um_regs` once the GMD rank test and the reset value of `TOL.RANK_SHIFT`
+changed, and `um_seq` again with `PNR_CORES=3` once its pick and ready
+bits changed. The other units were not laid out again, because neither their
+RTL nor their constraints changed. Every unit ran whole except the PE arrays,
 which are laid out as `um_pe_pair`: one value PE and one basis PE with the
 lockstep ports between them, leaving out the other 15 PEs of each array and
 the select of each lockstep direction bit over the 16 value PEs. The
@@ -195,12 +204,12 @@ unit was proved equal to its RTL.
 
 | Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `um_regs` | 12,734 | 0 | 1,645.9 | +382.9 | +26.1 | +651.8 | +9.0 | 0 | equivalent | 6c15f20 |
+| `um_regs` | 12,694 | 0 | 1,641.7 | +371.9 | +26.1 | +647.7 | +9.4 | 0 | equivalent | ed5dcda |
 | `um_jobq` | 193,952 | 0 | 24,928.0 | +80.3 | +29.1 | +167.5 | +8.1 | 0 | equivalent | 074bfa4 |
 | `um_ld` | 100,475 | 16 | 17,146.7 | +76.5 | +16.8 | +134.3 | +4.0 | 0 | equivalent | e5a0735 |
-| `um_seq` | 399,064 | 0 | 48,638.3 | +64.6 | +36.4 | +164.3 | +7.6 | 0 | equivalent | e5a0735 |
+| `um_seq` | 398,129 | 0 | 48,674.7 | +79.2 | +22.5 | +169.1 | +6.3 | 0 | equivalent | e60b9a0 |
 | `um_seq_pivot` | 1,947 | 0 | 194.4 | +426.4 | +24.1 | +805.7 | +9.6 | 0 | equivalent | 6c15f20 |
-| `um_gmd` | 100,639 | 0 | 12,880.6 | +105.5 | +35.5 | +532.8 | +8.4 | 0 | equivalent | 6c15f20 |
+| `um_gmd` | 122,276 | 0 | 15,664.2 | +109.3 | +10.8 | +549.4 | +6.7 | 0 | equivalent | ed5dcda |
 | `um_evd` | 81,989 | 0 | 10,767.3 | +325.3 | +34.8 | +598.0 | +9.4 | 0 | equivalent | 6c15f20 |
 | `um_pe_pair` (reduced PE arrays) | 62,845 | 0 | 8,101.6 | +494.8 | +37.7 | +851.3 | +7.5 | 0 | equivalent | 6c15f20 |
 | `um_st` | 124,611 | 64 | 21,540.8 | +250.5 | +5.5 | +376.5 | +6.0 | 0 | equivalent | 6c15f20 |
@@ -224,8 +233,10 @@ results, and `doc/verification.rst` the test plan with its cover points.
   meets setup and hold at both corners when laid out alone (see Layout),
   and the whole design was not laid out. The packer's use stage, which
   forms the PE counts, bank masks and touched elements of four groups in
-  one cycle, cannot take another pack cycle within the GMD rate margin of
-  0.8 cycles as the sequencer stands.
+  one cycle, cannot take another pack cycle without costing GMD rate,
+  which already misses its target (see below). The whole design was not
+  synthesized again after the GMD unit's rank test and the sequencer's
+  pick and ready changes.
 - The unit layouts time each connection between units with the port
   budgets of `syn/um_mdp.sdc` (`doc/implementation.rst`, Port budgets).
   Where both ends have logic, they share 1,589 ps, 100 ps less than the
@@ -241,7 +252,7 @@ results, and `doc/verification.rst` the test plan with its cover points.
   outputs to the same 250 ps. The synthesis estimates of the units alone
   miss at ports with tight budgets, while their layouts meet setup:
   `um_ld` by 102 ps at `reread_ready_o`, whose group leaves it 439 ps,
-  and `um_jobq` and `um_seq` by 41 and 51 ps at `desc_req_o` and
+  and `um_jobq` and `um_seq` by 41 and 56 ps at `desc_req_o` and
   `resv_valid_o`, which their fed-through connections leave 250 ps (in
   `make pnr-unit-<unit>` on the commits of the layout table). That of
   `um_st` meets with 0 ps to spare at `rec_req_ready_o` (commit 6c15f20).
@@ -319,10 +330,28 @@ results, and `doc/verification.rst` the test plan with its cover points.
   for lanes whose valid bit is set. That the PEs ignore the operands of
   invalid lanes was not proved, and neither was the case of a reset shorter
   than the issue pipeline.
-- The 8x8 GMD rate meets 250 cycles per matrix at seeds 1 to 3 with a
-  margin of 0.8 cycles at seed 3 (249.2). The sequencer's deeper issue and
-  pack stages took it from 244.5 to 248.4 at seed 1, so a further stage on
-  a context's turn or on a decision round trip would miss it.
+- The 8x8 GMD rate misses its target of 250 cycles per matrix on batches
+  that need many equalization rounds: 253.4, 255.5, 254.4 and 250.5 on four
+  of the eight batches of `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`
+  (the draws of seeds 1 to 120 that need the most rounds), while ordinary
+  draws give 240 to 251 and the draw of `test_gmd8_rate` 243.6 (commit
+  e60b9a0, run seed 1). The eight tests are in `dv/known_issues.txt`. This
+  is the best figure after two attempts: the release's issue and pack
+  stages, and the earlier pack pick, chained pick and ready bit of the
+  context table, which took 4 to 5 cycles per matrix off every batch
+  (255.25 to 251.03 on the worst of ten ordinary draws). In an 8x8 GMD job
+  of about 3,600 cycles, 2,370 are spent waiting on dependencies at
+  T = 34, so the next step is a shorter T, for example forwarding bank
+  writes in `um_ctx` (about 5 cycles per matrix), which is not built. The
+  546-job slot is met (see Measured results).
+- The packer's pick of `um_seq` now selects among the answered context,
+  the chained context and the round-robin pick before its reads of the
+  context table, and the written netlist of `um_seq` synthesized alone
+  shows -58.3 ps at `u_pack.in_q` and -27.7 ps at `u_pack.in_gen_q`, which
+  had positive slack before. The estimate and the layout meet (see
+  Layout). Selecting by the round-robin context first and applying the
+  forced pick from registered signals would remove this path, and was not
+  built.
 - `tests/test_abort.test_abort_gmd_equalization` places GMD jobs in their
   equalization rounds from the ports alone, with bounds from the model's
   group sequence and the step rules of `doc/core.rst`. It allows 16 cycles
@@ -381,6 +410,37 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - `sw/include/um_mdp_regs.h` was checked against the RTL field by field by
   reading, and it compiles as C99 and C++, but no test includes it. The
   top-level bench keeps its own register map.
+- The GMD rank test's margins, 3 exponent steps below the threshold for
+  exactly singular inputs and 2 above it for inputs of condition at most
+  1,000 at the reset value of `TOL.RANK_SHIFT`, are measured on the sets of
+  the rank study (`make gmd-rank-study`, commit 4659b62), not proved. The
+  exponent recurrence can lie up to 1.34 steps below log2 of the input's
+  smallest over its largest singular value, and inputs of condition 2^14
+  and above can fall back at the reset value (7 of 40 order-8 matrices at
+  2^14, 38 of 40 at 2^15). A shift of 16 or more lets some singular inputs
+  through. The random regression draws shifts from 12 to 16.
+- `um_gmd` finds each superdiagonal element of B by its bank and word bits
+  alone, which holds because every value write of a GMD context lands in
+  its own quarters. That is checked for EVD contexts by `um_evd` and not
+  checked for GMD. The snoop port of `um_gmd` carries the whole value
+  writeback (all 16 banks), of which about 100 bits are used, so the
+  unit's layout carries about 1,000 input pins that synthesis leaves
+  unconnected. The term of the rank test that flags a zero diagonal
+  element never decides on normalized inputs, because such an element
+  already brings the recurrence below the threshold.
+- The assertions that look back n clock edges are guarded by a record of
+  the edges since the last reset (`UM_ASSERT_EDGES` of
+  `rtl/um_assert.svh`), so each of them is off for its first n edges after
+  every reset, up to 30 for the PE latency checks. The compiled top-level
+  build tests `disable iff` only at clock edges, and the guard is what
+  stops attempts that began before a reset without an edge there. No check
+  enforces the guard on a new assertion.
+- The layouts time minimum delays at every unit port with the defaults of
+  `syn/um_mdp.sdc`. A driver's minimum output delay of 20 ps lets its port
+  change 30 ps after the clock, while the receiver's minimum input delay of
+  50 ps assumes 50 ps, so the receiver's hold check at a port can be up to
+  20 ps optimistic. Matching them would mean laying out every unit again,
+  which was not done.
 - SVD is not part of this release. The bit-exact model has an SVD mode of
   its own (`dv/model/um_model/svd.py`), which the top-level model does not
   use, and `make svd-study` runs its accuracy study. The study shows that
