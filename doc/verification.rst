@@ -351,12 +351,9 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        with both fallback flags, a zero R and P = I. A zero row and a zero
        column, with ``FLAG_ZERO_LINE`` and ``FLAG_RANK_FALLBACK``. Rank
        N - 1 and N - 2 in binary32, with ``FLAG_RANK_FALLBACK`` alone and,
-       with binary32 output, the last N - rank diagonal elements of R at
-       most 2^-12 of the input norm. Two near-singular matrices (order 2 at
-       condition 2^14 and order 4 at 2^15, drawn from a fixed seed until the
-       model reaches the cap) end with ``FLAG_ROUND_CAP`` and 2N
-       ``iterations`` at the reset value of ``TOL.RANK_SHIFT``.
-     - Fallback, round cap
+       with binary32 output, the smallest N - rank diagonal elements of R
+       at most 2^-12 of the input norm.
+     - Fallback
    * - ``test_singular_fallback``
      - Exactly singular binary32 inputs of every order from 2 to 8 with
        ``TOL`` at its reset value: the last row a copy of the first
@@ -366,9 +363,10 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        8 per part), redrawn until no element is zero, whose elements
        binary32 holds exactly. From a pool
        of 40 draws of each kind and order, the test keeps the two row
-       copies, the column copy and the product whose b_min / b_max in the
-       model's rank test is largest, so the inputs are those nearest to
-       passing the rank test. Each must end ``ST_OK`` with
+       copies, the column copy and the product whose ratio of the smallest to
+       the largest diagonal element of the model's B (b_min / b_max) is
+       largest, the inputs that a plain threshold on that ratio passes
+       most easily. Each must end ``ST_OK`` with
        ``FLAG_RANK_FALLBACK`` alone and a sorted QR, whatever the model
        gives. Beside them, two matrices of condition 1,000 per order (the
        two of 20 draws with the smallest b_min / b_max) and four Gaussian
@@ -380,7 +378,7 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
      - Rank fallback of exactly singular inputs, R1
    * - ``test_singular_hardest``
      - 18 exactly singular draws of the same kinds at orders 3 to 8,
-       whose b_min / b_max in the model exceeds 2^-13, found by searching
+       whose b_min / b_max in the model's B exceeds 2^-13, found by searching
        1,500 draws of each kind at orders 2 to 5 and 500 at orders 6 to 8.
        The test draws them again from their seeds (``SINGULAR_HARDEST``).
        Each must end ``ST_OK`` with ``FLAG_RANK_FALLBACK`` alone.
@@ -415,14 +413,18 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        with ``FLAG_ZERO_LINE`` and ``FLAG_RANK_FALLBACK``), and rank N - 1 (and
        N - 2 at orders 5 and 7) with binary32 input and both output formats
        (``FLAG_RANK_FALLBACK`` alone, reconstruction and unitarity within
-       2^-12 with binary32 output, the last N - rank diagonal elements of R
-       at most 2^-12 of the input norm). At orders 3, 5 and 7 a matrix of
-       condition 2^15 or 2^16, drawn from a fixed seed until the model
-       reaches the cap, must end with ``FLAG_ROUND_CAP`` and 2N
-       ``iterations``. An order-3 matrix that the model finishes within
-       tolerance at the decision after round 6 must end without the flag
-       and with 6 ``iterations``.
-     - Fallback, re-read and round cap at odd orders
+       2^-12 with binary32 output, the smallest N - rank diagonal elements
+       of R at most 2^-12 of the input norm).
+     - Fallback and re-read at odd orders
+   * - ``test_round_cap``
+     - ``TOL.RANK_SHIFT`` written to 18, because the inputs are nearly
+       singular and fall back at the reset value. Matrices of condition
+       2^14 (order 2), 2^15 (orders 3 and 4) and 2^16 (orders 5 and 7),
+       drawn from a fixed seed until the model reaches the cap, must end
+       with ``FLAG_ROUND_CAP`` and 2N ``iterations``. An order-3 matrix that
+       the model finishes within tolerance at the decision after round 6
+       must end without the flag and with 6 ``iterations``.
+     - Round cap
    * - ``test_odd_accuracy``
      - Complex Gaussian matrices of orders 3, 5, 6 and 7, redrawn until the
        condition number is at most 1,000 (the order sets of ``make
