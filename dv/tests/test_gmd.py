@@ -328,7 +328,7 @@ def plan_mixed():
 
 
 def rank_ratio(matrix):
-    """log2 of b_min / b_max on the diagonal of the model's B, the ratio of a plain rank threshold."""
+    """log2 of b_min / b_max on the diagonal of the model's B, as a plain rank threshold sees it."""
     desc, data = job.make_job(matrix, job.IN_B32, job.OUT_B32, mode=job.MODE_GMD)
     n = matrix.shape[0]
     context = gmd._Context(job.load(desc, data).words, n)
@@ -376,7 +376,7 @@ def kept_draws(rng, make, count, keep, hardest_first):
 
 def plan_singular():
     """Exactly singular inputs of every order, and inputs of condition 1,000 that must not
-    fall back, each pool searched for the draws that come nearest a plain threshold on b_min / b_max."""
+    fall back, each pool searched for the draws nearest a plain threshold on b_min / b_max."""
     cases = []
 
     def add(kind, n, ratio, index, matrix, **detail):
