@@ -159,22 +159,22 @@ cycles of read and write latency, answering out of order across AXI IDs.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
-| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), release RTL (commit e8ac9c7) | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
-| Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit cf07a39 (not rerun on the release RTL) | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
+| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), commit 0107eec (seed 1 in `.ci/run`) and f30c3db (seeds 2 to 4), whose RTL is the same | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
+| Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit 0107eec | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
 | 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 243.6 cycles per matrix on the draw of `test_gmd8_rate`, and 247.9, 253.4, 255.5, 246.1, 247.6, 254.4, 249.8 and 250.5 on the eight batches that need the most rounds among the draws of seeds 1 to 120 (worst 255.5, four of eight above 250), at run seed 1 on commit e60b9a0. Missed, see Known issues | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`) |
 | 546 jobs of 8x8 GMD from the first doorbell | 122,868 cycles at seed 1 (commit f30c3db) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
-| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 571.0 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
-| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.46 and 141.34 cycles per matrix, commit cf07a39 | none | `make test` (`tests/test_sqrd.test_cycles`) |
+| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 567.3 cycles per matrix, commit 0107eec | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
+| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.76 and 138.09 cycles per matrix, commit 0107eec | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | GMD rank test on exactly singular inputs (row or column copies and integer products) of every order from 2 to 8, and inputs of condition at most 1,000 | every singular input of `test_singular_fallback` (28) and `test_singular_hardest` (18) returns sorted QR with `FLAG_RANK_FALLBACK`, no input of condition at most 1,000 falls back, all bit-exact to the model, commit f0ab4e7. The model's rank study separates its 10,550 singular inputs from its 2,430 inputs of condition at most 1,000 with 3 and 2 exponent steps at the reset value | every singular input falls back, none of condition at most 1,000 | `make test` (`tests/test_gmd.test_singular_*`), `make gmd-rank-study` |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44, rerun with the same figures on commit f30c3db, with the new rank test and sequencer) and EVD of the covariances (2^-16.01, 2^-16.16), all bit-exact to the model, on the release RTL (commit e8ac9c7), with the same figures as on a028aad and 2caf5f2, and 100 of 100 odd-order GMD matrices at each odd order on 2caf5f2 (not rerun on the release RTL). CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| Top-level and unit tests | 105 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on the release RTL (commit 76c8586) | all pass | `make test` |
+| Top-level and unit tests | 115 passed, 0 failed, 4 failed as listed in `dv/known_issues.txt` (the GMD rate batches 2, 3, 6 and 8), 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 0107eec | all pass | `make test` |
 | CI time from a clean clone with no `HOME` | 38.6 minutes under `taskset -c 0,1` (commit 76c8586, beside the release layouts on the other cores) and 13.6 minutes on 8 cores (commit 6c15f20, whose sources differ from 76c8586 only in `syn/` and `tools/`, beside a netlist simulation), every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 42 rows: 35 killed, 7 proved equivalent (M26, M37, M38, M43, M44, M45, M48), none waived, in `.ci/run` on commit 76c8586, with M32, M33, M48, M49 and M51 back at their renamed lines of `um_seq_issue.sv` | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 99.2% of lines (4,905 of 4,946) and 99.0% of branches (1,244 of 1,257) of `rtl/` in `.ci/run` on commit 76c8586 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 76c8586, 586 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
+| Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `.ci/run` on commit 0107eec. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | 99.3% of lines (4,986 of 5,023) and 99.2% of branches (1,292 of 1,303) of `rtl/` in `.ci/run` on commit 0107eec (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 0107eec, 462 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,816,336 cells, 339,959 registers, 128 register-file macros, 277,316.9 µm² (commit e8ac9c7, whose RTL is the release's). Worst setup slack +29.0 ps by synthesis's estimate and -271.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -304.4 and -56 ps (commit e60b9a0, the estimate at `resv_valid_o`), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -211.0 and +12 ps, each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
