@@ -171,7 +171,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44, rerun with the same figures on commit f30c3db, with the new rank test and sequencer) and EVD of the covariances (2^-16.01, 2^-16.16), all bit-exact to the model, on the release RTL (commit e8ac9c7), with the same figures as on a028aad and 2caf5f2, and 100 of 100 odd-order GMD matrices at each odd order on 2caf5f2 (not rerun on the release RTL). CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 115 passed, 0 failed, 4 failed as listed in `dv/known_issues.txt` (the GMD rate batches 2, 3, 6 and 8), 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 0107eec | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 38.6 minutes under `taskset -c 0,1` (commit 76c8586, beside the release layouts on the other cores) and 13.6 minutes on 8 cores (commit 6c15f20, whose sources differ from 76c8586 only in `syn/` and `tools/`, beside a netlist simulation), every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| CI time from a clean clone with no `HOME` | 39.9 minutes under `taskset -c 0,1` and 14.5 minutes under `taskset -c 2-7` (6 cores), both on commit 0107eec and at the same time, every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
 | Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `.ci/run` on commit 0107eec. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
 | Line and branch coverage of the top-level tests | 99.3% of lines (4,986 of 5,023) and 99.2% of branches (1,292 of 1,303) of `rtl/` in `.ci/run` on commit 0107eec (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 0107eec, 462 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
