@@ -136,6 +136,13 @@ package um_pkg;
   localparam int unsigned STORE_DATA_OFFSET = 2;
   localparam int unsigned DEP_ISSUE_MAX = 35;
 
+  // Dependent issue
+  // The context memory forwards the writes of the last STEP_FWD_DEPTH edges
+  // to its reads, so a step that reads a written element can issue
+  // STEP_FWD_DEPTH cycles before the write has landed in the banks.
+  localparam int unsigned STEP_FWD_DEPTH = 2;
+  localparam int unsigned STEP_DEP_ISSUE = STEP_WB_OFFSET + 1 - STEP_FWD_DEPTH;
+
   // PE operations
   typedef enum logic [3:0] {
     PE_NOP   = 4'd0,
