@@ -836,7 +836,9 @@ writes, which the group order guarantees.
 The answer leaves four cycles after the request, five cycles after the
 last awaited s1, s2 or t0 write was on ``snoop_i``, or eight cycles after
 the last awaited V_k write, whichever is latest (the unit testbench prints
-the first two). The rank test takes 18 cycles from its own pick (two to
+the first two). The unit picks one context a cycle, a due rank test first and
+then the lowest-numbered ready context, so an answer leaves one cycle later
+for each rank test or lower-numbered context picked before it. The rank test takes 18 cycles from its own pick (two to
 read the copies, 15 stages of the recurrence and one to store the outcome)
 and runs ahead of every request in the pick. The request of round 1 follows
 the last G write by more than two dependent steps (``HLOG``, the mean tree
