@@ -60,6 +60,13 @@ module um_ctx
   logic    [   DIR_BANKS-1:0][   DIR_ADDR_W-1:0]             dir_rd_addr;
   um_dir_t [   DIR_BANKS-1:0]                                dir_rd_data;
 
+  // Read data after forwarding
+  um_cpx_t [    NUM_MEMS-1:0][    NUM_BANKS-1:0]             fwd_data;
+  um_flt_t [SCALAR_BANKS-1:0]                                scalar_fwd_data;
+  um_dir_t [   DIR_BANKS-1:0]                                dir_fwd_data;
+  logic                                                      next_ctx_hit;
+  logic                                                      wr_ctx_hit;
+
   // Write ports
   logic [NUM_MEMS-1:0][NUM_BANKS-1:0] wr_re_d, wr_re_q;
   logic [NUM_MEMS-1:0][NUM_BANKS-1:0] wr_im_d, wr_im_q;
@@ -258,7 +265,14 @@ module um_ctx
     end
   end
 
+  // Compare the context of the reads with both writes once for all banks
+  assign next_ctx_hit = (issue.ctx == write.ctx);
+  assign wr_ctx_hit   = (issue.ctx == wb_q.ctx);
+
   // Memories
+  // A read forwards the writes that land at the end of its own cycle and of
+  // the next, so a dependent step can issue STEP_FWD_DEPTH cycles before the
+  // write of its operands has landed.
   for (genvar m = 0; m < NUM_MEMS; m++) begin : g_mem
     um_ctx_mem u_mem (
         .clk_i    (clk_i),
@@ -270,6 +284,29 @@ module um_ctx
         .wr_word_i(wr_word_q[m]),
         .wr_data_i(wr_data_q[m])
     );
+
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+      um_ctx_fwd #(
+          .WIDTH  (CPX_W),
+          .PARTS  (2),
+          .DEPTH  (BANK_WORDS),
+          .UPPER_W(0)
+      ) u_fwd (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .rd_en_i     (rd_en[m][b]),
+          .rd_addr_i   (rd_word[m][b]),
+          .next_en_i   ({wr_im_d[m][b], wr_re_d[m][b]}),
+          .next_addr_i (write.bank[m][b].word),
+          .next_upper_i(1'b1),
+          .wr_en_i     ({wr_im_q[m][b], wr_re_q[m][b]}),
+          .wr_addr_i   (wr_word_q[m][b]),
+          .wr_data_i   (wr_data_q[m][b]),
+          .wr_upper_i  (1'b1),
+          .mem_data_i  (rd_data[m][b]),
+          .rd_data_o   (fwd_data[m][b])
+      );
+    end
   end
 
   // Scalar file
@@ -286,6 +323,27 @@ module um_ctx
         .wr_addr_i(scalar_addr_q[k]),
         .wr_data_i(scalar_data_q[k])
     );
+
+    um_ctx_fwd #(
+        .WIDTH  (FLT_W),
+        .PARTS  (1),
+        .DEPTH  (SCALAR_WORDS),
+        .UPPER_W(CTX_W)
+    ) u_fwd (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rd_en_i     (scalar_rd_en[k]),
+        .rd_addr_i   (scalar_rd_addr[k]),
+        .next_en_i   (scalar_wr_d[k]),
+        .next_addr_i (scalar_addr_d[k]),
+        .next_upper_i(next_ctx_hit),
+        .wr_en_i     (scalar_wr_q[k]),
+        .wr_addr_i   (scalar_addr_q[k]),
+        .wr_data_i   (scalar_data_q[k]),
+        .wr_upper_i  (wr_ctx_hit),
+        .mem_data_i  (scalar_rd_data[k]),
+        .rd_data_o   (scalar_fwd_data[k])
+    );
   end
 
   // Direction store
@@ -301,6 +359,27 @@ module um_ctx
         .wr_en_i  (dir_wr_q[k]),
         .wr_addr_i(dir_addr_q[k]),
         .wr_data_i(dir_data_q[k])
+    );
+
+    um_ctx_fwd #(
+        .WIDTH  (DIR_W),
+        .PARTS  (1),
+        .DEPTH  (DIR_WORDS),
+        .UPPER_W(CTX_W)
+    ) u_fwd (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .rd_en_i     (dir_rd_en[k]),
+        .rd_addr_i   (dir_rd_addr[k]),
+        .next_en_i   (dir_wr_d[k]),
+        .next_addr_i (dir_addr_d[k]),
+        .next_upper_i(next_ctx_hit),
+        .wr_en_i     (dir_wr_q[k]),
+        .wr_addr_i   (dir_addr_q[k]),
+        .wr_data_i   (dir_data_q[k]),
+        .wr_upper_i  (wr_ctx_hit),
+        .mem_data_i  (dir_rd_data[k]),
+        .rd_data_o   (dir_fwd_data[k])
     );
   end
 
@@ -326,17 +405,17 @@ module um_ctx
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
       vpe_in_d[p].ctrl = vpe_step_q[p].ctrl;
       vpe_in_d[p].ctrl.valid = op_valid_q && vpe_step_q[p].ctrl.valid;
-      vpe_in_d[p].x = pick_operand(vpe_step_q[p].x, VALUE_X_OPERANDS, rd_data, scalar_rd_data);
-      vpe_in_d[p].y = pick_operand(vpe_step_q[p].y, VALUE_Y_OPERANDS, rd_data, scalar_rd_data);
-      vpe_in_d[p].z = pick_operand(vpe_step_q[p].z, VALUE_Z_OPERANDS, rd_data, scalar_rd_data);
-      vpe_in_d[p].dir = dir_rd_data[vpe_step_q[p].dir_bank];
+      vpe_in_d[p].x = pick_operand(vpe_step_q[p].x, VALUE_X_OPERANDS, fwd_data, scalar_fwd_data);
+      vpe_in_d[p].y = pick_operand(vpe_step_q[p].y, VALUE_Y_OPERANDS, fwd_data, scalar_fwd_data);
+      vpe_in_d[p].z = pick_operand(vpe_step_q[p].z, VALUE_Z_OPERANDS, fwd_data, scalar_fwd_data);
+      vpe_in_d[p].dir = dir_fwd_data[vpe_step_q[p].dir_bank];
     end
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
       bpe_in_d[p].ctrl = bpe_step_q[p].ctrl;
       bpe_in_d[p].ctrl.valid = op_valid_q && bpe_step_q[p].ctrl.valid;
-      bpe_in_d[p].x = pick_operand(bpe_step_q[p].x, BASIS_OPERANDS, rd_data, scalar_rd_data);
-      bpe_in_d[p].y = pick_operand(bpe_step_q[p].y, BASIS_OPERANDS, rd_data, scalar_rd_data);
-      bpe_in_d[p].dir = dir_rd_data[bpe_step_q[p].dir_bank];
+      bpe_in_d[p].x = pick_operand(bpe_step_q[p].x, BASIS_OPERANDS, fwd_data, scalar_fwd_data);
+      bpe_in_d[p].y = pick_operand(bpe_step_q[p].y, BASIS_OPERANDS, fwd_data, scalar_fwd_data);
+      bpe_in_d[p].dir = dir_fwd_data[bpe_step_q[p].dir_bank];
     end
   end
 
@@ -381,9 +460,9 @@ module um_ctx
 
   always_ff @(posedge clk_i) begin
     store_tag_q <= store_read_tag_q;
-    store_v_q   <= rd_data[MEM_V];
-    store_l_q   <= rd_data[MEM_L];
-    store_p_q   <= rd_data[MEM_P];
+    store_v_q   <= fwd_data[MEM_V];
+    store_l_q   <= fwd_data[MEM_L];
+    store_p_q   <= fwd_data[MEM_P];
   end
 
   assign store_valid_o = store_valid_q;
@@ -558,7 +637,9 @@ module um_ctx
 
   // Every word read was written since reset
   // The banks have no reset. A load step writes every word of its context's
-  // quarters before any other step of the context reads them.
+  // quarters before any other step of the context reads them. A part that
+  // lands at the end of the read cycle or of the next is forwarded, so it
+  // counts as written.
   logic [NUM_MEMS-1:0][NUM_BANKS-1:0][BANK_WORDS-1:0][1:0] written_q;
   logic                                                    unwritten_read;
 
@@ -583,7 +664,15 @@ module um_ctx
     unwritten_read = 1'b0;
     for (int unsigned m = 0; m < NUM_MEMS; m++) begin
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-        if (rd_en[m][b] && written_q[m][b][rd_word[m][b]] != 2'b11) begin
+        logic [1:0] landed;
+        landed = written_q[m][b][rd_word[m][b]];
+        if (wr_word_q[m][b] == rd_word[m][b]) begin
+          landed |= {wr_im_q[m][b], wr_re_q[m][b]};
+        end
+        if (write.bank[m][b].word == rd_word[m][b]) begin
+          landed |= {wr_im_d[m][b], wr_re_d[m][b]};
+        end
+        if (rd_en[m][b] && landed != 2'b11) begin
           unwritten_read = 1'b1;
         end
       end

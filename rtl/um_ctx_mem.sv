@@ -15,12 +15,14 @@ module um_ctx_mem
 
   // Keep both parts of a word in one RAM word
   // A result may write one part of a word and leave the other, so each part
-  // has its own write enable.
+  // has its own write enable. A word may be read in the cycle that writes
+  // it, because um_ctx forwards the written parts over the read data.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     um_ram_1r1w_mask #(
-        .WIDTH(CPX_W),
-        .DEPTH(BANK_WORDS),
-        .PARTS(2)
+        .WIDTH    (CPX_W),
+        .DEPTH    (BANK_WORDS),
+        .PARTS    (2),
+        .FORWARDED(1'b1)
     ) u_ram (
         .clk_i    (clk_i),
         .rd_en_i  (rd_en_i[b]),

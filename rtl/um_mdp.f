@@ -49,6 +49,7 @@ rtl/um_evd_copy.sv
 rtl/um_evd_defl.sv
 rtl/um_evd.sv
 rtl/um_ctx_mem.sv
+rtl/um_ctx_fwd.sv
 rtl/um_ctx.sv
 rtl/um_pe_lzc.sv
 rtl/um_pe_align.sv

@@ -1,10 +1,11 @@
 // One-read one-write RAM wrapper with part write enables
 
 module um_ram_1r1w_mask #(
-    parameter  int unsigned WIDTH  = 54,
-    parameter  int unsigned DEPTH  = 64,
-    parameter  int unsigned PARTS  = 1,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH     = 54,
+    parameter  int unsigned DEPTH     = 64,
+    parameter  int unsigned PARTS     = 1,
+    parameter  bit          FORWARDED = 1'b0,
+    localparam int unsigned ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk_i,
     input  logic              rd_en_i,
@@ -135,8 +136,9 @@ module um_ram_1r1w_mask #(
 
   // A macro word is never read and written in one cycle
   // The macro leaves the read data undefined, where the flops return the old
-  // word.
-  if (FITS_64X64 || FITS_32X46) begin : g_macro_checks
+  // word. A user that replaces the read data of every such part with the
+  // written data sets FORWARDED and checks that itself.
+  if ((FITS_64X64 || FITS_32X46) && !FORWARDED) begin : g_macro_checks
     `UM_ASSERT(ram_read_write_apart, rd_en_i && |wr_en_i |-> rd_addr_i != wr_addr_i, clk_i, 1'b1)
   end
 

@@ -22,7 +22,7 @@ ctx: smtbmc bitwuzla
 [script]
 issue: read_slang -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv gold/um_step_desc_pkg.sv gold/um_seq_gmd_pkg.sv gold/um_seq_evd_pkg.sv gold/um_seq_gen_pkg.sv gold/um_seq_place.sv gold/um_seq_issue.sv equiv/issue_scalar_check.sv --top issue_scalar_check
 issue: prep -flatten -top issue_scalar_check
-ctx: read_slang --empty-blackboxes -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv equiv/ctx_read_model.sv gold/um_ctx.sv gate/um_ctx.sv equiv/ctx_pe_miter.sv --top ctx_pe_miter
+ctx: read_slang --empty-blackboxes -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv equiv/ctx_read_model.sv gold/um_ctx_fwd.sv gold/um_ctx.sv gate/um_ctx.sv equiv/ctx_pe_miter.sv --top ctx_pe_miter
 ctx: delete t:*proof_word*
 ctx: connect -set u_gate.g_scalar[0].u_bank.word u_gold.g_scalar[0].u_bank.word
 ctx: connect -set u_gate.g_scalar[1].u_bank.word u_gold.g_scalar[1].u_bank.word

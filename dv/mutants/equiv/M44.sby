@@ -14,13 +14,13 @@ depth 1
 smtbmc yices
 
 [script]
-read_slang --empty-blackboxes -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv gold/lint/fakeregfile_64x64.sv gold/lint/fakeregfile_32x46.sv gold/um_ram_1r1w.sv gold/um_ram_1r1w_mask.sv gold/um_ctx_mem.sv gold/um_ctx.sv --top um_ctx
+read_slang --empty-blackboxes -D SYNTHESIS -I gold gold/um_pkg.sv gold/um_step_pkg.sv gold/lint/fakeregfile_64x64.sv gold/lint/fakeregfile_32x46.sv gold/um_ram_1r1w.sv gold/um_ram_1r1w_mask.sv gold/um_ctx_mem.sv gold/um_ctx_fwd.sv gold/um_ctx.sv --top um_ctx
 rename -top cut
 script equiv/operand_cut.ys
 rename cut gold
 design -stash gold
 
-read_slang --empty-blackboxes -D SYNTHESIS -I gate gate/um_pkg.sv gate/um_step_pkg.sv gate/lint/fakeregfile_64x64.sv gate/lint/fakeregfile_32x46.sv gate/um_ram_1r1w.sv gate/um_ram_1r1w_mask.sv gate/um_ctx_mem.sv gate/um_ctx.sv --top um_ctx_mutant
+read_slang --empty-blackboxes -D SYNTHESIS -I gate gate/um_pkg.sv gate/um_step_pkg.sv gate/lint/fakeregfile_64x64.sv gate/lint/fakeregfile_32x46.sv gate/um_ram_1r1w.sv gate/um_ram_1r1w_mask.sv gate/um_ctx_mem.sv gate/um_ctx_fwd.sv gate/um_ctx.sv --top um_ctx_mutant
 rename -top cut
 script equiv/operand_cut.ys
 rename cut gate

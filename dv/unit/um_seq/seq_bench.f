@@ -9,6 +9,7 @@ rtl/um_seq_gen_pkg.sv
 rtl/um_ram_1r1w.sv
 rtl/um_ram_1r1w_mask.sv
 rtl/um_ctx_mem.sv
+rtl/um_ctx_fwd.sv
 rtl/um_ctx.sv
 rtl/um_seq_pack.sv
 rtl/um_seq_place.sv
