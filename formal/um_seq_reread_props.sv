@@ -5,7 +5,7 @@ module um_seq_reread_props
   import um_step_pkg::*;
 #(
     parameter int unsigned FLIGHT_DEPTH = 2,
-    parameter int unsigned CLEAR_TAP = 1,
+    parameter int unsigned RETIRE_TAP = 1,
     parameter int unsigned INFLIGHT_W = 6
 ) (
     input logic clk_i,
@@ -102,7 +102,7 @@ module um_seq_reread_props
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
       logic [INFLIGHT_W-1:0] count;
       count = '0;
-      for (int unsigned i = 0; i <= CLEAR_TAP; i++) begin
+      for (int unsigned i = 0; i <= RETIRE_TAP; i++) begin
         count += INFLIGHT_W'(flight_q[i].valid && flight_q[i].ctx == CTX_W'(x));
       end
       if (inflight_q[x] != count) begin
@@ -230,7 +230,7 @@ endmodule
 
 bind um_seq um_seq_reread_props #(
     .FLIGHT_DEPTH(um_seq_flow_pkg::FLIGHT_DEPTH),
-    .CLEAR_TAP(um_seq_flow_pkg::CLEAR_TAP),
+    .RETIRE_TAP(um_seq_flow_pkg::RETIRE_TAP),
     .INFLIGHT_W(um_seq_flow_pkg::INFLIGHT_W)
 ) u_reread_props (
     .*

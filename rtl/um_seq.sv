@@ -67,10 +67,8 @@ module um_seq
   `include "um_assert.svh"
 
   // Check the dependent-issue budget
-  if (STEP_WB_OFFSET + 1 > DEP_ISSUE_MAX) begin : g_budget
-    $error(
-        "um_seq: dependent issue after %0d cycles exceeds %0d", STEP_WB_OFFSET + 1, DEP_ISSUE_MAX
-    );
+  if (STEP_DEP_ISSUE > DEP_ISSUE_MAX) begin : g_budget
+    $error("um_seq: dependent issue after %0d cycles exceeds %0d", STEP_DEP_ISSUE, DEP_ISSUE_MAX);
   end
 
   // Context table
@@ -140,10 +138,12 @@ module um_seq
   um_flight_t                         write_tap;
   logic                               clear_valid;
   um_ctx_id_t                         clear_ctx;
-  um_step_kind_e                      clear_kind;
   um_elem_mask_t                      clear_mask;
   um_scalar_mask_t                    clear_smask;
   um_dir_mask_t                       clear_dmask;
+  logic                               retire_valid;
+  um_ctx_id_t                         retire_ctx;
+  um_step_kind_e                      retire_kind;
   um_step_write_t                     write;
   logic                               load_req_valid_q;
 
@@ -195,6 +195,8 @@ module um_seq
       .clear_mask_i     (clear_mask),
       .clear_smask_i    (clear_smask),
       .clear_dmask_i    (clear_dmask),
+      .retire_valid_i   (retire_valid),
+      .retire_ctx_i     (retire_ctx),
       .pick_valid_o     (pick_valid),
       .pick_ctx_o       (pick_ctx),
       .pick_gen_o       (pick_gen),
@@ -278,10 +280,12 @@ module um_seq
       .flight_o        (flight_q),
       .clear_valid_o   (clear_valid),
       .clear_ctx_o     (clear_ctx),
-      .clear_kind_o    (clear_kind),
       .clear_mask_o    (clear_mask),
       .clear_smask_o   (clear_smask),
       .clear_dmask_o   (clear_dmask),
+      .retire_valid_o  (retire_valid),
+      .retire_ctx_o    (retire_ctx),
+      .retire_kind_o   (retire_kind),
       .write_tap_o     (write_tap),
       .load_req_valid_o(load_req_valid_q),
       .load_req_o      (load_req_o)
@@ -437,19 +441,23 @@ module um_seq
   // Flag edges since reset for the look-back checks
   `UM_ASSERT_EDGES(ISSUE_LEAD)
 
+  // Tie the pending clear, the retirement, the write half and wb together
+  `UM_ASSERT(seq_retire_after_clear,
+             since_reset_q[STEP_FWD_DEPTH] |-> retire_valid == $past(clear_valid, STEP_FWD_DEPTH)
+             && (!retire_valid || retire_ctx == $past(clear_ctx, STEP_FWD_DEPTH)))
   `UM_ASSERT(
       seq_write_slot,
-      clear_valid |-> ##(ISSUE_LEAD-1) !since_reset_q[ISSUE_LEAD-1] || write.valid && write.ctx == $past
-      (clear_ctx, ISSUE_LEAD - 1))
+      retire_valid |-> ##(ISSUE_LEAD-1) !since_reset_q[ISSUE_LEAD-1] || write.valid && write.ctx == $past
+      (retire_ctx, ISSUE_LEAD - 1))
   `UM_ASSERT(seq_write_expected, since_reset_q[ISSUE_LEAD-1] && write.valid |-> $past
-                                 (clear_valid, ISSUE_LEAD - 1))
+                                 (retire_valid, ISSUE_LEAD - 1))
   `UM_ASSERT(
       seq_writeback_slot,
-      clear_valid |-> ##ISSUE_LEAD !since_reset_q[ISSUE_LEAD] || wb_i.valid && wb_i.ctx == $past
-      (clear_ctx, ISSUE_LEAD))
-  `UM_ASSERT(seq_writeback_expected, since_reset_q[ISSUE_LEAD] && wb_i.valid |-> $past(clear_valid,
-                                                                                       ISSUE_LEAD)
-                                     && wb_i.kind == $past(clear_kind, ISSUE_LEAD))
+      retire_valid |-> ##ISSUE_LEAD !since_reset_q[ISSUE_LEAD] || wb_i.valid && wb_i.ctx == $past
+      (retire_ctx, ISSUE_LEAD))
+  `UM_ASSERT(seq_writeback_expected, since_reset_q[ISSUE_LEAD] && wb_i.valid |-> $past
+                                     (retire_valid, ISSUE_LEAD) && wb_i.kind == $past(retire_kind,
+                                                                                      ISSUE_LEAD))
   `UM_ASSERT(seq_load_req_issue, load_req_valid_q == (issue_valid && issue.kind == STEP_LOAD))
   `UM_ASSERT(seq_free_after_write,
              free_out_valid_q |-> !(write.valid && write.ctx == free_out_ctx_q))

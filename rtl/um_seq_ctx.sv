@@ -29,12 +29,14 @@ module um_seq_ctx
     input logic                        commit_done_i,
     input logic                        commit_decide_i,
 
-    // Pending clear of the steps in flight
+    // Pending clear and retirement of the steps in flight
     input logic            clear_valid_i,
     input um_ctx_id_t      clear_ctx_i,
     input um_elem_mask_t   clear_mask_i,
     input um_scalar_mask_t clear_smask_i,
     input um_dir_mask_t    clear_dmask_i,
+    input logic            retire_valid_i,
+    input um_ctx_id_t      retire_ctx_i,
 
     // Packer
     output logic       pick_valid_o,
@@ -121,6 +123,7 @@ module um_seq_ctx
   ctx_vec_t                        abort_now;
   logic            [NUM_RINGS-1:0] aborting_q;
   ctx_vec_t                        retiring;
+  ctx_vec_t                        clearing;
   um_elem_mask_t   [  NUM_CTX-1:0] cleared;
   um_scalar_mask_t [  NUM_CTX-1:0] scleared;
   um_dir_mask_t    [  NUM_CTX-1:0] dcleared;
@@ -289,10 +292,14 @@ module um_seq_ctx
       done_now = done_valid_i && (done_ctx_i == CTX_W'(x)) && (phase_q[x] == PH_HELD);
 
       // Pending bits and steps in flight
-      retiring[x] = clear_valid_i && (clear_ctx_i == CTX_W'(x));
-      cleared[x] = retiring[x] ? clear_mask_i : '0;
-      scleared[x] = retiring[x] ? clear_smask_i : '0;
-      dcleared[x] = retiring[x] ? clear_dmask_i : '0;
+      // The pending bits clear STEP_FWD_DEPTH cycles before the step retires,
+      // because a dependent step reads the write through forwarding, while a
+      // store step and the release wait for the retirement.
+      clearing[x] = clear_valid_i && (clear_ctx_i == CTX_W'(x));
+      retiring[x] = retire_valid_i && (retire_ctx_i == CTX_W'(x));
+      cleared[x] = clearing[x] ? clear_mask_i : '0;
+      scleared[x] = clearing[x] ? clear_smask_i : '0;
+      dcleared[x] = clearing[x] ? clear_dmask_i : '0;
       pending_d[x] = pending_q[x] & ~cleared[x];
       spending_d[x] = spending_q[x] & ~scleared[x];
       dpending_d[x] = dpending_q[x] & ~dcleared[x];
@@ -587,7 +594,7 @@ module um_seq_ctx
 
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_ctx_check
     `UM_ASSERT(seq_inflight_no_underflow,
-               clear_valid_i && clear_ctx_i == CTX_W'(x) |-> inflight_q[x] != '0)
+               retire_valid_i && retire_ctx_i == CTX_W'(x) |-> inflight_q[x] != '0)
     `UM_ASSERT(seq_idle_until_start, !live_q[x] |-> phase_q[x] == PH_IDLE)
     `UM_ASSERT(seq_starting_alone,
                starting_q[x] |-> phase_q[x] == PH_LOAD && !(hold_valid_i && hold_ctx_i == CTX_W'(x))

@@ -6,16 +6,21 @@ package um_seq_flow_pkg;
   import um_step_pkg::*;
 
   // A step is selected ISSUE_LEAD cycles before it issues, and one flight
-  // entry serves its write half and its pending clear. The pending bits
-  // clear ISSUE_LEAD cycles before the write, because a dependent step
-  // selected in the next cycle issues ISSUE_LEAD cycles later and reads its
-  // banks after the write. The write half is expanded in WRITE_STAGES cycles
+  // entry serves its write half, its pending clear and its retirement. Entry
+  // i holds the step selected i + 1 cycles ago. The pending bits clear at
+  // CLEAR_TAP, so that a dependent step, selected in the next cycle and
+  // issued ISSUE_LEAD cycles later, issues STEP_DEP_ISSUE cycles after the
+  // step and reads the write through the context memory's forwarding. The
+  // step retires from the in-flight count STEP_FWD_DEPTH cycles later, at
+  // RETIRE_TAP, so that a store step or a release of the context comes after
+  // its write has landed. The write half is expanded in WRITE_STAGES cycles
   // and meets the PE results in cycle issue + STEP_WB_OFFSET - 1.
   localparam int unsigned ISSUE_LEAD = 4;
   localparam int unsigned WRITE_STAGES = 3;
-  localparam int unsigned CLEAR_TAP = STEP_WB_OFFSET - 1;
+  localparam int unsigned CLEAR_TAP = STEP_DEP_ISSUE - 2;
+  localparam int unsigned RETIRE_TAP = CLEAR_TAP + STEP_FWD_DEPTH;
   localparam int unsigned WRITE_TAP = ISSUE_LEAD + STEP_WB_OFFSET - 2 - WRITE_STAGES;
-  localparam int unsigned FLIGHT_DEPTH = ((CLEAR_TAP > WRITE_TAP) ? CLEAR_TAP : WRITE_TAP) + 1;
+  localparam int unsigned FLIGHT_DEPTH = ((RETIRE_TAP > WRITE_TAP) ? RETIRE_TAP : WRITE_TAP) + 1;
   localparam int unsigned LAST_STEP = LOAD_STEPS_MAX - 1;
   localparam int unsigned INFLIGHT_W = 6;
   localparam logic [INFLIGHT_W-1:0] INFLIGHT_MAX = '1;

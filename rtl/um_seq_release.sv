@@ -171,10 +171,11 @@ module um_seq_release
   assign resv_o = resv_q;
 
   // Context release
-  // The in-flight count of a draining context drops ISSUE_LEAD cycles before
-  // its last write. The release takes one more register than the pick needs,
-  // so it leaves in the cycle of that write at the earliest, and a new start
-  // of the context comes after it.
+  // The in-flight count of a draining context drops when its last step
+  // retires, ISSUE_LEAD cycles before that step's write and STEP_FWD_DEPTH
+  // cycles after its pending clear. The release takes one more register than
+  // the pick needs, so it leaves in the cycle of that write at the earliest,
+  // and a new start of the context comes after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= 1'b0;

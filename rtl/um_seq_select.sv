@@ -40,10 +40,12 @@ module um_seq_select
     output um_flight_t      [FLIGHT_DEPTH-1:0] flight_o,
     output logic                               clear_valid_o,
     output um_ctx_id_t                         clear_ctx_o,
-    output um_step_kind_e                      clear_kind_o,
     output um_elem_mask_t                      clear_mask_o,
     output um_scalar_mask_t                    clear_smask_o,
     output um_dir_mask_t                       clear_dmask_o,
+    output logic                               retire_valid_o,
+    output um_ctx_id_t                         retire_ctx_o,
+    output um_step_kind_e                      retire_kind_o,
     output um_flight_t                         write_tap_o,
 
     // Load request
@@ -93,9 +95,9 @@ module um_seq_select
 
   // Steps in flight
   um_flight_t      [FLIGHT_DEPTH-1:0] flight_q;
-  um_elem_mask_t   [FLIGHT_DEPTH-1:0] flight_clear_q;
-  um_scalar_mask_t [FLIGHT_DEPTH-1:0] flight_sclear_q;
-  um_dir_mask_t    [FLIGHT_DEPTH-1:0] flight_dclear_q;
+  um_elem_mask_t   [     CLEAR_TAP:0] flight_clear_q;
+  um_scalar_mask_t [     CLEAR_TAP:0] flight_sclear_q;
+  um_dir_mask_t    [     CLEAR_TAP:0] flight_dclear_q;
   um_elem_mask_t                      sel_clear;
 
   // Load request
@@ -167,13 +169,15 @@ module um_seq_select
   end
 
   // Steps in flight
-  assign clear_valid_o = flight_q[CLEAR_TAP].valid;
-  assign clear_ctx_o   = flight_q[CLEAR_TAP].ctx;
-  assign clear_kind_o  = flight_q[CLEAR_TAP].kind;
-  assign clear_mask_o  = flight_clear_q[CLEAR_TAP];
-  assign clear_smask_o = flight_sclear_q[CLEAR_TAP];
-  assign clear_dmask_o = flight_dclear_q[CLEAR_TAP];
-  assign write_tap_o   = flight_q[WRITE_TAP];
+  assign clear_valid_o  = flight_q[CLEAR_TAP].valid;
+  assign clear_ctx_o    = flight_q[CLEAR_TAP].ctx;
+  assign clear_mask_o   = flight_clear_q[CLEAR_TAP];
+  assign clear_smask_o  = flight_sclear_q[CLEAR_TAP];
+  assign clear_dmask_o  = flight_dclear_q[CLEAR_TAP];
+  assign retire_valid_o = flight_q[RETIRE_TAP].valid;
+  assign retire_ctx_o   = flight_q[RETIRE_TAP].ctx;
+  assign retire_kind_o  = flight_q[RETIRE_TAP].kind;
+  assign write_tap_o    = flight_q[WRITE_TAP];
 
   // Round-robin mask and last selection
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,9 +210,9 @@ module um_seq_select
   end
 
   always_ff @(posedge clk_i) begin
-    flight_clear_q <= {flight_clear_q[FLIGHT_DEPTH-2:0], sel_clear};
-    flight_sclear_q <= {flight_sclear_q[FLIGHT_DEPTH-2:0], sel_sset};
-    flight_dclear_q <= {flight_dclear_q[FLIGHT_DEPTH-2:0], sel_dset};
+    flight_clear_q <= {flight_clear_q[CLEAR_TAP-1:0], sel_clear};
+    flight_sclear_q <= {flight_sclear_q[CLEAR_TAP-1:0], sel_sset};
+    flight_dclear_q <= {flight_dclear_q[CLEAR_TAP-1:0], sel_dset};
     hold_ctx_q <= sel_ctx;
     hold_kind_q <= sel_next.kind;
     hold_index_q <= sel_next.index;

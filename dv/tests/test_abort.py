@@ -225,7 +225,7 @@ async def test_abort_error_state(dut):
 # GMD jobs aborted in their equalization rounds
 
 # Issue-to-dependent-issue time of compute steps
-STEP_T = 34
+STEP_T = 32
 # Least cycles from the issue of a step whose write a decision waits for to the answer,
 # from the issue of the marked step to its request (commit comes after select, four
 # cycles before issue), and from the answer to the next issue (apply, pack and select)

@@ -20,7 +20,7 @@ module um_gmd_tb;
   localparam int RESTART_ROUNDS = 8;
   localparam int MEAN_GAP = 3;
   localparam int PREFIX_GAP = 4;
-  localparam int DIAGONAL_GAP = STEP_WB_OFFSET;
+  localparam int DIAGONAL_GAP = STEP_DEP_ISSUE - 1;
   localparam int ANSWER_LIMIT = 64;
   localparam longint WATCHDOG = 200000;
 

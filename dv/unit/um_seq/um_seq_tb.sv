@@ -349,12 +349,12 @@ module um_seq_tb;
     return -1;
   endfunction
 
-  // Read of an element or scalar entry whose write has not landed
+  // Read of an element or scalar entry that its write is too far off to forward
   task automatic check_read(int ctx, int memory, int element);
     longint written;
     written = (memory == 3) ? ctx_table[ctx].scalar_write[element]
                             : ctx_table[ctx].last_write[memory][element];
-    if (cycle <= written) begin
+    if (cycle + STEP_FWD_DEPTH <= written) begin
       fail($sformatf("ctx %0d: memory %0d entry %0d read at %0d before its write at %0d", ctx,
                      memory, element, cycle, written));
     end
@@ -704,11 +704,11 @@ module um_seq_tb;
                        basis, want_basis));
       end
 
-      // Nothing read may still be waiting for a write
+      // Nothing read may wait for a write further off than forwarding reaches
       foreach (touched_v[i]) begin
         longint written;
         written = ctx_table[ctx].last_write[0][touched_v[i]];
-        if (cycle <= written) begin
+        if (cycle + STEP_FWD_DEPTH <= written) begin
           fail($sformatf("ctx %0d: V element %0d read at %0d before its write at %0d", ctx,
                          touched_v[i], cycle, written));
         end else if (cycle - written + STEP_WB_OFFSET < min_dependence) begin
@@ -716,7 +716,7 @@ module um_seq_tb;
         end
       end
       foreach (touched_l[i]) begin
-        if (cycle <= ctx_table[ctx].last_write[1][touched_l[i]]) begin
+        if (cycle + STEP_FWD_DEPTH <= ctx_table[ctx].last_write[1][touched_l[i]]) begin
           fail($sformatf("ctx %0d: L element %0d read before its write", ctx, touched_l[i]));
         end
       end
@@ -1486,8 +1486,8 @@ module um_seq_tb;
       fail("a started job neither stored, aborted nor cut by reset");
     end
     if (jobs_aborted == 0) fail("the abort test aborted no context");
-    if (min_dependence != STEP_WB_OFFSET + 1) begin
-      fail($sformatf("shortest dependent issue %0d, expected %0d", min_dependence, STEP_WB_OFFSET + 1));
+    if (min_dependence != STEP_DEP_ISSUE) begin
+      fail($sformatf("shortest dependent issue %0d, expected %0d", min_dependence, STEP_DEP_ISSUE));
     end
     $display("um_seq_tb: %0d steps and %0d groups checked, shortest dependent issue %0d cycles",
              steps_checked, groups_checked, min_dependence);

@@ -873,7 +873,7 @@ module um_seq_evd_tb;
           $display("um_seq_evd_tb: case %0d N=%0d alone: reduction %0d compute steps, first decision written %0d cycles after the start (%0.1f T), %0d iterations, %0d compute steps in all",
                    c, order, ctx_table[x].reduction_steps,
                    ctx_table[x].reduced_at - ctx_table[x].started,
-                   real'(ctx_table[x].reduced_at - ctx_table[x].started) / (STEP_WB_OFFSET + 1),
+                   real'(ctx_table[x].reduced_at - ctx_table[x].started) / STEP_DEP_ISSUE,
                    last_iterations(c), ctx_table[x].steps);
         end
         ctx_table[x].stored = 1'b1;
