@@ -385,7 +385,8 @@ stage to stage, the gain kinds and the chain length are in
 
 The constants ``L_PE``, ``PE_QUAD_STAGE``, ``PE_ROT_STAGE`` and
 ``PE_LOCK_LAG`` are in ``um_pkg``. The time from issue to dependent issue
-(T) stays at 34 cycles, within the limit of 35.
+(T) is 32 cycles with the context memory's write forwarding, within the
+limit of 35.
 
 Lockstep sources
 ~~~~~~~~~~~~~~~~

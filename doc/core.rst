@@ -82,17 +82,20 @@ read one at a time, and a 16-word bank fills half of the smallest macro.
 
 A macro returns the word in the cycle after the read address, as the flop
 banks did, so the step timing below is unchanged. Its read data is
-undefined after a cycle without a read and for a word that the same edge
-writes. The wrapper asserts in simulation that no macro word is read and
-written in one cycle. The macros have no reset, and each array keeps what it
-reads before a write away from results:
+undefined after a cycle without a read and for the bits of a word that the
+same edge writes. The wrapper asserts in simulation that no macro word is
+read and written in one cycle, except in the V, L and P banks, where
+``um_ctx`` replaces the data of such a read (see Write forwarding). The
+macros have no reset, and each array keeps what it reads before a write
+away from results:
 
 - Context memory. A load step writes every word of its context's quarters
   in V, L and P, the zeros outside the matrix included, and its pending bits
   hold back every other step of the context until the last load step has
   written. Compute and store steps read only their own context's words, so
   no word is read before it is written. ``um_ctx`` asserts this against a
-  record of the words written since reset (``ctx_read_written``).
+  record of the words written since reset, in which a forwarded part
+  counts as written (``ctx_read_written``).
 - Staging buffer. Beat placement writes only the elements inside the
   matrix, so a load step also reads words outside it that hold nothing, or
   an earlier job's values. The staging buffer replaces those words with
@@ -116,6 +119,46 @@ The records behind ``ctx_read_written``, ``stage_read_written`` and
 an earlier job inside the matrix would pass them. ``buf_read_landed``
 clears a row's record when its job is freed. The top-level tests compare
 every output with the model bit for bit, which would show such a word.
+
+Write forwarding
+~~~~~~~~~~~~~~~~
+
+A write lands in the banks at the end of the cycle after its write half,
+and a read returns its word in the cycle after its address. Every read port
+of ``um_ctx`` (the 48 V, L and P banks, the 8 scalar banks and the 4
+direction banks, for compute and store steps alike) therefore forwards the
+two writes that land too late for the banks (``um_ctx_fwd``, one per bank):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write of the word in read cycle r
+     - Lands at the end of
+     - Read data in cycle r + 1 taken from
+   * - Write half in cycle r
+     - r + 1
+     - the write registers
+   * - Write registers in cycle r
+     - r
+     - a copy of the write registers delayed by one cycle
+   * - Earlier writes
+     - r - 1 or before
+     - the bank
+
+Forwarding works per part, because the real and imaginary parts of a word
+have separate write enables, and a part that both writes hold takes the
+write half. The matches are computed in the address cycle and registered,
+so the data cycle adds only an AND-OR select in front of the operand
+crossbar and the store registers. The context numbers of the scalar and
+direction reads are compared with those of both writes once for all banks.
+
+A read may therefore be issued up to ``STEP_FWD_DEPTH`` (2) cycles before the
+write of its word lands, and never earlier, which the pending bits of the
+sequencer ensure. A write further ahead is not seen, so a step that reads a
+word before a later step overwrites it gets the old value. Each
+``um_ctx_fwd`` keeps a simulation record of its array and asserts that
+every read returns the newest write that lands by the end of its data
+cycle (``fwd_read_newest``).
 
 Steps
 -----
@@ -146,8 +189,8 @@ package ``um_seq_flow_pkg``.
        levels, starts and the packer pick
    * - ``um_seq_select``
      - ``rtl/um_seq_select.sv``
-     - Select, hold and commit stages, the flight line with its clear and
-       write taps, and the load request
+     - Select, hold and commit stages, the flight line with its clear,
+       retire and write taps, and the load request
    * - ``um_seq_issue``
      - ``rtl/um_seq_issue.sv``
      - Describe, place and read stages of the issue half
@@ -237,8 +280,8 @@ pick at the earliest. A compute context asks for a pack whenever one of its
 two places is free and its sequence has not stopped at its end or at a
 decision, and the step that has been selected counts as gone from its select
 on. The step behind is therefore packed while the one before it waits, so
-the packer adds nothing to a dependent step, which waits for a writeback 34
-cycles after its predecessor issues. A step handed over in the cycle of a
+the packer adds nothing to a dependent step, which issues 32 cycles after
+its predecessor. A step handed over in the cycle of a
 commit takes the place behind the step that moves up.
 
 The pick takes, in this order:
@@ -281,24 +324,33 @@ All offsets below are counted from the issue cycle c, the cycle in which
    * - c + ``STEP_PE_START`` (2)
      - PE inputs valid (``vpe_in``, ``bpe_in``). Store data on ``store_*``
        (``STORE_DATA_OFFSET``, store steps only).
+   * - c + 27
+     - Pending bits of the step clear (flight tap ``CLEAR_TAP``).
+   * - c + 29
+     - The step retires, and the in-flight count of its context drops
+       (flight tap ``RETIRE_TAP``).
    * - c + ``STEP_PE_START`` + ``L_PE`` (32)
      - PE results valid. The write half of the step arrives with them, and
-       load data is driven (``LOAD_DATA_OFFSET``).
+       load data is driven (``LOAD_DATA_OFFSET``). A dependent step can
+       issue (``STEP_DEP_ISSUE``).
    * - c + ``STEP_WB_OFFSET`` (33)
      - Banks written. ``wb`` is valid.
 
-The banks are written at the edge that ends cycle c + ``STEP_WB_OFFSET``,
-so a dependent step issued at c + ``STEP_WB_OFFSET`` + 1 reads the new value
-one edge later and never meets the write. The issue-to-dependent-issue
-time T is therefore 34 cycles. The pending bits of a step clear, and its
-in-flight count drops, in cycle c + ``STEP_WB_OFFSET`` - 4, because a step
-selected in the following cycle issues four cycles later, after the write.
-The sequencer takes this time from its own flight record (``ISSUE_LEAD`` in
-``um_seq_flow_pkg`` is the select-to-issue distance of 4), expands the write half
-from the same record, and checks that the write half and ``wb`` arrive for
-the same context three and four cycles later. A deeper expansion therefore
-moves the select and the clear earlier by the same amount and leaves T
-unchanged.
+The banks are written at the edge that ends cycle c + ``STEP_WB_OFFSET``.
+A dependent step can issue in cycle c + ``STEP_DEP_ISSUE``, one cycle
+before that, because the context memory forwards the write to reads issued
+in that cycle and the next (see Write forwarding). The issue-to-dependent-issue
+time T is therefore 32 cycles. The pending bits of a step clear in cycle
+c + 27, because a step selected in the following cycle issues four cycles
+later. The step retires ``STEP_FWD_DEPTH`` cycles after the clear, so that
+a store step selected after the retirement issues after the write has
+landed, and ``ctx_free`` of a draining context comes no earlier than its
+last write. The sequencer takes these times from its own flight record
+(``ISSUE_LEAD`` in ``um_seq_flow_pkg`` is the select-to-issue distance of 4),
+expands the write half from the same record, and checks that the write half
+and ``wb`` arrive for the same context three and four cycles after the
+retirement. A deeper expansion therefore moves the select, the clear and the
+retirement earlier by the same amount and leaves T unchanged.
 
 Step format
 ~~~~~~~~~~~
@@ -428,7 +480,7 @@ step is ready, so a step waits as a whole until every element and entry it
 touches is clear. The sequencer keeps a pending bit for every value element,
 every scalar entry and every direction-store entry of every context.
 Selecting a step sets the bits of everything it touches, and the bits clear
-with its writeback. Element (r, c) of P shares the bit of element (r, c) of
+``STEP_FWD_DEPTH`` cycles before its write lands. Element (r, c) of P shares the bit of element (r, c) of
 V, because no sequence needs them apart. Left-basis column r is touched
 only by the C2R and R2Z groups on row r, and each of them touches row r of
 V at every column not yet placed at its column step. The columns not yet
@@ -1412,8 +1464,10 @@ model. For
 every issued step it checks that each group is the next one of its
 context's sequence, that every operand of the group names the expected
 element of its own context (a step that used one bank for two groups would
-fail here), that no element or scalar entry is read before the write of an
-earlier step has landed, and that no PE is active outside a group. It
+fail here), that no element or scalar entry is read more than
+``STEP_FWD_DEPTH`` cycles before the write of an earlier step lands, that
+store steps read only landed writes, and that no PE is active outside a
+group. The shortest dependent issue it sees must be ``STEP_DEP_ISSUE``. It
 compares R and Q bit for bit with the model when the last store step
 arrives, and checks that every started job is stored or aborted once and
 every context is released once.
@@ -1471,7 +1525,9 @@ the store unit builds P from the map.
    * - Memory paths
      - Directed steps on a second context memory with echo PEs: load, store,
        scalar and direction-store writes and reads, stored replay, P and
-       basis-PE results
+       basis-PE results, and reads of V, L, P, scalar and direction words
+       from one cycle before to two cycles after a write half, after one
+       write and after a second write of the real parts alone
    * - Expansion
      - The groups of one job of every mode and order, taken from the
        generators with made-up decisions and packed by the rules of the

@@ -20,6 +20,13 @@ in the same cycle.
 The second round of timing changes was reviewed in the same way, case by
 case, and showed no fault, so it adds no row.
 
+The write forwarding of the context memory, which lets a dependent step
+read a word up to two cycles before its write lands and so shortens T to
+32 cycles, has not been reviewed in this way. It changes the premise of the
+macro change above, because a V, L or P word can now be read in the cycle
+in which it is written, and ``um_ctx`` then replaces the macro's read data.
+Store steps and the release still wait for the last write to land.
+
 The store buffer now writes each bank from its own register one cycle after
 the row look-up. A job is still handed on in the look-up cycle of its last
 step, and the beat generator's first read of it comes two cycles after that

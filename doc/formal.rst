@@ -296,7 +296,7 @@ They also state that a context is ready, in the hold or commit stage, or
 holds a load or store step only in a phase that allows it, that the hold and
 commit stages never name the same context and agree with the head of the
 flight line, and that the in-flight count of each context equals its steps
-in the flight line up to its clear tap.
+in the flight line up to its retire tap.
 
 The ``prove`` task runs at a reduced size of 4 contexts (``NUM_CTX`` = 4,
 ``CTX_W`` = 2, in a copy of ``um_pkg`` that the script of the ``.sby`` file

@@ -704,7 +704,7 @@ Timing structure
 
 Each path that missed the clock was fixed in the RTL. The measures below
 are what the RTL now holds, unit by unit, and none of them changes a result.
-``L_PE`` stays 30 cycles and the context turn T stays 34.
+``L_PE`` stays 30 cycles, and the context turn T is 32 cycles.
 
 Sequencer
    The issue half of the step expansion takes four registered stages:
@@ -714,8 +714,9 @@ Sequencer
    so each bank's read address comes from a register of its own and no net
    reaches the address pins of every macro. The write half is expanded from
    the flight record in stages of the same kind. The pending bits of a step
-   clear as many cycles before its write as the select leads the issue, so
-   the deeper expansion leaves T unchanged. The packer reads its QRD
+   clear as many cycles before its write as the select leads the issue, plus
+   the two cycles of write forwarding, so the deeper expansion leaves T
+   unchanged. The packer reads its QRD
    groups from a constant table built at elaboration over order, width and
    group position, and runs one generator step per stage, so a packed step
    is ready eight cycles after its pick. The ring abort levels and the
