@@ -246,10 +246,20 @@ The pick takes, in this order:
 1. a GMD context in the cycle in which its answer is applied, with the
    generator state after the answer, unless the answer ends the job or
    falls back;
-2. the context whose step is handed over in this cycle, with the generator
+2. an EVD context in the cycle in which its answer is applied, unless the
+   answer is final, with the generator state after the answer;
+3. a sorted-QRD context in the cycle in which its pivot is applied, with
+   the generator state and column map after the pivot;
+4. the context whose step is handed over in this cycle, with the generator
    state after that step, when a place stays free behind the step and no
    other context asks for a pack;
-3. a context that asks for a pack, round robin.
+5. a context that asks for a pack, round robin.
+
+An answered context holds no packed step, while a context in the round
+robin may still hold one and ask only for the place behind it, so answers
+go first. An answered context that loses the pick to another answer, and a
+context after a final EVD answer that leaves groups to run, ask for a pack
+as usual. The round-robin pointer moves only when the round robin picks.
 
 A context whose steps are independent, such as the first C2R steps of an
 order-8 column, therefore issues every third cycle while its two packed
@@ -639,9 +649,9 @@ committed the context enters the decide phase and sends a request. The
 deciding unit takes its data from the writeback data bus, when the marked
 step writes back, and answers with the context and a payload. The sequencer
 applies the answer in the cycle after it arrives and asks for the next
-step, and the context returns to the compute phase. The packer picks a GMD
-context in the cycle in which its answer is applied, so its next step can
-be selected eight cycles later.
+step, and the context returns to the compute phase. The packer picks the
+context in the cycle in which its answer is applied (see Step pipeline for
+the exceptions), so its next step can be selected eight cycles later.
 
 While a context waits, nothing of it issues and every other context keeps
 issuing. An abort of a waiting context drains it, frees it and reports

@@ -119,6 +119,9 @@ module um_seq
   logic                               pick_valid;
   um_ctx_id_t                         pick_ctx;
   um_gen_t                            pick_gen;
+  um_map_t                            pick_map;
+  um_order_t                          pick_order;
+  logic                               pick_wide;
   logic                               packed_valid;
   um_ctx_id_t                         packed_ctx;
   um_packed_t                         packed_step;
@@ -198,6 +201,9 @@ module um_seq
       .pick_valid_o     (pick_valid),
       .pick_ctx_o       (pick_ctx),
       .pick_gen_o       (pick_gen),
+      .pick_map_o       (pick_map),
+      .pick_order_o     (pick_order),
+      .pick_wide_o      (pick_wide),
       .packed_valid_i   (packed_valid),
       .packed_ctx_i     (packed_ctx),
       .packed_step_i    (packed_step),
@@ -302,9 +308,9 @@ module um_seq
       .valid_i (pick_valid),
       .ctx_i   (pick_ctx),
       .gen_i   (pick_gen),
-      .map_i   (map_q[pick_ctx]),
-      .order_i (layout[pick_ctx].order),
-      .wide_i  (layout[pick_ctx].wide),
+      .map_i   (pick_map),
+      .order_i (pick_order),
+      .wide_i  (pick_wide),
       .valid_o (packed_valid),
       .ctx_o   (packed_ctx),
       .packed_o(packed_step),

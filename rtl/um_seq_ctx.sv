@@ -40,6 +40,9 @@ module um_seq_ctx
     output logic       pick_valid_o,
     output um_ctx_id_t pick_ctx_o,
     output um_gen_t    pick_gen_o,
+    output um_map_t    pick_map_o,
+    output um_order_t  pick_order_o,
+    output logic       pick_wide_o,
     input  logic       packed_valid_i,
     input  um_ctx_id_t packed_ctx_i,
     input  um_packed_t packed_step_i,
@@ -129,10 +132,20 @@ module um_seq_ctx
   logic                            pick_valid;
   um_ctx_id_t                      pick_ctx;
   um_gen_t                         pick_gen;
+  um_map_t                         pick_map;
+  um_order_t                       pick_order;
+  logic                            pick_wide;
   logic                            rr_valid;
   um_ctx_id_t                      rr_ctx;
   logic                            chain_pick;
+  logic                            pivot_pick;
+  logic                            gmd_pick;
+  logic                            evd_pick;
   logic                            answer_pick;
+  logic                            forced_pick;
+  um_ctx_id_t                      forced_ctx;
+  um_gen_t                         forced_gen;
+  um_map_t                         forced_map;
   um_ctx_id_t                      pick_rr_q;
   logic                            start_accept;
   ctx_vec_t                        starting_q;
@@ -176,12 +189,19 @@ module um_seq_ctx
     rr_ctx = pick[CTX_W-1:0];
   end
 
-  // Pack at once after a GMD answer that resumes the sequence
+  // Pack at once after an answer that resumes the sequence
   // The answered context takes the pick ahead of the round robin, with the
-  // generator state of the answer, so that it does not wait a cycle for its
-  // request bit.
-  assign answer_pick = gmd_valid_i && !gmd_rsp_i.done && !gmd_rsp_i.fallback
-                    && (phase_q[gmd_rsp_i.ctx] == PH_DECIDE) && !abort_now[gmd_rsp_i.ctx];
+  // generator state and column map after the answer, so that it does not
+  // queue behind contexts that still hold a packed step. A final EVD answer
+  // is left to the round robin, because whether groups remain depends on
+  // the generator state after it. Answers of the three units can meet in a
+  // cycle, and the ones not picked ask for a pack as usual.
+  assign pivot_pick = rsp_valid_i && (phase_q[rsp_ctx_i] == PH_DECIDE) && !abort_now[rsp_ctx_i];
+  assign gmd_pick = gmd_valid_i && !gmd_rsp_i.done && !gmd_rsp_i.fallback
+                 && (phase_q[gmd_rsp_i.ctx] == PH_DECIDE) && !abort_now[gmd_rsp_i.ctx];
+  assign evd_pick = evd_valid_i && !evd_rsp_i.done && (phase_q[evd_rsp_i.ctx] == PH_DECIDE)
+                 && !abort_now[evd_rsp_i.ctx];
+  assign answer_pick = pivot_pick || gmd_pick || evd_pick;
 
   // Chain a pack behind the one handed over
   // The context is picked again in the hand-over cycle, from the generator
@@ -202,19 +222,51 @@ module um_seq_ctx
               && (!to_spare || next_gone);
   end
 
+  // Forced pick of a pivot or EVD answer or of the chained context
+  // The context is known from registered signals, so its state is read apart
+  // from that of the round-robin context, and the chain condition, which
+  // settles late, steers only the multiplexers behind both reads.
+  assign forced_pick = pivot_pick || evd_pick || (chain_pick && !rr_valid);
+
   always_comb begin
-    if (answer_pick) begin
-      pick_valid = 1'b1;
-      pick_ctx = gmd_rsp_i.ctx;
-      pick_gen = gmd_next_i;
-    end else if (chain_pick && !rr_valid) begin
-      pick_valid = 1'b1;
-      pick_ctx = packed_ctx_i;
-      pick_gen = packed_gen_i;
+    if (evd_pick) begin
+      forced_ctx = evd_rsp_i.ctx;
+      forced_gen = evd_next_i;
+      forced_map = map_q[evd_rsp_i.ctx];
+    end else if (pivot_pick) begin
+      forced_ctx = rsp_ctx_i;
+      forced_gen = gen_resume(gen_q[rsp_ctx_i]);
+      forced_map = rsp_map_i;
     end else begin
-      pick_valid = rr_valid;
-      pick_ctx = rr_ctx;
-      pick_gen = gen_q[rr_ctx];
+      forced_ctx = packed_ctx_i;
+      forced_gen = packed_gen_i;
+      forced_map = map_q[packed_ctx_i];
+    end
+  end
+
+  // Pick the GMD answer, a forced context or the round robin
+  // The GMD answer is applied last, because its generator state is the
+  // deepest input of the pick.
+  always_comb begin
+    pick_valid = gmd_pick || forced_pick || rr_valid;
+    if (gmd_pick) begin
+      pick_ctx   = gmd_rsp_i.ctx;
+      pick_gen   = gmd_next_i;
+      pick_map   = map_q[gmd_rsp_i.ctx];
+      pick_order = layout[gmd_rsp_i.ctx].order;
+      pick_wide  = layout[gmd_rsp_i.ctx].wide;
+    end else if (forced_pick) begin
+      pick_ctx   = forced_ctx;
+      pick_gen   = forced_gen;
+      pick_map   = forced_map;
+      pick_order = layout[forced_ctx].order;
+      pick_wide  = layout[forced_ctx].wide;
+    end else begin
+      pick_ctx   = rr_ctx;
+      pick_gen   = gen_q[rr_ctx];
+      pick_map   = map_q[rr_ctx];
+      pick_order = layout[rr_ctx].order;
+      pick_wide  = layout[rr_ctx].wide;
     end
   end
 
@@ -393,7 +445,7 @@ module um_seq_ctx
         phase_d[x] = PH_COMPUTE;
         map_d[x] = rsp_map_i;
         gen_d[x] = gen_resume(gen_q[x]);
-        need_pack_d[x] = 1'b1;
+        need_pack_d[x] = !(pick_valid && pick_ctx == CTX_W'(x));
       end else if (gmd_now && gmd_rsp_i.done) begin
         phase_d[x] = PH_RESV;
         job_d[x].flags = job_q[x].flags | gmd_rsp_i.flags;
@@ -416,7 +468,7 @@ module um_seq_ctx
           phase_d[x] = PH_RESV;
         end else begin
           phase_d[x] = PH_COMPUTE;
-          need_pack_d[x] = 1'b1;
+          need_pack_d[x] = !(pick_valid && pick_ctx == CTX_W'(x));
         end
       end else if (phase_q[x] == PH_DRAIN && inflight_q[x] == '0 && !packing_q[x]) begin
         phase_d[x] = PH_FREE;
@@ -549,6 +601,9 @@ module um_seq_ctx
   assign pick_valid_o = pick_valid;
   assign pick_ctx_o = pick_ctx;
   assign pick_gen_o = pick_gen;
+  assign pick_map_o = pick_map;
+  assign pick_order_o = pick_order;
+  assign pick_wide_o = pick_wide;
   assign phase_o = phase_q;
   assign job_o = job_q;
   assign gen_o = gen_q;
