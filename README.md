@@ -163,8 +163,8 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit 0107eec | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
 | 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 243.6 cycles per matrix on the draw of `test_gmd8_rate`, and 247.9, 253.4, 255.5, 246.1, 247.6, 254.4, 249.8 and 250.5 on the eight batches that need the most rounds among the draws of seeds 1 to 120 (worst 255.5, four of eight above 250), at run seed 1 on commit e60b9a0. Missed, see Known issues | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`) |
 | 546 jobs of 8x8 GMD from the first doorbell | 122,868 cycles at seed 1 (commit f30c3db) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
-| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 567.3 cycles per matrix, commit 0107eec | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
-| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.76 and 138.09 cycles per matrix, commit 0107eec | none | `make test` (`tests/test_sqrd.test_cycles`) |
+| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 566.2 cycles per matrix, commit e05f47d | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
+| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.07 and 137.47 cycles per matrix, commit e05f47d | none | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | GMD rank test on exactly singular inputs (row or column copies and integer products) of every order from 2 to 8, and inputs of condition at most 1,000 | every singular input of `test_singular_fallback` (28) and `test_singular_hardest` (18) returns sorted QR with `FLAG_RANK_FALLBACK`, no input of condition at most 1,000 falls back, all bit-exact to the model, commit f0ab4e7. The model's rank study separates its 10,550 singular inputs from its 2,430 inputs of condition at most 1,000 with 3 and 2 exponent steps at the reset value | every singular input falls back, none of condition at most 1,000 | `make test` (`tests/test_gmd.test_singular_*`), `make gmd-rank-study` |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
@@ -344,14 +344,6 @@ results, and `doc/verification.rst` the test plan with its cover points.
   T = 34, so the next step is a shorter T, for example forwarding bank
   writes in `um_ctx` (about 5 cycles per matrix), which is not built. The
   546-job slot is met (see Measured results).
-- The packer's pick of `um_seq` now selects among the answered context,
-  the chained context and the round-robin pick before its reads of the
-  context table, and the written netlist of `um_seq` synthesized alone
-  shows -58.3 ps at `u_pack.in_q` and -27.7 ps at `u_pack.in_gen_q`, which
-  had positive slack before. The estimate and the layout meet (see
-  Layout). Selecting by the round-robin context first and applying the
-  forced pick from registered signals would remove this path, and was not
-  built.
 - `tests/test_abort.test_abort_gmd_equalization` places GMD jobs in their
   equalization rounds from the ports alone, with bounds from the model's
   group sequence and the step rules of `doc/core.rst`. It allows 16 cycles
