@@ -1173,14 +1173,16 @@ claim. They name the group ``reread``, whose task is ``prove`` of
 counts as its own, because all their names begin with ``reread_``.
 ``python3 formal/mutants/run.py formal/mutants/mutants.tsv build/fm
 --only F26 F27`` (the command of ``make formal-mutants`` for these two
-rows) killed both in the induction step on commit ``026ca60``, and again at
-their moved lines on commit ``e60b9a0``, each task
-taking 11 s of processor time. F27 failed
+rows) killed both in the induction step on commit ``026ca60``, each task
+taking 11 s of processor time, and again at their moved lines on commits
+``e60b9a0`` and ``e05f47d``. F27 failed
 ``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
 invariant that the held re-read's context stays in the held phase, because
 the abort moves it to the drain phase, from which it is released as soon as
-nothing of it is in flight. The script's ``--bounded`` option expects a
-task of depth 1, so the bounded check of F26 was run by hand, on a copy
+nothing of it is in flight. On ``e05f47d`` the induction step of F26 failed
+``reread_answer`` instead, which the same release breaks. The script's
+``--bounded`` option expects a task of depth 1, so the bounded check of F26
+was run by hand, on a copy
 with the edit, with the ``prove`` task set to ``mode bmc`` and ``depth 56``
 and the ``reread_inv_`` invariants removed (``chformal -remove -assert
 c:*reread_inv_*``), so that only the four properties were checked. It
