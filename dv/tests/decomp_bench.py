@@ -2,6 +2,7 @@
 
 import collections
 import math
+import os
 
 from mdp import Bench, BenchError, job
 
@@ -135,6 +136,65 @@ def record_cycle(state, k):
                 raise BenchError(f"record {k} was carried by a burst without an OKAY B")
             return burst.b_cycle
     raise BenchError(f"no record burst carried record {k}")
+
+
+def run_seed():
+    """Seed of the run, which cocotb takes from the runner and then mixes per test."""
+    text = os.environ.get("COCOTB_RANDOM_SEED")
+    if text is None or not text.strip().isdigit():
+        raise BenchError(f"run seed unknown (COCOTB_RANDOM_SEED {text!r}), so the release "
+                         f"figures cannot be compared")
+    return int(text)
+
+
+def last_write_b(bench):
+    """B handshake of the last register write, or None if the monitor has not seen it yet."""
+    writes = bench.monitor.axil["aw"]
+    if not writes:
+        return None
+    later = [cycle for cycle in bench.monitor.axil["b"] if cycle > writes[-1]]
+    return later[0] if later else None
+
+
+async def batch_cycles(bench, r, count, cycles, interval=500):
+    """Cycles per job of a batch of count jobs given to ring r with one SQ_PROD write.
+
+    The time runs from the B handshake of the SQ_PROD write to the B handshake of
+    the record burst that completes the batch. Records are consumed every interval
+    cycles while the ring drains.
+    """
+    state = bench.rings[r]
+    given = await bench.push(r)
+    if given != count or state.written != state.submitted:
+        raise BenchError(f"ring {r}: SQ_PROD written with {given} of {state.submitted} jobs, "
+                         f"expected all {count}")
+
+    # Take the doorbell from the monitor, which may sample its B after the write returns
+    doorbell = last_write_b(bench)
+    if doorbell is None:
+        await bench.clocks(1)
+        doorbell = last_write_b(bench)
+    if doorbell is None or doorbell != state.doorbell_cycle:
+        raise BenchError(f"ring {r}: doorbell taken in cycle {state.doorbell_cycle}, B of the "
+                         f"SQ_PROD write in cycle {doorbell}")
+    bench.log.info("SQ_PROD written with %d jobs on ring %d, B in cycle %d", count, r, doorbell)
+    await bench.drain(rings=[r], cycles=cycles, interval=interval)
+
+    # Check the memory latency that the measure assumes, exact when no burst is delayed further
+    answers = [burst.done_cycle - burst.cycle - burst.beats + 1 for burst in bench.monitor.reads
+               if burst.done_cycle is not None]
+    latency = bench.mem.read_latency
+    if min(answers) < latency or (bench.mem.spread == 0 and min(answers) != latency):
+        raise BenchError(f"fastest read answered {min(answers)} cycles after its AR, memory "
+                         f"latency {latency} with a further delay of up to {bench.mem.spread}")
+
+    # End at the record burst that completes the batch, which has the last B of the ring
+    end = record_cycle(state, count - 1)
+    latest = max(burst.b_cycle for burst in state.record_bursts if burst.b_cycle is not None)
+    if latest != end:
+        raise BenchError(f"ring {r}: record {count - 1} has its B in cycle {end}, a record burst "
+                         f"in cycle {latest}")
+    return (end - doorbell) / count
 
 
 # Plans through the model alone
