@@ -20,8 +20,7 @@ from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS, STATUS_ABO
 from um_model import fp, gmd  # noqa: E402
 import decomp_bench  # noqa: E402
 from decomp_bench import (FORMATS_IN, FORMATS_OUT, ORDERS, STORE_FLAGS, ZERO_LINE,  # noqa: E402
-                          mode_overlaps, power_text, record_cycle, run_cases, start_rings,
-                          status_miss)
+                          mode_overlaps, power_text, run_cases, start_rings, status_miss)
 
 POWER_ORDERS = (2, 4, 8)
 # Orders that run every pair of input and output format in CI
@@ -40,6 +39,14 @@ RATE_BATCH = 64
 # ties to the lower seed
 RATE_SEEDS = (93, 30, 57, 79, 14, 25, 27, 34)
 RATE_SEED_RANGE = range(1, 121)
+# Submission and completion rings of the rate tests
+RATE_RING_LOG2 = 10
+# Heaviest-draw batch: entries with a standard deviation of 0.25 per part, the one batch of
+# HEAVY_SEED_RANGE whose jobs need the most rounds in the model, and that round count
+HEAVY_DEVIATION = 0.25
+HEAVY_SEED_RANGE = range(7001, 7121)
+HEAVY_SEED = 7095
+HEAVY_ROUNDS = 236
 TARGET_GMD8_CYCLES = 250
 SLOT_BATCH = 546
 TARGET_SLOT_CYCLES = 136_500
@@ -455,6 +462,13 @@ def plan_batch(batch, seed):
     return [Case(0, gaussian(rng, 8)) for _ in range(batch)]
 
 
+def plan_heavy_batch(seed):
+    rng = np.random.default_rng(seed)
+    return [Case(0, HEAVY_DEVIATION * (rng.standard_normal((8, 8)) +
+                                       1j * rng.standard_normal((8, 8))))
+            for _ in range(RATE_BATCH)]
+
+
 def plan_accuracy(count):
     return [Case(index % 2, matrix) for index, matrix in enumerate(accuracy_matrices(count))]
 
@@ -858,58 +872,69 @@ async def test_odd_accuracy(dut):
 
 # Rates at the specified memory latency
 
-async def run_batch(dut, batch, sq_log2, seed, watchdog):
-    """One batch of 8x8 GMD jobs behind one doorbell; returns the cycles to its last record."""
+async def run_batch(dut, cases, watchdog, sq_log2=RATE_RING_LOG2):
+    """8x8 GMD jobs on one ring behind one SQ_PROD write; returns the cycles per job."""
     bench = Bench(dut, read_latency=MEMORY_LATENCY, write_latency=MEMORY_LATENCY,
                   watchdog=watchdog)
     bench.mem.spread = 0
-    cases = plan_batch(batch, seed)
     submit(bench, cases, sq_log2=sq_log2, cq_log2=sq_log2)
     await start_rings(bench)
-    state = bench.rings[0]
-    await bench.push(0)
-    bench.log.info("doorbell for %d 8x8 GMD jobs in cycle %d", batch, state.doorbell_cycle)
-    await bench.drain(cycles=watchdog, interval=500)
+    per_matrix = await decomp_bench.batch_cycles(bench, 0, len(cases), watchdog, interval=500)
     await bench.finish()
-    items = bench_items(bench, batch)
+    items = bench_items(bench, len(cases))
     check_all(items, log_of(bench))
     rounds = collections.Counter(outcome.record.iterations for _, _, outcome in items)
-    bench.log.info("rounds per job: %s", dict(sorted(rounds.items())))
-    return bench, record_cycle(state, batch - 1) - state.doorbell_cycle
+    total = sum(value * count for value, count in rounds.items())
+    bench.log.info("rounds per job: %s, %d in all", dict(sorted(rounds.items())), total)
+    return bench, per_matrix, total
+
+
+def rate_check(bench, per_matrix, what):
+    bench.log.info("8x8 GMD, binary32 Q, R and P, latency %d, %s: %.1f cycles per matrix from "
+                   "the B of the SQ_PROD write to the B of the last record over %d jobs, "
+                   "target %d", MEMORY_LATENCY, what, per_matrix, RATE_BATCH,
+                   TARGET_GMD8_CYCLES)
+    if per_matrix > TARGET_GMD8_CYCLES:
+        raise BenchError(f"8x8 GMD rate of the {what}: {per_matrix:.1f} cycles per matrix, "
+                         f"target {TARGET_GMD8_CYCLES}")
 
 
 @cocotb.test()
 async def test_gmd8_rate(dut):
-    bench, cycles = await run_batch(dut, RATE_BATCH, 7, 91, 2_000_000)
-    per_matrix = cycles / RATE_BATCH
-    bench.log.info("8x8 GMD, binary32 Q, R and P, latency %d: %.1f cycles per matrix from the "
-                   "doorbell to the last record over %d jobs, target %d", MEMORY_LATENCY,
-                   per_matrix, RATE_BATCH, TARGET_GMD8_CYCLES)
-    if per_matrix > TARGET_GMD8_CYCLES:
-        raise BenchError(f"8x8 GMD rate {per_matrix:.1f} cycles per matrix, target "
-                         f"{TARGET_GMD8_CYCLES}")
+    bench, per_matrix, _ = await run_batch(dut, plan_batch(RATE_BATCH, 91), 2_000_000)
+    rate_check(bench, per_matrix, "batch of seed 91")
+
+
+def model_rounds(cases):
+    """Rounds of the jobs of a batch in the model's GMD alone."""
+    return sum(model_gmd(case.matrix)[1] for case in cases)
+
+
+def record_rounds(cases):
+    """Rounds of the jobs of a batch from the iterations field of the model's records."""
+    return sum(model_job(case).record.iterations for case in cases)
+
+
+def heaviest_seeds(seeds, plan, count_rounds):
+    """The seeds in order of falling round count, ties to the lower seed, with the counts."""
+    rounds = {}
+    for seed in seeds:
+        rounds[seed] = count_rounds(plan(seed))
+        print(f"seed {seed}: {rounds[seed]} rounds", flush=True)
+    return sorted(rounds, key=lambda seed: (-rounds[seed], seed)), rounds
 
 
 def heaviest_rate_seeds():
     """The seeds of RATE_SEED_RANGE in the order of the rate tests, with their round counts."""
-    rounds = {}
-    for seed in RATE_SEED_RANGE:
-        rounds[seed] = sum(model_gmd(case.matrix)[1] for case in plan_batch(RATE_BATCH, seed))
-        print(f"rate seeds: seed {seed} needs {rounds[seed]} rounds", flush=True)
-    return sorted(rounds, key=lambda seed: (-rounds[seed], seed)), rounds
+    return heaviest_seeds(RATE_SEED_RANGE, lambda seed: plan_batch(RATE_BATCH, seed),
+                          model_rounds)
 
 
 async def rate_of_seed(dut, seed):
     """One fresh batch of the rate, which fails above the target."""
-    rounds = sum(model_gmd(case.matrix)[1] for case in plan_batch(RATE_BATCH, seed))
-    bench, cycles = await run_batch(dut, RATE_BATCH, 7, seed, 2_000_000)
-    per_matrix = cycles / RATE_BATCH
-    bench.log.info("8x8 GMD batch of seed %d (%d rounds in the model): %.1f cycles per matrix "
-                   "from the doorbell to the last record, target %d", seed, rounds, per_matrix,
-                   TARGET_GMD8_CYCLES)
-    if per_matrix > TARGET_GMD8_CYCLES:
-        raise BenchError(f"8x8 GMD rate of the batch of seed {seed}: {per_matrix:.1f} cycles per "
-                         f"matrix, target {TARGET_GMD8_CYCLES}")
+    rounds = model_rounds(plan_batch(RATE_BATCH, seed))
+    bench, per_matrix, _ = await run_batch(dut, plan_batch(RATE_BATCH, seed), 2_000_000)
+    rate_check(bench, per_matrix, f"batch of seed {seed} ({rounds} rounds in the model)")
 
 
 @cocotb.test()
@@ -953,11 +978,23 @@ async def test_gmd8_rate_batch_8(dut):
 
 
 @cocotb.test()
+async def test_gmd8_rate_heaviest(dut):
+    bench, per_matrix, rounds = await run_batch(dut, plan_heavy_batch(HEAVY_SEED), 2_000_000)
+
+    # Check from the records that the draw is still the one chosen
+    if rounds != HEAVY_ROUNDS:
+        raise BenchError(f"the batch of seed {HEAVY_SEED} needed {rounds} rounds, not the "
+                         f"{HEAVY_ROUNDS} of its choice")
+    rate_check(bench, per_matrix, f"heaviest batch, seed {HEAVY_SEED} ({rounds} rounds)")
+
+
+@cocotb.test()
 async def test_gmd8_slot(dut):
     # Skip from inside, because a test that the runner names alone would run despite a skip mark
     if not LONG:
         pytest.skip("the 546-job slot runs only with UM_LONG=1")
-    bench, cycles = await run_batch(dut, SLOT_BATCH, 10, 92, 4_000_000)
+    bench, per_matrix, _ = await run_batch(dut, plan_batch(SLOT_BATCH, 92), 4_000_000)
+    cycles = round(per_matrix * SLOT_BATCH)
     bench.log.info("8x8 GMD slot of %d jobs, latency %d: %d cycles from the doorbell to the "
                    "last record, target %d", SLOT_BATCH, MEMORY_LATENCY, cycles,
                    TARGET_SLOT_CYCLES)
@@ -1133,7 +1170,8 @@ def model_run(names):
              "accuracy": lambda: plan_accuracy(300 if LONG else 16),
              "odd_accuracy": lambda: plan_odd_accuracy(100 if LONG else 8),
              "singular": plan_singular, "singular_hardest": plan_singular_hardest,
-             "rate": lambda: plan_batch(RATE_BATCH, 91)}
+             "rate": lambda: plan_batch(RATE_BATCH, 91),
+             "heavy": lambda: plan_heavy_batch(HEAVY_SEED)}
 
     def check(name, items):
         if name in ("orders", "odd", "odd_special", "mixed", "odd_accuracy"):
@@ -1163,7 +1201,18 @@ def check_rate_seeds():
     return chosen == RATE_SEEDS
 
 
+def check_heavy_seed():
+    """Draw every batch of HEAVY_SEED_RANGE again and compare the choice with HEAVY_SEED."""
+    order, rounds = heaviest_seeds(HEAVY_SEED_RANGE, plan_heavy_batch, record_rounds)
+    chosen = order[0]
+    print(f"heavy seed: heaviest {chosen} with {rounds[chosen]} rounds, HEAVY_SEED "
+          f"{HEAVY_SEED} with {HEAVY_ROUNDS}", flush=True)
+    return (chosen, rounds[chosen]) == (HEAVY_SEED, HEAVY_ROUNDS)
+
+
 if __name__ == "__main__":
     if sys.argv[1:] == ["rate_seeds"]:
         sys.exit(0 if check_rate_seeds() else 1)
+    if sys.argv[1:] == ["heavy_seed"]:
+        sys.exit(0 if check_heavy_seed() else 1)
     sys.exit(0 if model_run(sys.argv[1:]) else 1)
