@@ -6,7 +6,7 @@ import sys
 import cocotb
 import numpy as np
 
-from decomp_bench import record_cycle
+from decomp_bench import batch_cycles, run_seed
 from mdp import (ACCURACY_BOUND, LONG, NUM_RINGS, Bench, BenchError, accuracy_matrices,
                  add_every_format, fp, gaussian, job, rank_deficient, scaled, sqrd)
 
@@ -14,6 +14,13 @@ FORMATS_IN = (job.IN_B16, job.IN_B32, job.IN_FIXED)
 FORMATS_OUT = (job.OUT_B16, job.OUT_B32)
 MEMORY_LATENCY = 100
 CYCLE_BATCHES = ((4, 256), (8, 64))
+# Cycles per matrix that release 1.0 stated for test_cycles, measured at run seed 1
+RELEASE_CYCLES = {4: 26.46, 8: 141.34}
+RELEASE_SEED = 1
+RATE_BATCH = 256
+RATE_RING_LOG2 = 10
+# Release 1.0's stated figure for 4x4 sorted QRD
+RELEASE_SQRD4_CYCLES = RELEASE_CYCLES[4]
 # Diagonal elements that rank deficiency makes zero, relative to the input norm
 RANK_BOUND = 2.0 ** -12
 
@@ -319,21 +326,51 @@ async def test_cycles(dut):
     # Run each batch alone, with one doorbell
     figures = []
     for r, (n, batch) in enumerate(CYCLE_BATCHES):
-        state = bench.rings[r]
         for _ in range(batch):
             bench.add_job(r, gaussian(rng, n), job.IN_B32, job.OUT_B32, mode=job.MODE_SQRD)
-        await bench.push(r)
-        bench.log.info("doorbell for %d %dx%d sorted QRD jobs in cycle %d", batch, n, n,
-                       state.doorbell_cycle)
-        await bench.drain(rings=[r], cycles=2_000_000, interval=500)
-        per_matrix = (record_cycle(state, batch - 1) - state.doorbell_cycle) / batch
-        figures.append((n, batch, per_matrix))
+        figures.append((n, batch, await batch_cycles(bench, r, batch, 2_000_000)))
     await bench.finish()
     require_ok(bench, sum(batch for _, batch, _ in figures))
+
+    # Compare with the release at the run seed that it measured, to the two decimals it gave
+    seed = run_seed()
+    slower = []
     for n, batch, per_matrix in figures:
         bench.log.info("%dx%d sorted QRD, binary32 Q and R, memory latency %d: %.2f cycles per "
                        "matrix from the doorbell to the last record over %d jobs (make test, "
-                       "tests/test_sqrd.test_cycles)", n, n, MEMORY_LATENCY, per_matrix, batch)
+                       "tests/test_sqrd.test_cycles), release 1.0 stated %.2f at seed %d",
+                       n, n, MEMORY_LATENCY, per_matrix, batch, RELEASE_CYCLES[n], RELEASE_SEED)
+        if seed == RELEASE_SEED and round(per_matrix, 2) > RELEASE_CYCLES[n]:
+            slower.append(f"{n}x{n} {per_matrix:.2f} against {RELEASE_CYCLES[n]:.2f}")
+    if seed != RELEASE_SEED:
+        bench.log.info("run seed %d: not compared with the release figures", seed)
+    if slower:
+        raise BenchError("sorted QRD slower than release 1.0 stated: " + ", ".join(slower))
+
+
+@cocotb.test()
+async def test_sqrd4_rate(dut):
+    # Answer every burst exactly at the latency
+    bench = Bench(dut, read_latency=MEMORY_LATENCY, write_latency=MEMORY_LATENCY,
+                  watchdog=2_000_000)
+    bench.mem.spread = 0
+
+    # Draw the matrices of the 4x4 batch of test_cycles, which gave the release figure
+    rng = np.random.default_rng(64)
+    bench.define_ring(0, sq_log2=RATE_RING_LOG2, cq_log2=RATE_RING_LOG2)
+    for _ in range(RATE_BATCH):
+        bench.add_job(0, gaussian(rng, 4), job.IN_B32, job.OUT_B32, mode=job.MODE_SQRD)
+    await bench.start_rings()
+    per_matrix = await batch_cycles(bench, 0, RATE_BATCH, 1_000_000, interval=100)
+    await bench.finish()
+    require_ok(bench, RATE_BATCH)
+    bench.log.info("4x4 sorted QRD, binary32 in and out, latency %d: %.2f cycles per matrix "
+                   "from the B of the SQ_PROD write to the B of the last record over %d jobs, "
+                   "release 1.0 stated %.2f", MEMORY_LATENCY, per_matrix, RATE_BATCH,
+                   RELEASE_SQRD4_CYCLES)
+    if round(per_matrix, 2) > RELEASE_SQRD4_CYCLES:
+        raise BenchError(f"4x4 sorted QRD rate {per_matrix:.2f} cycles per matrix, release 1.0 "
+                         f"stated {RELEASE_SQRD4_CYCLES:.2f}")
 
 
 # The accuracy set through the model alone
