@@ -17,8 +17,7 @@ from mdp import (ACCURACY_BOUND, HALF_BOUND, LONG, NUM_RINGS, STATUS_ABORTING,  
 from um_model import evd  # noqa: E402
 import decomp_bench  # noqa: E402
 from decomp_bench import (FORMATS_IN, FORMATS_OUT, ORDERS, STORE_FLAGS, ZERO_LINE,  # noqa: E402
-                          mode_overlaps, power_text, record_cycle, run_cases, start_rings,
-                          status_miss)
+                          mode_overlaps, power_text, run_cases, start_rings, status_miss)
 
 SHIFTS = (evd.RAYLEIGH, evd.WILKINSON)
 SHIFT_NAMES = {evd.RAYLEIGH: "Rayleigh", evd.WILKINSON: "Wilkinson"}
@@ -26,6 +25,10 @@ CAP_MAX = evd.ITER_CAP_MAX
 ACCURACY_SEED = 4242
 MEMORY_LATENCY = 100
 CYCLE_BATCH = 32
+# Cycles per matrix that release 1.0 stated for test_evd8_cycles (Rayleigh shift only),
+# measured at run seed 1
+RELEASE_CYCLES = {evd.RAYLEIGH: 571.0}
+RELEASE_SEED = 1
 # Iterations of the Wilkinson shift on two equal Toeplitz blocks, from the EVD chapter
 TOEPLITZ_WILKINSON_ITERATIONS = 12
 # Eigenvalues against scipy.linalg.eigh, relative to the largest magnitude (binary32 output)
@@ -647,23 +650,32 @@ async def test_evd8_cycles(dut):
     # Run each batch alone, with one doorbell
     figures = []
     for r, cases in batches.items():
-        state = bench.rings[r]
         submit(bench, cases)
-        await bench.push(r)
-        bench.log.info("doorbell for %d 8x8 EVD jobs, %s shift, in cycle %d", CYCLE_BATCH,
-                       SHIFT_NAMES[shifts[r]], state.doorbell_cycle)
-        await bench.drain(rings=[r], cycles=2_000_000, interval=500)
-        figures.append((shifts[r], (record_cycle(state, CYCLE_BATCH - 1) - state.doorbell_cycle)
-                        / CYCLE_BATCH))
+        bench.log.info("%d 8x8 EVD jobs, %s shift", CYCLE_BATCH, SHIFT_NAMES[shifts[r]])
+        figures.append((shifts[r], await decomp_bench.batch_cycles(bench, r, CYCLE_BATCH,
+                                                                   2_000_000)))
     await bench.finish()
     items = bench_items(bench, CYCLE_BATCH * len(batches))
     check_all(items, bench.log.info)
     bench.log.info("iterations: %s", iteration_summary(items))
+
+    # Compare with the release where it gave a figure, at its seed and to its one decimal
+    seed = decomp_bench.run_seed()
+    slower = []
     for shift, per_matrix in figures:
+        release = RELEASE_CYCLES.get(shift)
         bench.log.info("8x8 EVD, %s shift, binary32 V and U, memory latency %d: %.1f cycles per "
                        "matrix from the doorbell to the last record over %d jobs (make test%s, "
-                       "tests/test_evd.test_evd8_cycles)", SHIFT_NAMES[shift], MEMORY_LATENCY,
-                       per_matrix, CYCLE_BATCH, " with UM_LONG=1" if LONG else "")
+                       "tests/test_evd.test_evd8_cycles), %s", SHIFT_NAMES[shift],
+                       MEMORY_LATENCY, per_matrix, CYCLE_BATCH, " with UM_LONG=1" if LONG else "",
+                       f"release 1.0 stated {release:.1f} at seed {RELEASE_SEED}"
+                       if release is not None else "no release figure")
+        if release is not None and seed == RELEASE_SEED and round(per_matrix, 1) > release:
+            slower.append(f"{SHIFT_NAMES[shift]} shift {per_matrix:.1f} against {release:.1f}")
+    if seed != RELEASE_SEED:
+        bench.log.info("run seed %d: not compared with the release figures", seed)
+    if slower:
+        raise BenchError("8x8 EVD slower than release 1.0 stated: " + ", ".join(slower))
 
 
 # Plans through the model alone

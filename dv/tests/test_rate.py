@@ -3,7 +3,7 @@
 import cocotb
 import numpy as np
 
-from decomp_bench import record_cycle
+from decomp_bench import batch_cycles, record_cycle, run_seed
 from mdp import TARGET_QRD4_CYCLES, Bench, BenchError, gaussian, job
 
 MEMORY_LATENCY = 100
@@ -12,6 +12,9 @@ BATCH = 256
 # Records that bound the sustained window, four turns of the 32 contexts apart
 WINDOW_FIRST = 64
 WINDOW_LAST = 192
+
+# Sustained figures that release 1.0 stated for test_qrd4_rate at run seeds 1 to 4
+RELEASE_QRD4_CYCLES = {1: 11.59, 2: 11.53, 3: 11.36, 4: 11.43}
 
 RECORD_BATCH = 512
 RECORD_FIRST = 64
@@ -90,25 +93,29 @@ async def test_qrd4_rate(dut):
     state = bench.rings[0]
 
     # Ring the doorbell once for the whole batch
-    await bench.push(0)
-    bench.log.info("doorbell for %d 4x4 QRD jobs in cycle %d", BATCH, state.doorbell_cycle)
-    await bench.drain(cycles=1_500_000, interval=500)
+    from_doorbell = await batch_cycles(bench, 0, BATCH, 1_500_000)
     await bench.finish()
     bench.log.info("memory: %s", bench.mem.order_report())
 
-    # Measure from the B handshakes of the doorbell and of the record bursts
-    last = record_cycle(state, BATCH - 1)
-    from_doorbell = (last - state.doorbell_cycle) / BATCH
+    # Measure between the B handshakes of the record bursts
     sustained = (record_cycle(state, WINDOW_LAST) - record_cycle(state, WINDOW_FIRST)) / \
         (WINDOW_LAST - WINDOW_FIRST)
     fitted = window_slope(state, WINDOW_FIRST, WINDOW_LAST)
+    seed = run_seed()
+    release = RELEASE_QRD4_CYCLES.get(seed)
     bench.log.info("4x4 QRD, binary32 Q and R, latency %d: %.2f cycles per matrix from record "
                    "%d to record %d (%.2f fitted over every record between), %.2f from the "
-                   "doorbell to the last record, target %d", MEMORY_LATENCY, sustained,
-                   WINDOW_FIRST, WINDOW_LAST, fitted, from_doorbell, TARGET_QRD4_CYCLES)
+                   "doorbell to the last record, target %d, %s", MEMORY_LATENCY, sustained,
+                   WINDOW_FIRST, WINDOW_LAST, fitted, from_doorbell, TARGET_QRD4_CYCLES,
+                   f"release 1.0 stated {release:.2f} at run seed {seed}" if release is not None
+                   else f"no release figure at run seed {seed}")
     if sustained > TARGET_QRD4_CYCLES:
         raise BenchError(f"4x4 QRD rate {sustained:.2f} cycles per matrix, target "
                          f"{TARGET_QRD4_CYCLES}")
+    # Compare at the two decimals that the release gave
+    if release is not None and round(sustained, 2) > release:
+        raise BenchError(f"4x4 QRD rate {sustained:.2f} cycles per matrix, release 1.0 stated "
+                         f"{release:.2f} at run seed {seed}")
 
 
 @cocotb.test()
