@@ -236,7 +236,20 @@ A P from the record's ``perm`` before it applies the bounds.
      - A batch of 256 4x4 and then one of 64 8x8 sorted-QRD jobs with
        binary32 output at a memory latency of 100 cycles, one doorbell each.
        Prints cycles per matrix from the doorbell's B handshake to the last
-       record's, divided by the batch size. There is no target.
+       record's, divided by the batch size. The requirements give no target.
+       At run seed 1 the test fails above the figures that release 1.0
+       stated for it, 26.46 (4x4) and 141.34 (8x8), so that work on another
+       mode cannot slow sorted QRD unseen. At other seeds it only prints.
+     - Sorted-QRD rate
+   * - ``test_sqrd4_rate``
+     - 256 4x4 sorted-QRD jobs with binary32 input and output (the draw of
+       the 4x4 batch of ``test_cycles``) on one ring with submission and
+       completion rings of 1,024 entries, ``SQ_PROD`` written once with 256,
+       records consumed as they are published, and the memory at exactly 100
+       cycles of latency. The cycles from the B handshake of the ``SQ_PROD``
+       write to that of the record burst that completes the batch, divided
+       by 256, must be at most 26.46, the figure that release 1.0 stated for
+       4x4 sorted QRD. Every output is compared bit for bit with the model.
      - Sorted-QRD rate
 
 The accuracy set can also be run through the model alone. From
@@ -443,8 +456,10 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        misses printed
      - Accuracy requirement
    * - ``test_gmd8_rate``
-     - 64 8x8 GMD jobs with binary32 input and output behind one doorbell,
-       at a memory latency of 100 cycles for reads and writes. The cycles
+     - 64 8x8 GMD jobs with binary32 input and output on one ring with
+       submission and completion rings of 1,024 entries, ``SQ_PROD`` written
+       once with 64, records consumed as they are published, at a memory
+       latency of exactly 100 cycles for reads and writes. The cycles
        from the B handshake of the ``SQ_PROD`` write to that of the record
        burst that carries the last record, divided by 64, must be at most
        250. The test prints the figure and the rounds per job.
@@ -460,6 +475,17 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        batches again through the model and checks the choice. Each test prints
        the model's round count of its batch and its figure, and fails above
        250 cycles per matrix.
+     - GMD rate over several draws, R12
+   * - ``test_gmd8_rate_heaviest``
+     - The measure of ``test_gmd8_rate`` on one more batch of 64 8x8
+       matrices whose entries have independent real and imaginary parts of
+       standard deviation 0.25. Of the 120 batches drawn from seeds 7001 to
+       7120, it runs the one whose records need the most equalization
+       rounds in the model (``HEAVY_SEED``, 236 rounds in all). The test
+       fails if the records give another round count, so a change of the
+       draw is seen, and above 250 cycles per matrix.
+       ``python3 dv/tests/test_gmd.py heavy_seed`` draws the 120 batches
+       again through the model and checks the choice.
      - GMD rate over several draws, R12
    * - ``test_gmd8_slot``
      - 546 8x8 GMD jobs measured in the same way, which must complete
@@ -489,7 +515,7 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
 The plans of these tests can also be run through the model alone. Run
 ``python3 dv/tests/test_gmd.py`` with the Python of ``build/venv`` and any of
 ``orders``, ``special``, ``odd``, ``odd_special``, ``mixed``, ``accuracy``,
-``odd_accuracy``, ``singular``, ``singular_hardest`` and ``rate`` (all of them by default, and the accuracy sets
+``odd_accuracy``, ``singular``, ``singular_hardest``, ``rate`` and ``heavy`` (all of them by default, and the accuracy sets
 of 300 and of 100 per order with ``UM_LONG=1``). It runs every
 job of the plan through the model, applies the checks above and prints a
 line for each plan.
@@ -586,7 +612,10 @@ pass the screen unless a test skews them on purpose.
        a memory latency of 100 cycles and one doorbell, followed with
        ``UM_LONG=1`` by a batch with the Wilkinson shift. Prints cycles per
        matrix from the doorbell's B handshake to the last record's, divided
-       by 32, and the iterations. There is no target.
+       by 32, and the iterations. The requirements give no target. At run
+       seed 1 the Rayleigh batch fails above 571.0, the figure that release
+       1.0 stated for it. The release gave no figure for the Wilkinson
+       batch, which only prints.
      - EVD rate
 
 The plans of these tests can also be run through the model alone. Run
@@ -938,6 +967,16 @@ Ring index wrap (``test_wrap``)
 Rate (``test_rate``)
 ~~~~~~~~~~~~~~~~~~~~
 
+The rate and cycle tests of every mode (``test_rate``,
+``test_sqrd.test_cycles``, ``test_sqrd4_rate``, the GMD rate tests and
+``test_evd8_cycles``) give each batch to its ring with one ``SQ_PROD``
+write and fail if that write does not carry the whole batch. They take the
+start from the B handshake of that write as the monitor saw it. They fail
+if a read was answered sooner than the memory latency, if the memory runs
+with no further delay and no read was answered at exactly the latency, or
+if a record burst of the ring got its B after the one that completes the
+batch.
+
 .. list-table::
    :header-rows: 1
 
@@ -949,8 +988,10 @@ Rate (``test_rate``)
        memory at 100 cycles of latency with no further delay. The time
        between the records of jobs 64 and 192 (the B handshakes of the
        record bursts that carry them), divided by 128, must be at most 12.
-       Also prints the time from the doorbell's B handshake to the last
-       record, divided by 256.
+       At run seeds 1 to 4 it must also be at most the figure that release
+       1.0 stated for that seed: 11.59, 11.53, 11.36 and 11.43. Also prints
+       the time from the doorbell's B handshake to the last record, divided
+       by 256.
      - R9, R11, R21, rate target
    * - ``test_record_rate``
      - 512 jobs with order 9 on one ring, so that only descriptors and
