@@ -967,7 +967,7 @@ Ring index wrap (``test_wrap``)
 Rate (``test_rate``)
 ~~~~~~~~~~~~~~~~~~~~
 
-The rate and cycle tests of every mode (``test_rate``,
+The rate and cycle tests of every mode (``test_qrd4_rate``,
 ``test_sqrd.test_cycles``, ``test_sqrd4_rate``, the GMD rate tests and
 ``test_evd8_cycles``) give each batch to its ring with one ``SQ_PROD``
 write and fail if that write does not carry the whole batch. They take the
@@ -975,7 +975,8 @@ start from the B handshake of that write as the monitor saw it. They fail
 if a read was answered sooner than the memory latency, if the memory runs
 with no further delay and no read was answered at exactly the latency, or
 if a record burst of the ring got its B after the one that completes the
-batch.
+batch. A figure is compared with one that release 1.0 stated at the number
+of decimals that the release gave.
 
 .. list-table::
    :header-rows: 1
