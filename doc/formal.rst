@@ -1174,8 +1174,8 @@ counts as its own, because all their names begin with ``reread_``.
 ``python3 formal/mutants/run.py formal/mutants/mutants.tsv build/fm
 --only F26 F27`` (the command of ``make formal-mutants`` for these two
 rows) killed both in the induction step on commit ``026ca60``, and again at
-their moved lines on commit ``e60b9a0``, each task
-taking 11 s of processor time. F27 failed
+their moved lines on commit ``e60b9a0``, each task taking 11 s of processor
+time, and on commit ``5797ffb``, taking 24 and 25 s. F27 failed
 ``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
 invariant that the held re-read's context stays in the held phase, because
 the abort moves it to the drain phase, from which it is released as soon as
