@@ -1175,7 +1175,7 @@ counts as its own, because all their names begin with ``reread_``.
 --only F26 F27`` (the command of ``make formal-mutants`` for these two
 rows) killed both in the induction step on commit ``026ca60``, each task
 taking 11 s of processor time, and again at their moved lines on commits
-``e60b9a0`` and ``e05f47d``. F27 failed
+``e60b9a0``, ``5797ffb`` and ``e05f47d``. F27 failed
 ``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
 invariant that the held re-read's context stays in the held phase, because
 the abort moves it to the drain phase, from which it is released as soon as
