@@ -576,6 +576,66 @@ module um_ctx
   end
 
 `ifndef SYNTHESIS
+  // No operand reads a part left alone by a write that lands with the read
+  // Forwarding replaces only the parts that a write carries. When the write
+  // registers hold one part of a word that is read in the same cycle, and
+  // the write half of that cycle does not carry the other part, that part
+  // comes from the macro in mid-write, whose data the macro does not
+  // promise, so no PE and no store step may use it.
+  logic [NUM_MEMS-1:0][NUM_BANKS-1:0][1:0] torn_d;
+  logic [NUM_MEMS-1:0][NUM_BANKS-1:0][1:0] torn_q;
+  logic                                    torn_read;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NUM_MEMS; m++) begin
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        logic collide;
+        logic newer;
+        collide = rd_en[m][b] && (wr_re_q[m][b] || wr_im_q[m][b])
+               && (wr_word_q[m][b] == rd_word[m][b]);
+        newer = write.bank[m][b].word == rd_word[m][b];
+        torn_d[m][b][0] = collide && !wr_re_q[m][b] && !(newer && wr_re_d[m][b]);
+        torn_d[m][b][1] = collide && !wr_im_q[m][b] && !(newer && wr_im_d[m][b]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      torn_q <= '0;
+    end else begin
+      torn_q <= torn_d;
+    end
+  end
+
+  function automatic logic reads_torn(um_src_t source,
+                                      logic [NUM_MEMS-1:0][NUM_BANKS-1:0][1:0] torn);
+    if (!(source.kind inside {SRC_V, SRC_L, SRC_P})) begin
+      return 1'b0;
+    end
+    return torn[source.kind-SRC_V][source.bank][source.im];
+  endfunction
+
+  always_comb begin
+    torn_read = 1'b0;
+    for (int unsigned p = 0; p < NUM_VPE; p++) begin
+      if (vpe_in_d[p].ctrl.valid) begin
+        torn_read |= reads_torn(vpe_step_q[p].x, torn_q) || reads_torn(vpe_step_q[p].y, torn_q) ||
+            reads_torn(vpe_step_q[p].z, torn_q);
+      end
+    end
+    for (int unsigned p = 0; p < NUM_BPE; p++) begin
+      if (bpe_in_d[p].ctrl.valid) begin
+        torn_read |= reads_torn(bpe_step_q[p].x, torn_q) || reads_torn(bpe_step_q[p].y, torn_q);
+      end
+    end
+    if (store_read_q) begin
+      torn_read |= torn_q != '0;
+    end
+  end
+
+  `UM_ASSERT(ctx_part_collision, !torn_read)
+
   // Operands come only from banks the step reads, and from their own sets
   // The step carries one word per bank, so a bank cannot be read at two words
   // in one step. What can go wrong is an operand that names a bank the step

@@ -568,6 +568,39 @@ module um_ctx_direct
     end
   endtask
 
+  // Read one part of a word on y, with x left at zero
+  // A part that a write leaves alone while the other part lands at the end
+  // of the read cycle is not promised, so such cases read the written part
+  // alone. Only the y input of a value PE takes both parts of P.
+  task automatic rd_part(int t, int mem, int bank, int word, logic basis, logic im, int want);
+    int    pe;
+    string where;
+    if (plan_role[t] != ROLE_READER) begin
+      bench_fail($sformatf("no reader step in cycle %0d", t));
+      return;
+    end
+    read_bank(t, mem, bank, word);
+    if (basis) begin
+      pe = next_bpe[t]++;
+      plan_issue[t].bpe[pe].ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: '0, mirror: 1'b0,
+                                     zpass: 1'b0};
+      plan_issue[t].bpe[pe].x = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+      plan_issue[t].bpe[pe].y = '{kind: src_of(mem), bank: BANK_W'(bank), im: im};
+      where = $sformatf("basis PE %0d", pe);
+      add_check(t, STEP_PE_START, PROBE_BPE_Y, pe, bank_loc(mem, bank, word, im), want,
+                {where, " y"});
+    end else begin
+      pe = next_vpe[t]++;
+      plan_issue[t].vpe[pe].ctrl = '{valid: 1'b1, op: PE_COPY, dsrc: DSRC_LOCK, dir_pe: '0,
+                                     mirror: 1'b0, half: 1'b0};
+      plan_issue[t].vpe[pe].x = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
+      plan_issue[t].vpe[pe].y = '{kind: src_of(mem), bank: BANK_W'(bank), im: im};
+      where = $sformatf("value PE %0d", pe);
+      add_check(t, STEP_PE_START, PROBE_VPE_Y, pe, bank_loc(mem, bank, word, im), want,
+                {where, " y"});
+    end
+  endtask
+
   // Read a scalar on x and z of a value PE, or a direction word on a value
   // and a basis PE in stored replay
   task automatic rd_entry(int t, loc_kind_e kind, int entry, int want_id);
@@ -825,8 +858,13 @@ module um_ctx_direct
     reader(r, CTX_A);
     re_id = latest(OLD, 0, re_id, FIRST, r);
     im_id = latest(OLD, 0, im_id, FIRST, r);
-    rd_word(r, mem, BANK_A, WORD_A, mem == MEM_L, re_id, im_id);
-    if (mem == MEM_P) rd_word(r, mem, BANK_A, WORD_A, 1'b1, re_id, im_id);
+    if (distance == STEP_WB_OFFSET) begin
+      rd_part(r, mem, BANK_A, WORD_A, mem == MEM_L, im, im ? im_id : re_id);
+      if (mem == MEM_P) rd_part(r, mem, BANK_A, WORD_A, 1'b1, im, im ? im_id : re_id);
+    end else begin
+      rd_word(r, mem, BANK_A, WORD_A, mem == MEM_L, re_id, im_id);
+      if (mem == MEM_P) rd_word(r, mem, BANK_A, WORD_A, 1'b1, re_id, im_id);
+    end
     run_plan();
   endtask
 
@@ -853,11 +891,23 @@ module um_ctx_direct
     writer(FIRST + 1, CTX_A);
     wr_word(FIRST + 1, mem, BANK_A, WORD_A, second_re, second_im, b_re, b_im);
     reader(r, CTX_A);
-    rd_word(r, mem, BANK_A, WORD_A, mem == MEM_L, latest(a_re, FIRST, b_re, FIRST + 1, r),
-            latest(a_im, FIRST, b_im, FIRST + 1, r));
-    if (mem == MEM_P) begin
-      rd_word(r, mem, BANK_A, WORD_A, 1'b1, latest(a_re, FIRST, b_re, FIRST + 1, r),
+    if (distance == STEP_WB_OFFSET + 1 && second_re != second_im) begin
+      // The second write lands with the read and leaves a part alone
+      rd_part(r, mem, BANK_A, WORD_A, mem == MEM_L, second_im,
+              second_im ? latest(a_im, FIRST, b_im, FIRST + 1, r)
+                        : latest(a_re, FIRST, b_re, FIRST + 1, r));
+      if (mem == MEM_P) begin
+        rd_part(r, mem, BANK_A, WORD_A, 1'b1, second_im,
+                second_im ? latest(a_im, FIRST, b_im, FIRST + 1, r)
+                          : latest(a_re, FIRST, b_re, FIRST + 1, r));
+      end
+    end else begin
+      rd_word(r, mem, BANK_A, WORD_A, mem == MEM_L, latest(a_re, FIRST, b_re, FIRST + 1, r),
               latest(a_im, FIRST, b_im, FIRST + 1, r));
+      if (mem == MEM_P) begin
+        rd_word(r, mem, BANK_A, WORD_A, 1'b1, latest(a_re, FIRST, b_re, FIRST + 1, r),
+                latest(a_im, FIRST, b_im, FIRST + 1, r));
+      end
     end
     run_plan();
   endtask
@@ -966,15 +1016,21 @@ module um_ctx_direct
                           BANK_A, BANK_A + 1, BANK_A + 4)});
     r = FIRST + distance;
     writer(FIRST, CTX_A);
+    // A store step reads whole words, so it meets no part write that lands
+    // with its read
     wr_word(FIRST, MEM_V, BANK_A, WORD_A, 1'b1, 1'b1, v_re, v_im);
-    wr_word(FIRST, MEM_L, BANK_A + 1, WORD_A, 1'b1, 1'b0, l_re, l_im);
-    wr_word(FIRST, MEM_P, BANK_A + 4, WORD_A, 1'b0, 1'b1, p_re, p_im);
+    wr_word(FIRST, MEM_L, BANK_A + 1, WORD_A, 1'b1, distance == STEP_WB_OFFSET, l_re, l_im);
+    wr_word(FIRST, MEM_P, BANK_A + 4, WORD_A, distance == STEP_WB_OFFSET, 1'b1, p_re, p_im);
     store(r, CTX_A, WORD_A);
     if (seen(FIRST, r)) begin
       store_expect(r, MEM_V, BANK_A, 1'b0, v_re);
       store_expect(r, MEM_V, BANK_A, 1'b1, v_im);
       store_expect(r, MEM_L, BANK_A + 1, 1'b0, l_re);
       store_expect(r, MEM_P, BANK_A + 4, 1'b1, p_im);
+      if (distance == STEP_WB_OFFSET) begin
+        store_expect(r, MEM_L, BANK_A + 1, 1'b1, l_im);
+        store_expect(r, MEM_P, BANK_A + 4, 1'b0, p_re);
+      end
     end
     run_plan();
   endtask
