@@ -152,13 +152,24 @@ so the data cycle adds only an AND-OR select in front of the operand
 crossbar and the store registers. The context numbers of the scalar and
 direction reads are compared with those of both writes once for all banks.
 
-A read may therefore be issued up to ``STEP_FWD_DEPTH`` (2) cycles before the
-write of its word lands, and never earlier, which the pending bits of the
-sequencer ensure. A write further ahead is not seen, so a step that reads a
+A write lands at the edge that ends cycle c + ``STEP_WB_OFFSET`` of its
+step's issue cycle c, and a read issued in cycle r sees every write that
+lands at the edge that ends r + 1 or earlier. A dependent read may therefore
+be issued from cycle c + ``STEP_DEP_ISSUE`` (c + 32) on, and never earlier,
+which the pending bits of the sequencer ensure. A write further ahead is not
+seen, so a step that reads a
 word before a later step overwrites it gets the old value. Each
 ``um_ctx_fwd`` keeps a simulation record of its array and asserts that
 every read returns the newest write that lands by the end of its data
 cycle (``fwd_read_newest``).
+
+A write of one part that lands at the end of a read's own cycle leaves the
+other part of the word to the bank, whose macro is written in that cycle.
+The project's macro model returns the old bits outside the write mask, but
+the design does not rely on it: no operand and no store step may use such a
+part, unless the write half of the same cycle carries it, and ``um_ctx``
+asserts this (``ctx_part_collision``). The group sequences of every mode
+contain no such read, and no test fires the assertion.
 
 Steps
 -----
@@ -351,8 +362,8 @@ A dependent step can issue in cycle c + ``STEP_DEP_ISSUE``, one cycle
 before that, because the context memory forwards the write to reads issued
 in that cycle and the next (see Write forwarding). The issue-to-dependent-issue
 time T is therefore 32 cycles. The pending bits of a step clear in cycle
-c + 27, because a step selected in the following cycle issues four cycles
-later. The step retires ``STEP_FWD_DEPTH`` cycles after the clear, so that
+c + ``STEP_WB_OFFSET`` - ``ISSUE_LEAD`` - ``STEP_FWD_DEPTH`` (c + 27),
+because a step selected in the following cycle issues four cycles later. The step retires ``STEP_FWD_DEPTH`` cycles after the clear, so that
 a store step selected after the retirement issues after the write has
 landed, and ``ctx_free`` of a draining context comes no earlier than its
 last write. The sequencer takes these times from its own flight record
@@ -418,8 +429,8 @@ and an assertion stops a simulation in which a step names another.
        written
 
 A result select names a value or basis PE and its x, y or z result, or zero,
-one or the load data of the bank. Each bank is kept as a real and an
-imaginary RAM, so a step can write one part of a word and leave the other.
+one or the load data of the bank. Each bank has a write enable for each
+part, so a step can write one part of a word and leave the other.
 
 Packing
 ~~~~~~~
@@ -490,7 +501,8 @@ step is ready, so a step waits as a whole until every element and entry it
 touches is clear. The sequencer keeps a pending bit for every value element,
 every scalar entry and every direction-store entry of every context.
 Selecting a step sets the bits of everything it touches, and the bits clear
-``STEP_FWD_DEPTH`` cycles before its write lands. Element (r, c) of P shares the bit of element (r, c) of
+in cycle c + 27 of its issue cycle c, so that a dependent step issues from
+c + ``STEP_DEP_ISSUE`` on (see Step pipeline). Element (r, c) of P shares the bit of element (r, c) of
 V, because no sequence needs them apart. Left-basis column r is touched
 only by the C2R and R2Z groups on row r, and each of them touches row r of
 V at every column not yet placed at its column step. The columns not yet
@@ -1476,8 +1488,8 @@ model. For
 every issued step it checks that each group is the next one of its
 context's sequence, that every operand of the group names the expected
 element of its own context (a step that used one bank for two groups would
-fail here), that no element or scalar entry is read more than
-``STEP_FWD_DEPTH`` cycles before the write of an earlier step lands, that
+fail here), that no element or scalar entry is read before cycle
+c + ``STEP_DEP_ISSUE`` of the earlier step issued in cycle c that writes it, that
 store steps read only landed writes, and that no PE is active outside a
 group. The shortest dependent issue it sees must be ``STEP_DEP_ISSUE``. It
 compares R and Q bit for bit with the model when the last store step

@@ -973,7 +973,14 @@ The GMD accuracy study (``make gmd-study``, described in
 model. On the 300 Gaussian 8 x 8 matrices of the requirements every matrix
 meets the diagonal, reconstruction and unitarity bounds, with a diagonal
 error of 2^-13.44 at most. An order-8 job of R rounds has a dependency depth
-of 54 + 8R T.
+of 54 + 8R T. Each round decision adds about 19 cycles to its dependency,
+because the answer leaves five cycles after the writeback of the last
+awaited step and the next step is packed after the answer (see the core
+document, Step pipeline). With T = 32 cycles and 16 order-8 contexts, a job
+of 8 rounds therefore needs about 255 cycles per matrix from its depth
+alone. The rate of a batch is lower, because its jobs need 3 to 4 rounds
+on average, and it is measured by the rate tests, not derived from this
+figure.
 
 Every pair operation changes the product a c by the rounding of its
 rotations, about 2^-19 t / s2 relative, and this drift ends up in the last

@@ -22,10 +22,15 @@ case, and showed no fault, so it adds no row.
 
 The write forwarding of the context memory, which lets a dependent step
 read a word up to two cycles before its write lands and so shortens T to
-32 cycles, has not been reviewed in this way. It changes the premise of the
-macro change above, because a V, L or P word can now be read in the cycle
-in which it is written, and ``um_ctx`` then replaces the macro's read data.
-Store steps and the release still wait for the last write to land.
+32 cycles, and the packer's pick of pivot and EVD answers were reviewed in
+the same way. Rows R24 to R26 come from that review. The cases worked that
+showed no fault were dependent reads 32 and 33 cycles after a whole-word
+write, two contexts on one bank in the same cycles, the first compute step
+after the last load step, a store step right after retirement, scalar
+entries and direction replay between consecutive steps, the pivot, EVD and
+GMD start and rank decisions, m ahead of the first ``GMP`` write, an abort
+with steps in flight, ``ctx_free`` and a new job on the same context, a
+reset with steps in flight, and three answers in one cycle.
 
 The store buffer now writes each bank from its own register one cycle after
 the row look-up. A job is still handed on in the look-up cycle of its last
@@ -383,3 +388,41 @@ worked through (``unit/um_ld`` with the skid and page assertions,
        check say so.
      - ``tests/test_host.test_wrr_shares`` (checks that no ring waited for
        room in its windows) and ``tests/test_flow.test_full_cq_shared_table``
+   * - R24
+     - The pending-bit clear was given at three different times (c + 27 in
+       the step table, and "``STEP_FWD_DEPTH`` cycles before the write lands"
+       in the packing and testbench texts, which reads as c + 31). A model
+       built from the packing text gives T = 36.
+     - spec gap
+     - The clear is given once, as c + ``STEP_WB_OFFSET`` - ``ISSUE_LEAD`` -
+       ``STEP_FWD_DEPTH`` (c + 27), and the other texts refer to it and to
+       c + ``STEP_DEP_ISSUE``. "Lands" is defined in Write forwarding.
+     - ``unit/um_seq`` (shortest dependent issue of ``STEP_DEP_ISSUE``, no read
+       before it)
+   * - R25
+     - Step A writes only the real part of word w. Dependent step B issues
+       33 cycles after A and reads both parts. The real part is forwarded,
+       but the imaginary part comes from the macro in the cycle that writes
+       the real part, which is correct only if the macro keeps the bits
+       outside the write mask through the collision. The step format also
+       said each bank was a real and an imaginary RAM.
+     - latent data corruption
+     - The step format is corrected. No operand or store step may use such
+       a part unless the write half of the same cycle carries it, which
+       ``um_ctx`` asserts (``ctx_part_collision``). No group sequence reads
+       one, so no step is changed.
+     - ``ctx_part_collision`` in every test; ``unit/um_seq``
+       (``um_ctx_direct`` reads the written part alone in these cases)
+   * - R26
+     - A round decision takes about 51 cycles from the last awaited step's
+       issue to the next issue (answer 5 cycles after the writeback, 1 to
+       apply, 8 to pack), 19 more than T, and the depth budget left it out.
+       A job of 8 rounds then needs about 255 cycles per matrix with 16
+       contexts.
+     - timing margin
+     - The GMD schedule text gives the decision cost. The target is for a
+       64-matrix batch, whose jobs need 3 to 4 rounds on average, and is
+       measured on the heaviest batches found among 120 draws of each of
+       two kinds.
+     - ``tests/test_gmd.test_gmd8_rate_batch_1`` to ``_8``,
+       ``tests/test_gmd.test_gmd8_rate_heaviest``
