@@ -470,38 +470,57 @@ the lint commands of ``make lint``.
 Whole design
 ------------
 
-On the RTL of the release, ``make synth SYNTH_THREADS=2`` on commit
-``e8ac9c7`` gave 1,816,336 cells, 339,959 of them registers, with the 128
-register-file macros, and 277,316.9 um². Synthesis's estimate meets the
-clock with +29.0 ps, and the written netlist misses it by 271.7 ps (total
-negative slack -239,568.4 ps). The worst written-netlist endpoint of each
-instance that misses:
+With the write forwarding and the answer pick, ``make synth
+SYNTH_THREADS=3`` on commit ``95f12c4`` (whose RTL differs from the current
+tree only in a simulation check) gave 1,849,822 cells, 346,659 of them
+registers, with the 128 register-file macros, and 281,698.0 um², in 23
+minutes at a peak of 11.8 GB beside layouts and simulations. Synthesis's
+estimate meets the clock with +14.0 ps, and the written netlist misses it
+by 290.6 ps (total negative slack -140,727.4 ps) at 2,756 endpoints. The
+worst written-netlist endpoint groups:
 
-.. list-table:: Written-netlist misses, ``make synth`` on commit ``e8ac9c7``
+.. list-table:: Written-netlist misses, ``make synth`` on commit ``95f12c4``
    :header-rows: 1
 
    * - Instance
+     - Endpoints
      - Slack (ps)
-     - Endpoint
-     - Start
+     - Worst group
    * - ``u_seq``
-     - -271.7
-     - ``u_pack.use_usage_q[181]``
-     - ``u_pack.gen_group_q[188]``, the packer's use stage
+     - 2,343
+     - -290.6
+     - ``u_pack.use_usage_q``, from ``u_pack.gen_group_q``, the packer's use
+       stage; then ``u_release.fin_q`` (-152.7), ``u_pack.gen_state_q``
+       (-150.2), ``u_write.vpe_q`` (-146.2), ``u_issue.vlane_q`` (-145.0),
+       ``u_ctx.phase_q`` (-134.4), ``u_ctx.next_q`` (-88.8)
    * - ``u_jobq``
-     - -222.8
-     - ``u_table.retire_mask_q[126]``
-     - ``u_table.retire_q[57]``, the job table's retire mask
+     - 321
+     - -198.8
+     - ``g_dispq[*].u_dispq.wr_ptr_q``, from ``u_check.job_data_q``; the
+       retire mask at -85.7
    * - ``u_gmd``
-     - -43.0
-     - ``u_track.g_slot_copy[3].u_s2.rd_data_o[16]``
-     - ``g_wait_q[1][1]``
-   * - ``u_st``
-     - -23.7
-     - ``u_buf.g_bank[15].wr_word_q[49]``
-     - ``u_buf.job_q[0]``
+     - 77
+     - -80.3
+     - ``u_track.diff_q3``, from ``u_track.u_mean.rd_data_o``
+   * - ``u_pev``
+     - 13
+     - -53.4
+     - a rotation stage of one value PE
+   * - ``u_ld``
+     - 2
+     - -40.0
+     - ``u_beat.done_zero_line_o`` and ``u_alloc.small_pick_q``
 
-Every other instance meets in the written netlist, ``u_ctx`` with +223.7 ps.
+Every other instance meets in the written netlist, ``u_st`` and ``u_ctx``
+among them. The groups were listed from every failing endpoint of the
+written netlist with a timing script that is not part of the project.
+
+On the RTL of the release, ``make synth SYNTH_THREADS=2`` on commit
+``e8ac9c7`` gave 1,816,336 cells, 339,959 of them registers, and
+277,316.9 um², with +29.0 ps by the estimate and -271.7 ps in the written
+netlist, whose misses were the packer's use stage of ``u_seq`` (-271.7),
+the retire mask of ``u_jobq`` (-222.8), a node copy of ``u_gmd``'s tracker
+(-43.0) and a word register of the store buffer of ``u_st`` (-23.7).
 The earlier run below is kept for its path analysis.
 
 The whole design was synthesized with ``make synth SYNTH_THREADS=3`` on
@@ -874,7 +893,14 @@ Fed-through connections). ``um_ld`` and ``um_seq`` ran on commit
 value of ``TOL.RANK_SHIFT``, were laid out again on ``ed5dcda`` with
 ``PNR_CORES=2`` and 1, at the same time. ``um_seq`` was laid out once more on
 ``e60b9a0`` with ``PNR_CORES=3 SYNTH_THREADS=3``, after its pick and ready
-changes. The other units were not laid out
+changes. ``um_ctx``, with the write forwarding, was laid out again on
+``9db711f`` with ``PNR_CORES=4 SYNTH_THREADS=4``, and ``um_seq``, with the
+earlier pending-bit clear and the pick of pivot and EVD answers, on
+``1dbf7d6`` with ``PNR_CORES=3 SYNTH_THREADS=3``, at the same time beside
+simulations. The RTL of the current tree differs from those commits only
+in simulation checks, which synthesis does not read. ``um_ld`` and
+``um_st`` share the masked RAM wrapper, whose new parameter only turns off
+a simulation check for ``um_ctx``, so they were not laid out again. The other units were not laid out
 again, because neither their RTL nor their constraints changed. Every unit routed every net with no DRC
 violation, met setup and hold at both corners, and its routed netlist was
 proved equal to its RTL (verdict EQUIVALENT). The minutes include
@@ -924,15 +950,15 @@ synthesis and the equivalence check.
      - 4
      - ``e5a0735``
    * - ``um_seq``
-     - 398,129
+     - 403,272
      - 0
-     - 48,674.7
-     - +79.2
-     - +22.5
-     - +169.1
-     - +6.3
-     - 13
-     - ``e60b9a0``
+     - 48,887.8
+     - +50.8
+     - +47.7
+     - +165.1
+     - +8.4
+     - 57
+     - ``1dbf7d6``
    * - ``um_seq_pivot``
      - 1,947
      - 0
@@ -984,15 +1010,15 @@ synthesis and the equivalence check.
      - 7
      - ``6c15f20``
    * - ``um_ctx``
-     - 440,689
+     - 469,573
      - 48
-     - 65,818.8
-     - +149.3
-     - +22.7
-     - +309.3
-     - +7.9
-     - 20
-     - ``6c15f20``
+     - 69,682.8
+     - +214.0
+     - +35.9
+     - +636.4
+     - +3.7
+     - 48
+     - ``9db711f``
 
 In the layouts of ``um_ld``, ``um_jobq`` and ``um_seq`` on ``e5a0735`` and
 ``074bfa4``, the worst setup path at both corners ends at a driving output
@@ -1001,10 +1027,13 @@ of a fed-through connection (``start_o[106]``, ``desc_req_o[45]`` and
 Each path runs from its register through an inverter and a port buffer,
 and in ``um_seq`` through a hold buffer as well.
 
-In the layout of ``um_seq`` on ``e60b9a0`` the worst setup path at the slow
-corner runs from ``start_i`` to ``start_ready_o`` (+79.2 ps), and the worst
-hold path at the fast corner from ``reread_done_ctx_i`` to
-``u_release.done_ctx_q`` (+6.3 ps).
+In the layout of ``um_seq`` on ``1dbf7d6`` the worst setup path at the slow
+corner runs from ``start_i`` to ``start_ready_o`` (+50.8 ps), and the worst
+hold path at the fast corner from one flight-line register to the next
+(+8.4 ps). In the layout of ``um_ctx`` on ``9db711f`` the worst setup path
+at the slow corner runs from ``vpe_out_i`` to the scalar write data
+(+214.0 ps), and the worst hold path at the fast corner from a write data
+register to the delayed copy of one forwarding module (+3.7 ps).
 
 Two units needed a second setting. ``um_seq_pivot``, which ``um_mdp``
 places beside the sequencer and which is now laid out on its own, has

@@ -21,11 +21,14 @@ sorted QRD, EVD of Hermitian matrices and GMD, each with its full unitary
 bases. Inputs are complex binary16, binary32 or 16-bit fixed I/Q with a
 block exponent, and outputs binary16 or binary32, chosen per job. The RTL
 of the release was that of commit 6c15f20. Since then the RTL has changed
-in three places: the GMD rank test now runs an exponent recurrence over
+in five places: the GMD rank test now runs an exponent recurrence over
 the diagonal and the superdiagonal of the bidiagonal (`TOL.RANK_SHIFT`
 reset value 13), the sequencer picks a context for packing and readies its
-next step earlier, and the assertions that look back across a reset are
-guarded for a reset without a clock edge. Every figure of the tables below
+next step earlier, a context whose pivot, EVD or GMD answer is applied takes
+the packer's pick in that cycle, the context memory forwards the writes of
+the last two edges to its reads so that a dependent step issues 32 cycles
+after its predecessor instead of 34, and the assertions that look back
+across a reset are guarded for a reset without a clock edge. Every figure of the tables below
 names the make target and the commit that measured it. SVD is the first
 item of the later work and is not in this release.
 
@@ -159,12 +162,13 @@ cycles of read and write latency, answering out of order across AXI IDs.
 
 | Result | Measured | Target | Make target |
 |---|---|---|---|
-| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.59, 11.53, 11.36 and 11.43 cycles per matrix at seeds 1 to 4 (worst 11.59), commit 0107eec (seed 1 in `.ci/run`) and f30c3db (seeds 2 to 4), whose RTL is the same | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
+| 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.32, 11.77, 11.19 and 11.63 cycles per matrix at run seeds 1 to 4 (worst 11.77), commit 95f12c4. Release 1.0 stated 11.59, 11.53, 11.36 and 11.43, so seeds 2 and 4 are above it, see Known issues | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit 0107eec | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs, first doorbell to last record | 243.6 cycles per matrix on the draw of `test_gmd8_rate`, and 247.9, 253.4, 255.5, 246.1, 247.6, 254.4, 249.8 and 250.5 on the eight batches that need the most rounds among the draws of seeds 1 to 120 (worst 255.5, four of eight above 250), at run seed 1 on commit e60b9a0. Missed, see Known issues | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`) |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs on rings of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | 235.4 cycles per matrix on the draw of `test_gmd8_rate`; 238.0, 244.6, 246.7, 238.8, 238.8, 245.8, 240.1 and 241.8 on the eight batches that need the most rounds among the draws of seeds 1 to 120; 246.7 on the batch of standard deviation 0.25 per part that needs the most rounds (236) among 120 draws of seeds 7001 to 7120; all at run seed 1 on commit 95f12c4, whose RTL differs from this tree only in a simulation check. At run seed 2 the nine batches give 236.5 to 246.0, and the heaviest batch 246.6 at run seed 3 | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`, `tests/test_gmd.test_gmd8_rate_heaviest`), `make test SEED=N` |
 | 546 jobs of 8x8 GMD from the first doorbell | 122,868 cycles at seed 1 (commit f30c3db) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
-| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 566.2 cycles per matrix, commit e05f47d | none | `make test` (`tests/test_evd.test_evd8_cycles`) |
-| 4x4 and 8x8 sorted QRD, first doorbell to last record | 26.07 and 137.47 cycles per matrix, commit e05f47d | none | `make test` (`tests/test_sqrd.test_cycles`) |
+| 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 539.6 cycles per matrix at run seed 1, commit 95f12c4 | none, and not above release 1.0's 571.0 at seed 1 | `make test` (`tests/test_evd.test_evd8_cycles`) |
+| 4x4 sorted QRD, binary32, 256 jobs on a ring of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | 25.29, 25.71 and 25.31 cycles per matrix at run seeds 1, 2 and 3, commit 95f12c4 (26.39, 26.34 and 26.47 on commit 5337c4f, before the answer pick and the forwarding) | not above release 1.0's 26.46 | `make test` (`tests/test_sqrd.test_sqrd4_rate`), `make test SEED=N` |
+| 4x4 and 8x8 sorted QRD, first doorbell to last record | 25.75 and 136.06 cycles per matrix at run seed 1, commit 95f12c4 | none, and not above release 1.0's 26.46 and 141.34 at seed 1 | `make test` (`tests/test_sqrd.test_cycles`) |
 | QRD, sorted QRD, EVD (both shifts) and GMD of every order from 2 to 8, three input and two output formats | every output region and record bit-exact to the model | bit-exact | `make test` (`tests/test_qrd`, `tests/test_sqrd`, `tests/test_evd`, `tests/test_gmd`) |
 | GMD rank test on exactly singular inputs (row or column copies and integer products) of every order from 2 to 8, and inputs of condition at most 1,000 | every singular input of `test_singular_fallback` (28) and `test_singular_hardest` (18) returns sorted QR with `FLAG_RANK_FALLBACK`, no input of condition at most 1,000 falls back, all bit-exact to the model, commit f0ab4e7. The model's rank study separates its 10,550 singular inputs from its 2,430 inputs of condition at most 1,000 with 3 and 2 exponent steps at the reset value | every singular input falls back, none of condition at most 1,000 | `make test` (`tests/test_gmd.test_singular_*`), `make gmd-rank-study` |
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
@@ -177,7 +181,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 0107eec, 462 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,816,336 cells, 339,959 registers, 128 register-file macros, 277,316.9 µm² (commit e8ac9c7, whose RTL is the release's). Worst setup slack +29.0 ps by synthesis's estimate and -271.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq` | 575 MHz, no negative slack in either figure | `make synth` |
-| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -304.4 and -56 ps (commit e60b9a0, the estimate at `resv_valid_o`), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -211.0 and +12 ps, each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
+| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -206.9 and -76 ps (commit 1dbf7d6, the estimate at `resv_o`), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps (commit 9db711f), each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on the commits of the table below. `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | The whole design's netlist (`make synth` on commit e8ac9c7, whose RTL is the release's, 1,816,336 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (658 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (8,105 cycles) on the compiled build with every output and record equal to the model (32 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
@@ -192,8 +196,16 @@ again with N of 2 on the commits in the table, once their outputs to the
 fed-through inputs took an output delay of 1,439 ps, `um_gmd` and
 `um_regs` once the GMD rank test and the reset value of `TOL.RANK_SHIFT`
 changed, and `um_seq` again with `PNR_CORES=3` once its pick and ready
-bits changed. The other units were not laid out again, because neither their
-RTL nor their constraints changed. Every unit ran whole except the PE arrays,
+bits changed. `um_ctx` (`PNR_CORES=4`) and `um_seq` (`PNR_CORES=3`) were
+laid out again on the commits in the table once the context memory
+forwarded its writes, the sequencer cleared pending bits two cycles earlier
+and the packer took pivot and EVD answers at once. The RTL of this tree
+differs from those commits only in simulation checks, which synthesis does
+not read. `um_ld` and `um_st` share the masked RAM wrapper with `um_ctx`,
+whose change is a parameter that turns off one of its simulation checks,
+so their netlists are unchanged, and they were not laid out again. The
+other units were not laid out again, because neither their RTL nor their
+constraints changed. Every unit ran whole except the PE arrays,
 which are laid out as `um_pe_pair`: one value PE and one basis PE with the
 lockstep ports between them, leaving out the other 15 PEs of each array and
 the select of each lockstep direction bit over the 16 value PEs. The
@@ -207,36 +219,38 @@ unit was proved equal to its RTL.
 | `um_regs` | 12,694 | 0 | 1,641.7 | +371.9 | +26.1 | +647.7 | +9.4 | 0 | equivalent | ed5dcda |
 | `um_jobq` | 193,952 | 0 | 24,928.0 | +80.3 | +29.1 | +167.5 | +8.1 | 0 | equivalent | 074bfa4 |
 | `um_ld` | 100,475 | 16 | 17,146.7 | +76.5 | +16.8 | +134.3 | +4.0 | 0 | equivalent | e5a0735 |
-| `um_seq` | 398,129 | 0 | 48,674.7 | +79.2 | +22.5 | +169.1 | +6.3 | 0 | equivalent | e60b9a0 |
+| `um_seq` | 403,272 | 0 | 48,887.8 | +50.8 | +47.7 | +165.1 | +8.4 | 0 | equivalent | 1dbf7d6 |
 | `um_seq_pivot` | 1,947 | 0 | 194.4 | +426.4 | +24.1 | +805.7 | +9.6 | 0 | equivalent | 6c15f20 |
 | `um_gmd` | 122,276 | 0 | 15,664.2 | +109.3 | +10.8 | +549.4 | +6.7 | 0 | equivalent | ed5dcda |
 | `um_evd` | 81,989 | 0 | 10,767.3 | +325.3 | +34.8 | +598.0 | +9.4 | 0 | equivalent | 6c15f20 |
 | `um_pe_pair` (reduced PE arrays) | 62,845 | 0 | 8,101.6 | +494.8 | +37.7 | +851.3 | +7.5 | 0 | equivalent | 6c15f20 |
 | `um_st` | 124,611 | 64 | 21,540.8 | +250.5 | +5.5 | +376.5 | +6.0 | 0 | equivalent | 6c15f20 |
-| `um_ctx` | 440,689 | 48 | 65,818.8 | +149.3 | +22.7 | +309.3 | +7.9 | 0 | equivalent | 6c15f20 |
+| `um_ctx` | 469,573 | 48 | 69,682.8 | +214.0 | +35.9 | +636.4 | +3.7 | 0 | equivalent | 9db711f |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
 results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- The written netlist of the whole design misses the clock by -271.7 ps
-  (`make synth` on commit e8ac9c7, whose RTL is the release's), while
-  synthesis's estimate meets it by +29.0 ps. The written netlist is timed
-  with ideal clocks, wire loads by fan-out and wide nets unbuffered, and
-  its figure for one path moved by 181 ps between two builds of the same
-  RTL, so it ranks paths and is no sign-off. Its misses are the packer's
-  use stage of `um_seq` (-271.7 ps, `u_pack.gen_group_q` to
-  `u_pack.use_usage_q`), the job table's retire mask of `um_jobq`
-  (-222.8 ps), a node copy of `um_gmd`'s tracker (-43.0 ps) and a bank's
-  word register in the store buffer of `um_st` (-23.7 ps). Every unit
-  meets setup and hold at both corners when laid out alone (see Layout),
-  and the whole design was not laid out. The packer's use stage, which
-  forms the PE counts, bank masks and touched elements of four groups in
-  one cycle, cannot take another pack cycle without costing GMD rate,
-  which already misses its target (see below). The whole design was not
-  synthesized again after the GMD unit's rank test and the sequencer's
-  pick and ready changes.
+- The written netlist of the whole design misses the clock by -290.6 ps
+  (`make synth` on commit 95f12c4, whose RTL differs from this tree only in
+  a simulation check), while synthesis's estimate meets it by +14.0 ps. The
+  written netlist is timed with ideal clocks, wire loads by fan-out and
+  wide nets unbuffered, and its figure for one path moved by 181 ps between
+  two builds of the same RTL, so it ranks paths and is no sign-off. Its
+  worst misses are the packer's use stage of `um_seq` (-290.6 ps,
+  `u_pack.gen_group_q` to `u_pack.use_usage_q`), the dispatch-queue
+  pointers of `um_jobq` (-198.8 ps, from the checked job data), the
+  release, write expansion and context table of `um_seq` (-152.7 to
+  -88.8 ps), the retire mask of the job table (-85.7 ps), a difference
+  register of `um_gmd`'s tracker (-80.3 ps), a rotation stage of one value
+  PE (-53.4 ps) and two registers of `um_ld` (-40.0 ps), 2,756 endpoints in
+  all. `um_st` now meets. Every unit meets setup and hold at both corners
+  when laid out alone (see Layout), and the whole design was not laid out.
+  The packer's use stage, which forms the PE counts, bank masks and
+  touched elements of four groups in one cycle, cannot take another pack
+  cycle without costing GMD rate, whose batches meet their target by 3.3
+  cycles per matrix at the worst.
 - The unit layouts time each connection between units with the port
   budgets of `syn/um_mdp.sdc` (`doc/implementation.rst`, Port budgets).
   Where both ends have logic, they share 1,589 ps, 100 ps less than the
@@ -252,12 +266,12 @@ results, and `doc/verification.rst` the test plan with its cover points.
   outputs to the same 250 ps. The synthesis estimates of the units alone
   miss at ports with tight budgets, while their layouts meet setup:
   `um_ld` by 102 ps at `reread_ready_o`, whose group leaves it 439 ps,
-  and `um_jobq` and `um_seq` by 41 and 56 ps at `desc_req_o` and
-  `resv_valid_o`, which their fed-through connections leave 250 ps (in
+  and `um_jobq` and `um_seq` by 41 and 76 ps at `desc_req_o` and
+  `resv_o`, which their fed-through connections leave 250 ps (in
   `make pnr-unit-<unit>` on the commits of the layout table). That of
   `um_st` meets with 0 ps to spare at `rec_req_ready_o` (commit 6c15f20).
-- Hold is the tightest layout figure of every unit, 4.0 to 9.6 ps at the
-  fast corner and 5.5 ps at the slow corner in `um_st`, so a small change of
+- Hold is the tightest layout figure of every unit, 3.7 to 9.6 ps at the
+  fast corner (3.7 ps in `um_ctx`) and 5.5 ps at the slow corner in `um_st`, so a small change of
   the RTL or of the settings can bring hold misses back. `um_st` met hold
   only at its third layout setting (core utilization 30%, placement
   density 0.35), after -7.3 ps at 40% and 0.45 with a 3 ps margin, and
@@ -275,10 +289,13 @@ results, and `doc/verification.rst` the test plan with its cover points.
   `EQUIV_RESET=1`, `doc/implementation.rst`). The split also rests on the
   unit and top-level tests that pass on it.
 - The written netlist of `um_ctx` synthesized alone misses the clock by
-  211.0 ps on the read registers of the scalar file and direction store,
-  because synthesis shares one decode of the issued context number over
-  all twelve banks on a net with a fan-out of 615. Its layout meets setup
-  with +149.3 ps at WC.
+  351.4 ps on the read registers of the scalar file, from the context bits
+  of the issue half, because synthesis shares one decode of the issued
+  context number over the scalar and direction banks, whose nets the two
+  context comparisons of the write forwarding now load as well (commit
+  9db711f). Its layout meets setup with +214.0 ps at WC. Comparing the
+  context numbers in the data cycle, from registered addresses, would take
+  that load off the issue half, and was not built.
 - The short job list ran on the whole design's netlist only on the
   compiled two-state build. Event-driven from unknown values it would take
   some three hours at the rate of the largest unit netlist, and was not
@@ -330,20 +347,38 @@ results, and `doc/verification.rst` the test plan with its cover points.
   for lanes whose valid bit is set. That the PEs ignore the operands of
   invalid lanes was not proved, and neither was the case of a reset shorter
   than the issue pipeline.
-- The 8x8 GMD rate misses its target of 250 cycles per matrix on batches
-  that need many equalization rounds: 253.4, 255.5, 254.4 and 250.5 on four
-  of the eight batches of `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`
-  (the draws of seeds 1 to 120 that need the most rounds), while ordinary
-  draws give 240 to 251 and the draw of `test_gmd8_rate` 243.6 (commit
-  e60b9a0, run seed 1). The eight tests are in `dv/known_issues.txt`. This
-  is the best figure after two attempts: the release's issue and pack
-  stages, and the earlier pack pick, chained pick and ready bit of the
-  context table, which took 4 to 5 cycles per matrix off every batch
-  (255.25 to 251.03 on the worst of ten ordinary draws). In an 8x8 GMD job
-  of about 3,600 cycles, 2,370 are spent waiting on dependencies at
-  T = 34, so the next step is a shorter T, for example forwarding bank
-  writes in `um_ctx` (about 5 cycles per matrix), which is not built. The
-  546-job slot is met (see Measured results).
+- The 8x8 GMD rate meets its target on every batch measured, with 3.3 cycles
+  per matrix to spare on the worst (246.7 on the batch of seed 57 and on the
+  heaviest batch of deviation 0.25, run seed 1, commit 95f12c4). The
+  batches are the heaviest among 120 draws of each kind, whose jobs need
+  3.6 to 3.7 rounds on average. A batch of ill-conditioned inputs whose
+  jobs all need 8 rounds would need about 255 cycles per matrix by the
+  depth budget of `doc/decompositions.rst` (Accuracy and schedule), because
+  a round decision adds about 19 cycles to its dependency. No such batch
+  was run.
+- `tests/test_rate.test_qrd4_rate` gives 11.77 and 11.63 cycles per matrix
+  at run seeds 2 and 4 (commit 95f12c4), above the 11.53 and 11.43 that
+  release 1.0 stated for those seeds, while seeds 1 and 3 went from 11.59
+  and 11.36 to 11.32 and 11.19, and every seed meets the target of 12. The
+  engine is faster at every seed: probes in a copy of the RTL, which no
+  make target runs, showed the contexts of the same jobs released sooner
+  at all four seeds. The figure is taken from the B handshakes of records 64 and 192, and the
+  record path, with at most four record bursts in flight, runs at about
+  three records a burst here, so the burst in which record 192 falls moves
+  the figure by up to about 0.7. At seeds 2 and 4 that record waited 76 and
+  80 cycles for a free burst. More record bursts in flight in `um_jobq` and
+  `um_st` would take that wait away, and were not built. The test fails
+  only above 12 or above the release figure of its seed, and CI runs seed
+  1.
+- The write forwarding of `um_ctx` takes a part of a word that a write
+  leaves alone from the macro, and when the other part lands at the end of
+  the read cycle that macro read meets the write. The project's macro model
+  returns the old bits outside the write mask there, but the real macro
+  need not, so `um_ctx` asserts that no operand and no store step uses such
+  a part (`ctx_part_collision`), which no test has fired. A sequence that
+  needed such a read would need a stall or a full-word write. Forwarding
+  into store steps is exercised only by `unit/um_seq` (`um_ctx_direct`),
+  because store steps wait for the last write of their context.
 - `tests/test_abort.test_abort_gmd_equalization` places GMD jobs in their
   equalization rounds from the ports alone, with bounds from the model's
   group sequence and the step rules of `doc/core.rst`. It allows 16 cycles
