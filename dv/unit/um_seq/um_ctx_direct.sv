@@ -536,68 +536,61 @@ module um_ctx_direct
   // Read both halves of a word on the x and y operands of a value or basis PE
   task automatic rd_word(int t, int mem, int bank, int word, logic basis, int want_re,
                          int want_im);
-    int    pe;
-    string where;
-    if (plan_role[t] != ROLE_READER) begin
-      bench_fail($sformatf("no reader step in cycle %0d", t));
-      return;
-    end
-    read_bank(t, mem, bank, word);
-    if (basis) begin
-      pe = next_bpe[t]++;
-      plan_issue[t].bpe[pe].ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: '0, mirror: 1'b0,
-                                     zpass: 1'b0};
-      plan_issue[t].bpe[pe].x = '{kind: src_of(mem), bank: BANK_W'(bank), im: 1'b0};
-      plan_issue[t].bpe[pe].y = '{kind: src_of(mem), bank: BANK_W'(bank), im: 1'b1};
-      where = $sformatf("basis PE %0d", pe);
-      add_check(t, STEP_PE_START, PROBE_BPE_X, pe, bank_loc(mem, bank, word, 1'b0), want_re,
-                {where, " x"});
-      add_check(t, STEP_PE_START, PROBE_BPE_Y, pe, bank_loc(mem, bank, word, 1'b1), want_im,
-                {where, " y"});
-    end else begin
-      pe = next_vpe[t]++;
-      plan_issue[t].vpe[pe].ctrl = '{valid: 1'b1, op: PE_COPY, dsrc: DSRC_LOCK, dir_pe: '0,
-                                     mirror: 1'b0, half: 1'b0};
-      plan_issue[t].vpe[pe].x = '{kind: src_of(mem), bank: BANK_W'(bank), im: 1'b0};
-      plan_issue[t].vpe[pe].y = '{kind: src_of(mem), bank: BANK_W'(bank), im: 1'b1};
-      where = $sformatf("value PE %0d", pe);
-      add_check(t, STEP_PE_START, PROBE_VPE_X, pe, bank_loc(mem, bank, word, 1'b0), want_re,
-                {where, " x"});
-      add_check(t, STEP_PE_START, PROBE_VPE_Y, pe, bank_loc(mem, bank, word, 1'b1), want_im,
-                {where, " y"});
-    end
+    rd_parts(t, mem, bank, word, basis, 1'b1, 1'b1, want_re, want_im);
   endtask
 
-  // Read one part of a word on y, with x left at zero
+  // Read one part of a word, with the other operand left at zero
   // A part that a write leaves alone while the other part lands at the end
   // of the read cycle is not promised, so such cases read the written part
-  // alone. Only the y input of a value PE takes both parts of P.
+  // alone.
   task automatic rd_part(int t, int mem, int bank, int word, logic basis, logic im, int want);
-    int    pe;
-    string where;
+    rd_parts(t, mem, bank, word, basis, !im, im, want, want);
+  endtask
+
+  // Read the real part on x and the imaginary part on y of one PE
+  task automatic rd_parts(int t, int mem, int bank, int word, logic basis, logic use_re,
+                          logic use_im, int want_re, int want_im);
+    int      pe;
+    string   where;
+    um_src_t re_src;
+    um_src_t im_src;
     if (plan_role[t] != ROLE_READER) begin
       bench_fail($sformatf("no reader step in cycle %0d", t));
       return;
     end
     read_bank(t, mem, bank, word);
+    re_src = use_re ? '{kind: src_of(mem), bank: BANK_W'(bank), im: 1'b0} : '0;
+    im_src = use_im ? '{kind: src_of(mem), bank: BANK_W'(bank), im: 1'b1} : '0;
     if (basis) begin
       pe = next_bpe[t]++;
       plan_issue[t].bpe[pe].ctrl = '{valid: 1'b1, dsrc: DSRC_LOCK, dir_pe: '0, mirror: 1'b0,
                                      zpass: 1'b0};
-      plan_issue[t].bpe[pe].x = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
-      plan_issue[t].bpe[pe].y = '{kind: src_of(mem), bank: BANK_W'(bank), im: im};
+      plan_issue[t].bpe[pe].x = re_src;
+      plan_issue[t].bpe[pe].y = im_src;
       where = $sformatf("basis PE %0d", pe);
-      add_check(t, STEP_PE_START, PROBE_BPE_Y, pe, bank_loc(mem, bank, word, im), want,
-                {where, " y"});
+      if (use_re) begin
+        add_check(t, STEP_PE_START, PROBE_BPE_X, pe, bank_loc(mem, bank, word, 1'b0), want_re,
+                  {where, " x"});
+      end
+      if (use_im) begin
+        add_check(t, STEP_PE_START, PROBE_BPE_Y, pe, bank_loc(mem, bank, word, 1'b1), want_im,
+                  {where, " y"});
+      end
     end else begin
       pe = next_vpe[t]++;
       plan_issue[t].vpe[pe].ctrl = '{valid: 1'b1, op: PE_COPY, dsrc: DSRC_LOCK, dir_pe: '0,
                                      mirror: 1'b0, half: 1'b0};
-      plan_issue[t].vpe[pe].x = '{kind: SRC_ZERO, bank: '0, im: 1'b0};
-      plan_issue[t].vpe[pe].y = '{kind: src_of(mem), bank: BANK_W'(bank), im: im};
+      plan_issue[t].vpe[pe].x = re_src;
+      plan_issue[t].vpe[pe].y = im_src;
       where = $sformatf("value PE %0d", pe);
-      add_check(t, STEP_PE_START, PROBE_VPE_Y, pe, bank_loc(mem, bank, word, im), want,
-                {where, " y"});
+      if (use_re) begin
+        add_check(t, STEP_PE_START, PROBE_VPE_X, pe, bank_loc(mem, bank, word, 1'b0), want_re,
+                  {where, " x"});
+      end
+      if (use_im) begin
+        add_check(t, STEP_PE_START, PROBE_VPE_Y, pe, bank_loc(mem, bank, word, 1'b1), want_im,
+                  {where, " y"});
+      end
     end
   endtask
 
