@@ -1531,6 +1531,14 @@ added. Data bit 0 of two ports of ``um_ctx``, added to the list in a trial
 that was not committed, was reported unknown and failed the test, so the
 check reads the bits it names.
 
+With the write forwarding and the answer pick, ``make gate-test`` ran on
+the whole design's netlist from ``make synth`` on commit ``95f12c4``
+(1,849,822 cells), beside layouts and simulations. The reset from unknown
+values, event-driven, kept the 13 control outputs known for 20 cycles
+(1,245 s of simulation, 27 minutes for the target at a peak of 18.1 GB),
+and the short job list ran on the compiled build with every output region
+and record equal to the model (51 s).
+
 On the RTL of the release, ``make gate-test`` ran on the whole design's
 netlist from ``make synth`` on commit ``e8ac9c7`` (1,816,336 cells). The
 reset from unknown values, event-driven, kept the 13 AXI, AXI4-Lite and
