@@ -125,14 +125,11 @@ mutants`` after ``make test`` for that reason. A test has a wall-clock limit
 of 900 s (``--timeout``) and a proof one of 1,800 s (``--proof-timeout``),
 and reaching either is never a kill or a proof.
 
-``make mutants JOBS=2`` took 561 s wall on the 37 rows of commit
-``c5e7c9e``, with every baseline run here (see the results below). The
-longest rows are the proofs of M43 (about 230 s for its two tasks, which
-run side by side) and M44, and the rows of ``um_pe``, whose M37 runs the
-whole of ``unit/um_pe/test_pe``.
-That run still held M38 and M39, which have left the table since. The
-four rows that now stand for ``um_gmd`` (M52 to M55) took 2 s wall in all,
-with the baseline of ``unit/um_gmd`` (see the results below).
+``make mutants JOBS=3`` took 310 s wall on the 44 rows of commit
+``95f12c4``, with the baselines taken from ``make test`` where it had run
+the same test (see the results below). The longest rows are the proofs of
+M48 and M43 (about 200 s for the two tasks of M43, which run side by
+side), and the proof of M37 with the whole of ``unit/um_pe/test_pe``.
 
 Changes since the draw
 ----------------------
@@ -297,6 +294,16 @@ Later runs, after the macro change and the redraw:
   run here). It killed the five rows in 1 to 3 s each and proved M37
   equivalent again (56 s with its test). The whole of ``make mutants`` was
   not run on this commit.
+* ``make mutants JOBS=3`` on commit ``95f12c4``, with write forwarding in
+  ``um_ctx`` and the answer pick of the packer (310 s wall, 23 minutes of
+  processor time, at a load of about 10 on 8 cores). Every baseline but
+  those of ``unit/um_ld/test_ld.test_evd_hermitian_part`` and
+  ``unit/um_pe/test_pe.test_cvec_quadrants`` was taken from the report of
+  ``make test`` on the same sources. It killed 38 rows and proved 6
+  equivalent. In the job of M43 the ctx task took 153 s and the issue task
+  194 s, side by side, M44 took 59 s and M45 23 s. ``run.py`` found the
+  texts of M09, M42, M43, M44 and M45 at their moved lines (see below).
+  ``dv/mutants/results.tsv`` holds the outcome of this run for every row.
 
 M19 left the table, because the PE retiming rewrote its line of
 ``um_pe_norm.sv``. M32, M33, M48, M49 and M51 were taken out later, when
@@ -341,6 +348,17 @@ lines: M02 to ``um_jobq_table.sv:189``, M03 to ``um_st_buf.sv:188``, M04 to
 ``um_ld_beat.sv:584``, M15 to ``um_jobq.sv:257``, M20 to
 ``um_ld_beat.sv:530`` and M37 to ``um_pe_hexp.sv:36``. Each text is the only
 match in its file. The other rows sit on the lines the table names.
+
+Write forwarding was then added to the context memory, in
+``um_ctx_fwd.sv``, and the pending bits of the sequencer clear two cycles
+earlier. The statements of M42, M43, M44 and M45 moved down ``um_ctx.sv``
+and that of M09 down ``um_seq_select.sv``, so their rows now point to
+``um_ctx.sv`` lines 483, 259, 188 and 533 and ``um_seq_select.sv:199``. Each
+text is the only match in its file. The read enable of M43 now also sets
+the forwarding selects of its scalar bank, and the operands of M44 now
+come through the forwarding multiplexers, so the proofs of M43, M44 and
+M45 read ``um_ctx_fwd.sv`` from ``rtl/`` for both copies, and all three
+passed again. No row left the table.
 
 Of the 44 rows, 38 are killed and 6 are proved equivalent (M26, M37, M43,
 M44, M45 and M48), by the last run of each row. No survivor is waived. 23
@@ -390,7 +408,7 @@ and M53) and 21 are not.
      - killed (assertion ``herm_result_checking``)
    * - M09
      - um_seq
-     - ``um_seq_select.sv:195``
+     - ``um_seq_select.sv:199``
      - flip-constant
      - ``unit/um_seq``
      - killed (assertion ``seq_idle_until_start``)
@@ -540,25 +558,25 @@ and M53) and 21 are not.
      - killed
    * - M42
      - um_ctx
-     - ``um_ctx.sv:404``
+     - ``um_ctx.sv:483``
      - and-to-or
      - ``unit/um_seq``
      - killed
    * - M43
      - um_ctx
-     - ``um_ctx.sv:252``
+     - ``um_ctx.sv:259``
      - and-to-or
      - ``unit/um_seq``
      - equivalent (SymbiYosys miter and issue-stage proof)
    * - M44
      - um_ctx
-     - ``um_ctx.sv:181``
+     - ``um_ctx.sv:188``
      - minus-to-plus
      - ``unit/um_seq``
      - equivalent (SymbiYosys, combinational miter)
    * - M45
      - um_ctx
-     - ``um_ctx.sv:454``
+     - ``um_ctx.sv:533``
      - flip-constant
      - ``unit/um_seq``
      - equivalent (SymbiYosys miter)
