@@ -1294,9 +1294,10 @@ Results
 -------
 
 CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) runs every
-top-level and unit test with seed 1 from a random start. In the CI run of
-commit ``026ca60``, 104 tests passed, none failed, and 5 were skipped by
-the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst`` gives the time of each CI step.
+top-level and unit test with seed 1 from a random start. ``make test
+JOBS=3`` on commit ``95f12c4`` gave 121 passed, none failed, and 5 skipped
+by the tests themselves because they run only with ``UM_LONG=1``.
+``dv/README.rst`` gives the time of each CI step.
 
 .. list-table::
    :header-rows: 1
@@ -1314,7 +1315,7 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 3
      - pass
    * - ``test_sqrd``
-     - 5
+     - 6
      - pass
    * - ``test_sqrd_robust``
      - 5
@@ -1323,8 +1324,8 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 8
      - pass
    * - ``test_gmd``
-     - 11
-     - 10 pass, ``test_gmd8_slot`` skipped without ``UM_LONG=1``
+     - 23
+     - 22 pass, ``test_gmd8_slot`` skipped without ``UM_LONG=1``
    * - ``test_rings``
      - 5
      - pass
@@ -1344,10 +1345,10 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 1
      - pass
    * - ``test_flow``
-     - 5
+     - 6
      - pass
    * - ``test_reset``
-     - 3
+     - 6
      - pass
    * - ``test_rate``
      - 2
@@ -1364,14 +1365,9 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 29
      - pass
 
-Figures measured by the ``test`` target (through ``dv/run_tests.py``, one
-test a run) on commit ``cf07a39`` at seed 1 unless a seed is named, for the rate and cycle rows (``test_qrd4_rate``,
-``test_record_rate``, ``test_gmd8_rate``, ``test_sqrd.test_cycles`` and
-``test_evd8_cycles``). Each of these came out the same at seed 1 in the CI
-run of ``026ca60``, with the narrowed crossbars and the shared modules, and
-in the earlier runs on ``fb3ab5d`` and ``efa7b23``, before the error counters' carry select and
-the completion ring's used count were changed. The last four rows come from
-the CI run of ``fb3ab5d`` at seed 1 and were not measured again.
+The figures below come from the same ``make test JOBS=3`` on commit
+``95f12c4`` at run seed 1. The other run seeds were not measured on this
+commit.
 
 .. list-table::
    :header-rows: 1
@@ -1382,40 +1378,56 @@ the CI run of ``fb3ab5d`` at seed 1 and were not measured again.
      - Target
    * - 4x4 QRD, binary32 Q and R, records 64 to 192 over 128
      - ``test_qrd4_rate``
-     - 11.59 cycles per matrix (11.53, 11.36 and 11.43 at seeds 2 to 4)
+     - 11.32 cycles per matrix
      - at most 12
    * - The same, doorbell to last record over 256
      - ``test_qrd4_rate``
-     - 14.56 cycles per matrix
+     - 14.45 cycles per matrix
      - none
    * - Records from one ring, records 64 to 448 over 384
      - ``test_record_rate``
      - 7.00 cycles per record
      - at most 12
-   * - 8x8 GMD, Q, R and P in binary32, 64 jobs, doorbell to last record
+   * - 8x8 GMD, Q, R and P in binary32, 64 jobs, ``SQ_PROD`` write to the
+       last record
      - ``test_gmd8_rate``
-     - 248.4 cycles per matrix
+     - 235.4 cycles per matrix
      - at most 250
+   * - The same on the eight batches of seeds 1 to 120 that need the most
+       rounds
+     - ``test_gmd8_rate_batch_1`` to ``_8``
+     - 238.0, 244.6, 246.7, 238.8, 238.8, 245.8, 240.1 and 241.8 cycles per
+       matrix
+     - at most 250
+   * - The same on the heaviest batch of deviation 0.25 (seed 7095)
+     - ``test_gmd8_rate_heaviest``
+     - 246.7 cycles per matrix
+     - at most 250
+   * - 4x4 sorted QRD, binary32 in and out, ``SQ_PROD`` write to the last
+       record
+     - ``test_sqrd4_rate``
+     - 25.29 cycles per matrix
+     - at most 26.46 (release 1.0)
    * - 4x4 and 8x8 sorted QRD, doorbell to last record
      - ``test_sqrd.test_cycles``
-     - 26.46 and 141.34 cycles per matrix
-     - none
+     - 25.75 and 136.06 cycles per matrix
+     - at most 26.46 and 141.34 (release 1.0)
    * - 8x8 EVD, Rayleigh shift, V and U in binary32, 32 jobs, doorbell to last record
      - ``test_evd8_cycles``
-     - 571.0 cycles per matrix
-     - none
+     - 539.6 cycles per matrix
+     - at most 571.0 (release 1.0)
    * - Descriptor drift from the weighted share, ring 3 (weight 4)
      - ``test_wrr_shares``
-     - 22.2 descriptors
+     - 24.6 descriptors
      - at most 176
    * - Jobs between input read and output write at a read error
      - ``test_read_error_in_flight``
-     - 28 to 36 at the three read errors
+     - 30 to 37 at the three read errors
      - 31 or more at one of them
    * - 4x4 QRD behind a completion ring of 32 records, records 32 to 96
        over 64
      - ``test_small_cq_rate``
-     - 25.61 cycles per matrix
+     - 25.14 cycles per matrix
      - at least 23 (the interface's limit for 32 records)
    * - Output bursts started while the write data channel was stalled
      - ``test_store_stall``
