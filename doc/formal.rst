@@ -762,7 +762,10 @@ You get the results below from ``nice -n 10 make formal FORMAL_JOBS=3`` on
 the 8-core build machine, run once from start to end on commit 9aca839 of
 the harness and RTL, while other jobs kept the load average between about
 17 and 32. All 29 tasks passed, every cover statement was reached, and the
-target took 20 min 18 s of wall time.
+target took 20 min 18 s of wall time. ``make formal FORMAL_JOBS=3`` on commit ``95f12c4``
+passed all 30 tasks of ``formal/ci.txt`` in 494 s of wall time (18 min 48 s of user
+time), at a load average of 5 to 23. Its task times are not
+given in the table below.
 
 The wall times below stretch with the load, so the processor time, which
 ``sby`` reports for each task and its solver, is the better guide to another
@@ -1175,7 +1178,10 @@ counts as its own, because all their names begin with ``reread_``.
 --only F26 F27`` (the command of ``make formal-mutants`` for these two
 rows) killed both in the induction step on commit ``026ca60``, each task
 taking 11 s of processor time, and again at their moved lines on commits
-``e60b9a0`` and ``e05f47d``. F27 failed
+``e60b9a0`` and ``e05f47d``, and at lines 172 and 293 of
+``um_seq_ctx.sv`` on commit ``95f12c4``, with write forwarding and the
+answer pick of the packer (47 s and 51 s of processor time, both
+side by side in 51 s wall). F27 failed
 ``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
 invariant that the held re-read's context stays in the held phase, because
 the abort moves it to the drain phase, from which it is released as soon as
