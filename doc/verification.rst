@@ -1536,6 +1536,9 @@ Checks not yet run
   burst, and fails the test rather than passing it when a ring comes near.
 - The misses of ``make coverage`` were last classified line by line on the
   design before the register-file macros (see Coverage).
+- The cover property ``fwd_newer_over_older`` of the context memory's write
+  forwarding is not reached by the top-level tests, so ``make coverage``
+  fails on commit ``95f12c4`` (see Coverage).
 - Reset of one clock domain alone does not apply, because the block has one
   clock and one reset.
 
@@ -1569,7 +1572,8 @@ is not a plan point. You find the points not hit in
 Exclusions and tool limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Lines inside ``ifndef SYNTHESIS`` blocks are excluded (295 points), because
+Lines inside ``ifndef SYNTHESIS`` blocks are excluded (360 points on commit
+``95f12c4``), because
 they are checker logic that feeds an assertion, is not synthesized, and
 takes its error branch only when the design is wrong. The other exclusions
 are listed in ``EXCLUSIONS`` of ``dv/coverage.py``, each with its reason,
@@ -1641,59 +1645,63 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The table gives the figures of ``make coverage JOBS=3`` on commit
-``3d8c49b``. Every test passed, and every cover property of the RTL and
-every plan point was hit. The CI run of commit ``44e1ea3``, with the GMD
-plan points added, gave the same totals and the same missed points, the
-lines of ``um_ctx`` six lines further down.
+``95f12c4`` (18 min 40 s wall, of which 303 s for the build). Every test
+passed, and every plan point was hit. Both goals are met, but the run
+fails, because the cover property ``fwd_newer_over_older`` of
+``um_ctx_fwd.sv`` was not hit (see Cover points reached).
 
-.. list-table:: Line and branch coverage from ``make coverage``, commit ``3d8c49b``
+.. list-table:: Line and branch coverage from ``make coverage``, commit ``95f12c4``
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - ``um_regs``
-     - 357 of 360 (99.2%)
-     - 97 of 100 (97.0%)
+     - 358 of 361 (99.2%)
+     - 103 of 106 (97.2%)
    * - ``um_jobq``
-     - 830 of 840 (98.8%)
-     - 189 of 193 (97.9%)
+     - 836 of 842 (99.3%)
+     - 194 of 197 (98.5%)
    * - ``um_alloc``
-     - 76 of 76 (100.0%)
-     - 28 of 28 (100.0%)
+     - 77 of 77 (100.0%)
+     - 30 of 30 (100.0%)
    * - ``um_ld``
-     - 1,085 of 1,087 (99.8%)
-     - 302 of 303 (99.7%)
+     - 1,087 of 1,089 (99.8%)
+     - 306 of 307 (99.7%)
    * - ``um_st``
-     - 540 of 540 (100.0%)
-     - 174 of 174 (100.0%)
+     - 541 of 541 (100.0%)
+     - 176 of 176 (100.0%)
    * - ``um_ctx``
-     - 178 of 181 (98.3%)
-     - 18 of 18 (100.0%)
+     - 214 of 214 (100.0%)
+     - 22 of 22 (100.0%)
    * - ``um_pe``
-     - 453 of 459 (98.7%)
-     - 122 of 122 (100.0%)
+     - 457 of 463 (98.7%)
+     - 126 of 126 (100.0%)
    * - ``um_seq``
-     - 981 of 991 (99.0%)
-     - 170 of 172 (98.8%)
+     - 980 of 990 (99.0%)
+     - 168 of 170 (98.8%)
    * - ``um_evd``
-     - 170 of 170 (100.0%)
-     - 56 of 56 (100.0%)
+     - 147 of 147 (100.0%)
+     - 46 of 46 (100.0%)
    * - ``um_gmd``
-     - 276 of 284 (97.2%)
-     - 83 of 85 (97.6%)
+     - 279 of 283 (98.6%)
+     - 95 of 95 (100.0%)
    * - FIFO and RAM wrappers
-     - 20 of 20 (100.0%)
-     - 16 of 16 (100.0%)
+     - 48 of 48 (100.0%)
+     - 28 of 28 (100.0%)
    * - ``um_mdp``
-     - 8 of 8 (100.0%)
+     - 9 of 9 (100.0%)
      - 2 of 2 (100.0%)
    * - Total
-     - 4,974 of 5,016 (99.2%)
-     - 1,257 of 1,269 (99.1%)
+     - 5,033 of 5,064 (99.4%)
+     - 1,296 of 1,305 (99.3%)
 
 Misses
 ~~~~~~
+
+The run on ``95f12c4`` missed 31 lines and 9 branch arms, which are listed
+in ``build/coverage/missed.txt``. They were not classified again on that
+commit. The classification below is that of the run on ``3d8c49b``.
 
 Of the 42 lines and 12 branch arms missed, 31 lines and 6 arms are function
 arms that end in ``return``, which Verilator does not count even when they
@@ -1734,11 +1742,21 @@ reach. Each is reached by a unit testbench.
 Cover points reached
 ~~~~~~~~~~~~~~~~~~~~
 
-The run on ``7a05335`` hit all eight cover properties of the RTL:
-``WriteSameCycle`` (5,221 times), ``WriteAddressFirst`` (22),
-``WriteDataFirst`` (14), ``EnableRefused`` (2), ``QuotaRefused`` (6),
-``ClearMeetsIncrement`` (1), ``ClearMeetsCause`` (1) and ``TimerEvent``
-(1). ``test_counters`` hits the two clear points. It moves a ``CNT_CLEAR``
+The run on ``95f12c4`` hit 12 of the 13 cover properties of the RTL:
+``WriteSameCycle`` (15,459 times), ``WriteAddressFirst`` (33),
+``WriteDataFirst`` (17), ``EnableRefused`` (2), ``QuotaRefused`` (6),
+``CqConsRefused`` (20), ``CqConsAcceptedAcrossWrap`` (3),
+``ClearMeetsIncrement`` (1), ``ClearMeetsCause`` (1), ``TimerEvent`` (22),
+``fwd_newer`` (1,105,792) and ``fwd_older`` (299,175). It missed
+``fwd_newer_over_older``, a read that matches both the write landing in its
+own cycle and the write half of the same cycle, where the newer write must
+win. None of the top-level tests reached it at seed 1, and ``make
+coverage`` fails on this point. ``unit/um_seq`` builds the case on purpose
+(forwarding cases 13, 15 and 16 of ``um_ctx_direct``, which read a word 33
+cycles after the first of two writes to it at consecutive edges) and checks
+the word that is read. Its log reports no cover properties, so the hit is
+not measured there.
+``test_counters`` hits the two clear points. It moves a ``CNT_CLEAR``
 write and an ``INT_STATUS`` write-one-to-clear over the counted event of a
 rejected job, one cycle at a time by bisection, until two clears one cycle
 apart fall on either side of it, and checks that the outcome falls once
