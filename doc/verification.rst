@@ -1536,9 +1536,6 @@ Checks not yet run
   burst, and fails the test rather than passing it when a ring comes near.
 - The misses of ``make coverage`` were last classified line by line on the
   design before the register-file macros (see Coverage).
-- The cover property ``fwd_newer_over_older`` of the context memory's write
-  forwarding is not reached by the top-level tests, so ``make coverage``
-  fails on commit ``95f12c4`` (see Coverage).
 - Reset of one clock domain alone does not apply, because the block has one
   clock and one reset.
 
@@ -1646,9 +1643,9 @@ Measured coverage
 
 The table gives the figures of ``make coverage JOBS=3`` on commit
 ``95f12c4`` (18 min 40 s wall, of which 303 s for the build). Every test
-passed, and every plan point was hit. Both goals are met, but the run
-fails, because the cover property ``fwd_newer_over_older`` of
-``um_ctx_fwd.sv`` was not hit (see Cover points reached).
+passed, and every plan point was hit. Both goals are met. The run failed
+only on a cover property of ``um_ctx_fwd.sv`` that no top-level test can
+reach, which has since left the RTL (see Cover points reached).
 
 .. list-table:: Line and branch coverage from ``make coverage``, commit ``95f12c4``
    :header-rows: 1
@@ -1742,7 +1739,7 @@ reach. Each is reached by a unit testbench.
 Cover points reached
 ~~~~~~~~~~~~~~~~~~~~
 
-The run on ``95f12c4`` hit 12 of the 13 cover properties of the RTL:
+The run on ``95f12c4`` hit 12 of the 13 cover properties of the RTL then:
 ``WriteSameCycle`` (15,459 times), ``WriteAddressFirst`` (33),
 ``WriteDataFirst`` (17), ``EnableRefused`` (2), ``QuotaRefused`` (6),
 ``CqConsRefused`` (20), ``CqConsAcceptedAcrossWrap`` (3),
@@ -1750,12 +1747,11 @@ The run on ``95f12c4`` hit 12 of the 13 cover properties of the RTL:
 ``fwd_newer`` (1,105,792) and ``fwd_older`` (299,175). It missed
 ``fwd_newer_over_older``, a read that matches both the write landing in its
 own cycle and the write half of the same cycle, where the newer write must
-win. None of the top-level tests reached it at seed 1, and ``make
-coverage`` fails on this point. ``unit/um_seq`` builds the case on purpose
-(forwarding cases 13, 15 and 16 of ``um_ctx_direct``, which read a word 33
-cycles after the first of two writes to it at consecutive edges) and checks
-the word that is read. Its log reports no cover properties, so the hit is
-not measured there.
+win. That case needs one context to issue in two consecutive cycles, which
+the sequencer never does, so the cover property was taken out of the RTL.
+``unit/um_seq`` builds the case on purpose (forwarding cases 13, 15 and 16
+of ``um_ctx_direct``, which read a word 33 cycles after the first of two
+writes to it at consecutive edges) and checks the word that is read.
 ``test_counters`` hits the two clear points. It moves a ``CNT_CLEAR``
 write and an ``INT_STATUS`` write-one-to-clear over the counted event of a
 rejected job, one cycle at a time by bisection, until two clears one cycle

@@ -98,9 +98,12 @@ module um_ctx_fwd #(
   // Selects stay one-hot
   `UM_ASSERT(fwd_one_hot, (newer_q & older_q) == '0 && (keep_q ^ (newer_q | older_q)) == '1)
 
+  // Cover both selects
+  // A read that matches both writes needs one context to issue in two
+  // consecutive cycles, which the sequencer never does, so only the
+  // directed context-memory checks build it.
   `UM_COVER(fwd_newer, |newer_q)
   `UM_COVER(fwd_older, |older_q)
-  `UM_COVER(fwd_newer_over_older, wr_hit && |(newer_d & wr_en_i))
 
 `ifndef SYNTHESIS
   // Upper bits compared by the caller

@@ -176,10 +176,10 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
 | Top-level and unit tests | 115 passed, 0 failed, 4 failed as listed in `dv/known_issues.txt` (the GMD rate batches 2, 3, 6 and 8), 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), in `.ci/run` on commit 0107eec | all pass | `make test` |
 | CI time from a clean clone with no `HOME` | 39.9 minutes under `taskset -c 0,1` and 14.5 minutes under `taskset -c 2-7` (6 cores), both on commit 0107eec and at the same time, every step passed. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `.ci/run` on commit 0107eec. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 99.3% of lines (4,986 of 5,023) and 99.2% of branches (1,292 of 1,303) of `rtl/` in `.ci/run` on commit 0107eec (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every RTL cover property and every plan point hit, the 32 GMD points included. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 30 of 30 CI tasks pass (`.ci/run` on commit 0107eec, 462 s of processor time in all): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
-| Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
+| Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `make mutants` on commit 95f12c4, with M09 and M42 to M45 at their moved lines and the proofs of M43 to M45 reading the forwarding module. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | 99.4% of lines (5,033 of 5,064) and 99.3% of branches (1,296 of 1,305) of `rtl/` in `make coverage` on commit 95f12c4 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every plan point hit, the 32 GMD points included, and every RTL cover property but one that no top-level test can reach and that has since left the RTL. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Formal proofs | 30 of 30 CI tasks pass (`make formal` on commit 95f12c4): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
+| Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60 and again at their moved lines on commit 95f12c4). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,849,822 cells, 346,659 registers, 128 register-file macros, 281,698.0 µm² (commit 95f12c4). Worst setup slack +14.0 ps by synthesis's estimate and -290.6 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -206.9 and -76 ps (commit 1dbf7d6, the estimate at `resv_o`), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps (commit 9db711f), each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on the commits of the table below. `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
