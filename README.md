@@ -165,7 +165,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.32, 11.77, 11.19 and 11.63 cycles per matrix at run seeds 1 to 4 (worst 11.77), commit 95f12c4. Release 1.0 stated 11.59, 11.53, 11.36 and 11.43, so seeds 2 and 4 are above it, see Known issues | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit 0107eec | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
 | 8x8 GMD with Q, R and P in binary32, 64 jobs on rings of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | 235.4 cycles per matrix on the draw of `test_gmd8_rate`; 238.0, 244.6, 246.7, 238.8, 238.8, 245.8, 240.1 and 241.8 on the eight batches that need the most rounds among the draws of seeds 1 to 120; 246.7 on the batch of standard deviation 0.25 per part that needs the most rounds (236) among 120 draws of seeds 7001 to 7120; all at run seed 1 on commit 95f12c4, whose RTL differs from this tree only in a simulation check. At run seed 2 the nine batches give 236.5 to 246.0, and the heaviest batch 246.6 at run seed 3 | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`, `tests/test_gmd.test_gmd8_rate_heaviest`), `make test SEED=N` |
-| 546 jobs of 8x8 GMD from the first doorbell | 122,868 cycles at seed 1 (commit f30c3db) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 546 jobs of 8x8 GMD from the first doorbell | 117,936 cycles at seed 1 (commit 95f12c4; 122,868 on f30c3db) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 539.6 cycles per matrix at run seed 1, commit 95f12c4 | none, and not above release 1.0's 571.0 at seed 1 | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 sorted QRD, binary32, 256 jobs on a ring of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | 25.29, 25.71 and 25.31 cycles per matrix at run seeds 1, 2 and 3, commit 95f12c4 (26.39, 26.34 and 26.47 on commit 5337c4f, before the answer pick and the forwarding) | not above release 1.0's 26.46 | `make test` (`tests/test_sqrd.test_sqrd4_rate`), `make test SEED=N` |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 25.75 and 136.06 cycles per matrix at run seed 1, commit 95f12c4 | none, and not above release 1.0's 26.46 and 141.34 at seed 1 | `make test` (`tests/test_sqrd.test_cycles`) |
