@@ -296,7 +296,7 @@ They also state that a context is ready, in the hold or commit stage, or
 holds a load or store step only in a phase that allows it, that the hold and
 commit stages never name the same context and agree with the head of the
 flight line, and that the in-flight count of each context equals its steps
-in the flight line up to its clear tap.
+in the flight line up to its retire tap.
 
 The ``prove`` task runs at a reduced size of 4 contexts (``NUM_CTX`` = 4,
 ``CTX_W`` = 2, in a copy of ``um_pkg`` that the script of the ``.sby`` file
@@ -762,7 +762,10 @@ You get the results below from ``nice -n 10 make formal FORMAL_JOBS=3`` on
 the 8-core build machine, run once from start to end on commit 9aca839 of
 the harness and RTL, while other jobs kept the load average between about
 17 and 32. All 29 tasks passed, every cover statement was reached, and the
-target took 20 min 18 s of wall time.
+target took 20 min 18 s of wall time. ``make formal FORMAL_JOBS=3`` on commit ``95f12c4``
+passed all 30 tasks of ``formal/ci.txt`` in 494 s of wall time (18 min 48 s of user
+time), at a load average of 5 to 23. Its task times are not
+given in the table below.
 
 The wall times below stretch with the load, so the processor time, which
 ``sby`` reports for each task and its solver, is the better guide to another
@@ -1173,14 +1176,20 @@ claim. They name the group ``reread``, whose task is ``prove`` of
 counts as its own, because all their names begin with ``reread_``.
 ``python3 formal/mutants/run.py formal/mutants/mutants.tsv build/fm
 --only F26 F27`` (the command of ``make formal-mutants`` for these two
-rows) killed both in the induction step on commit ``026ca60``, and again at
-their moved lines on commit ``e60b9a0``, each task
-taking 11 s of processor time. F27 failed
+rows) killed both in the induction step on commit ``026ca60``, each task
+taking 11 s of processor time, and again at their moved lines on commits
+``e60b9a0``, ``5797ffb`` and ``e05f47d``, and at lines 172 and 293 of
+``um_seq_ctx.sv`` on commit ``95f12c4``, with write forwarding and the
+answer pick of the packer (47 s and 51 s of processor time, both
+side by side in 51 s wall). On ``95f12c4`` F26 failed
+``reread_inv_pending_held`` again. F27 failed
 ``reread_not_claimed`` itself. F26 failed ``reread_inv_pending_held``, the
 invariant that the held re-read's context stays in the held phase, because
 the abort moves it to the drain phase, from which it is released as soon as
-nothing of it is in flight. The script's ``--bounded`` option expects a
-task of depth 1, so the bounded check of F26 was run by hand, on a copy
+nothing of it is in flight. On ``e05f47d`` alone the induction step of F26
+failed ``reread_answer`` instead, which the same release breaks. The script's
+``--bounded`` option expects a task of depth 1, so the bounded check of F26
+was run by hand, on a copy
 with the edit, with the ``prove`` task set to ``mode bmc`` and ``depth 56``
 and the ``reread_inv_`` invariants removed (``chformal -remove -assert
 c:*reread_inv_*``), so that only the four properties were checked. It

@@ -236,7 +236,20 @@ A P from the record's ``perm`` before it applies the bounds.
      - A batch of 256 4x4 and then one of 64 8x8 sorted-QRD jobs with
        binary32 output at a memory latency of 100 cycles, one doorbell each.
        Prints cycles per matrix from the doorbell's B handshake to the last
-       record's, divided by the batch size. There is no target.
+       record's, divided by the batch size. The requirements give no target.
+       At run seed 1 the test fails above the figures that release 1.0
+       stated for it, 26.46 (4x4) and 141.34 (8x8), so that work on another
+       mode cannot slow sorted QRD unseen. At other seeds it only prints.
+     - Sorted-QRD rate
+   * - ``test_sqrd4_rate``
+     - 256 4x4 sorted-QRD jobs with binary32 input and output (the draw of
+       the 4x4 batch of ``test_cycles``) on one ring with submission and
+       completion rings of 1,024 entries, ``SQ_PROD`` written once with 256,
+       records consumed as they are published, and the memory at exactly 100
+       cycles of latency. The cycles from the B handshake of the ``SQ_PROD``
+       write to that of the record burst that completes the batch, divided
+       by 256, must be at most 26.46, the figure that release 1.0 stated for
+       4x4 sorted QRD. Every output is compared bit for bit with the model.
      - Sorted-QRD rate
 
 The accuracy set can also be run through the model alone. From
@@ -443,8 +456,10 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        misses printed
      - Accuracy requirement
    * - ``test_gmd8_rate``
-     - 64 8x8 GMD jobs with binary32 input and output behind one doorbell,
-       at a memory latency of 100 cycles for reads and writes. The cycles
+     - 64 8x8 GMD jobs with binary32 input and output on one ring with
+       submission and completion rings of 1,024 entries, ``SQ_PROD`` written
+       once with 64, records consumed as they are published, at a memory
+       latency of exactly 100 cycles for reads and writes. The cycles
        from the B handshake of the ``SQ_PROD`` write to that of the record
        burst that carries the last record, divided by 64, must be at most
        250. The test prints the figure and the rounds per job.
@@ -460,6 +475,17 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        batches again through the model and checks the choice. Each test prints
        the model's round count of its batch and its figure, and fails above
        250 cycles per matrix.
+     - GMD rate over several draws, R12
+   * - ``test_gmd8_rate_heaviest``
+     - The measure of ``test_gmd8_rate`` on one more batch of 64 8x8
+       matrices whose entries have independent real and imaginary parts of
+       standard deviation 0.25. Of the 120 batches drawn from seeds 7001 to
+       7120, it runs the one whose records need the most equalization
+       rounds in the model (``HEAVY_SEED``, 236 rounds in all). The test
+       fails if the records give another round count, so a change of the
+       draw is seen, and above 250 cycles per matrix.
+       ``python3 dv/tests/test_gmd.py heavy_seed`` draws the 120 batches
+       again through the model and checks the choice.
      - GMD rate over several draws, R12
    * - ``test_gmd8_slot``
      - 546 8x8 GMD jobs measured in the same way, which must complete
@@ -489,7 +515,7 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
 The plans of these tests can also be run through the model alone. Run
 ``python3 dv/tests/test_gmd.py`` with the Python of ``build/venv`` and any of
 ``orders``, ``special``, ``odd``, ``odd_special``, ``mixed``, ``accuracy``,
-``odd_accuracy``, ``singular``, ``singular_hardest`` and ``rate`` (all of them by default, and the accuracy sets
+``odd_accuracy``, ``singular``, ``singular_hardest``, ``rate`` and ``heavy`` (all of them by default, and the accuracy sets
 of 300 and of 100 per order with ``UM_LONG=1``). It runs every
 job of the plan through the model, applies the checks above and prints a
 line for each plan.
@@ -586,7 +612,10 @@ pass the screen unless a test skews them on purpose.
        a memory latency of 100 cycles and one doorbell, followed with
        ``UM_LONG=1`` by a batch with the Wilkinson shift. Prints cycles per
        matrix from the doorbell's B handshake to the last record's, divided
-       by 32, and the iterations. There is no target.
+       by 32, and the iterations. The requirements give no target. At run
+       seed 1 the Rayleigh batch fails above 571.0, the figure that release
+       1.0 stated for it. The release gave no figure for the Wilkinson
+       batch, which only prints.
      - EVD rate
 
 The plans of these tests can also be run through the model alone. Run
@@ -938,6 +967,17 @@ Ring index wrap (``test_wrap``)
 Rate (``test_rate``)
 ~~~~~~~~~~~~~~~~~~~~
 
+The rate and cycle tests of every mode (``test_qrd4_rate``,
+``test_sqrd.test_cycles``, ``test_sqrd4_rate``, the GMD rate tests and
+``test_evd8_cycles``) give each batch to its ring with one ``SQ_PROD``
+write and fail if that write does not carry the whole batch. They take the
+start from the B handshake of that write as the monitor saw it. They fail
+if a read was answered sooner than the memory latency, if the memory runs
+with no further delay and no read was answered at exactly the latency, or
+if a record burst of the ring got its B after the one that completes the
+batch. A figure is compared with one that release 1.0 stated at the number
+of decimals that the release gave.
+
 .. list-table::
    :header-rows: 1
 
@@ -949,8 +989,10 @@ Rate (``test_rate``)
        memory at 100 cycles of latency with no further delay. The time
        between the records of jobs 64 and 192 (the B handshakes of the
        record bursts that carry them), divided by 128, must be at most 12.
-       Also prints the time from the doorbell's B handshake to the last
-       record, divided by 256.
+       At run seeds 1 to 4 it must also be at most the figure that release
+       1.0 stated for that seed: 11.59, 11.53, 11.36 and 11.43. Also prints
+       the time from the doorbell's B handshake to the last record, divided
+       by 256.
      - R9, R11, R21, rate target
    * - ``test_record_rate``
      - 512 jobs with order 9 on one ring, so that only descriptors and
@@ -1252,9 +1294,10 @@ Results
 -------
 
 CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) runs every
-top-level and unit test with seed 1 from a random start. In the CI run of
-commit ``026ca60``, 104 tests passed, none failed, and 5 were skipped by
-the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst`` gives the time of each CI step.
+top-level and unit test with seed 1 from a random start. ``make test
+JOBS=3`` on commit ``95f12c4`` gave 121 passed, none failed, and 5 skipped
+by the tests themselves because they run only with ``UM_LONG=1``.
+``dv/README.rst`` gives the time of each CI step.
 
 .. list-table::
    :header-rows: 1
@@ -1272,7 +1315,7 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 3
      - pass
    * - ``test_sqrd``
-     - 5
+     - 6
      - pass
    * - ``test_sqrd_robust``
      - 5
@@ -1281,8 +1324,8 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 8
      - pass
    * - ``test_gmd``
-     - 11
-     - 10 pass, ``test_gmd8_slot`` skipped without ``UM_LONG=1``
+     - 23
+     - 22 pass, ``test_gmd8_slot`` skipped without ``UM_LONG=1``
    * - ``test_rings``
      - 5
      - pass
@@ -1302,10 +1345,10 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 1
      - pass
    * - ``test_flow``
-     - 5
+     - 6
      - pass
    * - ``test_reset``
-     - 3
+     - 6
      - pass
    * - ``test_rate``
      - 2
@@ -1322,14 +1365,9 @@ the tests themselves because they run only with ``UM_LONG=1``. ``dv/README.rst``
      - 29
      - pass
 
-Figures measured by the ``test`` target (through ``dv/run_tests.py``, one
-test a run) on commit ``cf07a39`` at seed 1 unless a seed is named, for the rate and cycle rows (``test_qrd4_rate``,
-``test_record_rate``, ``test_gmd8_rate``, ``test_sqrd.test_cycles`` and
-``test_evd8_cycles``). Each of these came out the same at seed 1 in the CI
-run of ``026ca60``, with the narrowed crossbars and the shared modules, and
-in the earlier runs on ``fb3ab5d`` and ``efa7b23``, before the error counters' carry select and
-the completion ring's used count were changed. The last four rows come from
-the CI run of ``fb3ab5d`` at seed 1 and were not measured again.
+The figures below come from the same ``make test JOBS=3`` on commit
+``95f12c4`` at run seed 1. The other run seeds were not measured on this
+commit.
 
 .. list-table::
    :header-rows: 1
@@ -1340,40 +1378,56 @@ the CI run of ``fb3ab5d`` at seed 1 and were not measured again.
      - Target
    * - 4x4 QRD, binary32 Q and R, records 64 to 192 over 128
      - ``test_qrd4_rate``
-     - 11.59 cycles per matrix (11.53, 11.36 and 11.43 at seeds 2 to 4)
+     - 11.32 cycles per matrix
      - at most 12
    * - The same, doorbell to last record over 256
      - ``test_qrd4_rate``
-     - 14.56 cycles per matrix
+     - 14.45 cycles per matrix
      - none
    * - Records from one ring, records 64 to 448 over 384
      - ``test_record_rate``
      - 7.00 cycles per record
      - at most 12
-   * - 8x8 GMD, Q, R and P in binary32, 64 jobs, doorbell to last record
+   * - 8x8 GMD, Q, R and P in binary32, 64 jobs, ``SQ_PROD`` write to the
+       last record
      - ``test_gmd8_rate``
-     - 248.4 cycles per matrix
+     - 235.4 cycles per matrix
      - at most 250
+   * - The same on the eight batches of seeds 1 to 120 that need the most
+       rounds
+     - ``test_gmd8_rate_batch_1`` to ``_8``
+     - 238.0, 244.6, 246.7, 238.8, 238.8, 245.8, 240.1 and 241.8 cycles per
+       matrix
+     - at most 250
+   * - The same on the heaviest batch of deviation 0.25 (seed 7095)
+     - ``test_gmd8_rate_heaviest``
+     - 246.7 cycles per matrix
+     - at most 250
+   * - 4x4 sorted QRD, binary32 in and out, ``SQ_PROD`` write to the last
+       record
+     - ``test_sqrd4_rate``
+     - 25.29 cycles per matrix
+     - at most 26.46 (release 1.0)
    * - 4x4 and 8x8 sorted QRD, doorbell to last record
      - ``test_sqrd.test_cycles``
-     - 26.46 and 141.34 cycles per matrix
-     - none
+     - 25.75 and 136.06 cycles per matrix
+     - at most 26.46 and 141.34 (release 1.0)
    * - 8x8 EVD, Rayleigh shift, V and U in binary32, 32 jobs, doorbell to last record
      - ``test_evd8_cycles``
-     - 571.0 cycles per matrix
-     - none
+     - 539.6 cycles per matrix
+     - at most 571.0 (release 1.0)
    * - Descriptor drift from the weighted share, ring 3 (weight 4)
      - ``test_wrr_shares``
-     - 22.2 descriptors
+     - 24.6 descriptors
      - at most 176
    * - Jobs between input read and output write at a read error
      - ``test_read_error_in_flight``
-     - 28 to 36 at the three read errors
+     - 30 to 37 at the three read errors
      - 31 or more at one of them
    * - 4x4 QRD behind a completion ring of 32 records, records 32 to 96
        over 64
      - ``test_small_cq_rate``
-     - 25.61 cycles per matrix
+     - 25.14 cycles per matrix
      - at least 23 (the interface's limit for 32 records)
    * - Output bursts started while the write data channel was stalled
      - ``test_store_stall``
@@ -1515,7 +1569,8 @@ is not a plan point. You find the points not hit in
 Exclusions and tool limits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Lines inside ``ifndef SYNTHESIS`` blocks are excluded (295 points), because
+Lines inside ``ifndef SYNTHESIS`` blocks are excluded (360 points on commit
+``95f12c4``), because
 they are checker logic that feeds an assertion, is not synthesized, and
 takes its error branch only when the design is wrong. The other exclusions
 are listed in ``EXCLUSIONS`` of ``dv/coverage.py``, each with its reason,
@@ -1587,59 +1642,63 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 The table gives the figures of ``make coverage JOBS=3`` on commit
-``3d8c49b``. Every test passed, and every cover property of the RTL and
-every plan point was hit. The CI run of commit ``44e1ea3``, with the GMD
-plan points added, gave the same totals and the same missed points, the
-lines of ``um_ctx`` six lines further down.
+``95f12c4`` (18 min 40 s wall, of which 303 s for the build). Every test
+passed, and every plan point was hit. Both goals are met. The run failed
+only on a cover property of ``um_ctx_fwd.sv`` that no top-level test can
+reach, which has since left the RTL (see Cover points reached).
 
-.. list-table:: Line and branch coverage from ``make coverage``, commit ``3d8c49b``
+.. list-table:: Line and branch coverage from ``make coverage``, commit ``95f12c4``
    :header-rows: 1
 
    * - Unit
      - Lines
      - Branches
    * - ``um_regs``
-     - 357 of 360 (99.2%)
-     - 97 of 100 (97.0%)
+     - 358 of 361 (99.2%)
+     - 103 of 106 (97.2%)
    * - ``um_jobq``
-     - 830 of 840 (98.8%)
-     - 189 of 193 (97.9%)
+     - 836 of 842 (99.3%)
+     - 194 of 197 (98.5%)
    * - ``um_alloc``
-     - 76 of 76 (100.0%)
-     - 28 of 28 (100.0%)
+     - 77 of 77 (100.0%)
+     - 30 of 30 (100.0%)
    * - ``um_ld``
-     - 1,085 of 1,087 (99.8%)
-     - 302 of 303 (99.7%)
+     - 1,087 of 1,089 (99.8%)
+     - 306 of 307 (99.7%)
    * - ``um_st``
-     - 540 of 540 (100.0%)
-     - 174 of 174 (100.0%)
+     - 541 of 541 (100.0%)
+     - 176 of 176 (100.0%)
    * - ``um_ctx``
-     - 178 of 181 (98.3%)
-     - 18 of 18 (100.0%)
+     - 214 of 214 (100.0%)
+     - 22 of 22 (100.0%)
    * - ``um_pe``
-     - 453 of 459 (98.7%)
-     - 122 of 122 (100.0%)
+     - 457 of 463 (98.7%)
+     - 126 of 126 (100.0%)
    * - ``um_seq``
-     - 981 of 991 (99.0%)
-     - 170 of 172 (98.8%)
+     - 980 of 990 (99.0%)
+     - 168 of 170 (98.8%)
    * - ``um_evd``
-     - 170 of 170 (100.0%)
-     - 56 of 56 (100.0%)
+     - 147 of 147 (100.0%)
+     - 46 of 46 (100.0%)
    * - ``um_gmd``
-     - 276 of 284 (97.2%)
-     - 83 of 85 (97.6%)
+     - 279 of 283 (98.6%)
+     - 95 of 95 (100.0%)
    * - FIFO and RAM wrappers
-     - 20 of 20 (100.0%)
-     - 16 of 16 (100.0%)
+     - 48 of 48 (100.0%)
+     - 28 of 28 (100.0%)
    * - ``um_mdp``
-     - 8 of 8 (100.0%)
+     - 9 of 9 (100.0%)
      - 2 of 2 (100.0%)
    * - Total
-     - 4,974 of 5,016 (99.2%)
-     - 1,257 of 1,269 (99.1%)
+     - 5,033 of 5,064 (99.4%)
+     - 1,296 of 1,305 (99.3%)
 
 Misses
 ~~~~~~
+
+The run on ``95f12c4`` missed 31 lines and 9 branch arms, which are listed
+in ``build/coverage/missed.txt``. They were not classified again on that
+commit. The classification below is that of the run on ``3d8c49b``.
 
 Of the 42 lines and 12 branch arms missed, 31 lines and 6 arms are function
 arms that end in ``return``, which Verilator does not count even when they
@@ -1680,11 +1739,20 @@ reach. Each is reached by a unit testbench.
 Cover points reached
 ~~~~~~~~~~~~~~~~~~~~
 
-The run on ``7a05335`` hit all eight cover properties of the RTL:
-``WriteSameCycle`` (5,221 times), ``WriteAddressFirst`` (22),
-``WriteDataFirst`` (14), ``EnableRefused`` (2), ``QuotaRefused`` (6),
-``ClearMeetsIncrement`` (1), ``ClearMeetsCause`` (1) and ``TimerEvent``
-(1). ``test_counters`` hits the two clear points. It moves a ``CNT_CLEAR``
+The run on ``95f12c4`` hit 12 of the 13 cover properties of the RTL then:
+``WriteSameCycle`` (15,459 times), ``WriteAddressFirst`` (33),
+``WriteDataFirst`` (17), ``EnableRefused`` (2), ``QuotaRefused`` (6),
+``CqConsRefused`` (20), ``CqConsAcceptedAcrossWrap`` (3),
+``ClearMeetsIncrement`` (1), ``ClearMeetsCause`` (1), ``TimerEvent`` (22),
+``fwd_newer`` (1,105,792) and ``fwd_older`` (299,175). It missed
+``fwd_newer_over_older``, a read that matches both the write landing in its
+own cycle and the write half of the same cycle, where the newer write must
+win. That case needs one context to issue in two consecutive cycles, which
+the sequencer never does, so the cover property was taken out of the RTL.
+``unit/um_seq`` builds the case on purpose (forwarding cases 13, 15 and 16
+of ``um_ctx_direct``, which read a word 33 cycles after the first of two
+writes to it at consecutive edges) and checks the word that is read.
+``test_counters`` hits the two clear points. It moves a ``CNT_CLEAR``
 write and an ``INT_STATUS`` write-one-to-clear over the counted event of a
 rejected job, one cycle at a time by bisection, until two clears one cycle
 apart fall on either side of it, and checks that the outcome falls once
