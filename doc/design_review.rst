@@ -42,8 +42,8 @@ write errors and aborts in flight (``unit/um_st`` and its
 
 The sequencer now registers the ring abort levels and reads the banks one
 stage later, so the select leads the issue by four cycles and a pack takes
-eight. The pending bits clear four cycles before the write, so T stays 34
-cycles. An abort that rises in the cycle in which a context is picked for
+eight. The pending bits then cleared four cycles before the write, so T
+stayed 34 cycles until the write forwarding reviewed above. An abort that rises in the cycle in which a context is picked for
 its store reservation now lets the job end with its own status instead of
 ``ST_ABORTED``, which the interface allows, because it leaves free the
 outcome of an abort that meets a job's final status. The last step of an
@@ -335,7 +335,8 @@ worked through (``unit/um_ld`` with the skid and page assertions,
      - major
      - The failing PE paths are retimed within the existing stages
        (signed gain rows with one correction row, normalizer checks a stage
-       early, constant angle-step bits), so L_PE stays 30 and T stays 34.
+       early, constant angle-step bits), so L_PE stays 30 and T stayed 34
+       (32 with the later write forwarding).
        The later read stage of the issue expansion and the pack stage per
        generator step keep T at 34 but add cycles to each decision round
        trip and pack refill.
