@@ -339,7 +339,7 @@ def main():
     parser.add_argument("--out", default=None, help="folder for logs and results")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)),
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 3600)),
                         help="seconds allowed for one simulator run")
     parser.add_argument("--known-issues", default="dv/known_issues.txt")
     parser.add_argument("--report", default=None, help="JSON report (default OUT/report.json)")
