@@ -308,7 +308,7 @@ package um_seq_evd_pkg;
 
   function automatic um_group_use_t evd_use(logic valid, um_group_t group, logic [3:0] order,
                                             logic wide);
-    return desc_use(valid, evd_desc(group, order), wide);
+    return desc_use(valid, evd_desc(group, order), wide, 1'b1);
   endfunction
 
   // Next group of an EVD sequence and the state after it

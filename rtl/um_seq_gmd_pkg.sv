@@ -366,7 +366,7 @@ package um_seq_gmd_pkg;
 
   function automatic um_group_use_t gmd_use(logic valid, um_group_t group, logic [3:0] order,
                                             logic wide);
-    return desc_use(valid, gmd_desc(group, order), wide);
+    return desc_use(valid, gmd_desc(group, order), wide, 1'b0);
   endfunction
 
   // Last nulled offset of the R2Z tree over a list of the given length
@@ -397,6 +397,10 @@ package um_seq_gmd_pkg;
   // Parts 0 to 7 are round 1 after the mean tree, 9 to 14 the second half of
   // every round and 16 to 21 the first half of every later round. Parts 8,
   // 15 and 22 are decisions.
+  // Parts 9 to 13 run their nodes in the same order, so that each group waits
+  // only for the groups of its own node and its neighbours, and a level does
+  // not wait for the last group of the level before. EQY needs no node group
+  // of the round after EQU1, so it goes last and can share the last EQL step.
   localparam int unsigned PARTS = 23;
   localparam logic [4:0] PART_ROUND = 5'd9;
   localparam logic [4:0] PART_START = 5'd15;
@@ -426,16 +430,16 @@ package um_seq_gmd_pkg;
       5'd5: return '{kind: GROUP_EQC, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
       5'd6: return '{kind: GROUP_GMP, set: SET_ONE, down: 1'b0, arg: 3'd4};
       5'd7: return '{kind: GROUP_EQT, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
-      5'd9: return '{kind: GROUP_EQY, set: SET_ONE, down: 1'b0, arg: 3'd0};
-      5'd10: return '{kind: GROUP_EQD, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
-      5'd11: return '{kind: GROUP_EQE, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
-      5'd12: return '{kind: GROUP_EQF, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
-      5'd13: return '{kind: GROUP_EQR, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
-      5'd14: return '{kind: GROUP_EQL, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
-      5'd16: return '{kind: GROUP_EQA, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
-      5'd17: return '{kind: GROUP_EQU0, set: SET_PREVIOUS, down: 1'b0, arg: 3'd0};
-      5'd18: return '{kind: GROUP_EQU1, set: SET_PREVIOUS, down: 1'b1, arg: 3'd0};
-      5'd19: return '{kind: GROUP_EQB, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
+      5'd9: return '{kind: GROUP_EQD, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
+      5'd10: return '{kind: GROUP_EQE, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
+      5'd11: return '{kind: GROUP_EQF, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
+      5'd12: return '{kind: GROUP_EQR, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
+      5'd13: return '{kind: GROUP_EQL, set: SET_ACTIVE, down: 1'b1, arg: 3'd0};
+      5'd14: return '{kind: GROUP_EQY, set: SET_ONE, down: 1'b0, arg: 3'd0};
+      5'd16: return '{kind: GROUP_EQU0, set: SET_PREVIOUS, down: 1'b0, arg: 3'd0};
+      5'd17: return '{kind: GROUP_EQA, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
+      5'd18: return '{kind: GROUP_EQU1, set: SET_PREVIOUS, down: 1'b0, arg: 3'd0};
+      5'd19: return '{kind: GROUP_EQB, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
       5'd20: return '{kind: GROUP_EQC, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
       5'd21: return '{kind: GROUP_EQT, set: SET_ACTIVE, down: 1'b0, arg: 3'd0};
       default: return '{kind: GROUP_C2R, set: SET_STOP, down: 1'b0, arg: 3'd0};

@@ -100,10 +100,12 @@ package um_step_desc_pkg;
   endfunction
 
   // Banks, elements and entries of one operand or destination
-  // A left-basis element takes the pending bit of the value element with the
-  // same row and column, which orders EQL after every earlier group on those
-  // columns.
-  function automatic um_group_use_t opd_use(um_opd_t opd, logic wide);
+  // With left_bits, a left-basis element takes the pending bit of the value
+  // element with the same row and column, which orders an EVD group after
+  // every earlier group on those columns. GMD needs no such bit, because two
+  // of its groups on one left-basis column r also share a value element of
+  // row r, and the bit would chain the EQL groups of a round.
+  function automatic um_group_use_t opd_use(um_opd_t opd, logic wide, logic left_bits);
     um_group_use_t usage;
     usage = '0;
     case (opd.kind)
@@ -116,7 +118,7 @@ package um_step_desc_pkg;
       end
       default: ;
     endcase
-    if (opd.kind inside {OPD_V, OPD_L, OPD_P}) begin
+    if (opd.kind inside {OPD_V, OPD_P} || (opd.kind == OPD_L && left_bits)) begin
       usage.touch[{opd.row, opd.col}] = 1'b1;
     end
     return usage;
@@ -156,7 +158,8 @@ package um_step_desc_pkg;
   endfunction
 
   // Everything a described group uses
-  function automatic um_group_use_t desc_use(logic valid, um_group_desc_t desc, logic wide);
+  function automatic um_group_use_t desc_use(logic valid, um_group_desc_t desc, logic wide,
+                                             logic left_bits);
     um_group_use_t usage;
     logic [NUM_VPE-1:0] vvalid;
     logic [NUM_BPE-1:0] bvalid;
@@ -164,13 +167,13 @@ package um_step_desc_pkg;
     for (int unsigned p = 0; p < NUM_VPE; p++) begin
       vvalid[p] = desc.v[p].valid;
       if (desc.v[p].valid) begin
-        usage = use_merge(usage, opd_use(desc.v[p].x, wide));
-        usage = use_merge(usage, opd_use(desc.v[p].y, wide));
-        usage = use_merge(usage, opd_use(desc.v[p].z, wide));
-        usage = use_merge(usage, opd_use(desc.v[p].xd, wide));
-        usage = use_merge(usage, opd_use(desc.v[p].xs, wide));
-        usage = use_merge(usage, opd_use(desc.v[p].yd, wide));
-        usage = use_merge(usage, opd_use(desc.v[p].zd, wide));
+        usage = use_merge(usage, opd_use(desc.v[p].x, wide, left_bits));
+        usage = use_merge(usage, opd_use(desc.v[p].y, wide, left_bits));
+        usage = use_merge(usage, opd_use(desc.v[p].z, wide, left_bits));
+        usage = use_merge(usage, opd_use(desc.v[p].xd, wide, left_bits));
+        usage = use_merge(usage, opd_use(desc.v[p].xs, wide, left_bits));
+        usage = use_merge(usage, opd_use(desc.v[p].yd, wide, left_bits));
+        usage = use_merge(usage, opd_use(desc.v[p].zd, wide, left_bits));
         if (desc.v[p].dsrc == DSRC_STORE) begin
           usage = use_merge(usage, dir_use(desc.v[p].dir_entry));
         end
@@ -179,14 +182,14 @@ package um_step_desc_pkg;
     for (int unsigned p = 0; p < NUM_BPE; p++) begin
       bvalid[p] = desc.b[p].valid;
       if (desc.b[p].valid) begin
-        usage = use_merge(usage, opd_use(desc.b[p].x, wide));
-        usage = use_merge(usage, opd_use(desc.b[p].y, wide));
+        usage = use_merge(usage, opd_use(desc.b[p].x, wide, left_bits));
+        usage = use_merge(usage, opd_use(desc.b[p].y, wide, left_bits));
         if (desc.b[p].dsrc == DSRC_STORE) begin
           usage = use_merge(usage, dir_use(desc.b[p].dir_entry));
         end
       end
     end
-    usage = use_merge(usage, opd_use(desc.clear, wide));
+    usage = use_merge(usage, opd_use(desc.clear, wide, left_bits));
     if (desc.dir_wr) begin
       usage = use_merge(usage, dir_use(desc.dir_wr_entry));
     end
