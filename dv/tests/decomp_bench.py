@@ -179,8 +179,13 @@ async def batch_cycles(bench, r, count, cycles, interval=500):
                          f"SQ_PROD write in cycle {doorbell}")
     bench.log.info("SQ_PROD written with %d jobs on ring %d, B in cycle %d", count, r, doorbell)
     await bench.drain(rings=[r], cycles=cycles, interval=interval)
+    check_read_latency(bench)
+    return (batch_end(state, count) - doorbell) / count
 
-    # Check the memory latency that the measure assumes, exact when no burst is delayed further
+
+def check_read_latency(bench):
+    """Check the memory latency that a batch measure assumes, exact when no burst is delayed
+    further."""
     answers = [burst.done_cycle - burst.cycle - burst.beats + 1 for burst in bench.monitor.reads
                if burst.done_cycle is not None]
     latency = bench.mem.read_latency
@@ -188,13 +193,16 @@ async def batch_cycles(bench, r, count, cycles, interval=500):
         raise BenchError(f"fastest read answered {min(answers)} cycles after its AR, memory "
                          f"latency {latency} with a further delay of up to {bench.mem.spread}")
 
-    # End at the record burst that completes the batch, which has the last B of the ring
+
+def batch_end(state, count):
+    """B handshake of the record burst that completes a batch of count jobs, which must be the
+    last B of the ring."""
     end = record_cycle(state, count - 1)
     latest = max(burst.b_cycle for burst in state.record_bursts if burst.b_cycle is not None)
     if latest != end:
-        raise BenchError(f"ring {r}: record {count - 1} has its B in cycle {end}, a record burst "
-                         f"in cycle {latest}")
-    return (end - doorbell) / count
+        raise BenchError(f"ring {state.r}: record {count - 1} has its B in cycle {end}, a record "
+                         f"burst in cycle {latest}")
+    return end
 
 
 # Plans through the model alone

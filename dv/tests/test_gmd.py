@@ -50,6 +50,14 @@ HEAVY_ROUNDS = 236
 TARGET_GMD8_CYCLES = 250
 SLOT_BATCH = 546
 TARGET_SLOT_CYCLES = 136_500
+# Correlated batches: H = L G L^H, with G of deviation HEAVY_DEVIATION per part and L the
+# Cholesky factor of rho^|i - j|. The seeds of each rho are the first four of a range of
+# their own, taken in order rather than by their rounds.
+CORRELATED_SEEDS = {0.7: (7201, 7202, 7203, 7204), 0.9: (7301, 7302, 7303, 7304)}
+# Slot of correlated jobs, half on each of rings 0 and 1
+SLOT_RHO = 0.9
+SLOT_CORRELATED_SEED = 7401
+SLOT_RINGS = (0, 1)
 # Read latency that keeps a re-read outstanding while the test aborts its ring
 REREAD_LATENCY = 3_000
 # More failing re-reads than order-8 contexts, so that a leak of each would stall the block
@@ -469,6 +477,32 @@ def plan_heavy_batch(seed):
             for _ in range(RATE_BATCH)]
 
 
+def exponential_factor(rho, n=8):
+    """Lower Cholesky factor of the exponential correlation matrix rho^|i - j|."""
+    index = np.arange(n)
+    return np.linalg.cholesky(rho ** np.abs(index[:, None] - index[None, :]))
+
+
+def correlated_matrix(rng, factor):
+    """L G L^H, drawn again while its condition number is above 1,000."""
+    n = factor.shape[0]
+    while True:
+        inner = HEAVY_DEVIATION * (rng.standard_normal((n, n)) + 1j * rng.standard_normal((n, n)))
+        matrix = factor @ inner @ factor.conj().T
+        if np.linalg.cond(matrix) <= COND_LIMIT:
+            return matrix
+
+
+def plan_correlated(rho, seed, count=RATE_BATCH, rings=(0,)):
+    """Correlated 8x8 jobs, the first count / len(rings) on the first ring and so on."""
+    rng = np.random.default_rng(seed)
+    factor = exponential_factor(rho)
+    share = count // len(rings)
+    return [Case(rings[index // share], correlated_matrix(rng, factor), kind="correlated",
+                 detail=dict(rho=rho))
+            for index in range(count)]
+
+
 def plan_accuracy(count):
     return [Case(index % 2, matrix) for index, matrix in enumerate(accuracy_matrices(count))]
 
@@ -538,7 +572,8 @@ def check_gmd(where, case, outcome):
     if kind == "round cap" and (flags != ROUND_CAP or record.iterations != 2 * n):
         raise BenchError(f"{where}: flags 0x{flags:02x} and {record.iterations} rounds, "
                          f"expected the cap of {2 * n}")
-    if kind in ("gaussian", "lone", "spread", "last round", "full rank") and flags:
+    if kind in ("gaussian", "correlated", "lone", "spread", "last round", "full rank") and \
+            flags:
         raise BenchError(f"{where}: {kind} input gave flags 0x{flags:02x}")
     if kind == "last round" and record.iterations != 2 * n:
         raise BenchError(f"{where}: {record.iterations} rounds, expected {2 * n} without the cap")
@@ -883,10 +918,15 @@ async def run_batch(dut, cases, watchdog, sq_log2=RATE_RING_LOG2):
     await bench.finish()
     items = bench_items(bench, len(cases))
     check_all(items, log_of(bench))
+    return bench, per_matrix, log_batch_rounds(bench, items)
+
+
+def log_batch_rounds(bench, items):
+    """Log the rounds per job from the records and return their sum."""
     rounds = collections.Counter(outcome.record.iterations for _, _, outcome in items)
     total = sum(value * count for value, count in rounds.items())
     bench.log.info("rounds per job: %s, %d in all", dict(sorted(rounds.items())), total)
-    return bench, per_matrix, total
+    return total
 
 
 def rate_check(bench, per_matrix, what):
@@ -1001,6 +1041,112 @@ async def test_gmd8_slot(dut):
     if cycles > TARGET_SLOT_CYCLES:
         raise BenchError(f"slot of {SLOT_BATCH} 8x8 GMD jobs took {cycles} cycles, target "
                          f"{TARGET_SLOT_CYCLES}")
+
+
+# Rates on correlated channels
+
+async def correlated_rate(dut, rho, number):
+    """The batch of the number-th seed of rho, which fails above the target."""
+    seed = CORRELATED_SEEDS[rho][number - 1]
+    bench, per_matrix, rounds = await run_batch(dut, plan_correlated(rho, seed), 2_000_000)
+    rate_check(bench, per_matrix, f"correlated batch, rho {rho}, seed {seed} ({rounds} rounds)")
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho7_1(dut):
+    await correlated_rate(dut, 0.7, 1)
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho7_2(dut):
+    await correlated_rate(dut, 0.7, 2)
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho7_3(dut):
+    await correlated_rate(dut, 0.7, 3)
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho7_4(dut):
+    await correlated_rate(dut, 0.7, 4)
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho9_1(dut):
+    await correlated_rate(dut, 0.9, 1)
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho9_2(dut):
+    await correlated_rate(dut, 0.9, 2)
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho9_3(dut):
+    await correlated_rate(dut, 0.9, 3)
+
+
+@cocotb.test()
+async def test_gmd8_rate_rho9_4(dut):
+    await correlated_rate(dut, 0.9, 4)
+
+
+async def ring_doorbells(bench, rings):
+    """Write SQ_PROD of every ring at once and return the B handshakes of the writes."""
+    before = len(bench.monitor.axil["b"])
+    pushes = [cocotb.start_soon(bench.push(r)) for r in rings]
+    for r, push in zip(rings, pushes):
+        state = bench.rings[r]
+        given = await push
+        if given != state.submitted or state.written != state.submitted:
+            raise BenchError(f"ring {r}: SQ_PROD written with {given} of {state.submitted} jobs")
+
+    # Take the handshakes from the monitor, which may sample the last B after its write returns
+    await bench.wait_until(lambda: len(bench.monitor.axil["b"]) >= before + len(rings), 10,
+                           "B of every SQ_PROD write")
+    doorbells = bench.monitor.axil["b"][before:]
+    if len(doorbells) != len(rings):
+        raise BenchError(f"{len(doorbells)} register writes answered for {len(rings)} doorbells")
+    return doorbells
+
+
+async def slot_cycles(bench, rings, cycles):
+    """Cycles from the B of the first SQ_PROD write to the B of the last record burst."""
+    doorbells = await ring_doorbells(bench, rings)
+    bench.log.info("SQ_PROD written on rings %s with %s jobs, B in cycles %s", list(rings),
+                   [bench.rings[r].submitted for r in rings], doorbells)
+    await bench.drain(rings=list(rings), cycles=cycles, interval=500)
+    decomp_bench.check_read_latency(bench)
+    ends = {r: decomp_bench.batch_end(bench.rings[r], bench.rings[r].submitted) for r in rings}
+    bench.log.info("last record burst of each ring, B in cycle: %s", ends)
+    return max(ends.values()) - doorbells[0]
+
+
+@cocotb.test()
+async def test_gmd8_slot_correlated(dut):
+    # Skip from inside, because a test that the runner names alone would run despite a skip mark
+    if not LONG:
+        pytest.skip("the 546-job slot runs only with UM_LONG=1")
+    cases = plan_correlated(SLOT_RHO, SLOT_CORRELATED_SEED, SLOT_BATCH, SLOT_RINGS)
+    bench = Bench(dut, read_latency=MEMORY_LATENCY, write_latency=MEMORY_LATENCY,
+                  watchdog=4_000_000)
+    bench.mem.spread = 0
+    submit(bench, cases, sq_log2=RATE_RING_LOG2, cq_log2=RATE_RING_LOG2)
+    await start_rings(bench)
+    cycles = await slot_cycles(bench, SLOT_RINGS, 4_000_000)
+    await bench.finish()
+    items = bench_items(bench, len(cases))
+    check_all(items, log_of(bench))
+    log_batch_rounds(bench, items)
+
+    bench.log.info("8x8 GMD slot of %d correlated jobs (rho %s, seed %d) on rings %s, latency %d: "
+                   "%d cycles from the first doorbell to the last record, target %d",
+                   SLOT_BATCH, SLOT_RHO, SLOT_CORRELATED_SEED, list(SLOT_RINGS), MEMORY_LATENCY,
+                   cycles, TARGET_SLOT_CYCLES)
+    if cycles > TARGET_SLOT_CYCLES:
+        raise BenchError(f"slot of {SLOT_BATCH} correlated 8x8 GMD jobs took {cycles} cycles, "
+                         f"target {TARGET_SLOT_CYCLES}")
 
 
 # Re-read of the rank fallback
