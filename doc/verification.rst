@@ -492,6 +492,29 @@ must run GMD, and a GMD job that ends ``ST_UNSUPPORTED`` fails the test.
        within 136,500 cycles. It runs only with ``UM_LONG=1`` because of its
        length, and is reported as skipped otherwise.
      - GMD slot, R18
+   * - ``test_gmd8_rate_rho7_1`` to ``_4`` and ``test_gmd8_rate_rho9_1``
+       to ``_4``
+     - The measure of ``test_gmd8_rate`` on correlated channels, one batch of
+       64 per test. Each input is H = L G L^H, where G has independent real
+       and imaginary parts of standard deviation 0.25 and L is the lower
+       Cholesky factor of the 8x8 matrix with elements rho^|i - j| (the
+       exponential correlation model at both ends). An input of condition
+       number above 1,000 is drawn again. The rho 0.7 batches take seeds
+       7201 to 7204 and the rho 0.9 batches seeds 7301 to 7304
+       (``CORRELATED_SEEDS``), in order and not chosen by their rounds. Each
+       test prints the rounds per job from the records and fails above 250
+       cycles per matrix.
+     - GMD rate on correlated channels, R12
+   * - ``test_gmd8_slot_correlated``
+     - 546 correlated 8x8 GMD jobs at rho 0.9 (seed 7401), 273 on each of
+       rings 0 and 1, whose submission and completion rings hold 1,024
+       entries each. Both ``SQ_PROD`` writes are issued together, so the
+       second is accepted as soon as the first has its B handshake. The time
+       runs from that first B handshake to the B handshake of the last record
+       burst of either ring, and must be at most 136,500 cycles. Memory
+       latency and checks are those of ``test_gmd8_rate``. It runs only with
+       ``UM_LONG=1`` and is reported as skipped otherwise.
+     - GMD slot on correlated channels, R18
    * - ``test_reread_abort``
      - A rank-deficient 8x8 GMD job at the head of ring 0, with 24 jobs of
        orders 2 to 8 on ring 1. Once its first read has returned, the read
@@ -1508,6 +1531,8 @@ Checks not yet run
 
 - ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
   because of its length (about 20 minutes of simulation).
+  ``test_gmd8_slot_correlated`` is held back in the same way (495 s of wall
+  time on the RTL of commit ``24a37c7``).
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
