@@ -503,12 +503,12 @@ every scalar entry and every direction-store entry of every context.
 Selecting a step sets the bits of everything it touches, and the bits clear
 in cycle c + 27 of its issue cycle c, so that a dependent step issues from
 c + ``STEP_DEP_ISSUE`` on (see Step pipeline). Element (r, c) of P shares the bit of element (r, c) of
-V, because no sequence needs them apart. Left-basis column r is touched
-only by the C2R and R2Z groups on row r, and each of them touches row r of
-V at every column not yet placed at its column step. The columns not yet
-placed at a later step are among those of an earlier step and never run
-out, so two groups on one left-basis column always share a value element,
-and the value bits cover the left basis too.
+V, because no sequence needs them apart. In QRD and sorted QRD, left-basis
+column r is touched only by the C2R and R2Z groups on row r, and each of
+them touches row r of V at every column not yet placed at its column step.
+The columns not yet placed at a later step are among those of an earlier
+step and never run out, so two groups on one left-basis column always share
+a value element, and the value bits cover the left basis too.
 
 GMD adds the groups of ``doc/decompositions.rst`` (``RC2R`` to ``EQY``).
 The step package describes each of them element by element and entry by
@@ -549,9 +549,16 @@ also writes G_k.
      - The entries they read and write, and the diagonal elements of
        ``EQA`` and ``EQB``
 
-The right basis P takes the pending bits of V. A left-basis element of
-``EQL`` also takes the bit of the value element with the same row and
-column, so that ``EQL`` never passes an earlier group on those columns.
+GMD groups take no pending bits for the left basis either, because the
+value bits cover it in the same way. Besides the left groups, only
+``EQL(k)`` touches L, in columns k - 1 and k, and it touches rows k - 1 and
+k of V from column k - 1 on. Every GMD group on left-basis column r
+therefore touches element (r, N - 1) of V. A left-basis element of an EVD
+group takes the bit of the value element with the same row and column
+(``left_bits`` of ``desc_use``), which orders the group after every earlier group on those elements. GMD
+leaves this bit out, because ``EQL(k)`` would take the bits of value
+columns k - 1 and k, which ``EQL(k - 2)`` touches, and the ``EQL`` groups
+of a round would run one T apart.
 
 Group descriptions
 ~~~~~~~~~~~~~~~~~~
@@ -1294,8 +1301,8 @@ groups, left out when one column is left. After ``C2R(N - 1, N - 1)`` the
 generator stops in ``SEG_RANK``, which ``um_gmd`` answers at once.
 ``SEG_LOG`` then runs ``HLOG(row)`` for every diagonal element and ``SEG_MEAN`` runs
 ``GMT(k)`` for the levels of the mean tree. ``SEG_EQUALIZE`` then walks the
-parts of the round plan. Each part is one group kind over its node set,
-ascending or descending:
+parts of the round plan. Each part is one group kind over its node set, in
+the direction that ``doc/decompositions.rst`` gives:
 
 .. list-table::
    :header-rows: 1
@@ -1308,10 +1315,10 @@ ascending or descending:
        ``GMP(4)``, ``EQT``
      - ``SEG_ROUND`` (part 8)
    * - 9 to 14
-     - ``EQY``, ``EQD``, ``EQE``, ``EQF``, ``EQR``, ``EQL``
+     - ``EQD``, ``EQE``, ``EQF``, ``EQR``, ``EQL``, ``EQY``
      - ``SEG_START`` (part 15)
    * - 16 to 21
-     - ``EQA``, ``EQU0``, ``EQU1``, ``EQB``, ``EQC``, ``EQT``
+     - ``EQU0``, ``EQA``, ``EQU1``, ``EQB``, ``EQC``, ``EQT``
      - ``SEG_ROUND`` (part 22)
 
 The node groups run over K, ``EQU0`` and ``EQU1`` over K', a ``GMP`` level

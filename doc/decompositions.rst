@@ -866,25 +866,27 @@ A round after the first runs, in this order:
 
 1. Start decision: K is formed from the V_k of the round's parity, which
    were last written two rounds earlier.
-2. ``EQA(k)`` for k in K ascending, ``EQU0(j)`` for j in K' ascending,
-   ``EQU1(j)`` for j in K' descending, ``EQB(k)`` for k in K descending,
-   ``EQC(k)`` and then ``EQT(k)`` for k in K ascending.
+2. ``EQU0(j)`` for j in K', ``EQA(k)`` for k in K, ``EQU1(j)`` for j in
+   K', ``EQB(k)`` for k in K, ``EQC(k)`` for k in K and then ``EQT(k)`` for
+   k in K, each in ascending order.
 3. Round decision (below).
-4. ``EQY(K')``, then ``EQD(k)`` descending, ``EQE(k)`` ascending,
-   ``EQF(k)`` descending, ``EQR(k)`` ascending and ``EQL(k)`` descending,
-   each for k in K.
+4. ``EQD(k)``, ``EQE(k)``, ``EQF(k)``, ``EQR(k)`` and ``EQL(k)``, each for
+   k in K descending, then ``EQY(K')``.
 
 Round 1 follows the mean tree directly. Its groups are ``GMW``, ``EQA``,
 ``GMP(1)``, ``EQB``, ``GMP(2)``, ``EQC``, ``GMP(4)``, ``EQT``, in that
-order, where each ``EQ`` entry stands for the groups of every odd node in
-the directions of step 2, and a ``GMP`` level that N does not need is left
-out. Then come the round decision and step 4 with ``EQY`` of every even node
-in place of ``EQY(K')``.
+order, where each ``EQ`` entry stands for the groups of every odd node,
+descending for ``EQB`` and ascending for the others, and a ``GMP`` level
+that N does not need is left out. Then come the round decision and step 4
+with ``EQY`` of every even node in place of ``EQY(K')``.
 
-The directions alternate so that the last group of one level and the first
-group of the next always touch the same entries. The pack stage can then
-never put a group into a step of the level before it, where the step would
-wait for the later group and delay the whole level by T.
+The five node parts of step 4 take their nodes in the same order. The last
+group that a group waits for in the level before is then the one of its own
+node, a few steps back, so a level does not wait for the last group of the
+level before. ``EQY`` needs no group of step 4, so it goes last, where it
+can share the step of the last ``EQL``. In step 2, ``EQU0`` goes ahead of
+``EQA`` because the chain of ``EQU0``, ``EQU1`` and ``EQT`` is the longer
+of the two that end at the round decision.
 
 Decision points
 ~~~~~~~~~~~~~~~
@@ -978,9 +980,22 @@ because the answer leaves five cycles after the writeback of the last
 awaited step and the next step is packed after the answer (see the core
 document, Step pipeline). With T = 32 cycles and 16 order-8 contexts, a job
 of 8 rounds therefore needs about 255 cycles per matrix from its depth
-alone. The rate of a batch is lower, because its jobs need 3 to 4 rounds
-on average, and it is measured by the rate tests, not derived from this
-figure.
+alone. Batches need fewer rounds. The jobs of independent Gaussian batches
+need about 3.5 rounds on average over the seeds 1 to 120, and about 3.6 in
+the eight heaviest of these batches, which
+``tests/test_gmd.test_gmd8_rate_batch_1`` to ``_8`` run
+(``python3 dv/tests/test_gmd.py rate_seeds`` prints the rounds of every
+seed in the model). Channels with correlated antennas need more. With the
+exponential correlation model H = F G F^H, where G is Gaussian, F is the
+lower Cholesky factor of the correlation matrix with elements rho^|i - j|
+and H has a condition of 1,000 at most, the jobs need about 4.2 rounds at
+rho = 0.7 and about 4.8 at rho = 0.9.
+``tests/test_gmd.test_gmd8_rate_rho7_1`` to ``_4`` and
+``test_gmd8_rate_rho9_1`` to ``_4`` run four such batches of each rho and
+print their rounds. The rate of a batch of either kind is measured by the
+rate tests, not derived from the depth.
+
+FIGURE: cycles per matrix of the slowest batch of test_gmd8_rate_batch_1 to _8, of test_gmd8_rate_rho7_1 to _4 and of test_gmd8_rate_rho9_1 to _4, with the seed, run seed and commit
 
 Every pair operation changes the product a c by the rounding of its
 rotations, about 2^-19 t / s2 relative, and this drift ends up in the last
