@@ -993,9 +993,7 @@ rho = 0.7 and about 4.8 at rho = 0.9.
 ``tests/test_gmd.test_gmd8_rate_rho7_1`` to ``_4`` and
 ``test_gmd8_rate_rho9_1`` to ``_4`` run four such batches of each rho and
 print their rounds. The rate of a batch of either kind is measured by the
-rate tests, not derived from the depth.
-
-FIGURE: cycles per matrix of the slowest batch of test_gmd8_rate_batch_1 to _8, of test_gmd8_rate_rho7_1 to _4 and of test_gmd8_rate_rho9_1 to _4, with the seed, run seed and commit
+rate tests, whose figures the README gives, not derived from the depth.
 
 Every pair operation changes the product a c by the rounding of its
 rotations, about 2^-19 t / s2 relative, and this drift ends up in the last
