@@ -26,6 +26,11 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--assert", "-Wno-UNOPTFL
 # The coverage points stay those of the flat build, each instance counted.
 BLOCKS = ["um_pe_value", "um_pe_basis"]
 
+# Rate batches that coverage leaves out unless named: they repeat the 8x8 GMD
+# jobs of test_gmd8_rate with other data, and running all 17 under the
+# coverage simulator would take CI past its limit on 2 cores. make test runs them.
+COVERAGE_LEFT_OUT = re.compile(r"^test_gmd\.test_gmd8_rate_(batch_\d+|heaviest|rho\d_\d+)$")
+
 # Units, and files named apart from their unit
 UNITS = ["um_regs", "um_jobq", "um_alloc", "um_ld", "um_st", "um_ctx", "um_pe", "um_seq",
          "um_evd", "um_gmd"]
@@ -501,6 +506,12 @@ def run_tests(root, out, modules, args):
             runs.append((module.stem, None))
         runs += [(module.stem, name) for name in names
                  if not picked or module.stem in picked or f"{module.stem}.{name}" in picked]
+    left_out = [run for run in runs if COVERAGE_LEFT_OUT.match(run_name(*run))
+                and run_name(*run) not in picked]
+    runs = [run for run in runs if run not in left_out]
+    if left_out:
+        print(f"coverage: leaves out {len(left_out)} rate batches that repeat "
+              f"test_gmd.test_gmd8_rate with other data (run by make test)", flush=True)
 
     # Drop the counters of earlier runs of these tests, and of every test on a full run
     stale = out.glob("test_*") if not args.modules else \
