@@ -1568,8 +1568,13 @@ Coverage
 --------
 
 ``make coverage`` builds ``um_mdp`` in Verilator with line, branch and
-cover-property counters and runs every module of ``dv/tests/`` against that
-build with seed 1, ``JOBS`` modules at a time. Only the top-level ports are
+cover-property counters and runs every test of ``dv/tests/`` against that
+build with seed 1, ``JOBS`` at a time. It leaves out the rate batches that
+repeat the 8x8 GMD jobs of ``test_gmd8_rate`` with other data
+(``test_gmd8_rate_batch_1`` to ``_8``, ``test_gmd8_rate_heaviest`` and
+``test_gmd8_rate_rho7_1`` to ``test_gmd8_rate_rho9_4``, ``COVERAGE_LEFT_OUT``
+in ``dv/coverage.py``) unless you name them, so that CI stays within its
+time limit on 2 cores. ``make test`` runs them. Only the top-level ports are
 public in this build, because the tests reach nothing below them. The
 instances of one source line or branch arm count as one point, which is hit
 when any instance is, and a line is hit when a block or branch arm holding
