@@ -32,6 +32,20 @@ GMD start and rank decisions, m ahead of the first ``GMP`` write, an abort
 with steps in flight, ``ctx_free`` and a new job on the same context, a
 reset with steps in flight, and three answers in one cycle.
 
+The GMD round plan in one node order, with ``EQY`` last, and GMD groups
+without pending bits for left-basis elements were reviewed in the same way.
+Rows R27 and R28 come from that review. The cases worked that showed no
+fault were every order from 2 to 8 with round 1 and every node subset of
+rounds 2 to 4, with and without a last second half, checking that every
+pair of groups that share an element, basis column or scalar entry, one of
+them writing, keeps its order and its place between decisions (including
+``EQU1`` reading Y_k before ``EQT`` writes it), ``EQY`` after the node
+groups of K in round 1, the last round, the round cap and odd orders, the
+waits of the GMD decision unit, the rank and zero-line fallbacks, and store
+steps. Two groups on one left-basis column r always share a value element
+of row r, so the pending bits still order every read after the write it
+needs.
+
 The store buffer now writes each bank from its own register one cycle after
 the row look-up. A job is still handed on in the look-up cycle of its last
 step, and the beat generator's first read of it comes two cycles after that
@@ -422,8 +436,32 @@ worked through (``unit/um_ld`` with the skid and page assertions,
        contexts.
      - timing margin
      - The GMD schedule text gives the decision cost. The target is for a
-       64-matrix batch, whose jobs need 3 to 4 rounds on average, and is
-       measured on the heaviest batches found among 120 draws of each of
-       two kinds.
+       64-matrix batch, whose jobs need about 3.5 rounds on average on
+       Gaussian inputs and up to about 4.8 on correlated channels, and is
+       measured on the heaviest Gaussian batches found among 120 draws of
+       each of two kinds and on four correlated batches at each of two
+       correlations.
      - ``tests/test_gmd.test_gmd8_rate_batch_1`` to ``_8``,
-       ``tests/test_gmd.test_gmd8_rate_heaviest``
+       ``tests/test_gmd.test_gmd8_rate_heaviest``,
+       ``tests/test_gmd.test_gmd8_rate_rho7_1`` to ``test_gmd8_rate_rho9_4``
+   * - R27
+     - In the new step 2 order, EQU1 follows EQA and shares no element or
+       entry with it, so EQU1 of the lowest node of K' can join the step of
+       EQA of the highest node of K. That step then waits T for the EQU0 of
+       the step before. With K = {4} after K' = {1, 3, 5, 7} at N = 8,
+       EQA(4) and everything after it in the round issue about 26 cycles
+       late.
+     - performance
+     - None. A rule that starts a new step at every EQU1 group adds steps,
+       and made the four rho = 0.9 batches slower (254.3 to 254.9 cycles per
+       matrix against 244.7 to 247.7), so the order stays as it is.
+     - ``tests/test_gmd.test_gmd8_rate_rho9_1`` to ``_4``
+   * - R28
+     - ``tests/test_abort.test_abort_gmd_equalization`` times GMD jobs
+       against least times built from the model's group order and the old
+       left-basis rule. The faster sequencer finishes an 8x8 job in 3,127
+       cycles against the 3,233 that bound allows, so the test fails.
+     - test fault
+     - The model runs the new round order, and the test's element rule
+       leaves the left basis of GMD groups out, as the sequencer does.
+     - ``tests/test_abort.test_abort_gmd_equalization``

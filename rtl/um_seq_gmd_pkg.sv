@@ -397,10 +397,11 @@ package um_seq_gmd_pkg;
   // Parts 0 to 7 are round 1 after the mean tree, 9 to 14 the second half of
   // every round and 16 to 21 the first half of every later round. Parts 8,
   // 15 and 22 are decisions.
-  // Parts 9 to 13 run their nodes in the same order, so that each group waits
-  // only for the groups of its own node and its neighbours, and a level does
-  // not wait for the last group of the level before. EQY needs no node group
-  // of the round after EQU1, so it goes last and can share the last EQL step.
+  // Parts 9 to 13 run their nodes in one order, highest first. A group then
+  // waits only for groups issued no later than its own node's group of the
+  // level before (EQL(k) also for EQR of every higher node), so a level does
+  // not wait for the last group of the level before. EQY needs no group of
+  // the second half, so it goes last and can share the last EQL step.
   localparam int unsigned PARTS = 23;
   localparam logic [4:0] PART_ROUND = 5'd9;
   localparam logic [4:0] PART_START = 5'd15;
