@@ -480,13 +480,13 @@ def run(words, n, rank_shift=RANK_SHIFT_RESET):
         else:
             context.decide('START', entries=[v_entry(k) for k in nodes])
             active = [k for k in nodes if not context.node_done(k)]
+            for j in previous:
+                context.equ0(j)
             for k in active:
                 context.eqa(k)
             for j in previous:
-                context.equ0(j)
-            for j in reversed(previous):
                 context.equ1(j)
-            for k in reversed(active):
+            for k in active:
                 context.eqb(k)
             for k in active:
                 context.eqc(k)
@@ -503,17 +503,17 @@ def run(words, n, rank_shift=RANK_SHIFT_RESET):
             flags |= 1 << job.FLAG_ROUND_CAP
             break
         targets = {k: context.target(k) for k in active}
-        context.eqy(list(range(2, n, 2)) if first else previous)
         for k in reversed(active):
             context.eqd(k, targets[k])
-        for k in active:
+        for k in reversed(active):
             context.eqe(k)
         for k in reversed(active):
             context.eqf(k)
-        for k in active:
+        for k in reversed(active):
             context.eqr(k)
         for k in reversed(active):
             context.eql(k)
+        context.eqy(list(range(2, n, 2)) if first else previous)
         if active:
             rounds += 1
         previous = active
