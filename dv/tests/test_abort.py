@@ -272,14 +272,11 @@ class GmdTimeline:
 
 
 def touched(group, n):
-    """Pending bits of a group: value elements, which P and the left basis of EQL share,
-    and scalar entries."""
+    """Pending bits of a group: value elements, which P shares, and scalar entries.
+    The left basis of a GMD group takes no bit."""
     value = {("v",) + element for element in group.value}
     for c in group.right:
         value |= {("v", r, c) for r in range(n)}
-    if group.name == "EQL":
-        for c in group.left:
-            value |= {("v", r, c) for r in range(n)}
     return value | {("s", entry) for entry in group.reads + group.writes}
 
 
