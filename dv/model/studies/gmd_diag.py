@@ -29,8 +29,17 @@ FACTOR_BOUND = 2.0 ** -12
 TARGET_SHARE = 0.99
 
 # Schedule
-T_DEPENDENT = 34
-ISSUE_GAP = 4
+T_DEPENDENT = 32
+ISSUE_GAP = 3
+ISSUE_LEAD = 4
+WRITEBACK = 33
+STORE_AFTER_COMPUTE = 34
+PACK_TO_SELECT = 8
+PACK_CHAIN = 7
+REQUEST_AFTER_ISSUE = -1
+ANSWER_AFTER_REQUEST = 4
+ANSWER_AFTER_SUM = 5
+ANSWER_AFTER_V = 8
 DECIDE_CYCLES = 2
 GROUPS_PER_STEP = 4
 PES_PER_ARRAY = 16
@@ -38,6 +47,9 @@ CONTEXTS = 16
 BATCH = 64
 TARGET_CYCLES = 250
 VALUE_READ_ONLY = {'EQA', 'EQB'}
+V_ENTRIES = range(1, 8)
+DEPTH_BASE = 54
+DEPTH_PER_ROUND = 8
 
 
 def complex_gaussian(generator, n):
@@ -171,23 +183,27 @@ def run_set(name, matrices):
 
 # Schedule
 
-def _footprint(group, n):
+def _footprint(group, n, gmd_rules=False):
     touched = {('V',) + element for element in group.value}
     touched |= {('L', i, c) for c in group.left for i in range(n)}
     touched |= {('P', i, c) for c in group.right for i in range(n)}
     touched |= {('S', entry) for entry in group.reads + group.writes}
     written = {('S', entry) for entry in group.writes}
-    written |= {item for item in touched if item[0] in 'LP'}
     if group.name not in VALUE_READ_ONLY:
         written |= {('V',) + element for element in group.value}
+
+    # Share the bits of V with P and leave L without bits in GMD groups
+    pending = touched
+    if gmd_rules:
+        pending = {item for item in touched if item[0] in 'VS'}
+        pending |= {('V', i, c) for c in group.right for i in range(n)}
     banks = {
         'V': {gmd.value_bank(r, c, n) for r, c in group.value},
         'L': {gmd.value_bank(i, c, n) for c in group.left for i in range(n)},
         'P': {gmd.value_bank(i, c, n) for c in group.right for i in range(n)},
+        'S': {entry % gmd.SCALAR_BANKS for entry in group.reads + group.writes},
     }
-    reads = {entry % gmd.SCALAR_BANKS: entry for entry in group.reads}
-    writes = {entry % gmd.SCALAR_BANKS for entry in group.writes}
-    return touched, written, banks, reads, writes
+    return touched, written, pending, banks
 
 
 class Step:
@@ -197,12 +213,11 @@ class Step:
         self.basis_pes = 0
         self.touched = set()
         self.written = set()
-        self.banks = {'V': set(), 'L': set(), 'P': set()}
-        self.reads = {}
-        self.writes = set()
+        self.pending = set()
+        self.banks = {'V': set(), 'L': set(), 'P': set(), 'S': set()}
 
     def fits(self, group, footprint):
-        touched, _, banks, reads, writes = footprint
+        touched, _, _, banks = footprint
         if len(self.groups) >= GROUPS_PER_STEP:
             return False
         if self.value_pes + group.value_pes > PES_PER_ARRAY:
@@ -211,37 +226,64 @@ class Step:
             return False
         if any(self.banks[memory] & banks[memory] for memory in banks):
             return False
-        if any(self.reads.get(bank, entry) != entry for bank, entry in reads.items()):
-            return False
-        if self.writes & writes:
-            return False
-        return not touched & self.written
+        return not touched & self.touched
 
     def add(self, group, footprint):
-        touched, written, banks, reads, writes = footprint
+        touched, written, pending, banks = footprint
         self.groups.append(group)
         self.value_pes += group.value_pes
         self.basis_pes += group.basis_pes
         self.touched |= touched
         self.written |= written
+        self.pending |= pending
         for memory in banks:
             self.banks[memory] |= banks[memory]
-        self.reads.update(reads)
-        self.writes |= writes
 
 
-def pack(trace, n):
-    """Steps and decision points in issue order."""
+class GmdWait:
+    """Writes that um_gmd waits for before it answers, with the answer's delay after each."""
+
+    def __init__(self, delays):
+        self.delays = delays
+
+
+def _gmd_wait(decision, first_round):
+    if decision.name != 'ROUND':
+        return GmdWait({})
+    delays = {}
+    for entry in decision.entries:
+        if entry not in V_ENTRIES:
+            delays[('S', entry)] = ANSWER_AFTER_SUM
+        elif not first_round:
+            delays[('S', entry)] = ANSWER_AFTER_V
+    return GmdWait(delays)
+
+
+def pack(trace, n, gmd_rules=False):
+    """Steps and decision points in issue order.
+
+    With gmd_rules, groups take no pending bits for the left basis, and decisions wait as
+    um_gmd does."""
     items = []
     step = None
+    rounds = 0
     for entry in trace:
         if isinstance(entry, gmd.Decision):
-            inputs = {('V',) + element for element in entry.value}
-            inputs |= {('S', scalar) for scalar in entry.entries}
-            items.append(('decide', inputs))
+            if not gmd_rules:
+                inputs = {('V',) + element for element in entry.value}
+                inputs |= {('S', scalar) for scalar in entry.entries}
+                items.append(('decide', inputs))
+                step = None
+                continue
+
+            # Issue an empty marked step between two decisions
+            if step is None and items and items[-1][0] == 'decide':
+                items.append(('step', Step()))
+            items.append(('decide', _gmd_wait(entry, rounds == 0)))
+            rounds += entry.name == 'ROUND'
             step = None
             continue
-        footprint = _footprint(entry, n)
+        footprint = _footprint(entry, n, gmd_rules)
         if step is None or not step.fits(entry, footprint):
             step = Step()
             items.append(('step', step))
@@ -254,29 +296,66 @@ def transfer_steps(n):
 
 
 class ContextTimer:
-    """Issue times of one context's steps: in order, hazards by touched items."""
+    """Issue times of one context's steps: in order, against pending bits, packs and answers.
 
-    def __init__(self, items, n, t_dependent=T_DEPENDENT, gap=ISSUE_GAP,
-                 decide=DECIDE_CYCLES):
+    With depth set, times are counted in T, and packs and answers take no time."""
+
+    def __init__(self, items, n, depth=False):
         self.items = items
         self.n = n
-        self.t_dependent = t_dependent
-        self.gap = gap
-        self.decide = decide
+        self.depth = depth
+        self.t_dependent = 1 if depth else T_DEPENDENT
+        self.writeback = 1 if depth else WRITEBACK
+        self.gap = 0 if depth else ISSUE_GAP
         self.position = 0
         self.release = {}
+        self.landed = {}
         self.floor = 0
+        self.store_floor = 0
         self.last_issue = None
-        self.loads = transfer_steps(n)
+        self.last_compute = None
+        self.run_start = None
+        self.picks = []
+        self.selects = []
+        self.loads = 0 if depth else transfer_steps(n)
         self.stores = transfer_steps(n)
         self.done = False
 
+    def _answer(self, wait):
+        """Cycle in which the answer is applied and the next pack is picked."""
+        if self.depth:
+            return max((self.landed.get(key, 0) for key in wait.delays), default=0)
+        answer = self.last_compute + REQUEST_AFTER_ISSUE + ANSWER_AFTER_REQUEST
+        for key, delay in wait.delays.items():
+            answer = max(answer, self.landed.get(key, 0) + delay)
+        return answer + 1
+
     def _skip_decisions(self):
         while self.position < len(self.items) and self.items[self.position][0] == 'decide':
-            inputs = self.items[self.position][1]
-            ready = max((self.release.get(item, 0) for item in inputs), default=0)
-            self.floor = max(self.floor, ready + self.decide)
+            payload = self.items[self.position][1]
+            if isinstance(payload, GmdWait):
+                pick = self._answer(payload)
+                lead = 0 if self.depth else PACK_TO_SELECT + ISSUE_LEAD
+                self.floor = max(self.floor, pick + lead)
+                self.store_floor = max(self.store_floor, pick + (0 if self.depth else ISSUE_LEAD))
+            else:
+                ready = max((self.release.get(item, 0) for item in payload), default=0)
+                pick = ready + (0 if self.depth else DECIDE_CYCLES - PACK_TO_SELECT - ISSUE_LEAD)
+                self.floor = max(self.floor, ready + (0 if self.depth else DECIDE_CYCLES))
+                self.store_floor = max(self.store_floor, self.floor)
+            self.run_start = pick
+            self.picks = []
+            self.selects = []
             self.position += 1
+
+    def _pick(self):
+        """Least pick of the next compute step: packs chain, and need a free place."""
+        if not self.picks:
+            return self.run_start
+        pick = self.picks[-1] + PACK_CHAIN
+        if len(self.selects) >= 2:
+            pick = max(pick, self.selects[-2])
+        return pick
 
     def earliest(self, now):
         """Earliest cycle of the next step, or None when finished."""
@@ -288,12 +367,16 @@ class ContextTimer:
         self._skip_decisions()
         if self.position < len(self.items):
             step = self.items[self.position][1]
-            ready = max((self.release.get(item, 0) for item in step.touched), default=0)
+            keys = getattr(step, 'pending', step.touched)
+            ready = max((self.release.get(item, 0) for item in keys), default=0)
+            if not self.depth:
+                ready = max(ready, self._pick() + PACK_TO_SELECT + ISSUE_LEAD)
             return max(base, ready, self.floor)
-        ready = max(self.release.values(), default=0)
-        return max(base, ready, self.floor)
+        return max(base, self.store_floor)
 
     def issue(self, cycle):
+        if self.run_start is None:
+            self.run_start = cycle
         self.last_issue = cycle
         if self.loads:
             self.loads -= 1
@@ -302,8 +385,15 @@ class ContextTimer:
             return 'load'
         if self.position < len(self.items):
             step = self.items[self.position][1]
-            for item in step.touched:
+            for item in getattr(step, 'pending', step.touched):
                 self.release[item] = cycle + self.t_dependent
+            for item in getattr(step, 'written', ()):
+                self.landed[item] = cycle + self.writeback
+            if not self.depth:
+                self.picks.append(self._pick())
+                self.selects.append(cycle - ISSUE_LEAD)
+            self.last_compute = cycle
+            self.store_floor = max(self.store_floor, cycle + STORE_AFTER_COMPUTE)
             self.position += 1
             return 'compute'
         self.release = {}
@@ -316,8 +406,7 @@ class ContextTimer:
 def single_job(items, n):
     """(compute steps, dependency depth in T, cycles from first load to last store)."""
     compute = sum(1 for kind, _ in items if kind == 'step')
-    depth_timer = ContextTimer(items, n, t_dependent=1, gap=0, decide=0)
-    depth_timer.loads = 0
+    depth_timer = ContextTimer(items, n, depth=True)
     depth = 0
     while True:
         level = depth_timer.earliest(0)
@@ -368,7 +457,7 @@ def batch(jobs, n, contexts=CONTEXTS):
 
 def schedule_report(results):
     n = results[0]['order']
-    packed = [pack(item['trace'], n) for item in results]
+    packed = [pack(item['trace'], n, gmd_rules=True) for item in results]
     singles = [single_job(items, n) for items in packed]
     by_rounds = collections.defaultdict(list)
     for item, single in zip(results, singles):
@@ -394,11 +483,35 @@ def schedule_report(results):
     completions = batch(jobs, n)
     per_job = (completions[-1] + 1) / BATCH
     steady = (completions[-1] - completions[0]) / (BATCH - 1)
-    print(f"  batch of {BATCH} jobs: {completions[-1] + 1} cycles from the first load step,"
+    steps = np.mean([sum(1 for kind, _ in items if kind == 'step') for items in jobs])
+    print(f"  batch of {BATCH} jobs ({steps + 2 * transfer_steps(n):.0f} steps per job):"
+          f" {completions[-1] + 1} cycles from the first load step,"
           f" {per_job:.0f} cycles per job ({steady:.0f} between first and last completion),"
           f" target {TARGET_CYCLES}: {'met' if per_job <= TARGET_CYCLES else 'MISSED'}")
-    print("  (memory latency, the job queue and the store unit are not modelled)")
+    print("  (memory latency, the job queue, the store unit, the packer's choice among contexts"
+          " and the pick order of um_gmd are not modelled)")
     return per_job
+
+
+def depth_report(results):
+    """Dependency depth by rounds over every order-8 set."""
+    by_rounds = collections.defaultdict(list)
+    for item in results:
+        items = pack(item['trace'], item['order'], gmd_rules=True)
+        shared = any(kind == 'step' and {'EQA', 'EQU1'} <= {group.name for group in step.groups}
+                     for kind, step in items)
+        by_rounds[item['rounds']].append((single_job(items, item['order'])[1], shared))
+    print(f"depth of the {len(results)} jobs of the 8x8 sets,"
+          f" against {DEPTH_BASE} + {DEPTH_PER_ROUND}R T")
+    for rounds in sorted(by_rounds):
+        jobs = by_rounds[rounds]
+        base = DEPTH_BASE + DEPTH_PER_ROUND * rounds
+        parts = []
+        for depth in sorted({depth for depth, _ in jobs}):
+            count = sum(1 for job_depth, _ in jobs if job_depth == depth)
+            shared = sum(1 for job_depth, step in jobs if job_depth == depth and step)
+            parts.append(f"{depth - base} T more: {count} ({shared} with EQA and EQU1 in a step)")
+        print(f"  {rounds} rounds ({len(jobs)} jobs): " + ", ".join(parts))
 
 
 def main():
@@ -419,12 +532,16 @@ def main():
 
     rows = []
     all_results = []
+    order_eight = []
     for name, matrices in sets:
         results = run_set(name, matrices)
         rows.append(summarize(name, results))
         all_results += [(name, index, item) for index, item in enumerate(results)]
         if name == sets[0][0]:
             per_job = schedule_report(results)
+        if results[0]['order'] == 8:
+            order_eight += results
+    depth_report(order_eight)
 
     if args.csv:
         os.makedirs(os.path.dirname(os.path.abspath(args.csv)), exist_ok=True)
