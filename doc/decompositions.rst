@@ -975,14 +975,17 @@ The GMD accuracy study (``make gmd-study``, described in
 model. On the 300 Gaussian 8 x 8 matrices of the requirements every matrix
 meets the diagonal, reconstruction and unitarity bounds, with a diagonal
 error of 2^-13.44 at most. An order-8 job of R rounds has a dependency depth
-of 54 + 8R T. Each round decision adds about 19 cycles to its dependency,
-because the answer leaves five cycles after the writeback of the last
-awaited step and the next step is packed after the answer (see the core
-document, Step pipeline). With T = 32 cycles and 16 order-8 contexts, a job
-of 8 rounds therefore needs about 255 cycles per matrix from its depth
-alone. Batches need fewer rounds. The jobs of independent Gaussian batches
-need about 3.5 rounds on average over the seeds 1 to 120, and about 3.6 in
-the eight heaviest of these batches, which
+of 54 + 8R T, or one T more when an ``EQU1`` group shares a step with the
+``EQA`` group before it, because that step waits for the ``EQU0`` of the
+step before. The study finds the extra T in 51 of its 370 order-8 jobs, all
+of 4 or 5 rounds. Each round decision adds about 19 cycles to its
+dependency, because the answer leaves five cycles after the writeback of the
+last awaited step and the next step is packed after the answer (see the
+core document, Step pipeline). With T = 32 cycles and 16 order-8 contexts,
+a job of 8 rounds therefore needs about 255 cycles per matrix from its depth
+alone, or 257 with the extra T. Batches need fewer rounds. The jobs of
+independent Gaussian batches need about 3.5 rounds on average over the
+seeds 1 to 120, and about 3.6 in the eight heaviest of these batches, which
 ``tests/test_gmd.test_gmd8_rate_batch_1`` to ``_8`` run
 (``python3 dv/tests/test_gmd.py rate_seeds`` prints the rounds of every
 seed in the model). Channels with correlated antennas need more. With the
