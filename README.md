@@ -164,8 +164,8 @@ cycles of read and write latency, answering out of order across AXI IDs.
 |---|---|---|---|
 | 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.32, 11.77, 11.19 and 11.63 cycles per matrix at run seeds 1 to 4 (worst 11.77), commit 95f12c4. Release 1.0 stated 11.59, 11.53, 11.36 and 11.43, so seeds 2 and 4 are above it, see Known issues | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit 0107eec | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs on rings of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | 235.4 cycles per matrix on the draw of `test_gmd8_rate`; 238.0, 244.6, 246.7, 238.8, 238.8, 245.8, 240.1 and 241.8 on the eight batches that need the most rounds among the draws of seeds 1 to 120; 246.7 on the batch of standard deviation 0.25 per part that needs the most rounds (236) among 120 draws of seeds 7001 to 7120; all at run seed 1 on commit 95f12c4, whose RTL differs from this tree only in a simulation check. At run seed 2 the nine batches give 236.5 to 246.0, and the heaviest batch 246.6 at run seed 3 | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`, `tests/test_gmd.test_gmd8_rate_heaviest`), `make test SEED=N` |
-| 546 jobs of 8x8 GMD from the first doorbell | 117,936 cycles at seed 1 (commit 95f12c4; 122,868 on f30c3db) | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`) |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs on rings of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | Gaussian inputs: 216.7 cycles per matrix on the draw of `test_gmd8_rate`; 220.5, 225.2, 226.3, 221.8, 221.6, 225.9, 222.8 and 224.1 on the eight batches that need the most rounds among the draws of seeds 1 to 120; 226.5 on the batch of standard deviation 0.25 per part that needs the most rounds (236) among 120 draws of seeds 7001 to 7120. Correlated channels (H = F G F^H, F the Cholesky factor of rho^\|i - j\|, condition at most 1,000): 236.8, 236.4, 234.5 and 237.6 on four batches at rho = 0.7 (seeds 7201 to 7204, 4.2 rounds a job), and 247.7, 246.2, 244.7 and 246.5 on four batches at rho = 0.9 (seeds 7301 to 7304, 4.8 rounds a job). All at run seed 1 on commit f7a5b48 | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`, `tests/test_gmd.test_gmd8_rate_heaviest`, `tests/test_gmd.test_gmd8_rate_rho7_1` to `tests/test_gmd.test_gmd8_rate_rho9_4`), `make test SEED=N` |
+| 546 jobs of 8x8 GMD from the first doorbell | 108,262 cycles on Gaussian inputs on one ring, and 124,647 cycles on correlated channels at rho = 0.9 (seed 7401, 4.7 rounds a job), 273 jobs on each of two rings, at seed 1 on commit f7a5b48 | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`, `tests/test_gmd.test_gmd8_slot_correlated`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 539.6 cycles per matrix at run seed 1, commit 95f12c4 | none, and not above release 1.0's 571.0 at seed 1 | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 sorted QRD, binary32, 256 jobs on a ring of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | 25.29, 25.71 and 25.31 cycles per matrix at run seeds 1, 2 and 3, commit 95f12c4 (26.39, 26.34 and 26.47 on commit 5337c4f, before the answer pick and the forwarding) | not above release 1.0's 26.46 | `make test` (`tests/test_sqrd.test_sqrd4_rate`), `make test SEED=N` |
 | 4x4 and 8x8 sorted QRD, first doorbell to last record | 25.75 and 136.06 cycles per matrix at run seed 1, commit 95f12c4 | none, and not above release 1.0's 26.46 and 141.34 at seed 1 | `make test` (`tests/test_sqrd.test_cycles`) |
@@ -347,15 +347,24 @@ results, and `doc/verification.rst` the test plan with its cover points.
   for lanes whose valid bit is set. That the PEs ignore the operands of
   invalid lanes was not proved, and neither was the case of a reset shorter
   than the issue pipeline.
-- The 8x8 GMD rate meets its target on every batch measured, with 3.3 cycles
-  per matrix to spare on the worst (246.7 on the batch of seed 57 and on the
-  heaviest batch of deviation 0.25, run seed 1, commit 95f12c4). The
-  batches are the heaviest among 120 draws of each kind, whose jobs need
-  3.6 to 3.7 rounds on average. A batch of ill-conditioned inputs whose
-  jobs all need 8 rounds would need about 255 cycles per matrix by the
-  depth budget of `doc/decompositions.rst` (Accuracy and schedule), because
-  a round decision adds about 19 cycles to its dependency. No such batch
-  was run.
+- The 8x8 GMD rate meets its target on every batch measured, with 2.3 cycles
+  per matrix to spare on the worst (247.7 on the correlated batch of seed
+  7301 at rho = 0.9, run seed 1, commit f7a5b48). Its jobs need 4.8 rounds
+  on average, and the rate grows by about 18 cycles per matrix for each
+  further round a job, so batches of more strongly correlated channels, or
+  of ill-conditioned inputs whose jobs need 5 rounds or more on average,
+  would miss. A batch whose jobs all need 8 rounds would need at least 255
+  cycles per matrix by the depth budget of `doc/decompositions.rst`
+  (Accuracy and schedule), and no such batch was run. A probe in a copy of the testbench,
+  which no make target runs, found a step issued in about 85% of the
+  cycles of a rho = 0.9 batch, so a shorter round gains a batch less than
+  it saves a job run alone.
+- In the second half of a GMD round, `EQU1` of the lowest node of K' can
+  join the step of `EQA` of the highest node of K, and that step then waits
+  for the `EQU0` step before it, which delays the rest of the round by up
+  to about 26 cycles in the cases found (`doc/design_review.rst`, R27).
+  Starting a new step at every `EQU1` group made the rho = 0.9 batches
+  slower (254.3 to 254.9 cycles per matrix), so it was not built.
 - `tests/test_rate.test_qrd4_rate` gives 11.77 and 11.63 cycles per matrix
   at run seeds 2 and 4 (commit 95f12c4), above the 11.53 and 11.43 that
   release 1.0 stated for those seeds, while seeds 1 and 3 went from 11.59
