@@ -18,7 +18,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), '..'
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from um_model import evd, job  # noqa: E402
-from gmd_diag import (COND_LIMIT, GAUSSIAN_COUNT, SEED, gaussian_set,  # noqa: E402
+from gmd_diag import (COND_LIMIT, GAUSSIAN_COUNT, SEED, GmdWait, gaussian_set,  # noqa: E402
                       single_job)
 
 ORDER_COUNT = 100
@@ -29,6 +29,7 @@ HERM_SHIFT = job.HERM_SHIFT_RESET
 GROUPS_PER_STEP = 4
 PES_PER_ARRAY = 16
 REDUCTION_GROUPS = {'TC2R', 'TR2Z', 'CC2R', 'CR2Z'}
+ANSWER_AFTER_WRITEBACK = 9
 
 
 def log2(value):
@@ -231,6 +232,10 @@ def _footprint(group, n):
     return touched, banks
 
 
+class EvdWait(GmdWait):
+    """Writeback of the marked step, which um_evd waits for before it answers."""
+
+
 class Step:
     def __init__(self):
         self.groups = []
@@ -238,6 +243,11 @@ class Step:
         self.basis_pes = 0
         self.touched = set()
         self.banks = collections.defaultdict(set)
+
+    @property
+    def written(self):
+        """Items whose landing the timer records, all at the step's writeback."""
+        return self.touched
 
     def fits(self, group, footprint):
         touched, banks = footprint
@@ -263,7 +273,14 @@ def pack(trace, n):
     step = None
     for entry in trace:
         if isinstance(entry, evd.Decision):
-            items.append(('decide', set(step.touched) if step else set()))
+            if step is None:
+                raise AssertionError("decision without a marked step")
+
+            # Answer 9 cycles after the writeback of the marked step
+            # The 8 cycles after the request always end earlier, so the timer's shorter
+            # GMD request term never decides the answer.
+            items.append(('decide', EvdWait({item: ANSWER_AFTER_WRITEBACK
+                                             for item in step.touched})))
             step = None
             continue
         footprint = _footprint(entry, n)
@@ -300,7 +317,8 @@ def schedule_report(results, shift_name):
               f" one job alone {np.mean([s[2] for s in group]):.0f} cycles")
     everything = [single_job(items, n) for items in packed]
     print(f"  all jobs: mean {np.mean([s[0] for s in everything]):.1f} compute steps,"
-          f" mean depth {np.mean([s[1] for s in everything]):.1f} T")
+          f" mean depth {np.mean([s[1] for s in everything]):.1f} T,"
+          f" one job alone {np.mean([s[2] for s in everything]):.0f} cycles")
 
 
 def main():
