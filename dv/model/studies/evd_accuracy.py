@@ -224,10 +224,8 @@ def _footprint(group, n):
     banks = {
         'V': {evd.value_bank(r, c, n) for r, c in group.value},
         'L': {evd.value_bank(i, c, n) for c in group.left for i in range(n)},
-        'SR': {entry % evd.SCALAR_BANKS for entry in group.scalar_reads},
-        'SW': {entry % evd.SCALAR_BANKS for entry in group.scalar_writes},
-        'DR': {entry % evd.DIR_BANKS for entry in group.dir_reads},
-        'DW': {entry % evd.DIR_BANKS for entry in group.dir_writes},
+        'S': {entry % evd.SCALAR_BANKS for entry in group.scalar_reads + group.scalar_writes},
+        'D': {entry % evd.DIR_BANKS for entry in group.dir_reads + group.dir_writes},
     }
     return touched, banks
 
