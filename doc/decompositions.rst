@@ -457,14 +457,18 @@ shift, and no eigenvalue differs from SciPy's by more than 2^-16.07 of the
 largest one. The Rayleigh shift takes 11 to 19 iterations (mean 13.6) and
 the Wilkinson shift 9 to 15 (mean 11.1).
 
-In the study's own packing, an order-8 reduction takes 74 compute steps
-with a dependency depth of 42 T. A whole order-8 job takes 226 compute steps
-and 176 T on average with the Rayleigh shift, and 220 steps and 173 T with
-the Wilkinson shift, about 6,000 cycles for one job alone. The sequencer
-packs the reduction into more steps than this, because a left-basis element
-shares the pending bit of the value element with the same row and column,
-which orders consecutive reduction groups. ``unit/um_seq_evd`` prints the
-compute steps of each order-8 case run alone.
+In the study's own packing, an order-8 reduction takes 74 compute steps with
+a dependency depth of 42 T. A whole order-8 job takes 226 compute steps and
+176 T on average with the Rayleigh shift, and 220 steps and 173 T with the
+Wilkinson shift. One job alone takes about 6,150 cycles with the Rayleigh
+shift and 6,000 with the Wilkinson shift. Each window decision adds 23
+cycles to its dependency, because the answer leaves nine cycles after the
+writeback of the marked step and the next step is packed after the answer
+(see EVD decisions in the core document). The sequencer packs the reduction
+into more steps than this, because a left-basis element shares the pending
+bit of the value element with the same row and column, which orders
+consecutive reduction groups. ``unit/um_seq_evd`` prints the compute steps
+of each order-8 case run alone.
 
 GMD
 ---
