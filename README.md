@@ -164,7 +164,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 |---|---|---|---|
 | 4x4 QRD, binary32 Q and R, 256 jobs, records of jobs 64 to 192 | 11.32, 11.77, 11.19 and 11.63 cycles per matrix at run seeds 1 to 4 (worst 11.77), commit 95f12c4. Release 1.0 stated 11.59, 11.53, 11.36 and 11.43, so seeds 2 and 4 are above it, see Known issues | at most 12 at every seed | `make test SEED=N` (`tests/test_rate.test_qrd4_rate`) |
 | Completion records from one ring, records 64 to 448 | 7.00 cycles per record, commit 0107eec | at most 12 | `make test` (`tests/test_rate.test_record_rate`) |
-| 8x8 GMD with Q, R and P in binary32, 64 jobs on rings of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | Gaussian inputs: 216.7 cycles per matrix on the draw of `test_gmd8_rate`; 220.5, 225.2, 226.3, 221.8, 221.6, 225.9, 222.8 and 224.1 on the eight batches that need the most rounds among the draws of seeds 1 to 120; 226.5 on the batch of standard deviation 0.25 per part that needs the most rounds (236) among 120 draws of seeds 7001 to 7120. Correlated channels (H = F G F^H, F the Cholesky factor of rho^\|i - j\|, condition at most 1,000): 236.8, 236.4, 234.5 and 237.6 on four batches at rho = 0.7 (seeds 7201 to 7204, 4.2 rounds a job), and 247.7, 246.2, 244.7 and 246.5 on four batches at rho = 0.9 (seeds 7301 to 7304, 4.8 rounds a job). All at run seed 1 on commit f7a5b48 | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`, `tests/test_gmd.test_gmd8_rate_heaviest`, `tests/test_gmd.test_gmd8_rate_rho7_1` to `tests/test_gmd.test_gmd8_rate_rho9_4`), `make test SEED=N` |
+| 8x8 GMD with Q, R and P in binary32, 64 jobs on rings of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | Gaussian inputs: 216.7 cycles per matrix on the draw of `test_gmd8_rate`; 220.5, 225.2, 226.3, 221.8, 221.6, 225.9, 222.8 and 224.1 on the eight batches that need the most rounds among the draws of seeds 1 to 120; 226.5 on the batch of standard deviation 0.25 per part that needs the most rounds (236) among 120 draws of seeds 7001 to 7120. Correlated channels (H = F G F^H, F the Cholesky factor of rho^\|i - j\|, condition at most 1,000): 236.8, 236.4, 234.5 and 237.6 on four batches at rho = 0.7 (seeds 7201 to 7204, 4.2 rounds a job), and 247.7, 246.2, 244.7 and 246.5 on four batches at rho = 0.9 (seeds 7301 to 7304, 4.8 rounds a job). All at run seed 1 on commit f7a5b48. At run seed 2 the correlated batches give 233.8 to 237.1 at rho = 0.7 and 244.8 to 246.5 at rho = 0.9, and the heaviest Gaussian batch 226.4 | at most 250 for every batch | `make test` (`tests/test_gmd.test_gmd8_rate`, `tests/test_gmd.test_gmd8_rate_batch_1` to `_8`, `tests/test_gmd.test_gmd8_rate_heaviest`, `tests/test_gmd.test_gmd8_rate_rho7_1` to `tests/test_gmd.test_gmd8_rate_rho9_4`), `make test SEED=N` |
 | 546 jobs of 8x8 GMD from the first doorbell | 108,262 cycles on Gaussian inputs on one ring, and 124,647 cycles on correlated channels at rho = 0.9 (seed 7401, 4.7 rounds a job), 273 jobs on each of two rings, at seed 1 on commit f7a5b48 | at most 136,500 | `make test` with `UM_LONG=1` (`tests/test_gmd.test_gmd8_slot`, `tests/test_gmd.test_gmd8_slot_correlated`) |
 | 8x8 EVD, Rayleigh shift, binary32 V and U, 32 jobs, first doorbell to last record | 539.6 cycles per matrix at run seed 1, commit 95f12c4 | none, and not above release 1.0's 571.0 at seed 1 | `make test` (`tests/test_evd.test_evd8_cycles`) |
 | 4x4 sorted QRD, binary32, 256 jobs on a ring of 1,024, from the B handshake of the `SQ_PROD` write to that of the last record burst | 25.29, 25.71 and 25.31 cycles per matrix at run seeds 1, 2 and 3, commit 95f12c4 (26.39, 26.34 and 26.47 on commit 5337c4f, before the answer pick and the forwarding) | not above release 1.0's 26.46 | `make test` (`tests/test_sqrd.test_sqrd4_rate`), `make test SEED=N` |
@@ -181,7 +181,7 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Formal proofs | 30 of 30 CI tasks pass (`make formal` on commit 95f12c4): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60 and again at their moved lines on commit 95f12c4). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,849,822 cells, 346,659 registers, 128 register-file macros, 281,698.0 µm² (commit 95f12c4). Worst setup slack +14.0 ps by synthesis's estimate and -290.6 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
-| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -206.9 and -76 ps (commit 1dbf7d6, the estimate at `resv_o`), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps (commit 9db711f), each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
+| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -95.5 and -52 ps (commit f7a5b48), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps (commit 9db711f), each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on the commits of the table below. `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
 | Netlist simulation | The whole design's netlist (`make synth` on commit 95f12c4, 1,849,822 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (1,245 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (8,105 cycles) on the compiled build with every output and record equal to the model (51 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL or later | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
@@ -199,9 +199,11 @@ changed, and `um_seq` again with `PNR_CORES=3` once its pick and ready
 bits changed. `um_ctx` (`PNR_CORES=4`) and `um_seq` (`PNR_CORES=3`) were
 laid out again on the commits in the table once the context memory
 forwarded its writes, the sequencer cleared pending bits two cycles earlier
-and the packer took pivot and EVD answers at once. The RTL of this tree
-differs from those commits only in simulation checks, which synthesis does
-not read. `um_ld` and `um_st` share the masked RAM wrapper with `um_ctx`,
+and the packer took pivot and EVD answers at once, and `um_seq` again on
+commit f7a5b48 (`PNR_CORES=3`) once GMD groups left the left basis out of
+the pending bits and the round order changed. The RTL of this tree differs
+from those commits only in simulation checks and comments, which synthesis
+does not read. `um_ld` and `um_st` share the masked RAM wrapper with `um_ctx`,
 whose change is a parameter that turns off one of its simulation checks,
 so their netlists are unchanged, and they were not laid out again. The
 other units were not laid out again, because neither their RTL nor their
@@ -219,7 +221,7 @@ unit was proved equal to its RTL.
 | `um_regs` | 12,694 | 0 | 1,641.7 | +371.9 | +26.1 | +647.7 | +9.4 | 0 | equivalent | ed5dcda |
 | `um_jobq` | 193,952 | 0 | 24,928.0 | +80.3 | +29.1 | +167.5 | +8.1 | 0 | equivalent | 074bfa4 |
 | `um_ld` | 100,475 | 16 | 17,146.7 | +76.5 | +16.8 | +134.3 | +4.0 | 0 | equivalent | e5a0735 |
-| `um_seq` | 403,272 | 0 | 48,887.8 | +50.8 | +47.7 | +165.1 | +8.4 | 0 | equivalent | 1dbf7d6 |
+| `um_seq` | 397,116 | 0 | 48,561.6 | +53.1 | +29.7 | +161.7 | +7.3 | 0 | equivalent | f7a5b48 |
 | `um_seq_pivot` | 1,947 | 0 | 194.4 | +426.4 | +24.1 | +805.7 | +9.6 | 0 | equivalent | 6c15f20 |
 | `um_gmd` | 122,276 | 0 | 15,664.2 | +109.3 | +10.8 | +549.4 | +6.7 | 0 | equivalent | ed5dcda |
 | `um_evd` | 81,989 | 0 | 10,767.3 | +325.3 | +34.8 | +598.0 | +9.4 | 0 | equivalent | 6c15f20 |
@@ -266,8 +268,8 @@ results, and `doc/verification.rst` the test plan with its cover points.
   outputs to the same 250 ps. The synthesis estimates of the units alone
   miss at ports with tight budgets, while their layouts meet setup:
   `um_ld` by 102 ps at `reread_ready_o`, whose group leaves it 439 ps,
-  and `um_jobq` and `um_seq` by 41 and 76 ps at `desc_req_o` and
-  `resv_o`, which their fed-through connections leave 250 ps (in
+  and `um_jobq` and `um_seq` by 41 and 52 ps at `desc_req_o` and
+  `resv_valid_o`, which their fed-through connections leave 250 ps (in
   `make pnr-unit-<unit>` on the commits of the layout table). That of
   `um_st` meets with 0 ps to spare at `rec_req_ready_o` (commit 6c15f20).
 - Hold is the tightest layout figure of every unit, 3.7 to 9.6 ps at the
