@@ -470,50 +470,47 @@ the lint commands of ``make lint``.
 Whole design
 ------------
 
-With the write forwarding and the answer pick, ``make synth
-SYNTH_THREADS=3`` on commit ``95f12c4`` (whose RTL differs from the current
-tree only in a simulation check) gave 1,849,822 cells, 346,659 of them
-registers, with the 128 register-file macros, and 281,698.0 um², in 23
-minutes at a peak of 11.8 GB beside layouts and simulations. Synthesis's
-estimate meets the clock with +14.0 ps, and the written netlist misses it
-by 290.6 ps (total negative slack -140,727.4 ps) at 2,756 endpoints. The
-worst written-netlist endpoint groups:
+With the new GMD round order and pending rule, ``make synth
+SYNTH_THREADS=3`` on commit ``f7a5b48`` (whose RTL differs from the current
+tree only in simulation checks and comments) gave 1,851,781 cells, 346,839
+of them registers, with the 128 register-file macros, and 282,143.4 um², in
+8 minutes. Synthesis's estimate meets the clock with +18.0 ps, and the
+written netlist misses it by 318.7 ps (total negative slack -179,077 ps).
+The worst written-netlist endpoint of each instance, from
+``build/synth/paths.txt``:
 
-.. list-table:: Written-netlist misses, ``make synth`` on commit ``95f12c4``
+.. list-table:: Written-netlist worst endpoints, ``make synth`` on commit ``f7a5b48``
    :header-rows: 1
 
    * - Instance
-     - Endpoints
      - Slack (ps)
-     - Worst group
+     - Worst endpoint
    * - ``u_seq``
-     - 2,343
-     - -290.6
+     - -318.7
      - ``u_pack.use_usage_q``, from ``u_pack.gen_group_q``, the packer's use
-       stage; then ``u_release.fin_q`` (-152.7), ``u_pack.gen_state_q``
-       (-150.2), ``u_write.vpe_q`` (-146.2), ``u_issue.vlane_q`` (-145.0),
-       ``u_ctx.phase_q`` (-134.4), ``u_ctx.next_q`` (-88.8)
-   * - ``u_jobq``
-     - 321
-     - -198.8
-     - ``g_dispq[*].u_dispq.wr_ptr_q``, from ``u_check.job_data_q``; the
-       retire mask at -85.7
-   * - ``u_gmd``
-     - 77
-     - -80.3
-     - ``u_track.diff_q3``, from ``u_track.u_mean.rd_data_o``
-   * - ``u_pev``
-     - 13
-     - -53.4
-     - a rotation stage of one value PE
+       stage
    * - ``u_ld``
-     - 2
-     - -40.0
-     - ``u_beat.done_zero_line_o`` and ``u_alloc.small_pick_q``
+     - -111.4
+     - ``u_beat.done_zero_line_o``
+   * - ``u_evd``
+     - -77.4
+     - a word of the diagonal copies in ``u_copy``, from ``u_copy.snoop_q``
+   * - ``u_jobq``
+     - -72.6
+     - ``u_table.retire_mask_q``
+   * - ``u_pev``
+     - -57.8
+     - a rotation stage of one value PE
+   * - ``u_gmd``
+     - -41.5
+     - ``u_track.diff_q3``, from ``u_track.u_mean.rd_data_o``
 
-Every other instance meets in the written netlist, ``u_st`` and ``u_ctx``
-among them. The groups were listed from every failing endpoint of the
-written netlist with a timing script that is not part of the project.
+``u_st``, ``u_ctx``, ``u_regs``, ``u_peb`` and ``u_pivot`` meet in the
+written netlist. The number of failing endpoints of each instance was not
+taken for this netlist. On commit ``95f12c4``, before this change, the same
+target gave 1,849,822 cells, +14.0 ps by the estimate and -290.6 ps in the
+written netlist at 2,756 endpoints (2,343 of them in ``u_seq``), with the
+packer's use stage worst as well.
 
 On the RTL of the release, ``make synth SYNTH_THREADS=2`` on commit
 ``e8ac9c7`` gave 1,816,336 cells, 339,959 of them registers, and
@@ -897,8 +894,11 @@ changes. ``um_ctx``, with the write forwarding, was laid out again on
 ``9db711f`` with ``PNR_CORES=4 SYNTH_THREADS=4``, and ``um_seq``, with the
 earlier pending-bit clear and the pick of pivot and EVD answers, on
 ``1dbf7d6`` with ``PNR_CORES=3 SYNTH_THREADS=3``, at the same time beside
-simulations. The RTL of the current tree differs from those commits only
-in simulation checks, which synthesis does not read. ``um_ld`` and
+simulations. ``um_seq`` was laid out again on ``f7a5b48`` with the same
+settings (18 minutes), once GMD groups left the left basis out of the
+pending bits and the GMD round order changed. The RTL of the current tree
+differs from those commits only in simulation checks and comments, which
+synthesis does not read. ``um_ld`` and
 ``um_st`` share the masked RAM wrapper, whose new parameter only turns off
 a simulation check for ``um_ctx``, so they were not laid out again. The other units were not laid out
 again, because neither their RTL nor their constraints changed. Every unit routed every net with no DRC
@@ -950,15 +950,15 @@ synthesis and the equivalence check.
      - 4
      - ``e5a0735``
    * - ``um_seq``
-     - 403,272
+     - 397,116
      - 0
-     - 48,887.8
-     - +50.8
-     - +47.7
-     - +165.1
-     - +8.4
-     - 57
-     - ``1dbf7d6``
+     - 48,561.6
+     - +53.1
+     - +29.7
+     - +161.7
+     - +7.3
+     - 18
+     - ``f7a5b48``
    * - ``um_seq_pivot``
      - 1,947
      - 0
@@ -1027,10 +1027,10 @@ of a fed-through connection (``start_o[106]``, ``desc_req_o[45]`` and
 Each path runs from its register through an inverter and a port buffer,
 and in ``um_seq`` through a hold buffer as well.
 
-In the layout of ``um_seq`` on ``1dbf7d6`` the worst setup path at the slow
-corner runs from ``start_i`` to ``start_ready_o`` (+50.8 ps), and the worst
-hold path at the fast corner from one flight-line register to the next
-(+8.4 ps). In the layout of ``um_ctx`` on ``9db711f`` the worst setup path
+In the layout of ``um_seq`` on ``f7a5b48`` the worst setup path at the slow
+corner runs from ``start_i`` to ``start_ready_o`` (+53.1 ps), and the worst
+hold path at the fast corner from ``evd_rsp_i`` to its register in
+``u_decide`` (+7.3 ps). In the layout of ``um_ctx`` on ``9db711f`` the worst setup path
 at the slow corner runs from ``vpe_out_i`` to the scalar write data
 (+214.0 ps), and the worst hold path at the fast corner from a write data
 register to the delayed copy of one forwarding module (+3.7 ps).
@@ -1531,13 +1531,15 @@ added. Data bit 0 of two ports of ``um_ctx``, added to the list in a trial
 that was not committed, was reported unknown and failed the test, so the
 check reads the bits it names.
 
-With the write forwarding and the answer pick, ``make gate-test`` ran on
-the whole design's netlist from ``make synth`` on commit ``95f12c4``
-(1,849,822 cells), beside layouts and simulations. The reset from unknown
-values, event-driven, kept the 13 control outputs known for 20 cycles
-(1,245 s of simulation, 27 minutes for the target at a peak of 18.1 GB),
-and the short job list ran on the compiled build with every output region
-and record equal to the model (51 s).
+With the new GMD round order and pending rule, ``make gate-test`` ran on
+the whole design's netlist from ``make synth`` on commit ``f7a5b48``
+(1,851,781 cells). The reset from unknown values, event-driven, kept the 13
+control outputs known for 20 cycles (512 s of simulation, 627 s for the
+target at a peak of about 16.3 GB), and the short job list (7,697 cycles)
+ran on the compiled build with every output region and record equal to the
+model (32 s). With the write forwarding and the answer pick, the same
+target on the netlist of commit ``95f12c4`` (1,849,822 cells) took 1,245 s
+for the reset and 51 s for the job list, beside layouts and simulations.
 
 On the RTL of the release, ``make gate-test`` ran on the whole design's
 netlist from ``make synth`` on commit ``e8ac9c7`` (1,816,336 cells). The

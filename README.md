@@ -180,10 +180,10 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Line and branch coverage of the top-level tests | 99.4% of lines (5,033 of 5,064) and 99.3% of branches (1,296 of 1,305) of `rtl/` in `make coverage` on commit 95f12c4 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every plan point hit, the 32 GMD points included, and every RTL cover property but one that no top-level test can reach and that has since left the RTL. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 30 of 30 CI tasks pass (`make formal` on commit 95f12c4): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60 and again at their moved lines on commit 95f12c4). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
-| Whole-design synthesis, ASAP7 slow corner | 1,849,822 cells, 346,659 registers, 128 register-file macros, 281,698.0 µm² (commit 95f12c4). Worst setup slack +14.0 ps by synthesis's estimate and -290.6 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
+| Whole-design synthesis, ASAP7 slow corner | 1,851,781 cells, 346,839 registers, 128 register-file macros, 282,143.4 µm² (commit f7a5b48). Worst setup slack +18.0 ps by synthesis's estimate and -318.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -95.5 and -52 ps (commit f7a5b48), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps (commit 9db711f), each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on the commits of the table below. `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
-| Netlist simulation | The whole design's netlist (`make synth` on commit 95f12c4, 1,849,822 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (1,245 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (8,105 cycles) on the compiled build with every output and record equal to the model (51 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL or later | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
+| Netlist simulation | The whole design's netlist (`make synth` on commit f7a5b48, 1,851,781 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (512 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (7,697 cycles) on the compiled build with every output and record equal to the model (32 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL or later | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
 ## Layout
 
@@ -234,25 +234,24 @@ results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- The written netlist of the whole design misses the clock by -290.6 ps
-  (`make synth` on commit 95f12c4, whose RTL differs from this tree only in
-  a simulation check), while synthesis's estimate meets it by +14.0 ps. The
-  written netlist is timed with ideal clocks, wire loads by fan-out and
-  wide nets unbuffered, and its figure for one path moved by 181 ps between
-  two builds of the same RTL, so it ranks paths and is no sign-off. Its
-  worst misses are the packer's use stage of `um_seq` (-290.6 ps,
-  `u_pack.gen_group_q` to `u_pack.use_usage_q`), the dispatch-queue
-  pointers of `um_jobq` (-198.8 ps, from the checked job data), the
-  release, write expansion and context table of `um_seq` (-152.7 to
-  -88.8 ps), the retire mask of the job table (-85.7 ps), a difference
-  register of `um_gmd`'s tracker (-80.3 ps), a rotation stage of one value
-  PE (-53.4 ps) and two registers of `um_ld` (-40.0 ps), 2,756 endpoints in
-  all. `um_st` now meets. Every unit meets setup and hold at both corners
-  when laid out alone (see Layout), and the whole design was not laid out.
-  The packer's use stage, which forms the PE counts, bank masks and
-  touched elements of four groups in one cycle, cannot take another pack
-  cycle without costing GMD rate, whose batches meet their target by 3.3
-  cycles per matrix at the worst.
+- The written netlist of the whole design misses the clock by -318.7 ps
+  (`make synth` on commit f7a5b48, whose RTL differs from this tree only in
+  simulation checks and comments), while synthesis's estimate meets it by
+  +18.0 ps. The written netlist is timed with ideal clocks, wire loads by
+  fan-out and wide nets unbuffered, and its figure for one path moved by
+  181 ps between two builds of the same RTL, so it ranks paths and is no
+  sign-off. Its worst misses are the packer's use stage of `um_seq`
+  (-318.7 ps, `u_pack.gen_group_q` to `u_pack.use_usage_q`), then
+  `done_zero_line_o` of `um_ld` (-111.4 ps), a copy memory of `um_evd`
+  (-77.4 ps), the retire mask of the job table (-72.6 ps), a rotation stage
+  of one value PE (-57.8 ps) and a difference register of `um_gmd`'s
+  tracker (-41.5 ps), with a total negative slack of -179,077 ps. `um_st`,
+  `um_ctx`, `um_regs`, the basis PEs and the pivot unit meet. Every unit
+  meets setup and hold at both corners when laid out alone (see Layout),
+  and the whole design was not laid out. The packer's use stage, which
+  forms the PE counts, bank masks and touched elements of four groups in
+  one cycle, cannot take another pack cycle without costing GMD rate,
+  whose batches meet their target by 2.3 cycles per matrix at the worst.
 - The unit layouts time each connection between units with the port
   budgets of `syn/um_mdp.sdc` (`doc/implementation.rst`, Port budgets).
   Where both ends have logic, they share 1,589 ps, 100 ps less than the
