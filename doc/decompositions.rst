@@ -889,8 +889,10 @@ group that a group waits for in the level before is then the one of its own
 node, a few steps back, so a level does not wait for the last group of the
 level before. ``EQY`` needs no group of step 4, so it goes last, where it
 can share the step of the last ``EQL``. In step 2, ``EQU0`` goes ahead of
-``EQA`` because the chain of ``EQU0``, ``EQU1`` and ``EQT`` is the longer
-of the two that end at the round decision.
+``EQA``. The two chains that end at the round decision (``EQU0``, ``EQU1``
+and ``EQT``, and ``EQA``, ``EQB`` and ``EQC``) are three groups deep each,
+and this order gave the shortest order-8 jobs of the step 2 orders that
+were tried.
 
 Decision points
 ~~~~~~~~~~~~~~~
