@@ -1529,10 +1529,9 @@ ran on ``a1f797a`` with the widened draws.
 Checks not yet run
 ------------------
 
-- ``test_gmd8_slot`` runs only with ``UM_LONG=1``, which CI does not set,
-  because of its length (about 20 minutes of simulation).
-  ``test_gmd8_slot_correlated`` is held back in the same way (495 s of wall
-  time on the RTL of commit ``24a37c7``).
+- ``test_gmd8_slot`` and ``test_gmd8_slot_correlated`` run only with
+  ``UM_LONG=1``, which CI does not set, because of their length (508 s and
+  582 s of wall time on commit ``f7a5b48``, where both passed).
 - The accuracy sets of 300 matrices (QRD, sorted QRD, GMD and EVD) and the
   odd-order GMD set of 100 matrices per order run only with ``UM_LONG=1``.
   The default run takes 16 of the 300, and 8 per order of the odd-order set.
