@@ -214,7 +214,8 @@ the select of each lockstep direction bit over the 16 value PEs. The
 sorted-QRD pivot unit `um_seq_pivot`, which `um_mdp` places beside the
 sequencer, is laid out on its own. Slacks are in ps; cells are standard
 cells after layout, and the area is theirs. The routed netlist of every
-unit was proved equal to its RTL.
+unit was proved equal to its RTL. No layout used an ECO or a metal patch,
+so the tree holds none.
 
 | Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|
