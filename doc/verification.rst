@@ -1317,9 +1317,10 @@ Results
 -------
 
 CI (``bash .ci/run`` in a clean clone with an empty ``HOME``) runs every
-top-level and unit test with seed 1 from a random start. ``make test
-JOBS=3`` on commit ``95f12c4`` gave 121 passed, none failed, and 5 skipped
-by the tests themselves because they run only with ``UM_LONG=1``.
+top-level and unit test with seed 1 from a random start. ``make test`` in
+the 6-core ``.ci/run`` of commit ``9c7c6dc`` gave 129 passed, none failed,
+and 6 skipped by the tests themselves because they run only with
+``UM_LONG=1``.
 ``dv/README.rst`` gives the time of each CI step.
 
 .. list-table::
@@ -1347,8 +1348,9 @@ by the tests themselves because they run only with ``UM_LONG=1``.
      - 8
      - pass
    * - ``test_gmd``
-     - 23
-     - 22 pass, ``test_gmd8_slot`` skipped without ``UM_LONG=1``
+     - 32
+     - 30 pass, ``test_gmd8_slot`` and ``test_gmd8_slot_correlated`` skipped
+       without ``UM_LONG=1``
    * - ``test_rings``
      - 5
      - pass
@@ -1388,9 +1390,9 @@ by the tests themselves because they run only with ``UM_LONG=1``.
      - 29
      - pass
 
-The figures below come from the same ``make test JOBS=3`` on commit
-``95f12c4`` at run seed 1. The other run seeds were not measured on this
-commit.
+The figures below come from the same run of commit ``9c7c6dc`` at run
+seed 1. Run seed 2 was measured for the GMD rate batches on commit
+``f7a5b48``, whose RTL is the same (see the README).
 
 .. list-table::
    :header-rows: 1
@@ -1414,17 +1416,25 @@ commit.
    * - 8x8 GMD, Q, R and P in binary32, 64 jobs, ``SQ_PROD`` write to the
        last record
      - ``test_gmd8_rate``
-     - 235.4 cycles per matrix
+     - 216.7 cycles per matrix
      - at most 250
    * - The same on the eight batches of seeds 1 to 120 that need the most
        rounds
      - ``test_gmd8_rate_batch_1`` to ``_8``
-     - 238.0, 244.6, 246.7, 238.8, 238.8, 245.8, 240.1 and 241.8 cycles per
+     - 220.5, 225.2, 226.3, 221.8, 221.6, 225.9, 222.8 and 224.1 cycles per
        matrix
      - at most 250
    * - The same on the heaviest batch of deviation 0.25 (seed 7095)
      - ``test_gmd8_rate_heaviest``
-     - 246.7 cycles per matrix
+     - 226.5 cycles per matrix
+     - at most 250
+   * - The same on four correlated batches at rho 0.7 (seeds 7201 to 7204)
+     - ``test_gmd8_rate_rho7_1`` to ``_4``
+     - 236.8, 236.4, 234.5 and 237.6 cycles per matrix
+     - at most 250
+   * - The same on four correlated batches at rho 0.9 (seeds 7301 to 7304)
+     - ``test_gmd8_rate_rho9_1`` to ``_4``
+     - 247.7, 246.2, 244.7 and 246.5 cycles per matrix
      - at most 250
    * - 4x4 sorted QRD, binary32 in and out, ``SQ_PROD`` write to the last
        record
@@ -1457,9 +1467,10 @@ commit.
      - 3
      - 3 or more
 
-The 546-job GMD batch (``test_gmd8_slot``, ``UM_LONG=1``) took 124,569
-cycles against 136,500 on commit ``efa7b23``, in 20 minutes on the compiled
-build on one core. ``test_gmd8_rate`` gave 247.6 and 249.2 cycles per matrix
+The 546-job GMD batches (``UM_LONG=1``) took 108,262 cycles
+(``test_gmd8_slot``) and 124,647 cycles (``test_gmd8_slot_correlated``)
+against 136,500 on commit ``f7a5b48``, and ``test_gmd8_slot`` 124,569 cycles
+on commit ``efa7b23``, in 20 minutes on the compiled build on one core. ``test_gmd8_rate`` gave 247.6 and 249.2 cycles per matrix
 at seeds 2 and 3 on the same commit, and the same on ``cf07a39``. The three
 CI seeds of ``test_random`` passed on the design with the completion-ring
 room rule, with the room and quota checks on, in 174 to 216

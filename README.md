@@ -174,11 +174,11 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44, rerun with the same figures on commit f30c3db, with the new rank test and sequencer) and EVD of the covariances (2^-16.01, 2^-16.16), all bit-exact to the model, on the release RTL (commit e8ac9c7), with the same figures as on a028aad and 2caf5f2, and 100 of 100 odd-order GMD matrices at each odd order on 2caf5f2 (not rerun on the release RTL). CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| Top-level and unit tests | 121 passed, 0 failed, 5 skipped by the tests themselves without `UM_LONG=1` (the 546-job slot and the four long random seeds), none listed in `dv/known_issues.txt`, in `.ci/run` on commit 9456851 | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 103.6 minutes under `taskset -c 0,1` on commit 55b67a1, alone on the machine, and 39.1 minutes under `taskset -c 2-7` (6 cores) on commit 9456851, which differs from it only in documents and the runner's per-test time limit, every step passed. This machine runs the simulator about 2.4 times slower than the one of the earlier figures (39.9 and 14.5 minutes on commit 0107eec). The step times are in `dv/README.rst`, and the 2-core time is in Known issues | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `make mutants` on commit 95f12c4, with M09 and M42 to M45 at their moved lines and the proofs of M43 to M45 reading the forwarding module. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 99.4% of lines (5,033 of 5,064) and 99.3% of branches (1,296 of 1,305) of `rtl/` in `make coverage` on commit 95f12c4 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every plan point hit, the 32 GMD points included, and every RTL cover property but one that no top-level test can reach and that has since left the RTL. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 30 of 30 CI tasks pass (`make formal` on commit 95f12c4): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
+| Top-level and unit tests | 129 passed, 0 failed, 6 skipped by the tests themselves without `UM_LONG=1` (the two 546-job slots and the four long random seeds), none listed in `dv/known_issues.txt`, in `.ci/run` on commit 9c7c6dc | all pass | `make test` |
+| CI time from a clean clone with no `HOME` | 45.0 minutes under `taskset -c 0,1` and 18.3 minutes under `taskset -c 2-7` (6 cores), both on commit 9c7c6dc and started 90 s apart, every step passed. `make coverage` leaves out the 17 rate batches that repeat `test_gmd8_rate` with other data. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `make mutants` on commit 9c7c6dc (`.ci/run`), and on 95f12c4 with M09 and M42 to M45 at their moved lines and the proofs of M43 to M45 reading the forwarding module. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | 99.4% of lines (5,033 of 5,064) and 99.3% of branches (1,296 of 1,305) of `rtl/` in `make coverage` on commit 9c7c6dc (`.ci/run`, which leaves out the 17 repeated rate batches) as on 95f12c4 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every plan point hit, the 32 GMD points included, and every RTL cover property but one that no top-level test can reach and that has since left the RTL. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Formal proofs | 30 of 30 CI tasks pass (`make formal` on commits 95f12c4 and 9c7c6dc): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60 and again at their moved lines on commit 95f12c4). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,851,781 cells, 346,839 registers, 128 register-file macros, 282,143.4 µm² (commit f7a5b48). Worst setup slack +18.0 ps by synthesis's estimate and -318.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -95.5 and -52 ps (commit f7a5b48), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps (commit 9db711f), each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
@@ -381,14 +381,6 @@ results, and `doc/verification.rst` the test plan with its cover points.
   `um_st` would take that wait away, and were not built. The test fails
   only above 12 or above the release figure of its seed, and CI runs seed
   1.
-- `.ci/run` took 103.6 minutes under `taskset -c 0,1` (commit 55b67a1)
-  and 39.1 minutes on 6 cores (commit 9456851), against the aim of half an
-  hour on 8 cores and close to the two-hour limit on 2. The machine of these
-  runs is slower than the one of the earlier figures (`tests/test_gmd.test_gmd8_rate_batch_3`
-  took 132.5 s on commit 5337c4f and 133.8 s on 9456851 here, and 61 to
-  78 s there), and the new rate tests add about 250 s of processor time.
-  On 2 cores `test_wrap.test_index_wrap` takes about 1,070 s, which the
-  runner's old per-test limit of 900 s failed.
 - The write forwarding of `um_ctx` takes a part of a word that a write
   leaves alone from the macro, and when the other part lands at the end of
   the read cycle that macro read meets the write. The project's macro model
