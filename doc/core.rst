@@ -782,9 +782,8 @@ context, kind and ``decide`` mark, the write enable, upper entry bits,
 source tag and data of every scalar bank, and the part enables, word and
 data of every value-memory bank. The word of a bank that is not written is
 zero, so that synthesis keeps a word register for each bank and does not
-merge them into one net to all 48 macros. The top level builds the snoop of
-``um_gmd`` from it, with the tag of every bank that is not written set to
-``GMD_SRC_NONE``.
+merge them into one net to all 48 macros. ``um_gmd`` takes the tag of
+every bank that is not written as ``GMD_SRC_NONE``.
 
 An EVD answer is applied with ``evd_gen_answer`` of ``um_seq_evd_pkg``.
 When ``done`` is set, the answer's flags are added to those of the job and
@@ -825,18 +824,18 @@ arrived, which may be before or after the marked step writes back.
    * - ``glob_cfg_i``
      - in
      - ``rank_shift`` is the exponent p of the rank test
-   * - ``start_valid_i``, ``start_i``
+   * - ``start_valid_i``, ``start_ready_i``, ``start_i``
      - in
-     - Every accepted context start (``start_valid`` and ``start_ready``).
-       A start with ``mode`` = ``MODE_GMD`` makes the context known and
-       clears its state. Any start of the context drops the writes and the
-       answer of its previous job that are still inside the unit.
-   * - ``snoop_i``
+     - Context starts from ``um_ld`` and the ready of ``um_seq``. A start
+       is taken in a cycle with both valid and ready. A start with
+       ``mode`` = ``MODE_GMD`` makes the context known and clears its
+       state. Any start of the context drops the writes and the answer of
+       its previous job that are still inside the unit.
+   * - ``wb_data_i``
      - in
-     - ``um_gmd_snoop_t``: valid, context and, per scalar bank, the source
-       tag, upper entry bits and data of the write, and the value-memory
-       writes of the writeback data bus, in the writeback cycle of every
-       load and compute step
+     - The writeback data bus (``um_wb_data_t``). The unit takes the scalar
+       writes with their source tags, and the value-memory writes, in the
+       writeback cycle of every load and compute step.
    * - ``req_valid_i``, ``req_i``
      - in
      - Requests, one per cycle at most. Points other than ``DEC_RANK`` and
@@ -845,7 +844,7 @@ arrived, which may be before or after the marked step writes back.
      - out
      - Answers, one per request, at most one per cycle
 
-The source tag (``um_gmd_src_e`` in ``um_step_pkg``) names the group that wrote each bank. The sequencer carries it in the flight record and on the writeback data bus, and the top level builds ``snoop_i`` from that bus.
+The source tag (``um_gmd_src_e`` in ``um_step_pkg``) names the group that wrote each bank. The sequencer carries it in the flight record and on the writeback data bus, and the unit reads it there.
 Every scalar write of a GMD context must carry the tag of its group, and
 the unit takes only these combinations:
 
@@ -915,7 +914,7 @@ the unit relies on the ``GMP`` writes reaching it no later than the ``EQT``
 writes, which the group order guarantees.
 
 The answer leaves four cycles after the request, five cycles after the
-last awaited s1, s2 or t0 write was on ``snoop_i``, or eight cycles after
+last awaited s1, s2 or t0 write was on ``wb_data_i``, or eight cycles after
 the last awaited V_k write, whichever is latest (the unit testbench prints
 the first two). The unit picks one context a cycle, a due rank test first and
 then the lowest-numbered ready context, so an answer leaves one cycle later
@@ -950,9 +949,8 @@ EVD decisions
 ~~~~~~~~~~~~~
 
 ``um_evd`` answers the ``DEC_WINDOW`` requests of EVD contexts and ignores
-every other request. It has the ports of ``um_gmd``, except that it takes
-the writeback data bus (``wb_data_i``) in place of the snoop, and its
-answers go to their own port of the sequencer. The unit keeps a copy of the
+every other request. It has the ports of ``um_gmd``, and its answers go to
+their own port of the sequencer. The unit keeps a copy of the
 real parts of t_ii and e_k = Re v_(k+1)k of every context, 15 words of 27
 bits for each of the 32 contexts (12,960 bits), in flops through
 ``um_ram_1r1w``. Every value write of an EVD context, load steps included,

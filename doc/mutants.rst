@@ -303,7 +303,16 @@ Later runs, after the macro change and the redraw:
   equivalent. In the job of M43 the ctx task took 153 s and the issue task
   194 s, side by side, M44 took 59 s and M45 23 s. ``run.py`` found the
   texts of M09, M42, M43, M44 and M45 at their moved lines (see below).
-  ``dv/mutants/results.tsv`` holds the outcome of this run for every row.
+  ``dv/mutants/results.tsv`` holds the outcome of this run for every row
+  but M40 and M52 to M54.
+* ``run.py M40 M52 M53 M54 --jobs 2`` after the start handshake and the tag
+  select moved into ``um_gmd`` and ``um_evd`` (3 s wall with both
+  baselines run here). It killed each row within 1 s, M40 and M52 by
+  ``dec_answer_asked``, M53 by ``gmd_test_once`` and M54 by a wrong target
+  in a plan payload. ``dv/mutants/results.tsv`` holds these four outcomes.
+  ``run.py M41 M55`` on the same sources killed both rows, whose
+  testbenches had changed, and their rows keep the outcomes above. The
+  whole of ``make mutants`` was not run again.
 
 M19 left the table, because the PE retiming rewrote its line of
 ``um_pe_norm.sv``. M32, M33, M48, M49 and M51 were taken out later, when
@@ -359,6 +368,13 @@ the forwarding selects of its scalar bank, and the operands of M44 now
 come through the forwarding multiplexers, so the proofs of M43, M44 and
 M45 read ``um_ctx_fwd.sv`` from ``rtl/`` for both copies, and all three
 passed again. No row left the table.
+
+The AND of the start valid and ready, and the select of the source tags of
+the scalar writes, then moved from ``um_mdp`` into ``um_gmd`` and
+``um_evd``, which took new ports. The statements of M40, M52, M53 and M54
+moved down their files, so their rows now point to ``um_evd.sv:103`` and
+``um_gmd.sv`` lines 463, 532 and 297. Each text is the only match in its
+file, and no mutated statement changed.
 
 Of the 44 rows, 38 are killed and 6 are proved equivalent (M26, M37, M43,
 M44, M45 and M48), by the last run of each row. No survivor is waived. 23
@@ -546,7 +562,7 @@ and M53) and 21 are not.
      - equivalent (SymbiYosys miter)
    * - M40
      - um_evd
-     - ``um_evd.sv:97``
+     - ``um_evd.sv:103``
      - flip-constant
      - ``unit/um_evd``
      - killed
@@ -618,19 +634,19 @@ and M53) and 21 are not.
      - killed
    * - M52
      - um_gmd
-     - ``um_gmd.sv:447``
+     - ``um_gmd.sv:463``
      - and-to-or
      - ``unit/um_gmd``
      - killed
    * - M53
      - um_gmd
-     - ``um_gmd.sv:516``
+     - ``um_gmd.sv:532``
      - eq-to-ne
      - ``unit/um_gmd``
      - killed
    * - M54
      - um_gmd
-     - ``um_gmd.sv:281``
+     - ``um_gmd.sv:297``
      - plus-to-minus
      - ``unit/um_gmd``
      - killed

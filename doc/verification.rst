@@ -1192,8 +1192,10 @@ level. They run from ``make test`` as ``unit/NAME``.
        cycles after the request or nine after the marked step, later only
        behind another context. Requests come before and after the marked
        step, jobs are dropped and restarted while a decision is inside the
-       unit, and resets arrive in mid-traffic. Each deflation shift runs as
-       its own phase.
+       unit, and resets arrive in mid-traffic. In idle cycles a start is
+       offered with the ready low, or the ready is raised alone, mostly on
+       the context of a running job, which must go on unharmed. Each
+       deflation shift runs as its own phase.
    * - ``unit/um_seq_evd``
      - The EVD sequence against the model, group by group and through the
        sequencer, the context memory, ``um_evd`` and both PE arrays, as

@@ -9,8 +9,9 @@ module um_evd
     input logic         rst_ni,
     input um_glob_cfg_t glob_cfg_i,
 
-    // Accepted context starts
+    // Context starts
     input logic          start_valid_i,
+    input logic          start_ready_i,
     input um_ctx_start_t start_i,
 
     // Written steps
@@ -28,6 +29,11 @@ module um_evd
   localparam int unsigned DEFL_STAGES = 4;
 
   typedef logic [NUM_CTX-1:0] ctx_vec_t;
+
+  // Take the accepted starts
+  logic start_valid;
+
+  assign start_valid = start_valid_i && start_ready_i;
 
   // Per-context state
   ctx_vec_t      known;
@@ -53,7 +59,7 @@ module um_evd
   um_evd_copy u_copy (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_valid_i (start_valid_i),
+      .start_valid_i (start_valid),
       .start_i       (start_i),
       .wb_data_i     (wb_data_i),
       .decide_valid_o(decide_valid),
@@ -97,8 +103,8 @@ module um_evd
       pick_valid_q <= 1'b0;
       view_valid_q <= 1'b0;
     end else begin
-      pick_valid_q <= pick && !killed(pick, pick_ctx, start_valid_i, start_i.ctx);
-      view_valid_q <= pick_valid_q && !killed(pick_valid_q, pick_ctx_q, start_valid_i, start_i.ctx);
+      pick_valid_q <= pick && !killed(pick, pick_ctx, start_valid, start_i.ctx);
+      view_valid_q <= pick_valid_q && !killed(pick_valid_q, pick_ctx_q, start_valid, start_i.ctx);
     end
   end
 
@@ -137,11 +143,11 @@ module um_evd
       valid_line_q <= '0;
     end else begin
       valid_line_q[0] <= view_valid_q && !killed(
-          view_valid_q, view_q.ctx, start_valid_i, start_i.ctx
+          view_valid_q, view_q.ctx, start_valid, start_i.ctx
       );
       for (int unsigned s = 1; s < DEFL_STAGES; s++) begin
         valid_line_q[s] <= valid_line_q[s-1] &&
-            !killed(valid_line_q[s-1], view_line_q[s-1].ctx, start_valid_i, start_i.ctx);
+            !killed(valid_line_q[s-1], view_line_q[s-1].ctx, start_valid, start_i.ctx);
       end
     end
   end
@@ -191,7 +197,7 @@ module um_evd
   um_dec_rsp_t rsp;
 
   assign answer = valid_line_q[DEFL_STAGES-1] && !killed(
-      valid_line_q[DEFL_STAGES-1], last.ctx, start_valid_i, start_i.ctx
+      valid_line_q[DEFL_STAGES-1], last.ctx, start_valid, start_i.ctx
   );
   assign answer_ctx = last.ctx;
   assign capped = !empty && last.capped;
@@ -219,7 +225,7 @@ module um_evd
   um_dec_port u_port (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_valid_i (start_valid_i),
+      .start_valid_i (start_valid),
       .start_ctx_i   (start_i.ctx),
       .start_own_i   (start_i.mode == MODE_EVD),
       .req_valid_i   (take_req),
@@ -243,7 +249,7 @@ module um_evd
       written_q <= '0;
     end else begin
       for (int unsigned x = 0; x < NUM_CTX; x++) begin
-        if (start_valid_i && start_i.ctx == CTX_W'(x)) begin
+        if (start_valid && start_i.ctx == CTX_W'(x)) begin
           written_q[x] <= 1'b0;
         end else if (decide_valid && decide_ctx == CTX_W'(x)) begin
           written_q[x] <= 1'b1;
@@ -256,7 +262,7 @@ module um_evd
 
   always_ff @(posedge clk_i) begin
     for (int unsigned x = 0; x < NUM_CTX; x++) begin
-      if (start_valid_i && start_i.ctx == CTX_W'(x)) begin
+      if (start_valid && start_i.ctx == CTX_W'(x)) begin
         cap_q[x]   <= um_evd_count_t'(start_i.iter_cap);
         count_q[x] <= '0;
         for (int unsigned k = 0; k < EVD_OFF; k++) begin
@@ -289,7 +295,7 @@ module um_evd
       start_i.order <= um_order_t'(ORDER_MAX) && start_i.iter_cap >= 7'd1 &&
       start_i.iter_cap <= 7'(ITER_CAP_MAX);
 
-  `UM_ASSERT(evd_start_job, start_valid_i && start_i.mode == MODE_EVD |-> job_fits)
+  `UM_ASSERT(evd_start_job, start_valid && start_i.mode == MODE_EVD |-> job_fits)
 
   // The iteration count never passes the cap
   for (genvar x = 0; x < NUM_CTX; x++) begin : g_count_bound

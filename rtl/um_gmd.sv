@@ -9,12 +9,13 @@ module um_gmd
     input logic         rst_ni,
     input um_glob_cfg_t glob_cfg_i,
 
-    // Accepted context starts
+    // Context starts
     input logic          start_valid_i,
+    input logic          start_ready_i,
     input um_ctx_start_t start_i,
 
-    // Scalar writes with their sources
-    input um_gmd_snoop_t snoop_i,
+    // Written steps
+    input um_wb_data_t wb_data_i,
 
     // Requests and answers
     input  logic        req_valid_i,
@@ -93,8 +94,23 @@ module um_gmd
   logic                        start_valid;
   um_ctx_id_t                  start_ctx;
 
-  assign start_valid = start_valid_i;
+  // Take the accepted starts
+  assign start_valid = start_valid_i && start_ready_i;
   assign start_ctx   = start_i.ctx;
+
+  // Tag each scalar write with its source, none where the bank is not written
+  um_gmd_snoop_t snoop;
+
+  always_comb begin
+    snoop.valid = wb_data_i.valid;
+    snoop.ctx   = wb_data_i.ctx;
+    snoop.value = wb_data_i.value;
+    for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
+      snoop.scalar[k].src  = wb_data_i.scalar[k].en ? wb_data_i.scalar[k].tag : GMD_SRC_NONE;
+      snoop.scalar[k].hi   = wb_data_i.scalar[k].hi;
+      snoop.scalar[k].data = wb_data_i.scalar[k].data;
+    end
+  end
 
   // Track the writes
   // The copies are read in every cycle, so that the pick drives only their
@@ -119,7 +135,7 @@ module um_gmd
       .start_valid_i  (start_valid),
       .start_ctx_i    (start_ctx),
       .start_wide_i   (start_i.order > um_order_t'(4)),
-      .snoop_i        (snoop_i),
+      .snoop_i        (snoop),
       .rd_en_i        (1'b1),
       .rd_ctx_i       (pick_ctx),
       .node_word_o    (node_word),
@@ -616,7 +632,8 @@ module um_gmd
   // Handshakes
   logic unused_inputs;
   assign unused_inputs = ^{req_i.mode, req_i.order, req_i.k, req_i.pair, req_i.round, start_i,
-                           glob_cfg_i.herm_shift, glob_cfg_i.defl_shift, rank_q[RANK_STAGES]};
+                           wb_data_i.kind, wb_data_i.decide, glob_cfg_i.herm_shift,
+                           glob_cfg_i.defl_shift, rank_q[RANK_STAGES]};
 
   `UM_ASSERT(gmd_req_mode, take_req |-> req_i.mode == MODE_GMD)
   `UM_ASSERT(gmd_req_point,

@@ -75,102 +75,101 @@ module um_mdp
 );
 
   // Registers and job queue
-  um_ring_cfg_t              [NUM_RINGS-1:0] ring_cfg;
-  um_ring_status_t           [NUM_RINGS-1:0] ring_status;
-  logic                      [NUM_RINGS-1:0] ring_start;
-  logic                      [NUM_RINGS-1:0] ring_abort;
-  logic                      [NUM_RINGS-1:0] ring_aborting;
-  logic                      [NUM_RINGS-1:0] rec_error;
-  um_glob_cfg_t                              glob_cfg;
-  logic                                      cpl_event_valid;
-  um_cpl_event_t                             cpl_event;
+  um_ring_cfg_t             [NUM_RINGS-1:0] ring_cfg;
+  um_ring_status_t          [NUM_RINGS-1:0] ring_status;
+  logic                     [NUM_RINGS-1:0] ring_start;
+  logic                     [NUM_RINGS-1:0] ring_abort;
+  logic                     [NUM_RINGS-1:0] ring_aborting;
+  logic                     [NUM_RINGS-1:0] rec_error;
+  um_glob_cfg_t                             glob_cfg;
+  logic                                     cpl_event_valid;
+  um_cpl_event_t                            cpl_event;
 
   // Descriptor fetch and dispatch
-  logic                                      desc_req_valid;
-  logic                                      desc_req_ready;
-  um_desc_req_t                              desc_req;
-  logic                                      desc_beat_valid;
-  um_desc_beat_t                             desc_beat;
-  logic                                      job_valid;
-  logic                                      job_ready;
-  um_job_t                                   job;
+  logic                                     desc_req_valid;
+  logic                                     desc_req_ready;
+  um_desc_req_t                             desc_req;
+  logic                                     desc_beat_valid;
+  um_desc_beat_t                            desc_beat;
+  logic                                     job_valid;
+  logic                                     job_ready;
+  um_job_t                                  job;
 
   // Job outcomes
-  logic                                      ld_fin_valid;
-  um_job_fin_t                               ld_fin;
-  logic                                      seq_fin_valid;
-  um_job_fin_t                               seq_fin;
-  logic                                      st_fin_valid;
-  um_job_fin_t                               st_fin;
+  logic                                     ld_fin_valid;
+  um_job_fin_t                              ld_fin;
+  logic                                     seq_fin_valid;
+  um_job_fin_t                              seq_fin;
+  logic                                     st_fin_valid;
+  um_job_fin_t                              st_fin;
 
   // Completion records
-  logic                                      rec_req_valid;
-  logic                                      rec_req_ready;
-  um_rec_req_t                               rec_req;
-  logic                                      rec_done_valid;
-  um_rec_done_t                              rec_done;
+  logic                                     rec_req_valid;
+  logic                                     rec_req_ready;
+  um_rec_req_t                              rec_req;
+  logic                                     rec_done_valid;
+  um_rec_done_t                             rec_done;
 
   // Context start, load and release
-  logic                                      start_valid;
-  logic                                      start_ready;
-  um_ctx_start_t                             start;
-  logic                                      load_req_valid;
-  um_load_req_t                              load_req;
-  um_cpx_t                   [NUM_BANKS-1:0] load_data;
-  logic                                      ctx_free_valid;
-  um_ctx_id_t                                ctx_free;
+  logic                                     start_valid;
+  logic                                     start_ready;
+  um_ctx_start_t                            start;
+  logic                                     load_req_valid;
+  um_load_req_t                             load_req;
+  um_cpx_t                  [NUM_BANKS-1:0] load_data;
+  logic                                     ctx_free_valid;
+  um_ctx_id_t                               ctx_free;
 
   // Steps and writeback
-  logic                                      step_valid;
-  um_step_pkg::um_step_t                     step;
-  um_step_pkg::um_wb_t                       wb;
-  um_step_pkg::um_wb_data_t                  wb_data;
+  logic                                     step_valid;
+  um_step_pkg::um_step_t                    step;
+  um_step_pkg::um_wb_t                      wb;
+  um_step_pkg::um_wb_data_t                 wb_data;
 
   // Decisions
-  logic                                      dec_req_valid;
-  um_step_pkg::um_dec_req_t                  dec_req;
-  logic                                      dec_rsp_valid;
-  um_step_pkg::um_dec_rsp_t                  dec_rsp;
-  logic                                      gmd_rsp_valid;
-  um_step_pkg::um_dec_rsp_t                  gmd_rsp;
-  um_gmd_pkg::um_gmd_snoop_t                 gmd_snoop;
-  logic                                      evd_rsp_valid;
-  um_step_pkg::um_dec_rsp_t                  evd_rsp;
+  logic                                     dec_req_valid;
+  um_step_pkg::um_dec_req_t                 dec_req;
+  logic                                     dec_rsp_valid;
+  um_step_pkg::um_dec_rsp_t                 dec_rsp;
+  logic                                     gmd_rsp_valid;
+  um_step_pkg::um_dec_rsp_t                 gmd_rsp;
+  logic                                     evd_rsp_valid;
+  um_step_pkg::um_dec_rsp_t                 evd_rsp;
 
   // Re-read of the GMD rank fallback
-  logic                                      reread_valid;
-  logic                                      reread_ready;
-  um_ctx_id_t                                reread_ctx;
-  um_job_id_t                                reread_job;
-  um_ring_t                                  reread_ring;
-  um_order_t                                 reread_order;
-  logic                                      reread_done_valid;
-  um_ctx_id_t                                reread_done_ctx;
-  um_status_e                                reread_done_status;
-  um_stage_slot_t                            reread_done_slot;
-  um_scale_t                                 reread_done_scale;
-  um_flags_t                                 reread_done_flags;
-  um_in_fmt_e                                reread_fmt;
-  logic                      [          7:0] reread_block_exp;
-  um_addr_t                                  reread_addr;
+  logic                                     reread_valid;
+  logic                                     reread_ready;
+  um_ctx_id_t                               reread_ctx;
+  um_job_id_t                               reread_job;
+  um_ring_t                                 reread_ring;
+  um_order_t                                reread_order;
+  logic                                     reread_done_valid;
+  um_ctx_id_t                               reread_done_ctx;
+  um_status_e                               reread_done_status;
+  um_stage_slot_t                           reread_done_slot;
+  um_scale_t                                reread_done_scale;
+  um_flags_t                                reread_done_flags;
+  um_in_fmt_e                               reread_fmt;
+  logic                     [          7:0] reread_block_exp;
+  um_addr_t                                 reread_addr;
 
   // Processing elements
-  um_vpe_in_t                [  NUM_VPE-1:0] vpe_in;
-  um_vpe_out_t               [  NUM_VPE-1:0] vpe_out;
-  um_dir_t                   [  NUM_VPE-1:0] vpe_dir;
-  logic                      [  NUM_VPE-1:0] vpe_zero;
-  um_bpe_in_t                [  NUM_BPE-1:0] bpe_in;
-  um_bpe_out_t               [  NUM_BPE-1:0] bpe_out;
+  um_vpe_in_t               [  NUM_VPE-1:0] vpe_in;
+  um_vpe_out_t              [  NUM_VPE-1:0] vpe_out;
+  um_dir_t                  [  NUM_VPE-1:0] vpe_dir;
+  logic                     [  NUM_VPE-1:0] vpe_zero;
+  um_bpe_in_t               [  NUM_BPE-1:0] bpe_in;
+  um_bpe_out_t              [  NUM_BPE-1:0] bpe_out;
 
   // Store path
-  logic                                      resv_valid;
-  logic                                      resv_ready;
-  um_store_resv_t                            resv;
-  logic                                      store_valid;
-  um_store_tag_t                             store_tag;
-  um_cpx_t                   [NUM_BANKS-1:0] store_v;
-  um_cpx_t                   [NUM_BANKS-1:0] store_l;
-  um_cpx_t                   [NUM_BANKS-1:0] store_p;
+  logic                                     resv_valid;
+  logic                                     resv_ready;
+  um_store_resv_t                           resv;
+  logic                                     store_valid;
+  um_store_tag_t                            store_tag;
+  um_cpx_t                  [NUM_BANKS-1:0] store_v;
+  um_cpx_t                  [NUM_BANKS-1:0] store_l;
+  um_cpx_t                  [NUM_BANKS-1:0] store_p;
 
   um_regs u_regs (
       .clk_i            (clk_i),
@@ -347,26 +346,14 @@ module um_mdp
       .rsp_o      (dec_rsp)
   );
 
-  // Scalar writes of every written step with their source tags, and its value writes
-  always_comb begin
-    gmd_snoop.valid = wb_data.valid;
-    gmd_snoop.ctx   = wb_data.ctx;
-    gmd_snoop.value = wb_data.value;
-    for (int unsigned k = 0; k < SCALAR_BANKS; k++) begin
-      gmd_snoop.scalar[k].src = wb_data.scalar[k].en ? wb_data.scalar[k].tag
-                                                     : um_step_pkg::GMD_SRC_NONE;
-      gmd_snoop.scalar[k].hi = wb_data.scalar[k].hi;
-      gmd_snoop.scalar[k].data = wb_data.scalar[k].data;
-    end
-  end
-
   um_gmd u_gmd (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .glob_cfg_i   (glob_cfg),
-      .start_valid_i(start_valid && start_ready),
+      .start_valid_i(start_valid),
+      .start_ready_i(start_ready),
       .start_i      (start),
-      .snoop_i      (gmd_snoop),
+      .wb_data_i    (wb_data),
       .req_valid_i  (dec_req_valid),
       .req_i        (dec_req),
       .rsp_valid_o  (gmd_rsp_valid),
@@ -377,7 +364,8 @@ module um_mdp
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .glob_cfg_i   (glob_cfg),
-      .start_valid_i(start_valid && start_ready),
+      .start_valid_i(start_valid),
+      .start_ready_i(start_ready),
       .start_i      (start),
       .wb_data_i    (wb_data),
       .req_valid_i  (dec_req_valid),

@@ -8,6 +8,7 @@
   // DUT connections shared by the decision units
   um_glob_cfg_t  glob_cfg;
   logic          start_valid;
+  logic          start_ready;
   um_ctx_start_t start;
   logic          req_valid;
   um_dec_req_t   req;
@@ -35,6 +36,8 @@
   bit     restarts_on = 1'b0;
   int     abandoned = 0;
   int     inside_restarts = 0;
+  int     refused_starts = 0;
+  int     lone_readies = 0;
 
   // Lanes and their order in this cycle
   lane_t  lanes[LANES];
@@ -52,9 +55,37 @@
   function automatic void start_context(int ctx);
     ctx_busy[ctx] = 1'b1;
     start_valid = 1'b1;
+    start_ready = 1'b1;
     start = '0;
     start.ctx = CTX_W'(ctx);
   endfunction
+
+  // Offer a start with the ready low, or raise the ready alone, in some idle cycles
+  // The start takes the context of the drawn lane where that lane is busy, and its
+  // job must go on unharmed.
+  function automatic void offer_refused_start();
+    int lane;
+    if (start_valid || $urandom_range(0, 3) != 0) return;
+    lane = $urandom_range(0, LANES - 1);
+    start = '0;
+    start.ctx = lanes[lane].busy ? CTX_W'(lanes[lane].ctx) : CTX_W'($urandom_range(0, NUM_CTX - 1));
+    start.mode = um_mode_e'($urandom_range(0, 3));
+    start.order = um_order_t'($urandom_range(ORDER_MIN, ORDER_MAX));
+    start.iter_cap = 7'($urandom_range(1, ITER_CAP_MAX));
+    if ($urandom_range(0, 1) == 0) begin
+      start_valid = 1'b1;
+      refused_starts++;
+    end else begin
+      start_ready = 1'b1;
+      lone_readies++;
+    end
+  endfunction
+
+  task automatic report_refused();
+    $display("%s: %0d starts refused, %0d cycles with the ready alone", TB_NAME, refused_starts,
+             lone_readies);
+    if (refused_starts == 0 || lone_readies == 0) fail("no start was refused");
+  endtask
 
   // Run the jobs that share the setting of the first, from the next falling edge
   task automatic open_phase(int first, int setting[$], bit restarts);

@@ -66,6 +66,7 @@ module um_evd_tb;
       .rst_ni       (rst_n),
       .glob_cfg_i   (glob_cfg),
       .start_valid_i(start_valid),
+      .start_ready_i(start_ready),
       .start_i      (start),
       .wb_data_i    (wb_data),
       .req_valid_i  (req_valid),
@@ -81,7 +82,7 @@ module um_evd_tb;
   um_mode_e start_mode_q[NUM_CTX];
 
   always @(posedge clk) begin
-    if (start_valid) start_mode_q[start.ctx] <= start.mode;
+    if (start_valid && start_ready) start_mode_q[start.ctx] <= start.mode;
   end
 
   int     steps_sent = 0;
@@ -547,6 +548,7 @@ module um_evd_tb;
       resets++;
     end
     start_valid = 1'b0;
+    start_ready = 1'b0;
     wb_data = '0;
     req_valid = 1'b0;
     bus_taken = 1'b0;
@@ -557,6 +559,7 @@ module um_evd_tb;
       if (restarts_on) restart_inside();
       if (!start_valid) try_start(cycle == reset_end);
       move_lanes();
+      offer_refused_start();
     end
   end
 
@@ -607,6 +610,7 @@ module um_evd_tb;
   initial begin
     glob_cfg = '0;
     start_valid = 1'b0;
+    start_ready = 1'b0;
     start = '0;
     wb_data = '0;
     req_valid = 1'b0;
@@ -635,6 +639,7 @@ module um_evd_tb;
              inside_restarts, resets, " %0d starts in the first cycle after one",
              first_after_reset);
     $display("um_evd_tb: answers up to %0d cycles late behind other contexts", delay_max);
+    report_refused();
     if (answers == 0 || ended_capped == 0 || abandoned == 0 || inside_restarts == 0 ||
         early_requests == 0 || late_requests == 0 || foreign_jobs == 0 ||
         first_after_reset == 0) begin

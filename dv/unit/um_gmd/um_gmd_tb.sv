@@ -73,15 +73,17 @@ module um_gmd_tb;
 
   `include "um_dec_tb.svh"
 
-  um_gmd_snoop_t snoop;
+  um_wb_data_t wb_data;
+  um_gmd_src_e sources[SCALAR_BANKS];
 
   um_gmd u_gmd (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .glob_cfg_i   (glob_cfg),
       .start_valid_i(start_valid),
+      .start_ready_i(start_ready),
       .start_i      (start),
-      .snoop_i      (snoop),
+      .wb_data_i    (wb_data),
       .req_valid_i  (req_valid),
       .req_i        (req),
       .rsp_valid_o  (rsp_valid),
@@ -227,16 +229,30 @@ module um_gmd_tb;
   endtask
 
   // Drive one write
+  // A bank without a source is mostly left unwritten with a random tag, and
+  // otherwise written with the tag GMD_SRC_NONE. Either way the unit must not take it.
   task automatic send_write(int job, int item, int ctx);
     logic [31:0] bank_word;
-    snoop.valid = 1'b1;
-    snoop.ctx   = CTX_W'(ctx);
-    snoop.value = '0;
+    wb_data.valid  = 1'b1;
+    wb_data.ctx    = CTX_W'(ctx);
+    wb_data.kind   = um_step_kind_e'($urandom_range(0, 1));
+    wb_data.decide = 1'($urandom_range(0, 1));
+    wb_data.value  = '0;
     for (int b = 0; b < SCALAR_BANKS; b++) begin
       bank_word = cases[item_word(job, item, 1+b/2)][32*(b%2)+:32];
-      snoop.scalar[b].src = um_gmd_src_e'(bank_word[31:29]);
-      snoop.scalar[b].hi = bank_word[28:27];
-      snoop.scalar[b].data = bank_word[26:0];
+      sources[b] = um_gmd_src_e'(bank_word[31:29]);
+      if (sources[b] != GMD_SRC_NONE) begin
+        wb_data.scalar[b].en  = 1'b1;
+        wb_data.scalar[b].tag = sources[b];
+      end else if ($urandom_range(0, 3) == 0) begin
+        wb_data.scalar[b].en  = 1'b1;
+        wb_data.scalar[b].tag = GMD_SRC_NONE;
+      end else begin
+        wb_data.scalar[b].en  = 1'b0;
+        wb_data.scalar[b].tag = um_gmd_src_e'($urandom_range(0, 6));
+      end
+      wb_data.scalar[b].hi   = bank_word[28:27];
+      wb_data.scalar[b].data = bank_word[26:0];
     end
     writes_sent++;
   endtask
@@ -251,25 +267,25 @@ module um_gmd_tb;
       if (!head[VALUE_HEAD_W*i+12]) continue;
       data = cases[item_word(job, item, 1+i)];
       bank = head[VALUE_HEAD_W*i+6+:4];
-      snoop.value[bank].re = head[VALUE_HEAD_W*i+11];
-      snoop.value[bank].im = head[VALUE_HEAD_W*i+10];
-      snoop.value[bank].word = head[VALUE_HEAD_W*i+:6];
-      snoop.value[bank].data.re = data[26:0];
-      snoop.value[bank].data.im = data[58:32];
+      wb_data.value[bank].re = head[VALUE_HEAD_W*i+11];
+      wb_data.value[bank].im = head[VALUE_HEAD_W*i+10];
+      wb_data.value[bank].word = head[VALUE_HEAD_W*i+:6];
+      wb_data.value[bank].data.re = data[26:0];
+      wb_data.value[bank].data.im = data[58:32];
       values_sent++;
     end
   endtask
 
   function automatic bit writes_prefix();
     for (int b = 0; b < SCALAR_BANKS; b++) begin
-      if (snoop.scalar[b].src == GMD_SRC_GMP) return 1'b1;
+      if (sources[b] == GMD_SRC_GMP) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   function automatic bit writes_diagonal();
     for (int b = 0; b < SCALAR_BANKS; b++) begin
-      if (snoop.scalar[b].src == GMD_SRC_G) return 1'b1;
+      if (sources[b] == GMD_SRC_G) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -414,7 +430,7 @@ module um_gmd_tb;
       if (ahead > 0) early_requests++;
       return;
     end
-    if (item_kind(job, lanes[l].item) == ITEM_WRITE && !snoop.valid) begin
+    if (item_kind(job, lanes[l].item) == ITEM_WRITE && !wb_data.valid) begin
       send_write(job, lanes[l].item, lanes[l].ctx);
       lanes[l].wrote_at = cycle;
 
@@ -436,7 +452,7 @@ module um_gmd_tb;
       if (writes_diagonal() && lanes[l].gap < DIAGONAL_GAP) lanes[l].gap = DIAGONAL_GAP;
 
       // Keep the mean ahead of GMW, which depends on it in the design
-      if (snoop.scalar[0].src == GMD_SRC_MEAN && lanes[l].gap < MEAN_GAP) lanes[l].gap = MEAN_GAP;
+      if (sources[0] == GMD_SRC_MEAN && lanes[l].gap < MEAN_GAP) lanes[l].gap = MEAN_GAP;
 
       // Keep the prefix sums ahead of the next write, which in the design comes a step later
       if (writes_prefix() && lanes[l].gap < PREFIX_GAP) lanes[l].gap = PREFIX_GAP;
@@ -596,11 +612,13 @@ module um_gmd_tb;
     if (rst_n) begin
       if (rsp_valid) check_answer();
       start_valid = 1'b0;
-      snoop.valid = 1'b0;
-      req_valid   = 1'b0;
+      start_ready = 1'b0;
+      wb_data.valid = 1'b0;
+      req_valid = 1'b0;
       if (restarts_on && restart_ctx < 0 && next_job < phase_end) restart_inside();
       try_start();
       move_lanes();
+      offer_refused_start();
     end
   end
 
@@ -647,8 +665,10 @@ module um_gmd_tb;
     glob_cfg = '0;
     glob_cfg.rank_shift = 6'd16;
     start_valid = 1'b0;
+    start_ready = 1'b0;
     start = '0;
-    snoop = '0;
+    wb_data = '0;
+    for (int b = 0; b < SCALAR_BANKS; b++) sources[b] = GMD_SRC_NONE;
     req_valid = 1'b0;
     req = '0;
     for (int l = 0; l < LANES; l++) lanes[l].busy = 1'b0;
@@ -677,6 +697,7 @@ module um_gmd_tb;
              abandoned, inside_restarts, stale_answers);
     $display("um_gmd_tb: answers %0d to %0d cycles after their requests, %0d after the last write",
              latency_min, latency_max, write_latency);
+    report_refused();
     if (answers == 0 || abandoned == 0 || ends + rank_fallback != jobs_done) begin
       fail($sformatf(
            "%0d jobs ended or fell back, %0d finished, %0d dropped",

@@ -32,26 +32,14 @@ module um_seq_tb;
   );
 
   // GMD decisions from the scalar writes and their tags
-  um_gmd_snoop_t gmd_snoop;
-
-  always_comb begin
-    gmd_snoop.valid = wb_data.valid;
-    gmd_snoop.ctx = wb_data.ctx;
-    gmd_snoop.value = wb_data.value;
-    for (int k = 0; k < SCALAR_BANKS; k++) begin
-      gmd_snoop.scalar[k].src = wb_data.scalar[k].en ? wb_data.scalar[k].tag : GMD_SRC_NONE;
-      gmd_snoop.scalar[k].hi = wb_data.scalar[k].hi;
-      gmd_snoop.scalar[k].data = wb_data.scalar[k].data;
-    end
-  end
-
   um_gmd u_gmd (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .glob_cfg_i    (glob_cfg),
-    .start_valid_i (start_valid && start_ready),
+    .start_valid_i (start_valid),
+    .start_ready_i (start_ready),
     .start_i       (start),
-    .snoop_i       (gmd_snoop),
+    .wb_data_i     (wb_data),
     .req_valid_i   (dec_req_valid),
     .req_i         (dec_req),
     .rsp_valid_o   (gmd_rsp_valid),
