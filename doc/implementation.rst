@@ -255,16 +255,18 @@ parentheses.
      - +362.4, +77.4
    * - ``start_ready``
      - ``um_seq.start_ready_o``
-     - ``um_ld.start_ready_i``, and ``start_valid_i`` of ``um_gmd`` and
-       ``um_evd``
+     - ``um_ld.start_ready_i``, and ``start_valid_i`` and
+       ``start_ready_i`` of ``um_gmd`` and ``um_evd``
      - 1,001.0 (8)
      - 836.3 (8), 929.8 (10), 804.8 (13)
      - 860, 929
      - -93.9, and +13.4, -64.5, +10.6
 
-The start valid of ``um_gmd`` and ``um_evd`` is ``start_valid_o`` of
-``um_ld`` ANDed with ``start_ready_o`` of ``um_seq`` in ``um_mdp``, and that
-gate is in no unit's budget.
+``um_gmd`` and ``um_evd`` AND ``start_valid_o`` of ``um_ld`` with
+``start_ready_o`` of ``um_seq`` at their inputs. Both of their start ports
+take the group's input delay, although ``start_valid_o`` leaves a register
+of ``um_ld``. The receiver needs of these two units in the table were
+measured at ``start_valid_i`` when the AND still lay in ``um_mdp``.
 
 Fed-through connections
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -382,11 +384,10 @@ input delay of ``ring_status_i[18]``.
 Outside the units
 ~~~~~~~~~~~~~~~~~
 
-``um_mdp`` itself holds ``um_seq_pivot``, the AND of the start valid and
-ready, and the select of the snooped scalar writes of ``um_gmd``. These
-are in no unit's file list, so no unit synthesis or layout times them. The
-ports of ``um_seq`` and ``um_gmd`` on the pivot and the snoop are
-registers, while the AND feeds the ``start_ready`` group.
+``um_mdp`` holds only instances and wires. ``um_seq_pivot`` is in no
+unit's file list, so no unit synthesis or layout times it. The ports of
+``um_seq`` on the pivot are registers. ``um_gmd`` selects the source tags of
+the scalar writes from ``wb_data_i`` ahead of its own input register.
 
 Running the flow
 ----------------

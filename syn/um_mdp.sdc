@@ -90,11 +90,12 @@ lappend port_groups {ring_enable um_regs {ring_cfg_o[212] ring_cfg_o[425] ring_c
 lappend port_groups {ring_busy um_jobq {ring_status_o[18] ring_status_o[69] ring_status_o[120]
   ring_status_o[171]} 990 um_regs {ring_status_i[18] ring_status_i[69] ring_status_i[120]
   ring_status_i[171]}}
-# Start ready, from the start itself through um_seq, and the start valid of
-# um_gmd and um_evd, which is ANDed with it in um_mdp
+# Start ready, from the start itself through um_seq. um_gmd and um_evd AND it
+# with the start valid at their inputs, and both ports of that handshake take
+# the group's input delay, although the start valid leaves a register of um_ld.
 lappend port_groups {start_ready um_seq start_ready_o 950 um_ld start_ready_i}
-lappend port_groups {start_ready um_seq start_ready_o 950 um_gmd start_valid_i}
-lappend port_groups {start_ready um_seq start_ready_o 950 um_evd start_valid_i}
+lappend port_groups {start_ready um_seq start_ready_o 950 um_gmd {start_valid_i start_ready_i}}
+lappend port_groups {start_ready um_seq start_ready_o 950 um_evd {start_valid_i start_ready_i}}
 
 foreach group $port_groups {
   lassign $group name driver outputs output_delay receiver inputs
