@@ -74,6 +74,9 @@ module um_mdp
     output logic [NUM_RINGS-1:0] irq_o
 );
 
+  // Reset of every unit but the registers, staged in um_regs
+  logic                                     core_rst_n;
+
   // Registers and job queue
   um_ring_cfg_t             [NUM_RINGS-1:0] ring_cfg;
   um_ring_status_t          [NUM_RINGS-1:0] ring_status;
@@ -201,12 +204,13 @@ module um_mdp
       .cpl_event_valid_i(cpl_event_valid),
       .cpl_event_i      (cpl_event),
       .rec_error_i      (rec_error),
-      .irq_o            (irq_o)
+      .irq_o            (irq_o),
+      .core_rst_no      (core_rst_n)
   );
 
   um_jobq u_jobq (
       .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
+      .rst_ni           (core_rst_n),
       .ring_cfg_i       (ring_cfg),
       .ring_start_i     (ring_start),
       .ring_abort_i     (ring_abort),
@@ -238,7 +242,7 @@ module um_mdp
 
   um_ld u_ld (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (core_rst_n),
       .m_axi_arid_o        (m_axi_arid_o),
       .m_axi_araddr_o      (m_axi_araddr_o),
       .m_axi_arlen_o       (m_axi_arlen_o),
@@ -293,7 +297,7 @@ module um_mdp
 
   um_seq u_seq (
       .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
+      .rst_ni              (core_rst_n),
       .glob_cfg_i          (glob_cfg),
       .ring_aborting_i     (ring_aborting),
       .start_valid_i       (start_valid),
@@ -338,7 +342,7 @@ module um_mdp
 
   um_seq_pivot u_pivot (
       .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
+      .rst_ni     (core_rst_n),
       .req_valid_i(dec_req_valid),
       .req_i      (dec_req),
       .wb_data_i  (wb_data),
@@ -348,7 +352,7 @@ module um_mdp
 
   um_gmd u_gmd (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (core_rst_n),
       .glob_cfg_i   (glob_cfg),
       .start_valid_i(start_valid),
       .start_ready_i(start_ready),
@@ -362,7 +366,7 @@ module um_mdp
 
   um_evd u_evd (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (core_rst_n),
       .glob_cfg_i   (glob_cfg),
       .start_valid_i(start_valid),
       .start_ready_i(start_ready),
@@ -376,7 +380,7 @@ module um_mdp
 
   um_ctx u_ctx (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (core_rst_n),
       .step_valid_i (step_valid),
       .step_i       (step),
       .wb_o         (wb),
@@ -395,7 +399,7 @@ module um_mdp
 
   um_pev u_pev (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(core_rst_n),
       .in_i  (vpe_in),
       .out_o (vpe_out),
       .dir_o (vpe_dir),
@@ -404,7 +408,7 @@ module um_mdp
 
   um_peb u_peb (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(core_rst_n),
       .in_i   (bpe_in),
       .vdir_i (vpe_dir),
       .vzero_i(vpe_zero),
@@ -413,14 +417,14 @@ module um_mdp
 
   um_pe_lock_check u_pe_lock_check (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (core_rst_n),
       .vpe_in_i(vpe_in),
       .bpe_in_i(bpe_in)
   );
 
   um_st u_st (
       .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
+      .rst_ni          (core_rst_n),
       .m_axi_awid_o    (m_axi_awid_o),
       .m_axi_awaddr_o  (m_axi_awaddr_o),
       .m_axi_awlen_o   (m_axi_awlen_o),

@@ -39,7 +39,10 @@ module um_regs
     input  logic                          cpl_event_valid_i,
     input  um_cpl_event_t                 cpl_event_i,
     input  logic          [NUM_RINGS-1:0] rec_error_i,
-    output logic          [NUM_RINGS-1:0] irq_o
+    output logic          [NUM_RINGS-1:0] irq_o,
+
+    // Reset of the other units
+    output logic core_rst_no
 );
 
   `include "um_assert.svh"
@@ -91,6 +94,7 @@ module um_regs
   um_reg_data_t                                           tol_write;
   logic                                                   write_tol;
   logic                                                   write_cnt_clear;
+  logic                                                   core_rst_q;
 
   // Counters
   logic         [CNT_LAST:CNT_FIRST][          CNT_W-1:0] count_q;
@@ -206,6 +210,22 @@ module um_regs
   end
 
   assign tol_write = strb_merge(tol_value, wr_data, wr_strb);
+
+  // Stage the reset of the other units
+  // Their reset net reaches every register of the core, and its buffer tree
+  // needs more than the part of the cycle that rst_ni's input delay leaves.
+  // From a register it has the whole cycle. Assertion stays asynchronous,
+  // and the release reaches the other units one cycle after this unit, so
+  // they are out of reset before the first register write can reach them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_rst_q <= 1'b0;
+    end else begin
+      core_rst_q <= 1'b1;
+    end
+  end
+
+  assign core_rst_no = core_rst_q;
 
   // Hold tolerances
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -167,10 +167,16 @@ foreach entry $fed_through {
 
 # Reset
 # rst_ni is released in step with clk_i, so its release is timed as recovery
-# and removal. Synthesis leaves the reset net unbuffered for layout, so it is
-# cut until the layout steps, for which config.mk sets UM_RESET_TIMED.
+# and removal, as is that of the reset stage of um_regs, which resets the
+# other units. Synthesis leaves both reset nets unbuffered for layout, so
+# both are cut until the layout steps, for which config.mk sets
+# UM_RESET_TIMED.
 if {![info exists ::env(UM_RESET_TIMED)] || $::env(UM_RESET_TIMED) != 1} {
   set_false_path -from [get_ports rst_ni]
+  set reset_stage [get_cells -quiet -hierarchical *core_rst_q*]
+  if {[llength $reset_stage] > 0} {
+    set_false_path -from $reset_stage
+  }
 }
 
 # Port drive and load

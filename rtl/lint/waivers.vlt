@@ -5,8 +5,10 @@
 lint_off -rule UNUSEDPARAM -file "*/um_pkg.sv"
 
 // The disable iff of each concurrent assertion is counted as a synchronous
-// use of the asynchronous reset. No logic uses rst_ni synchronously.
+// use of the asynchronous reset. No logic uses rst_ni, or the staged reset
+// core_rst_n of um_mdp, synchronously.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni'*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*core_rst_n'*"
 
 // The step package holds the sequence limits that only the testbenches read,
 // and a file list that builds one unit reads only some of its constants.

@@ -36,6 +36,7 @@ module um_regs_tb;
   um_cpl_event_t                   cpl_event;
   logic            [NUM_RINGS-1:0] rec_error;
   logic            [NUM_RINGS-1:0] irq;
+  logic                            core_rst_n;
 
   int unsigned cycle;
   int unsigned errors;
@@ -72,7 +73,8 @@ module um_regs_tb;
     .cpl_event_valid_i (cpl_event_valid),
     .cpl_event_i       (cpl_event),
     .rec_error_i       (rec_error),
-    .irq_o             (irq)
+    .irq_o             (irq),
+    .core_rst_no       (core_rst_n)
   );
 
   // Clock and watchdog
@@ -225,6 +227,7 @@ module um_regs_tb;
     #3;
     check("awready in a reset without a clock", 32'(awready), 0);
     check("irq in a reset without a clock", 32'(irq), 0);
+    check("core reset in a reset without a clock", 32'(core_rst_n), 0);
     rst_n = 1'b1;
     #1;
     clk_run = 1'b1;
@@ -241,11 +244,17 @@ module um_regs_tb;
     check("wready in reset", 32'(wready), 0);
     check("arready in reset", 32'(arready), 0);
     check("irq in reset", 32'(irq), 0);
+    check("core reset in reset", 32'(core_rst_n), 0);
 
     // Drive a write from the first edge after reset
+    // The reset of the other units rises at that edge, so their first edge out
+    // of reset comes one cycle after that of this unit.
     rst_n = 1'b1;
+    #1;
+    check("core reset before the first edge", 32'(core_rst_n), 0);
     @(posedge clk);
     #1;
+    check("core reset after the first edge", 32'(core_rst_n), 1);
     awvalid = 1'b1;
     awaddr = REG_TOL;
     wvalid = 1'b1;
@@ -884,11 +893,13 @@ module um_regs_tb;
     ring_status = '0;
     #3;
     check("irq in a reset without a clock edge", 32'(irq), 0);
+    check("core reset in a reset without a clock edge", 32'(core_rst_n), 0);
     rst_n = 1'b1;
 
     // Run on from the reset values
     repeat (8) @(negedge clk);
     check("irq after the reset", 32'(irq), 0);
+    check("core reset after the reset", 32'(core_rst_n), 1);
     check("bvalid after the reset", 32'(bvalid), 0);
     check("rvalid after the reset", 32'(rvalid), 0);
     expect_reg(REG_ID, ID_VALUE);
