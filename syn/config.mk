@@ -58,6 +58,12 @@ export CORE_UTILIZATION = 22
 export PLACE_DENSITY    = 0.40
 endif
 
+# The whole design, laid out flat, draws the context memories of um_ctx to
+# one side of the die, near the rest of the unit
+ifeq ($(DESIGN_NAME),um_mdp)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)macro_regions.tcl
+endif
+
 # Repair margins, in ps
 # Hold buffers go on endpoints that long paths share, and routing then costs
 # those paths some 40 ps, so repair keeps setup slack in hand and fixes hold
