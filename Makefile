@@ -14,9 +14,9 @@ FILELISTS    := $(wildcard rtl/*.f)
 
 SEED         ?= 1
 RANDOM_START ?= 1
+NPROC        := $(shell nproc 2>/dev/null || echo 2)
 # Parallel simulations, up to six
-JOBS         ?= $(shell n=$$(nproc 2>/dev/null || echo 2); [ $$n -gt 6 ] && n=6; echo $$n)
-PNR_CORES    ?= 2
+JOBS         ?= $(shell n=$(NPROC); [ $$n -gt 6 ] && n=6; echo $$n)
 
 # Clock gate modules kept as black boxes by the elaboration check
 CLOCK_GATE_MODULES ?= $(if $(wildcard rtl/um_clock_gate.sv),um_clock_gate)
@@ -38,10 +38,10 @@ export PYTHONDONTWRITEBYTECODE := 1
 
 include tools/flow.mk
 
-.PHONY: help venv format lint test model-test gmd-study gmd-rank-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean
+.PHONY: help venv format lint test model-test gmd-study gmd-rank-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-design pnr-whole gate-test clean
 
 help:
-	@echo "Targets: lint test model-test gmd-study gmd-rank-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-units gate-test clean venv format"
+	@echo "Targets: lint test model-test gmd-study gmd-rank-study evd-study svd-study elab mutants coverage formal formal-open formal-mutants synth pnr pnr-design pnr-whole gate-test clean venv format"
 
 venv: $(VENV)/.installed
 
@@ -138,48 +138,74 @@ synth: $(SDC_FILE)
 	$(SYNTH_PATHS_CMD)
 	$(SYNTH_SLACK_CMD)
 
-pnr:
+# Lay out the netlist of $(TOP_MODULE) from make synth, check its figures and
+# prove the routed netlist equal to its RTL
+pnr-design:
 	@test -s $(BUILD)/synth/$(TOP_MODULE).v || { echo "pnr: no netlist, run make synth first"; exit 1; }
 	@mkdir -p $(BUILD)/pnr
 	$(call pnr_cmd,$(BUILD)/pnr,$(BUILD)/synth/$(TOP_MODULE).v)
 	$(PYTHON) syn/check_layout.py $(BUILD)/pnr/logs/asap7/$(TOP_MODULE)/base
 	$(MAKE) --no-print-directory pnr-equivalence
 
-# Lay out every unit, each in its own build folder, and print a line for each
-# um_pe_pair stands for the PE arrays, whose 16 copies a side are too large
-# for one layout run. um_seq_pivot sits beside the sequencer in um_mdp and is
-# laid out on its own.
-PNR_UNITS ?= um_regs um_jobq um_gmd um_evd um_seq um_seq_pivot um_pe_pair um_ld um_st um_ctx
+# Lay out every unit whole, each from its own synthesis in its own build
+# folder, several at once, and fail unless every unit passes
+# The whole design (1.85 million cells) is far past what one layout and one
+# equivalence proof take, so the layout goes unit by unit. um_mdp itself
+# holds only the units and the wires between them. um_seq_pivot sits beside
+# the sequencer in um_mdp and is laid out on its own.
+PNR_UNITS ?= um_pev um_ctx um_seq um_peb um_jobq um_st um_gmd um_ld um_evd um_regs um_seq_pivot
 unit_filelist = $(firstword $(wildcard rtl/$(1).f syn/$(1).f))
 
-pnr-units:
+# Units laid out at once, one for every 4 cores and every 11 GB of memory,
+# and the cores that each takes
+PNR_MEMORY_GB := $(shell awk '/^MemTotal/ {print int($$2 / 1048576)}' /proc/meminfo 2>/dev/null || echo 8)
+PNR_JOBS ?= $(shell n=$(NPROC); m=$(PNR_MEMORY_GB); j=$$((n / 4)); k=$$((m / 11)); \
+  [ $$k -lt $$j ] && j=$$k; [ $$j -lt 1 ] && j=1; echo $$j)
+PNR_CORES ?= $(shell c=$$(($(NPROC) / $(PNR_JOBS))); [ $$c -lt 2 ] && c=2; echo $$c)
+
+pnr:
 	@mkdir -p $(BUILD)/units
 	@rm -f $(BUILD)/units/summary.txt
+	@echo "pnr: $(words $(PNR_UNITS)) units, $(PNR_JOBS) at a time on $(PNR_CORES) cores each"
 	@failed=0; \
+	$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || failed=1; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed=1; \
+	  grep -q "^pnr: $$unit pass " $(BUILD)/units/summary.txt 2> /dev/null || \
+	    { echo "pnr: $$unit did not pass"; failed=1; }; \
 	done; \
-	echo "pnr-units: results in $(BUILD)/units/summary.txt"; \
-	exit $$failed
+	echo "pnr: results in $(BUILD)/units/summary.txt"; \
+	test $$failed = 0 && echo "pnr: every unit passed"
 
 # Synthesize and lay out one unit
+# The two steps run in order, also under the parallel make of make pnr.
 pnr-unit-%:
-	@test -n "$(call unit_filelist,$*)" || { echo "pnr-units: no file list for $*"; exit 1; }
+	@test -n "$(call unit_filelist,$*)" || { echo "pnr: no file list for $*"; exit 1; }
 	@mkdir -p $(BUILD)/units
-	@echo "pnr-units: $* from $(call unit_filelist,$*), log in $(BUILD)/units/$*.log"
+	@echo "pnr: $* from $(call unit_filelist,$*), log in $(BUILD)/units/$*.log"
 	@start=$$(date +%s); verdict=pass; commit=$$(git describe --always --dirty --abbrev=7); \
-	$(MAKE) --no-print-directory synth pnr TOP_MODULE=$* TOP_FILELIST=$(call unit_filelist,$*) \
-	  BUILD=$(BUILD)/units/$* > $(BUILD)/units/$*.log 2>&1 || verdict=FAIL; \
+	$(MAKE) --no-print-directory -j1 synth pnr-design TOP_MODULE=$* \
+	  TOP_FILELIST=$(call unit_filelist,$*) BUILD=$(BUILD)/units/$* \
+	  > $(BUILD)/units/$*.log 2>&1 || verdict=FAIL; \
 	$(PYTHON) syn/check_layout.py --unit $* --verdict $$verdict \
 	  --minutes $$(( ($$(date +%s) - start + 59) / 60 )) \
 	  --equivalence $(call equivalence_report,$(BUILD)/units/$*) --commit $$commit \
 	  $(BUILD)/units/$*/pnr/logs/asap7/$*/base | tee -a $(BUILD)/units/summary.txt; \
 	test $$verdict = pass
 
+# Lay out the whole design's netlist from make synth and check its figures
+# Its routed netlist is not proved equal to the RTL, which make pnr does unit
+# by unit, because one proof of 1.85 million cells is past the checker.
+pnr-whole:
+	@test -s $(BUILD)/synth/um_mdp.v || { echo "pnr-whole: no netlist, run make synth first"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(call pnr_cmd,$(BUILD)/pnr,$(BUILD)/synth/um_mdp.v)
+	$(PYTHON) syn/check_layout.py $(BUILD)/pnr/logs/asap7/um_mdp/base
+	@echo "pnr-whole: figures met; the routed netlist was not checked for equivalence"
+
 # Run the top-level netlist tests
 # With GATE_UNIT set, that unit's netlist stands in its RTL inside um_mdp,
 # instead of the whole design's netlist from make synth. It is read from
-# build/units/<unit>/synth, where pnr-units leaves it, or make synth with
+# build/units/<unit>/synth, where make pnr leaves it, or make synth with
 # TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f BUILD=build/units/<unit>.
 # The reset from unknown values runs event-driven on the four-state cell
 # models. It checks the top control outputs and, with GATE_UNIT, every unit's

@@ -100,7 +100,7 @@ def commit(given):
 
 
 def summary_line(args, figures):
-    fields = [f"pnr-units: {args.unit} {args.verdict}"]
+    fields = [f"pnr: {args.unit} {args.verdict}"]
     for label, name, key, form in SUMMARY:
         value = figures.get(name, {}).get(key)
         fields.append(f"{label} {'missing' if value is None else form.format(value)}")
