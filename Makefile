@@ -154,7 +154,7 @@ pnr-design:
 # holds only the units and the wires between them. um_seq_pivot sits beside
 # the sequencer in um_mdp and is laid out on its own.
 PNR_UNITS ?= um_pev um_ctx um_seq um_peb um_jobq um_st um_gmd um_ld um_evd um_regs um_seq_pivot
-unit_filelist = $(firstword $(wildcard rtl/$(1).f syn/$(1).f))
+unit_filelist = $(wildcard rtl/$(1).f)
 
 # Units laid out at once, one for every 4 cores and every 11 GB of memory,
 # and the cores that each takes
