@@ -805,7 +805,7 @@ bursts follow the order of their AW handshakes, without gaps between bursts
 while data is ready. ``WVALID`` does not wait for ``AWREADY``, so the beats of
 a burst can reach the subordinate before its address, by at most two bursts
 (the address on the port and the one queued behind it). ``BREADY`` is high
-in every cycle after reset, and B responses of different IDs may return in
+in every cycle from the second clock edge after reset, and B responses of different IDs may return in
 any order.
 
 Completion ordering and record bursts
@@ -1475,7 +1475,10 @@ While ``rst_ni`` is low, ``s_axil_awready_o``, ``s_axil_wready_o``,
 ``m_axi_bready_o``, ``m_axi_rready_o`` and ``irq_o`` are low. The AXI4-Lite
 ready signals rise at the first rising clock edge after ``rst_ni`` rises. A
 manager that drives a valid signal from that edge, the earliest that AXI
-allows, has its transfer accepted at the next edge.
+allows, has its transfer accepted at the next edge. The rest of the block
+leaves reset one edge later, so ``m_axi_bready_o`` and ``m_axi_rready_o``
+rise at the second rising edge after ``rst_ni`` rises, before any job can
+issue a read or a write.
 
 Memory latency and rate targets
 -------------------------------
