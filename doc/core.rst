@@ -1018,10 +1018,10 @@ error, then non-finite parts), and ``reread_done`` returns the outcome.
 The sequencer presents ``reread`` for a context in the re-read phase once
 nothing of it is in flight and no pack is under way, round robin, and only
 while no other context waits for its ``reread_done``. It names the context,
-the job-table entry, the ring and the order. The start record carries no
-input address, format or block exponent, so the top level keeps them for
-every GMD job by its job-table entry when the job queue hands the job to the
-load unit, and drives them from there.
+the job-table entry, the ring and the order, with the input address, format
+and block exponent that the context's start record carried. The sequencer
+keeps that record for every context, so the top level only wires these
+ports.
 
 With ``ST_OK`` the sequencer loads the context again through ``load_req``
 with the answered slot, scale and flags, to which it adds

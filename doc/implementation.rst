@@ -4,11 +4,12 @@ Implementation
 ``um_mdp`` is synthesized for the ASAP7 RVT cells at the slow corner with one
 clock, ``clk_i``, at 1,739 ps (575 MHz), and laid out by the stock
 OpenROAD-flow-scripts with the slow (WC) and fast (BC) corners. One pipeline
-stage is budgeted for about one 26-bit add. The whole design has some 1.9
-million cells, far above the 40,000 past which the layout is taken unit by
-unit, so it is synthesized and timed whole and laid out unit by unit, every
-unit from the same ``syn/config.mk`` and ``syn/um_mdp.sdc``. The tools behind
-each step are listed in ``tools/README.rst``.
+stage is budgeted for about one 26-bit add. The whole design has some 1.85
+million cells, far above the 40,000 past which a block may be laid out unit
+by unit. It is synthesized and timed whole, and ``make pnr`` lays out every
+unit whole, the PE arrays included, each from its own synthesis and from the
+same ``syn/config.mk`` and ``syn/um_mdp.sdc``. The tools behind each step
+are listed in ``tools/README.rst``.
 
 Constraints
 -----------
@@ -50,11 +51,14 @@ from the ideal edge, the minimum input delay met that whole insertion, and
 Synthesis reads ``-reference_pin`` as the plain clock, which is the
 pin's arrival before the clock tree.
 
-``rst_ni`` is released in step with ``clk_i``, so its release is timed as
-recovery and removal against the input budget. Synthesis leaves the reset
-net unbuffered for layout, so the reset is cut from timing until layout has
-built its buffer tree. ``syn/config.mk`` sets ``UM_RESET_TIMED`` for the
-layout steps, and the constraints read it. This is the only timing exception.
+``rst_ni`` is released in step with ``clk_i``. It resets ``um_regs``, and
+the reset stage of ``um_regs`` resets every other unit (see Reset stage).
+The release of both resets is timed as recovery and removal, that of
+``rst_ni`` against the input budget. Synthesis leaves both reset nets
+unbuffered for layout, so the constraints cut ``rst_ni`` and the reset stage
+from timing until layout has built their buffer trees. ``syn/config.mk``
+sets ``UM_RESET_TIMED`` for the layout steps, and the constraints read it.
+These two cuts are the only timing exceptions.
 
 The layout settings in ``syn/config.mk`` add three things to the platform's
 defaults:
@@ -68,6 +72,40 @@ defaults:
   and the first ``um_jobq`` layout came out with 23,426 ``INVxp33`` cells.
 - ``syn/report_corners.tcl`` records the setup and hold slack of each corner,
   which ``syn/check_layout.py`` checks beside the router's figures.
+
+For the whole design alone (``DESIGN_NAME`` ``um_mdp``) it also draws the
+register-file macros to the edges of the die (see Layout, Whole design).
+
+Reset stage
+~~~~~~~~~~~
+
+``um_regs`` holds the reset of the other units in a register, which
+``rst_ni`` clears asynchronously and which is set to 1 at every clock edge
+out of reset. Its output ``core_rst_no`` drives the ``rst_ni`` input of
+every other unit in ``um_mdp``. ``um_regs`` itself stays on ``rst_ni``, so
+its AXI4-Lite ports still accept an access in the first cycle after reset.
+The other units take their first clock edge out of reset one cycle after
+``um_regs``, before any register write can reach them. No port behaviour
+that the interface specifies changes. The AXI manager ready outputs
+``m_axi_rready_o`` and ``m_axi_bready_o``, whose rise after reset the
+interface leaves free, rise a cycle later than they did with one reset.
+
+.. list-table:: Reset port of ``um_regs``
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``core_rst_no``
+     - out
+     - Reset of every other unit, active low. Low while ``rst_ni`` is low,
+       high from the first clock edge after ``rst_ni`` rises.
+
+The stage is there for timing. Driven from ``rst_ni``, the reset tree had
+to reach the reset pin of every register of the core within the part of
+the cycle that the input delay leaves, and it missed recovery in the
+whole-design layout (see Layout, Whole design). From a register the tree
+has the whole cycle.
 
 Port budgets
 ------------
@@ -89,9 +127,9 @@ That is 100 ps less than the whole design's timing gives the same path,
 which is the period less the uncertainty. A group takes effect only in the
 units it names, which the constraints read from ``current_design``. That
 command returns the design in synthesis and its name in the router, so
-``get_name`` is tried on it. The whole design and ``um_pe_pair`` match no
-group. A group whose port is missing from its unit stops the constraints
-with an error.
+``get_name`` is tried on it. The whole design, the PE arrays and
+``um_seq_pivot`` match no group. A group whose port is missing from its
+unit stops the constraints with an error.
 
 Finding the connections
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -384,10 +422,13 @@ input delay of ``ring_status_i[18]``.
 Outside the units
 ~~~~~~~~~~~~~~~~~
 
-``um_mdp`` holds only instances and wires. ``um_seq_pivot`` is in no
-unit's file list, so no unit synthesis or layout times it. The ports of
-``um_seq`` on the pivot are registers. ``um_gmd`` selects the source tags of
-the scalar writes from ``wb_data_i`` ahead of its own input register.
+``um_mdp`` holds only instances and wires. It wires ``core_rst_no`` of
+``um_regs`` to the reset input of every other unit. ``um_seq_pivot`` sits
+beside the sequencer in ``um_mdp`` and is synthesized and laid out as a unit
+of its own. The ports of ``um_seq`` on the pivot are registers. ``um_gmd``
+and ``um_evd`` form their start handshake at their inputs, and ``um_gmd``
+selects the source tags of the scalar writes from ``wb_data_i`` ahead of its
+own input register.
 
 Running the flow
 ----------------
@@ -428,33 +469,58 @@ would reach the flow's own make::
 
    make synth       TOP_MODULE=um_jobq TOP_FILELIST=rtl/um_jobq.f SDC_FILE=syn/um_mdp.sdc BUILD=build/impl/um_jobq
    make synth-paths TOP_MODULE=um_jobq TOP_FILELIST=rtl/um_jobq.f SDC_FILE=syn/um_mdp.sdc BUILD=build/impl/um_jobq
-   make pnr         TOP_MODULE=um_jobq TOP_FILELIST=rtl/um_jobq.f BUILD=build/impl/um_jobq PNR_CORES=2
+   make pnr-design  TOP_MODULE=um_jobq TOP_FILELIST=rtl/um_jobq.f BUILD=build/impl/um_jobq PNR_CORES=2
 
-The figures below were measured with exactly these commands, with the unit
-name in place of ``um_jobq``. ``BUILD`` only places the outputs, and
-``SYNTH_THREADS`` (1 to 4 here) does not change the netlist. ``make pnr``
-ends with the equivalence check of the routed netlist against the RTL. Where
-the layout check stops it first, ``make pnr-equivalence`` with the same
-variables runs that step alone.
+``make pnr-design`` lays out the netlist of ``TOP_MODULE`` that ``make
+synth`` left in ``BUILD``, checks its figures with ``syn/check_layout.py``
+and proves the routed netlist equal to the RTL. Where the layout check
+stops it first, ``make pnr-equivalence`` with the same variables runs the
+proof alone. The figures below were measured with these commands, with the
+unit name in place of ``um_jobq``, the last of them under its earlier name
+``make pnr``. ``BUILD`` only places the outputs, and ``SYNTH_THREADS`` (1 to
+4 here) does not change the netlist.
 
-Every unit is laid out in turn by::
+Every unit is synthesized and laid out by::
 
-   make pnr-units SYNTH_THREADS=2 PNR_CORES=2
+   make pnr
 
-It synthesizes and lays out each unit of ``PNR_UNITS`` in a folder of its
-own, ``build/units/<unit>/``, with the log in ``build/units/<unit>.log``.
-``make pnr-unit-<unit>`` runs one of them. After each unit it prints one
-line, which also goes to ``build/units/summary.txt``::
+It lays out each unit of ``PNR_UNITS`` whole, from its own synthesis in
+``build/units/<unit>/``, with the log in ``build/units/<unit>.log``. The
+units are ``um_pev``, ``um_ctx``, ``um_seq``, ``um_peb``, ``um_jobq``,
+``um_st``, ``um_gmd``, ``um_ld``, ``um_evd``, ``um_regs`` and
+``um_seq_pivot``, in that order, largest first. ``PNR_JOBS`` units run at a
+time, one for every 4 cores and every 11 GB of memory of the machine and at
+least 1, and each takes ``PNR_CORES`` cores, the machine's cores divided by
+``PNR_JOBS`` and at least 2. On 8 cores and 24 GB that is two units at a
+time on 4 cores each. Both can be set on the command line. ``make
+pnr-unit-<unit>`` runs one unit, as ``make synth`` and ``make pnr-design``
+in its build folder::
 
-   pnr-units: um_regs pass cells 13905 macros 0 area_um2 1738.3 setup_wc_ps +69.3 hold_wc_ps +75.8 setup_bc_ps +647.0 hold_bc_ps +9.0 drc 0 equivalence EQUIVALENT minutes 4 commit d6f60f5-dirty
+   make pnr-unit-um_peb PNR_CORES=3 SYNTH_THREADS=3
 
-A figure that the run did not leave reads ``missing``, and ``commit`` names
-the checked-out commit, marked ``-dirty`` when the tree held changes. The
-verdict is that of ``make synth`` and ``make pnr`` together, so a failed
-check of ``syn/check_layout.py`` or a proof that is not ``EQUIVALENT``
-fails the unit. The check fails on a missing report, figure or net count,
-and it also compares the nets that the router finished with the nets of the
-final design.
+Each unit prints one line, which also goes to ``build/units/summary.txt``::
+
+   pnr: <unit> pass|FAIL cells <n> macros <n> area_um2 <um2> setup_wc_ps <ps> hold_wc_ps <ps> setup_bc_ps <ps> hold_bc_ps <ps> drc <n> equivalence <verdict> minutes <n> commit <commit>
+
+``make pnr`` replaces the former ``make pnr-units``, whose lines began with
+``pnr-units:``. A figure that the run did not leave reads ``missing``, and
+``commit`` names the checked-out commit, marked ``-dirty`` when the tree
+held changes. The verdict is that of ``make synth`` and ``make pnr-design``
+together, so a failed check of ``syn/check_layout.py`` or a proof that is
+not ``EQUIVALENT`` fails the unit. The check fails on a missing report,
+figure or net count, and it also compares the nets that the router finished
+with the nets of the final design. ``make pnr`` fails unless ``summary.txt``
+holds a ``pass`` line for every unit.
+
+The whole design's netlist of ``make synth`` (``build/synth/um_mdp.v``) is
+laid out in ``build/pnr`` by::
+
+   make pnr-whole
+
+It checks the layout's figures with ``syn/check_layout.py`` but does not
+prove the routed netlist equal to the RTL, because one proof of 1.85
+million cells is past the checker. The routed netlist of every unit is
+proved by ``make pnr``.
 
 ``make synth`` of ``um_mdp`` with ``SYNTH_THREADS=3`` takes 10 to 20 minutes
 to write the netlist, at a peak of 9 to 11 GB of memory, and 6 to 10
@@ -472,12 +538,15 @@ Whole design
 ------------
 
 With the new GMD round order and pending rule, ``make synth
-SYNTH_THREADS=3`` on commit ``f7a5b48`` (whose RTL differs from the current
-tree only in simulation checks and comments) gave 1,851,781 cells, 346,839
+SYNTH_THREADS=3`` on commit ``f7a5b48`` gave 1,851,781 cells, 346,839
 of them registers, with the 128 register-file macros, and 282,143.4 um², in
 8 minutes. Synthesis's estimate meets the clock with +18.0 ps, and the
 written netlist misses it by 318.7 ps (total negative slack -179,077 ps).
-The worst written-netlist endpoint of each instance, from
+The RTL of that commit differs from the current tree in simulation checks
+and comments, in the start handshake and tag select that have since moved
+into ``um_gmd`` and ``um_evd``, and in the reset stage of ``um_regs``. This
+document gives no synthesis of the whole design on the current RTL. The
+worst written-netlist endpoint of each instance, from
 ``build/synth/paths.txt``:
 
 .. list-table:: Written-netlist worst endpoints, ``make synth`` on commit ``f7a5b48``
@@ -878,18 +947,20 @@ Layout
 Release layout
 ~~~~~~~~~~~~~~
 
-Every unit was laid out on commit ``6c15f20``, the RTL of the release,
-with ``make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N``, N being 3 for
-``um_ctx``, ``um_ld``, ``um_regs`` and ``um_seq_pivot`` and 2 for the
-others, three units at a time on six cores beside proofs and simulations.
+The table gives the last layout of each unit, laid out whole with ``make
+pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N`` on the commit of its last
+column. Every unit but the PE arrays was laid out on commit ``6c15f20``, the
+RTL of the release, N being 3 for ``um_ctx``, ``um_ld``, ``um_regs`` and
+``um_seq_pivot`` and 2 for the others, three units at a time on six cores
+beside proofs and simulations. The PE arrays were then represented by a
+reduced pair of one value PE and one basis PE (see Earlier layouts).
 ``um_ld``, ``um_jobq`` and ``um_seq``, whose outputs drive the fed-through
 inputs, were laid out again with ``PNR_CORES=2 SYNTH_THREADS=2``, two units
 at a time, once those outputs took their output delay of 1,439 ps (see
-Fed-through connections). ``um_ld`` and ``um_seq`` ran on commit
-``e5a0735`` and ``um_jobq`` on ``074bfa4``, which changes only documents.
-``um_gmd``, with its new rank test, and ``um_regs``, with the new reset
-value of ``TOL.RANK_SHIFT``, were laid out again on ``ed5dcda`` with
-``PNR_CORES=2`` and 1, at the same time. ``um_seq`` was laid out once more on
+Fed-through connections). ``um_ld`` and ``um_seq`` ran on commit ``e5a0735``
+and ``um_jobq`` on ``074bfa4``, which changes only documents. ``um_regs``,
+with the new reset value of ``TOL.RANK_SHIFT``, was laid out again on
+``ed5dcda`` with ``PNR_CORES=1``. ``um_seq`` was laid out once more on
 ``e60b9a0`` with ``PNR_CORES=3 SYNTH_THREADS=3``, after its pick and ready
 changes. ``um_ctx``, with the write forwarding, was laid out again on
 ``9db711f`` with ``PNR_CORES=4 SYNTH_THREADS=4``, and ``um_seq``, with the
@@ -897,15 +968,27 @@ earlier pending-bit clear and the pick of pivot and EVD answers, on
 ``1dbf7d6`` with ``PNR_CORES=3 SYNTH_THREADS=3``, at the same time beside
 simulations. ``um_seq`` was laid out again on ``f7a5b48`` with the same
 settings (18 minutes), once GMD groups left the left basis out of the
-pending bits and the GMD round order changed. The RTL of the current tree
-differs from those commits only in simulation checks and comments, which
-synthesis does not read. ``um_ld`` and
-``um_st`` share the masked RAM wrapper, whose new parameter only turns off
-a simulation check for ``um_ctx``, so they were not laid out again. The other units were not laid out
-again, because neither their RTL nor their constraints changed. Every unit routed every net with no DRC
-violation, met setup and hold at both corners, and its routed netlist was
-proved equal to its RTL (verdict EQUIVALENT). The minutes include
-synthesis and the equivalence check.
+pending bits and the GMD round order changed. ``um_ld`` and ``um_st`` share
+the masked RAM wrapper, whose new parameter only turns off a simulation
+check for ``um_ctx``, so they were not laid out again.
+
+The PE arrays were laid out whole on commit ``f379886``, whose PE RTL is
+the current one, ``um_peb`` with ``PNR_CORES=3 SYNTH_THREADS=3`` at a peak
+of 5.2 GB of memory and ``um_pev`` with ``PNR_CORES=4 SYNTH_THREADS=4`` at
+7.1 GB. ``um_gmd`` and ``um_evd``, after the start handshake and the tag
+select moved into them, were laid out again on commit ``e5f494e`` with
+``PNR_CORES=2``.
+
+None of the layouts in the table was run after the reset stage was added to
+``um_regs`` (see Reset stage). The stage changes the RTL of ``um_regs`` alone, so the
+``um_regs`` row is of its RTL before the stage, without ``core_rst_no``, and
+that layout was not run again. Every other unit has the RTL it was laid out
+with, apart from simulation checks and comments, which synthesis does not
+read, and the constraints that apply to it are the same. ``make
+pnr-unit-<unit>`` runs the same steps as it did for these rows. Every unit
+routed every net with no DRC violation, met setup and hold at both corners,
+and its routed netlist was proved equal to its RTL (verdict EQUIVALENT). The
+minutes include synthesis and the equivalence check.
 
 .. list-table:: ``make pnr-unit-<unit>``
    :header-rows: 1
@@ -929,7 +1012,7 @@ synthesis and the equivalence check.
      - +647.7
      - +9.4
      - 2
-     - ``ed5dcda``
+     - ``ed5dcda``, before the reset stage
    * - ``um_jobq``
      - 193,952
      - 0
@@ -971,35 +1054,45 @@ synthesis and the equivalence check.
      - 2
      - ``6c15f20``
    * - ``um_gmd``
-     - 122,276
+     - 121,555
      - 0
-     - 15,664.2
-     - +109.3
-     - +10.8
-     - +549.4
-     - +6.7
-     - 3
-     - ``ed5dcda``
+     - 15,564.2
+     - +108.2
+     - +28.9
+     - +522.5
+     - +8.6
+     - 6
+     - ``e5f494e``
    * - ``um_evd``
-     - 81,989
+     - 82,240
      - 0
-     - 10,767.3
-     - +325.3
-     - +34.8
-     - +598.0
-     - +9.4
-     - 3
-     - ``6c15f20``
-   * - ``um_pe_pair``
-     - 62,845
-     - 0
-     - 8,101.6
-     - +494.8
-     - +37.7
-     - +851.3
-     - +7.5
+     - 10,764.7
+     - +300.9
+     - +23.6
+     - +584.1
+     - +7.7
      - 4
-     - ``6c15f20``
+     - ``e5f494e``
+   * - ``um_pev``
+     - 672,982
+     - 0
+     - 87,771.5
+     - +343.7
+     - +21.2
+     - +775.5
+     - +5.5
+     - 22
+     - ``f379886``
+   * - ``um_peb``
+     - 344,374
+     - 0
+     - 43,465.9
+     - +361.8
+     - +30.7
+     - +769.7
+     - +5.7
+     - 13
+     - ``f379886``
    * - ``um_st``
      - 124,611
      - 64
@@ -1034,7 +1127,10 @@ hold path at the fast corner from ``evd_rsp_i`` to its register in
 ``u_decide`` (+7.3 ps). In the layout of ``um_ctx`` on ``9db711f`` the worst setup path
 at the slow corner runs from ``vpe_out_i`` to the scalar write data
 (+214.0 ps), and the worst hold path at the fast corner from a write data
-register to the delayed copy of one forwarding module (+3.7 ps).
+register to the delayed copy of one forwarding module (+3.7 ps). In the
+layout of ``um_peb`` on ``f379886`` the worst setup path at the slow corner
+runs from ``vdir_i[38]`` to a rotation stage of ``g_pe[11]``, and the worst
+hold path at the fast corner lies inside ``g_pe[3]``.
 
 Two units needed a second setting. ``um_seq_pivot``, which ``um_mdp``
 places beside the sequencer and which is now laid out on its own, has
@@ -1115,16 +1211,61 @@ and from +118.12 to +103.89 ps in ``um_seq``. Run the script on a new
 layout and check that its BC hold slack through these cells stays positive
 with the fast library linked.
 
+Whole design
+~~~~~~~~~~~~
+
+``make pnr-whole`` lays out the whole design flat from the netlist of
+``make synth``, with the settings that every unit takes and the macro
+regions of ``syn/macro_regions.tcl`` (see Running the flow). The whole
+design was laid out twice on commit ``f379886``, before the reset stage and
+the macro regions, each time with ``make pnr`` as it then was, which laid
+out the netlist of ``make synth`` as ``make pnr-design`` does now.
+
+The first run, with the default of 2 cores, finished in 1.8 hours. Every
+net was routed with no DRC or antenna violation, hold was met at both
+corners and setup at the fast corner, and the worst setup slack at the slow
+corner was -6.72 ps, with a total negative slack of -7.41 ps. Its paths
+were not kept.
+
+The second run, with ``PNR_CORES=4``, showed after global routing a worst
+setup slack of -37.4 ps, with a total negative slack of -23,924.5 ps over
+2,228 endpoints. The worst path was the recovery path from ``rst_ni`` to a
+register reset pin in ``u_pev``, which took the input delay of 521.7 ps and
+then a buffer chain across the die to some 347,000 register reset pins. The
+second worst path (-5.91 ps) ran from the read data of a ``um_ctx`` macro
+(``g_mem[1].g_bank[3]``), which the macro placer had put at (744, 1 um),
+in the bottom right corner of the die of 754 um a side, to
+``u_ctx.bpe_in_q[204]`` at (171, 291 um). The other context macros lay
+along the top edge and the lower left edge. Detailed routing ran out of
+memory in its third iteration (24.3 GB at the peak, with 4 threads) and did
+not finish.
+
+Two changes followed. The reset stage of ``um_regs`` gives the reset tree
+a whole cycle (see Reset stage). For the whole design alone,
+``syn/config.mk`` sets ``MACRO_PLACEMENT_TCL`` to
+``syn/macro_regions.tcl``, which gives each macro a guidance region along
+one edge before the macro placer runs: the macros of two context memories
+along the top, those of the third along the left, the store buffer along
+the bottom and the load buffer at the top right.
+
+.. note::
+
+   The result of the whole-design layout on the current RTL, with the
+   reset stage and the macro regions, is given in the known issues of
+   ``README.md`` and not here.
+
 Earlier layouts
 ~~~~~~~~~~~~~~~
 
-Each unit is laid out from its own synthesis with ``make pnr-unit-<unit>
+Each unit was laid out from its own synthesis with ``make pnr-unit-<unit>
 PNR_CORES=3 SYNTH_THREADS=3`` (see Running the flow), from the one
 ``syn/config.mk`` and ``syn/um_mdp.sdc``. The table gives the figures of
 the final report at both corners, the router's DRC count, the verdict of
 the equivalence check of the routed netlist against the RTL, and the
 commit that was laid out. The RTL of every unit is the same in all of
-these commits and in the current one, except for the shared modules below. Cells are standard cells after
+these commits and in the current one, except for the shared modules below,
+the start handshake that ``um_gmd`` and ``um_evd`` have since taken, and
+the reset stage of ``um_regs``. Cells are standard cells after
 layout (fill and tap cells not counted) and the area is their area. Every
 net was routed in each passing run: ``syn/check_layout.py`` compares the
 nets that the router finished with the nets of the final design, and they
@@ -1418,14 +1559,15 @@ the same as with full crossbars, whose build met these registers with
 The 48 macros were placed inside the core with no overlap, every macro pin
 on a routing track, and every row tapped.
 
-The PE arrays (``um_pev`` and ``um_peb``, 16 copies of a PE each) are
-represented for layout by ``syn/um_pe_pair.sv``, one value PE and one basis
-PE with the basis PE's lockstep direction inputs tied to the value PE's
-direction outputs. It leaves out the other 15 PEs of each array and the
-select of each lockstep direction bit over the 16 value PEs, so the
-lockstep path of the pair is one net shorter than in the arrays. The
-lockstep select of each PE leaves as an output port so that its registers
-stay in the netlist.
+Until they were laid out whole, the PE arrays (``um_pev`` and ``um_peb``,
+16 copies of a PE each) were represented in these layouts by
+``um_pe_pair``, one value PE and one basis PE with the basis PE's lockstep
+direction inputs tied to the value PE's direction outputs. It left out the
+other 15 PEs of each array and the select of each lockstep direction bit
+over the 16 value PEs, so the lockstep path of the pair was one net shorter
+than in the arrays. The pair and its file list have since been removed,
+and the ``um_pe_pair`` row of the table above is of that pair, not of the
+arrays.
 
 Netlist simulation
 ------------------
@@ -1447,7 +1589,8 @@ macro models of ``dv/macros/``. It holds two tests:
 
 By default the test takes the whole design's netlist from ``make synth``.
 With ``GATE_UNIT=<unit>`` it takes that unit's netlist from
-``build/units/<unit>/synth`` (left there by ``make pnr-unit-<unit>`` or by
+``build/units/<unit>/synth`` (left there by ``make pnr``, by ``make
+pnr-unit-<unit>`` or by
 ``make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f
 BUILD=build/units/<unit>``) in place of the unit's RTL in ``um_mdp``, so a
 unit's netlist can be checked at the top level without the whole design's.
@@ -1573,8 +1716,15 @@ well.
 Not run
 -------
 
-- The whole design was not laid out. It is far above the 40,000 cells at
-  which the layout is taken unit by unit, and the PE arrays are laid out as
-  ``um_pe_pair``.
+- The routed netlist of the whole design is not proved equal to its RTL,
+  because one proof of 1.85 million cells is past the checker. The routed
+  netlist of every unit is proved by ``make pnr``.
+- Neither layout of the whole design on commit ``f379886`` met setup, and
+  this document gives none on the current RTL (see Layout, Whole design).
+- ``um_regs`` was not laid out again after its reset stage was added (see
+  Release layout).
+- The netlist simulations above are of RTL before the reset stage and
+  before the start handshake moved into ``um_gmd`` and ``um_evd``, and none
+  is given here on the current RTL.
 - The job list was not run event-driven from unknown values on the whole
   design's netlist (see Netlist simulation).

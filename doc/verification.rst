@@ -1150,8 +1150,10 @@ Assertions
 
 Every module checks its handshakes and invariants with the macros of
 ``rtl/um_assert.svh`` (``UM_ASSERT``, ``UM_ASSERT_KNOWN`` and ``UM_COVER``).
-Each is clocked by ``clk_i``, disabled while ``rst_ni`` is low, and left out
-of synthesis.
+Each is clocked by ``clk_i``, disabled while the module's ``rst_ni`` is low,
+and left out of synthesis. Inside ``um_mdp`` that input is the reset stage
+of ``um_regs`` for every unit but ``um_regs``, so their assertions start one
+edge later than those of ``um_regs``.
 
 Because ``rst_ni`` is asynchronous, a reset can begin and end between two
 rising edges, for example at power-up with the clock stopped. At the edge
@@ -1170,7 +1172,10 @@ in the same way. Only the first n edges after a reset go unchecked.
 ``unit/um_regs`` pulses the reset for 3 ns with no rising edge inside it
 at power-up with the clock stopped and again in mid-traffic, and
 ``unit/um_alloc``, ``unit/um_jobq`` and ``unit/um_seq`` do so in
-mid-traffic.
+mid-traffic. ``unit/um_regs`` also checks ``core_rst_no``, the reset of the
+other units. It must be low in each reset, with or without a clock edge,
+still low after ``rst_ni`` rises and before the next edge, and high after
+that edge (see ``doc/implementation.rst``, Reset stage).
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
