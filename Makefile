@@ -177,13 +177,14 @@ pnr:
 	test $$failed = 0 && echo "pnr: every unit passed"
 
 # Synthesize and lay out one unit
-# The two steps run in order, also under the parallel make of make pnr.
+# The two steps run in order and stop at the first failure, also under the
+# parallel make of make pnr.
 pnr-unit-%:
 	@test -n "$(call unit_filelist,$*)" || { echo "pnr: no file list for $*"; exit 1; }
 	@mkdir -p $(BUILD)/units
 	@echo "pnr: $* from $(call unit_filelist,$*), log in $(BUILD)/units/$*.log"
 	@start=$$(date +%s); verdict=pass; commit=$$(git describe --always --dirty --abbrev=7); \
-	$(MAKE) --no-print-directory -j1 synth pnr-design TOP_MODULE=$* \
+	$(MAKE) --no-print-directory -j1 -S synth pnr-design TOP_MODULE=$* \
 	  TOP_FILELIST=$(call unit_filelist,$*) BUILD=$(BUILD)/units/$* \
 	  > $(BUILD)/units/$*.log 2>&1 || verdict=FAIL; \
 	$(PYTHON) syn/check_layout.py --unit $* --verdict $$verdict \
