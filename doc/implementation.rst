@@ -537,47 +537,54 @@ the lint commands of ``make lint``.
 Whole design
 ------------
 
-With the new GMD round order and pending rule, ``make synth
-SYNTH_THREADS=3`` on commit ``f7a5b48`` gave 1,851,781 cells, 346,839
-of them registers, with the 128 register-file macros, and 282,143.4 um², in
-8 minutes. Synthesis's estimate meets the clock with +18.0 ps, and the
-written netlist misses it by 318.7 ps (total negative slack -179,077 ps).
-The RTL of that commit differs from the current tree in simulation checks
-and comments, in the start handshake and tag select that have since moved
-into ``um_gmd`` and ``um_evd``, and in the reset stage of ``um_regs``. This
-document gives no synthesis of the whole design on the current RTL. The
-worst written-netlist endpoint of each instance, from
-``build/synth/paths.txt``:
+Plain ``make synth`` from a clean clone of commit ``107cd7f``, the RTL of
+the current tree, gave 1,851,859 cells, 346,977 of them registers, with the
+128 register-file macros, and 282,010.0 um², in 18 minutes on 2 cores.
+Synthesis's estimate meets the clock with +7.0 ps, and the written netlist
+misses it by 436.1 ps (total negative slack -271,160 ps). A run on the same
+RTL in another tree gave the same netlist figures and endpoints. The worst
+written-netlist endpoint of each instance, from ``build/synth/paths.txt``:
 
-.. list-table:: Written-netlist worst endpoints, ``make synth`` on commit ``f7a5b48``
+.. list-table:: Written-netlist worst endpoints, ``make synth`` on commit ``107cd7f``
    :header-rows: 1
 
    * - Instance
      - Slack (ps)
      - Worst endpoint
    * - ``u_seq``
-     - -318.7
+     - -436.1
      - ``u_pack.use_usage_q``, from ``u_pack.gen_group_q``, the packer's use
        stage
-   * - ``u_ld``
-     - -111.4
-     - ``u_beat.done_zero_line_o``
-   * - ``u_evd``
-     - -77.4
-     - a word of the diagonal copies in ``u_copy``, from ``u_copy.snoop_q``
    * - ``u_jobq``
-     - -72.6
-     - ``u_table.retire_mask_q``
-   * - ``u_pev``
-     - -57.8
-     - a rotation stage of one value PE
-   * - ``u_gmd``
-     - -41.5
-     - ``u_track.diff_q3``, from ``u_track.u_mean.rd_data_o``
+     - -300.0
+     - ``u_table.retire_mask_q``, from ``u_table.retire_q``
+   * - ``u_ld``
+     - -119.4
+     - ``u_beat.done_zero_line_o``
+   * - ``u_regs``
+     - -75.1
+     - a window base register of ring 1, from ``u_axil.aw_addr_q``
+   * - ``u_st``
+     - -36.7
+     - ``u_axi.rec_out_ptr_q``, from ``m_axi_bid_i``
+   * - ``u_evd``
+     - -31.2
+     - ``g_defl[5].u_defl.gap_q1``, from the diagonal copies
 
-``u_st``, ``u_ctx``, ``u_regs``, ``u_peb`` and ``u_pivot`` meet in the
-written netlist. The number of failing endpoints of each instance was not
-taken for this netlist. On commit ``95f12c4``, before this change, the same
+``u_gmd``, ``u_ctx``, ``u_pev``, ``u_peb`` and ``u_pivot`` meet in the
+written netlist, and no path from the reset stage is timed there, because
+synthesis leaves the reset nets to layout. The number of failing endpoints
+of each instance was not taken for this netlist.
+
+With the new GMD round order and pending rule, ``make synth
+SYNTH_THREADS=3`` on commit ``f7a5b48`` gave 1,851,781 cells, 346,839
+of them registers, and 282,143.4 um², in 8 minutes. Synthesis's estimate
+met the clock with +18.0 ps, and the written netlist missed it by 318.7 ps
+(total negative slack -179,077 ps), with the packer's use stage worst as
+well: ``u_ld`` -111.4 ps, ``u_evd`` -77.4 ps, ``u_jobq`` -72.6 ps, ``u_pev``
+-57.8 ps and ``u_gmd`` -41.5 ps, and the other instances met. The written
+netlist's figures move between builds of nearly the same RTL.
+On commit ``95f12c4``, before this change, the same
 target gave 1,849,822 cells, +14.0 ps by the estimate and -290.6 ps in the
 written netlist at 2,756 endpoints (2,343 of them in ``u_seq``), with the
 packer's use stage worst as well.
@@ -944,6 +951,172 @@ at the fast corner, where layout must meet it on every macro input.
 Layout
 ------
 
+Every unit
+~~~~~~~~~~
+
+Plain ``make pnr`` from a clean clone of commit ``107cd7f``, the RTL and
+settings of the current tree, laid out every unit whole and passed in 61
+minutes on 8 cores, two units at a time on 4 cores each. The machine had
+at most 11.2 GB of memory in use, and the build folders under
+``build/units/`` took 57 GB of disk. Every unit routed every net with no
+DRC or antenna violation, met setup and hold at both corners, and its
+routed netlist was proved equal to its RTL (verdict EQUIVALENT). The
+minutes include synthesis and the equivalence check. The last column gives
+the worst setup slack of the unit's synthesis, in its written netlist and
+by synthesis's estimate (see Units).
+
+.. list-table:: ``make pnr`` on ``107cd7f``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um²)
+     - Setup WC (ps)
+     - Hold WC (ps)
+     - Setup BC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Equivalence
+     - Minutes
+     - Synthesis, netlist / estimate (ps)
+   * - ``um_regs``
+     - 12,643
+     - 0
+     - 1,641.1
+     - +376.9
+     - +36.9
+     - +653.3
+     - +8.4
+     - 0
+     - equivalent
+     - 2
+     - +44.4 / +4.0
+   * - ``um_jobq``
+     - 193,952
+     - 0
+     - 24,928.0
+     - +80.3
+     - +29.1
+     - +167.5
+     - +8.1
+     - 0
+     - equivalent
+     - 8
+     - -26.2 / -41.0
+   * - ``um_ld``
+     - 100,475
+     - 16
+     - 17,146.7
+     - +76.5
+     - +16.8
+     - +134.3
+     - +4.0
+     - 0
+     - equivalent
+     - 5
+     - -221.5 / -102.0
+   * - ``um_seq``
+     - 397,116
+     - 0
+     - 48,561.6
+     - +53.1
+     - +29.7
+     - +161.7
+     - +7.3
+     - 0
+     - equivalent
+     - 30
+     - -95.5 / -52.0
+   * - ``um_seq_pivot``
+     - 1,947
+     - 0
+     - 194.4
+     - +426.4
+     - +24.1
+     - +805.7
+     - +9.6
+     - 0
+     - equivalent
+     - 1
+     - +243.7 / +328.0
+   * - ``um_gmd``
+     - 121,555
+     - 0
+     - 15,564.2
+     - +108.2
+     - +28.9
+     - +522.5
+     - +8.6
+     - 0
+     - equivalent
+     - 4
+     - -132.6 / +55.0
+   * - ``um_evd``
+     - 82,240
+     - 0
+     - 10,764.7
+     - +300.9
+     - +23.6
+     - +584.1
+     - +7.7
+     - 0
+     - equivalent
+     - 3
+     - +43.9 / +52.0
+   * - ``um_pev``
+     - 672,982
+     - 0
+     - 87,771.5
+     - +343.7
+     - +21.2
+     - +775.5
+     - +5.5
+     - 0
+     - equivalent
+     - 25
+     - +3.8 / +215.0
+   * - ``um_peb``
+     - 344,374
+     - 0
+     - 43,465.9
+     - +361.8
+     - +30.7
+     - +769.7
+     - +5.7
+     - 0
+     - equivalent
+     - 13
+     - +55.0 / +187.0
+   * - ``um_st``
+     - 124,611
+     - 64
+     - 21,540.8
+     - +250.5
+     - +5.5
+     - +376.5
+     - +6.0
+     - 0
+     - equivalent
+     - 9
+     - -135.9 / +0.0
+   * - ``um_ctx``
+     - 469,573
+     - 48
+     - 69,682.8
+     - +214.0
+     - +35.9
+     - +636.4
+     - +3.7
+     - 0
+     - equivalent
+     - 27
+     - -351.4 / +35.0
+
+Every unit has the same figures as in its earlier layout where its RTL did
+not change. ``um_regs`` gained the reset stage and ``um_gmd`` and
+``um_evd`` the start handshake, and their figures above are of the new RTL.
+
 Release layout
 ~~~~~~~~~~~~~~
 
@@ -979,13 +1152,8 @@ of 5.2 GB of memory and ``um_pev`` with ``PNR_CORES=4 SYNTH_THREADS=4`` at
 select moved into them, were laid out again on commit ``e5f494e`` with
 ``PNR_CORES=2``.
 
-None of the layouts in the table was run after the reset stage was added to
-``um_regs`` (see Reset stage). The stage changes the RTL of ``um_regs`` alone, so the
-``um_regs`` row is of its RTL before the stage, without ``core_rst_no``, and
-that layout was not run again. Every other unit has the RTL it was laid out
-with, apart from simulation checks and comments, which synthesis does not
-read, and the constraints that apply to it are the same. ``make
-pnr-unit-<unit>`` runs the same steps as it did for these rows. Every unit
+These layouts came before the reset stage of ``um_regs`` (see Reset
+stage), and all of them were run again in the ``make pnr`` above. Every unit
 routed every net with no DRC violation, met setup and hold at both corners,
 and its routed netlist was proved equal to its RTL (verdict EQUIVALENT). The
 minutes include synthesis and the equivalence check.
@@ -1248,11 +1416,26 @@ one edge before the macro placer runs: the macros of two context memories
 along the top, those of the third along the left, the store buffer along
 the bottom and the load buffer at the top right.
 
-.. note::
-
-   The result of the whole-design layout on the current RTL, with the
-   reset stage and the macro regions, is given in the known issues of
-   ``README.md`` and not here.
+With both changes, the whole design was laid out again on commit
+``0c18d7a``, whose RTL and layout settings are those of the current tree,
+from its ``make synth`` netlist (1,851,859 cells) with 4 cores, through the
+flow's ``grt`` target, which runs the steps of ``make pnr-whole`` up to and
+including global routing with its timing repair. It took 49 minutes at a
+peak of 17.7 GB. The macro placer put the context macros along the top
+edge, the load buffer at the top right and the store buffer along the
+bottom, with no macro in a corner away from its unit. After the clock tree
+the worst setup slack at the slow corner was +83.0 ps. After global routing
+it was +85.8 ps, from a phase register of the sequencer's context table to
+a release register, with no negative setup or hold slack (total negative
+slack 0 for both) and a worst hold slack of +9.4 ps. The recovery path from
+``rst_ni`` to the reset stage met with +108.3 ps, and the worst path from
+the reset stage to a register of the core, in ``u_peb``, with +115.9 ps.
+Global routing left a congestion total of 9,205 at 36.6% use of the routing
+resources. Detailed routing, the final report and the fast-corner figures
+of the whole design were not run on this RTL. With 4 threads its detailed
+routing ran out of the machine's 24 GB on ``f379886``, and with 2 the whole
+run takes some 1.8 hours, which did not fit beside the unit layouts of
+``make pnr``.
 
 Earlier layouts
 ~~~~~~~~~~~~~~~
@@ -1719,10 +1902,9 @@ Not run
 - The routed netlist of the whole design is not proved equal to its RTL,
   because one proof of 1.85 million cells is past the checker. The routed
   netlist of every unit is proved by ``make pnr``.
-- Neither layout of the whole design on commit ``f379886`` met setup, and
-  this document gives none on the current RTL (see Layout, Whole design).
-- ``um_regs`` was not laid out again after its reset stage was added (see
-  Release layout).
+- The whole design on the current RTL was laid out only up to global
+  routing. Its detailed routing, final report and fast-corner figures were
+  not run (see Layout, Whole design).
 - The netlist simulations above are of RTL before the reset stage and
   before the start handshake moved into ``um_gmd`` and ``um_evd``, and none
   is given here on the current RTL.

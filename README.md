@@ -21,14 +21,17 @@ sorted QRD, EVD of Hermitian matrices and GMD, each with its full unitary
 bases. Inputs are complex binary16, binary32 or 16-bit fixed I/Q with a
 block exponent, and outputs binary16 or binary32, chosen per job. The RTL
 of the release was that of commit 6c15f20. Since then the RTL has changed
-in five places: the GMD rank test now runs an exponent recurrence over
+in seven places: the GMD rank test now runs an exponent recurrence over
 the diagonal and the superdiagonal of the bidiagonal (`TOL.RANK_SHIFT`
 reset value 13), the sequencer picks a context for packing and readies its
 next step earlier, a context whose pivot, EVD or GMD answer is applied takes
 the packer's pick in that cycle, the context memory forwards the writes of
 the last two edges to its reads so that a dependent step issues 32 cycles
-after its predecessor instead of 34, and the assertions that look back
-across a reset are guarded for a reset without a clock edge. Every figure of the tables below
+after its predecessor instead of 34, the assertions that look back
+across a reset are guarded for a reset without a clock edge, `um_gmd` and
+`um_evd` form their start handshake and the GMD tag select themselves, so
+that `um_mdp` holds only units and wires, and a register in `um_regs` now
+resets every other unit, released one clock edge after `um_regs`. Every figure of the tables below
 names the make target and the commit that measured it. SVD is the first
 item of the later work and is not in this release.
 
@@ -141,7 +144,8 @@ make coverage  # line and branch coverage of the top-level tests
 make formal    # SymbiYosys proofs that CI runs (make formal-open runs the open ones)
 make formal-mutants  # the proofs against deliberate test bugs, outside CI
 make synth     # ASAP7 synthesis at the slow corner
-make pnr-units # synthesis, layout and equivalence of every unit, one build folder each
+make pnr       # synthesis, layout and equivalence of every unit, whole, one build folder each
+make pnr-whole # layout of the whole design's netlist from make synth, without equivalence
 make rtl-equiv TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f EQUIV_BASE=<commit>  # a unit's RTL against an earlier commit
 make gate-test # a short job list on a synthesized netlist (GATE_UNIT=um_gmd for one unit)
 ```
@@ -180,88 +184,103 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Line and branch coverage of the top-level tests | 99.4% of lines (5,033 of 5,064) and 99.3% of branches (1,296 of 1,305) of `rtl/` in `make coverage` on commit 9c7c6dc (`.ci/run`, which leaves out the 17 repeated rate batches) as on 95f12c4 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every plan point hit, the 32 GMD points included, and every RTL cover property but one that no top-level test can reach and that has since left the RTL. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
 | Formal proofs | 30 of 30 CI tasks pass (`make formal` on commits 95f12c4 and 9c7c6dc): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60 and again at their moved lines on commit 95f12c4). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
-| Whole-design synthesis, ASAP7 slow corner | 1,851,781 cells, 346,839 registers, 128 register-file macros, 282,143.4 µm² (commit f7a5b48). Worst setup slack +18.0 ps by synthesis's estimate and -318.7 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
-| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +77.3 and +2 ps (commit ed5dcda), `um_jobq` -26.2 and -41 ps (commit 074bfa4), `um_ld` -221.5 and -102 ps (commit e5a0735), `um_seq` -95.5 and -52 ps (commit f7a5b48), `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -104.5 and +41 ps (commit ed5dcda), `um_evd` +102.9 and +22 ps, `um_pe_pair` +123.0 and +190 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps (commit 9db711f), each in its `make pnr-unit-<unit>`, on commit 6c15f20 where no other commit is named | no negative slack | `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
-| Layout | Every unit routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, on the commits of the table below. `um_st` met hold at its third setting, `um_seq_pivot` at its second | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr-unit-<unit>` |
+| Whole-design synthesis, ASAP7 slow corner | 1,851,859 cells, 346,977 registers, 128 register-file macros, 282,010.0 µm² (plain `make synth` from a clean clone of commit 107cd7f, 18 minutes on 2 cores). Worst setup slack +7.0 ps by synthesis's estimate and -436.1 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
+| Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +44.4 and +4 ps, `um_jobq` -26.2 and -41 ps, `um_ld` -221.5 and -102 ps, `um_seq` -95.5 and -52 ps, `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -132.6 and +55 ps, `um_evd` +43.9 and +52 ps, `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps, each in the plain `make pnr` of commit 107cd7f | no negative slack | `make pnr`, or `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
+| Layout | Every unit, both PE arrays whole, routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, in one plain `make pnr` from a clean clone of commit 107cd7f. The whole design, laid out flat through global routing on commit 0c18d7a, meets setup with +85.8 ps and hold with +9.4 ps at the slow corner, and was not routed in detail, see Known issues | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr`; `make pnr-whole` |
 | Netlist simulation | The whole design's netlist (`make synth` on commit f7a5b48, 1,851,781 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (512 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (7,697 cycles) on the compiled build with every output and record equal to the model (32 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL or later | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
 ## Layout
 
-Each unit was synthesized and laid out alone on commit 6c15f20, the RTL of
-the release, with `make pnr-unit-<unit> PNR_CORES=N SYNTH_THREADS=N` (N of
-3 for `um_ctx`, `um_ld`, `um_regs` and `um_seq_pivot`, and 2 for the
-others), from the one `syn/config.mk` and
-`syn/um_mdp.sdc`, at 575 MHz. `um_ld`, `um_jobq` and `um_seq` were laid out
-again with N of 2 on the commits in the table, once their outputs to the
-fed-through inputs took an output delay of 1,439 ps, `um_gmd` and
-`um_regs` once the GMD rank test and the reset value of `TOL.RANK_SHIFT`
-changed, and `um_seq` again with `PNR_CORES=3` once its pick and ready
-bits changed. `um_ctx` (`PNR_CORES=4`) and `um_seq` (`PNR_CORES=3`) were
-laid out again on the commits in the table once the context memory
-forwarded its writes, the sequencer cleared pending bits two cycles earlier
-and the packer took pivot and EVD answers at once, and `um_seq` again on
-commit f7a5b48 (`PNR_CORES=3`) once GMD groups left the left basis out of
-the pending bits and the round order changed. The RTL of this tree differs
-from those commits only in simulation checks and comments, which synthesis
-does not read. `um_ld` and `um_st` share the masked RAM wrapper with `um_ctx`,
-whose change is a parameter that turns off one of its simulation checks,
-so their netlists are unchanged, and they were not laid out again. The
-other units were not laid out again, because neither their RTL nor their
-constraints changed. Every unit ran whole except the PE arrays,
-which are laid out as `um_pe_pair`: one value PE and one basis PE with the
-lockstep ports between them, leaving out the other 15 PEs of each array and
-the select of each lockstep direction bit over the 16 value PEs. The
-sorted-QRD pivot unit `um_seq_pivot`, which `um_mdp` places beside the
-sequencer, is laid out on its own. Slacks are in ps; cells are standard
-cells after layout, and the area is theirs. The routed netlist of every
-unit was proved equal to its RTL. No layout used an ECO or a metal patch,
-so the tree holds none.
+The whole design has some 1.85 million cells, far past the 40,000 above
+which a block may be laid out in parts, and far past what one equivalence
+proof takes, so `make pnr` lays it out unit by unit. It synthesizes every
+unit from its own file list and lays it out whole, from the one
+`syn/config.mk` and `syn/um_mdp.sdc`, at 575 MHz: `um_regs`, `um_jobq`,
+`um_ld`, `um_seq`, `um_seq_pivot`, `um_gmd`, `um_evd`, `um_ctx`, both PE
+arrays with all 16 PEs and the lockstep selects between them (`um_pev`,
+`um_peb`), and `um_st`. `um_mdp` itself holds only these units and the
+wires between them, and the connections between units are timed by the
+port budgets of `syn/um_mdp.sdc` (`doc/implementation.rst`, Port budgets).
+Each unit is checked for every net routed, no router DRC or antenna
+violation and no negative setup or hold slack at the slow (WC) and fast
+(BC) corners, and its routed netlist is proved equal to its RTL. `make pnr`
+fails unless every unit passes, and prints one line a unit into
+`build/units/summary.txt`. It runs two units at a time on 4 cores each on a
+machine of 8 cores and 24 GB (`PNR_JOBS` and `PNR_CORES` set this), and
+`make pnr-unit-<unit>` runs one unit. The table below is the run of plain
+`make pnr` from a clean clone of commit 107cd7f, which took 61 minutes,
+at most 11.2 GB of memory in use on the machine and 57 GB of disk in
+`build/units/`, so leave that much free. Slacks are in ps; cells are standard cells after layout, and the
+area is theirs. No layout used an ECO or a metal patch, so the tree holds
+none.
 
-| Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Commit |
+`make pnr-whole` lays out the whole design's netlist of `make synth` flat,
+from the same settings, with the macros of `um_ctx`, `um_ld` and `um_st`
+drawn to the edges of the die (`syn/macro_regions.tcl`), and checks the
+same figures, without an equivalence proof.
+
+| Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `um_regs` | 12,694 | 0 | 1,641.7 | +371.9 | +26.1 | +647.7 | +9.4 | 0 | equivalent | ed5dcda |
-| `um_jobq` | 193,952 | 0 | 24,928.0 | +80.3 | +29.1 | +167.5 | +8.1 | 0 | equivalent | 074bfa4 |
-| `um_ld` | 100,475 | 16 | 17,146.7 | +76.5 | +16.8 | +134.3 | +4.0 | 0 | equivalent | e5a0735 |
-| `um_seq` | 397,116 | 0 | 48,561.6 | +53.1 | +29.7 | +161.7 | +7.3 | 0 | equivalent | f7a5b48 |
-| `um_seq_pivot` | 1,947 | 0 | 194.4 | +426.4 | +24.1 | +805.7 | +9.6 | 0 | equivalent | 6c15f20 |
-| `um_gmd` | 122,276 | 0 | 15,664.2 | +109.3 | +10.8 | +549.4 | +6.7 | 0 | equivalent | ed5dcda |
-| `um_evd` | 81,989 | 0 | 10,767.3 | +325.3 | +34.8 | +598.0 | +9.4 | 0 | equivalent | 6c15f20 |
-| `um_pe_pair` (reduced PE arrays) | 62,845 | 0 | 8,101.6 | +494.8 | +37.7 | +851.3 | +7.5 | 0 | equivalent | 6c15f20 |
-| `um_st` | 124,611 | 64 | 21,540.8 | +250.5 | +5.5 | +376.5 | +6.0 | 0 | equivalent | 6c15f20 |
-| `um_ctx` | 469,573 | 48 | 69,682.8 | +214.0 | +35.9 | +636.4 | +3.7 | 0 | equivalent | 9db711f |
+| `um_regs` | 12,643 | 0 | 1,641.1 | +376.9 | +36.9 | +653.3 | +8.4 | 0 | equivalent | 2 |
+| `um_jobq` | 193,952 | 0 | 24,928.0 | +80.3 | +29.1 | +167.5 | +8.1 | 0 | equivalent | 8 |
+| `um_ld` | 100,475 | 16 | 17,146.7 | +76.5 | +16.8 | +134.3 | +4.0 | 0 | equivalent | 5 |
+| `um_seq` | 397,116 | 0 | 48,561.6 | +53.1 | +29.7 | +161.7 | +7.3 | 0 | equivalent | 30 |
+| `um_seq_pivot` | 1,947 | 0 | 194.4 | +426.4 | +24.1 | +805.7 | +9.6 | 0 | equivalent | 1 |
+| `um_gmd` | 121,555 | 0 | 15,564.2 | +108.2 | +28.9 | +522.5 | +8.6 | 0 | equivalent | 4 |
+| `um_evd` | 82,240 | 0 | 10,764.7 | +300.9 | +23.6 | +584.1 | +7.7 | 0 | equivalent | 3 |
+| `um_pev` (16 value PEs) | 672,982 | 0 | 87,771.5 | +343.7 | +21.2 | +775.5 | +5.5 | 0 | equivalent | 25 |
+| `um_peb` (16 basis PEs) | 344,374 | 0 | 43,465.9 | +361.8 | +30.7 | +769.7 | +5.7 | 0 | equivalent | 13 |
+| `um_st` | 124,611 | 64 | 21,540.8 | +250.5 | +5.5 | +376.5 | +6.0 | 0 | equivalent | 9 |
+| `um_ctx` | 469,573 | 48 | 69,682.8 | +214.0 | +35.9 | +636.4 | +3.7 | 0 | equivalent | 27 |
 
 `doc/implementation.rst` has the per-unit synthesis figures and the layout
 results, and `doc/verification.rst` the test plan with its cover points.
 
 ## Known issues
 
-- The written netlist of the whole design misses the clock by -318.7 ps
-  (`make synth` on commit f7a5b48, whose RTL differs from this tree only in
-  simulation checks and comments), while synthesis's estimate meets it by
-  +18.0 ps. The written netlist is timed with ideal clocks, wire loads by
-  fan-out and wide nets unbuffered, and its figure for one path moved by
-  181 ps between two builds of the same RTL, so it ranks paths and is no
-  sign-off. Its worst misses are the packer's use stage of `um_seq`
-  (-318.7 ps, `u_pack.gen_group_q` to `u_pack.use_usage_q`), then
-  `done_zero_line_o` of `um_ld` (-111.4 ps), a copy memory of `um_evd`
-  (-77.4 ps), the retire mask of the job table (-72.6 ps), a rotation stage
-  of one value PE (-57.8 ps) and a difference register of `um_gmd`'s
-  tracker (-41.5 ps), with a total negative slack of -179,077 ps. `um_st`,
-  `um_ctx`, `um_regs`, the basis PEs and the pivot unit meet. Every unit
-  meets setup and hold at both corners when laid out alone (see Layout),
-  and the whole design was not laid out. The packer's use stage, which
-  forms the PE counts, bank masks and touched elements of four groups in
-  one cycle, cannot take another pack cycle without costing GMD rate,
-  whose batches meet their target by 2.3 cycles per matrix at the worst.
+- The written netlist of the whole design misses the clock by -436.1 ps
+  (`make synth` on commit 107cd7f), while
+  synthesis's estimate meets it by +7.0 ps. The written netlist is timed
+  with ideal clocks, wire loads by fan-out and wide nets unbuffered, and its
+  figure for one path moved by 181 ps between two builds of the same RTL
+  (-318.7 ps on commit f7a5b48), so it ranks paths and is no sign-off. Its
+  worst misses are the packer's use stage of `um_seq` (-436.1 ps,
+  `u_pack.gen_group_q` to `u_pack.use_usage_q`), then the retire mask of
+  the job table (-300.0 ps), `done_zero_line_o` of `um_ld` (-119.4 ps), a
+  window register of `um_regs` (-75.1 ps), the record pointer of `um_st`
+  (-36.7 ps) and a deflation register of `um_evd` (-31.2 ps), with a total
+  negative slack of -271,160 ps. `um_gmd`, `um_ctx`, both PE arrays and the
+  pivot unit meet. Every unit meets setup and hold at both corners when
+  laid out alone, and the whole design meets setup and hold after global
+  routing (see Layout). The packer's use stage, which forms the PE counts,
+  bank masks and touched elements of four groups in one cycle, cannot take
+  another pack cycle without costing GMD rate, whose batches meet their
+  target by 2.3 cycles per matrix at the worst.
+- `make pnr-whole` was run on this tree's RTL and settings (commit
+  0c18d7a) only up to global routing, which met setup with +85.8 ps and
+  hold with +9.4 ps at the slow corner, with no negative slack, and left a
+  congestion total of 9,205 at 36.6% use of the routing resources
+  (`doc/implementation.rst`, Layout, Whole design). Its detailed routing,
+  final report, fast-corner figures and antenna check were not run, so the
+  target has not passed whole. On commit f379886, before the reset stage
+  and the macro regions, a full run with 2 cores routed every net with no
+  DRC or antenna violation in 1.8 hours and missed setup at the slow corner
+  by 6.72 ps, and a run with 4 threads ran out of the machine's 24 GB in
+  detailed routing. After global routing that second run showed -37.4 ps
+  on the reset tree from `rst_ni` and -5.91 ps from a context macro placed
+  in the far corner of the die, which the reset stage of `um_regs` and the
+  macro regions now mend. The whole routed netlist is never proved equal to
+  the RTL, because of its size. The units' netlists are.
 - The unit layouts time each connection between units with the port
   budgets of `syn/um_mdp.sdc` (`doc/implementation.rst`, Port budgets).
   Where both ends have logic, they share 1,589 ps, 100 ps less than the
   whole design gives such a path, because the output and input delays add
   up to the period plus the uncertainty and the timing of each unit
-  subtracts the uncertainty as well. Two pieces of glue
-  in `um_mdp` lie in no unit: the AND of the start valid and ready that
-  `um_gmd` and `um_evd` take, and the source select of the scalar writes
-  that `um_gmd` snoops. Only the whole design's synthesis times them. The
+  subtracts the uncertainty as well. `um_gmd` and `um_evd` form their
+  start handshake themselves, and `um_gmd` selects the source tags of the
+  scalar writes from the writeback data, so `um_mdp` holds no logic that
+  the unit layouts leave out. Both start ports of the two units take the
+  input delay of the start ready group. The
   inputs that three ready outputs are formed from take 250 ps of input
   delay, which stands for a neighbouring register and the wire between
   the units, and the layouts of the units that drive them hold their
@@ -269,9 +288,10 @@ results, and `doc/verification.rst` the test plan with its cover points.
   miss at ports with tight budgets, while their layouts meet setup:
   `um_ld` by 102 ps at `reread_ready_o`, whose group leaves it 439 ps,
   and `um_jobq` and `um_seq` by 41 and 52 ps at `desc_req_o` and
-  `resv_valid_o`, which their fed-through connections leave 250 ps (in
-  `make pnr-unit-<unit>` on the commits of the layout table). That of
-  `um_st` meets with 0 ps to spare at `rec_req_ready_o` (commit 6c15f20).
+  `resv_valid_o`, which their fed-through connections leave 250 ps, with
+  the same figures in the `make pnr` of commit 107cd7f as in the earlier
+  unit layouts. That of `um_st` meets with 0 ps to spare at
+  `rec_req_ready_o`.
 - Hold is the tightest layout figure of every unit, 3.7 to 9.6 ps at the
   fast corner (3.7 ps in `um_ctx`) and 5.5 ps at the slow corner in `um_st`, so a small change of
   the RTL or of the settings can bring hold misses back. `um_st` met hold
@@ -460,10 +480,10 @@ results, and `doc/verification.rst` the test plan with its cover points.
 - `um_gmd` finds each superdiagonal element of B by its bank and word bits
   alone, which holds because every value write of a GMD context lands in
   its own quarters. That is checked for EVD contexts by `um_evd` and not
-  checked for GMD. The snoop port of `um_gmd` carries the whole value
-  writeback (all 16 banks), of which about 100 bits are used, so the
-  unit's layout carries about 1,000 input pins that synthesis leaves
-  unconnected. The term of the rank test that flags a zero diagonal
+  checked for GMD. The writeback data port of `um_gmd` (`wb_data_i`)
+  carries the whole value writeback (all 16 banks), of which about 100
+  bits are used, so the unit's layout carries about 900 input pins on it
+  that synthesis leaves unconnected. The term of the rank test that flags a zero diagonal
   element never decides on normalized inputs, because such an element
   already brings the recurrence below the threshold.
 - The assertions that look back n clock edges are guarded by a record of
