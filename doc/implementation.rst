@@ -1905,8 +1905,10 @@ Not run
 - The whole design on the current RTL was laid out only up to global
   routing. Its detailed routing, final report and fast-corner figures were
   not run (see Layout, Whole design).
-- The netlist simulations above are of RTL before the reset stage and
-  before the start handshake moved into ``um_gmd`` and ``um_evd``, and none
-  is given here on the current RTL.
+- Of the netlist simulations, only ``make gate-test`` on the whole
+  design's netlist was run on the current RTL (commit ``107cd7f``): the
+  reset from unknown values passed event-driven in 880 s and the short job
+  list passed compiled in 49 s (7,697 cycles). The netlists of the units
+  alone were not simulated on it.
 - The job list was not run event-driven from unknown values on the whole
   design's netlist (see Netlist simulation).

@@ -178,16 +178,16 @@ cycles of read and write latency, answering out of order across AXI IDs.
 | Random regression: four random rings, every mode, order and format, special inputs, AXI errors, aborts, held completion rings, random `TOL` and coalescing, `QUOTA` and `WEIGHT` writes in traffic, failed GMD re-reads and a reset in traffic | seeds 1101 to 1103 (CI) and 2101 to 2104 (`UM_LONG=1`, commit a1f797a) pass, every output and record bit-exact | all pass | `make test` (`tests/test_random`) |
 | Accuracy, 300 seeded 8x8 complex Gaussian matrices of condition at most 1,000 | 300 of 300 for each of QRD (worst reconstruction 2^-17.48, unitarity 2^-16.80), sorted QRD (2^-17.55, 2^-17.00), GMD (2^-16.96, 2^-16.74, diagonal 2^-12.44, rerun with the same figures on commit f30c3db, with the new rank test and sequencer) and EVD of the covariances (2^-16.01, 2^-16.16), all bit-exact to the model, on the release RTL (commit e8ac9c7), with the same figures as on a028aad and 2caf5f2, and 100 of 100 odd-order GMD matrices at each odd order on 2caf5f2 (not rerun on the release RTL). CI runs 16 matrices of each set and 8 of each odd order | 99% | `make test` with `UM_LONG=1` (`tests/test_*.test_accuracy_set`) |
 | Weighted shares, weights 1:2:3:4, all rings backlogged | largest drift 22.2 descriptors against the bound of 176 | the interface specification's bound | `make test` (`tests/test_host.test_wrr_shares`) |
-| Top-level and unit tests | 129 passed, 0 failed, 6 skipped by the tests themselves without `UM_LONG=1` (the two 546-job slots and the four long random seeds), none listed in `dv/known_issues.txt`, in `.ci/run` on commit 9c7c6dc | all pass | `make test` |
-| CI time from a clean clone with no `HOME` | 45.0 minutes under `taskset -c 0,1` and 18.3 minutes under `taskset -c 2-7` (6 cores), both on commit 9c7c6dc and started 90 s apart, every step passed. `make coverage` leaves out the 17 rate batches that repeat `test_gmd8_rate` with other data. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
-| Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `make mutants` on commit 9c7c6dc (`.ci/run`), and on 95f12c4 with M09 and M42 to M45 at their moved lines and the proofs of M43 to M45 reading the forwarding module. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
-| Line and branch coverage of the top-level tests | 99.4% of lines (5,033 of 5,064) and 99.3% of branches (1,296 of 1,305) of `rtl/` in `make coverage` on commit 9c7c6dc (`.ci/run`, which leaves out the 17 repeated rate batches) as on 95f12c4 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every plan point hit, the 32 GMD points included, and every RTL cover property but one that no top-level test can reach and that has since left the RTL. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
-| Formal proofs | 30 of 30 CI tasks pass (`make formal` on commits 95f12c4 and 9c7c6dc): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
+| Top-level and unit tests | 129 passed, 0 failed, 6 skipped by the tests themselves without `UM_LONG=1` (the two 546-job slots and the four long random seeds), none listed in `dv/known_issues.txt`, in `.ci/run` on commits 9c7c6dc and 107cd7f | all pass | `make test` |
+| CI time from a clean clone with no `HOME` | 45.0 minutes under `taskset -c 0,1` and 18.3 minutes under `taskset -c 2-7` (6 cores), both on commit 9c7c6dc and started 90 s apart, every step passed. On commit 107cd7f, 31.2 minutes under `taskset -c 2-7` with `make synth` and `make gate-test` of the whole design on the other two cores, every step passed. A top-level test took the same time on the RTL before and after that commit's changes, run side by side, so the longer run is the load of the other two cores; the 2-core run was not repeated on 107cd7f. `make coverage` leaves out the 17 rate batches that repeat `test_gmd8_rate` with other data. The step times are in `dv/README.rst` | about half an hour on 8 cores, and within CI's two-hour limit on 2 | `bash .ci/run`, `taskset -c 0,1 bash .ci/run` |
+| Mutant table | 44 rows: 38 killed, 6 proved equivalent (M26, M37, M43, M44, M45, M48), none waived, in `make mutants` on commits 9c7c6dc and 107cd7f (`.ci/run`, with M40 and M52 to M54 at their moved lines on 107cd7f), and on 95f12c4 with M09 and M42 to M45 at their moved lines and the proofs of M43 to M45 reading the forwarding module. M38 and M39 left the table with the statements of the old rank test, and M52 to M55 were drawn over the new one | at most 2 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | 99.4% of lines (5,037 of 5,068) and 99.3% of branches (1,298 of 1,307) of `rtl/` in `make coverage` on commit 107cd7f, and 99.4% (5,033 of 5,064) and 99.3% (1,296 of 1,305) on commit 9c7c6dc (`.ci/run`, which leaves out the 17 repeated rate batches) as on 95f12c4 (exclusions with their reasons in `dv/coverage.py`, misses in `doc/verification.rst`); every plan point hit, the 32 GMD points included, and every RTL cover property but one that no top-level test can reach and that has since left the RTL. The sequence generators inside package functions are not counted by the coverage simulator | 90% each, every cover point | `make coverage` |
+| Formal proofs | 30 of 30 CI tasks pass (`make formal` on commits 95f12c4, 9c7c6dc and 107cd7f): the allocator proved unbounded at full size, the 21 invariant groups of completion reordering and the record progress bound (36 counted cycles, at every 16-bit index value) proved by a one-step induction of `um_jobq` at 4 table entries and record bursts of 4, the descriptor requests of `um_jobq` (1 to 8 descriptors, 32-byte aligned, inside one 4 KB page, held until taken) proved unbounded with every input free at the reduced and at full size, the pending re-read rule of `um_seq` proved unbounded at 4 contexts with its packer, issue and write stages cut free (and at 32 contexts in `make formal-open`), and the covers (full table, aborts, a completion-ring wrap, a request ending at a 4 KB boundary) reached | proved | `make formal` |
 | Formal proofs against deliberate test bugs | 27 of 27 planted bugs fail their proof in the induction step (one for each invariant group and the progress group, a second for `assembly`, two for the descriptor requests, two for the pending re-read rule, F26 and F27 on commit 026ca60 and again at their moved lines on commit 95f12c4). A bounded check from reset reached 22 of the job queue's 25 within 30 cycles, not F17, F19 or F24, and F26 in 46 cycles | every bug caught | `make formal-mutants` |
 | Whole-design synthesis, ASAP7 slow corner | 1,851,859 cells, 346,977 registers, 128 register-file macros, 282,010.0 µm² (plain `make synth` from a clean clone of commit 107cd7f, 18 minutes on 2 cores). Worst setup slack +7.0 ps by synthesis's estimate and -436.1 ps in the written netlist, timed with ideal clocks and unbuffered wide nets, in the packer's use stage of `um_seq`, see Known issues | 575 MHz, no negative slack in either figure | `make synth` |
 | Units synthesized alone, written-netlist and estimated worst setup slack | `um_regs` +44.4 and +4 ps, `um_jobq` -26.2 and -41 ps, `um_ld` -221.5 and -102 ps, `um_seq` -95.5 and -52 ps, `um_seq_pivot` +243.7 and +328 ps, `um_gmd` -132.6 and +55 ps, `um_evd` +43.9 and +52 ps, `um_pev` +3.8 and +215 ps, `um_peb` +55.0 and +187 ps, `um_st` -135.9 and 0 ps, `um_ctx` -351.4 and +35 ps, each in the plain `make pnr` of commit 107cd7f | no negative slack | `make pnr`, or `make synth TOP_MODULE=<unit> TOP_FILELIST=rtl/<unit>.f` |
 | Layout | Every unit, both PE arrays whole, routes every net with no DRC violation, meets setup and hold at WC and BC and is equivalent to its RTL, in one plain `make pnr` from a clean clone of commit 107cd7f. The whole design, laid out flat through global routing on commit 0c18d7a, meets setup with +85.8 ps and hold with +9.4 ps at the slow corner, and was not routed in detail, see Known issues | every net routed, no DRC, setup and hold met at both corners, equivalent | `make pnr`; `make pnr-whole` |
-| Netlist simulation | The whole design's netlist (`make synth` on commit f7a5b48, 1,851,781 cells) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (512 s), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (7,697 cycles) on the compiled build with every output and record equal to the model (32 s). The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL or later | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
+| Netlist simulation | The whole design's netlist (plain `make synth` on commit 107cd7f, 1,851,859 cells, with the reset stage) leaves a reset from unknown values with the 13 AXI, AXI4-Lite and interrupt control outputs known for 20 cycles, event-driven (880 s on 2 cores beside CI), and runs a 4x4 QRD, an 8x8 GMD and an 8x8 EVD (7,697 cycles) on the compiled build with every output and record equal to the model (49 s), as the netlist of commit f7a5b48 did. The job list did not run event-driven on the whole netlist. The netlist of each unit synthesized alone, placed in the RTL of `um_mdp`, passed the same job list compiled and event-driven and the reset from unknown values on earlier RTL (commit 3c51095, `um_ctx` on 7251fff), and was not rerun on the release RTL or later | whole netlist | `make gate-test`; `make gate-test GATE_UNIT=<unit>`, with `GATE_JOBS=four-state` |
 
 ## Layout
 
@@ -198,8 +198,8 @@ unit from its own file list and lays it out whole, from the one
 `syn/config.mk` and `syn/um_mdp.sdc`, at 575 MHz: `um_regs`, `um_jobq`,
 `um_ld`, `um_seq`, `um_seq_pivot`, `um_gmd`, `um_evd`, `um_ctx`, both PE
 arrays with all 16 PEs and the lockstep selects between them (`um_pev`,
-`um_peb`), and `um_st`. `um_mdp` itself holds only these units and the
-wires between them, and the connections between units are timed by the
+`um_peb`), and `um_st`. `um_mdp` itself holds only these units, the
+wires between them and a module of assertions that synthesis drops, and the connections between units are timed by the
 port budgets of `syn/um_mdp.sdc` (`doc/implementation.rst`, Port budgets).
 Each unit is checked for every net routed, no router DRC or antenna
 violation and no negative setup or hold slack at the slow (WC) and fast
@@ -217,7 +217,8 @@ none.
 `make pnr-whole` lays out the whole design's netlist of `make synth` flat,
 from the same settings, with the macros of `um_ctx`, `um_ld` and `um_st`
 drawn to the edges of the die (`syn/macro_regions.tcl`), and checks the
-same figures, without an equivalence proof.
+same figures, without an equivalence proof. It was run on this tree only up
+to global routing (see Known issues).
 
 | Unit | Cells | Macros | Area (µm²) | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Equivalence | Minutes |
 |---|---|---|---|---|---|---|---|---|---|---|
