@@ -85,10 +85,11 @@ out of reset. Its output ``core_rst_no`` drives the ``rst_ni`` input of
 every other unit in ``um_mdp``. ``um_regs`` itself stays on ``rst_ni``, so
 its AXI4-Lite ports still accept an access in the first cycle after reset.
 The other units take their first clock edge out of reset one cycle after
-``um_regs``, before any register write can reach them. No port behaviour
-that the interface specifies changes. The AXI manager ready outputs
-``m_axi_rready_o`` and ``m_axi_bready_o``, whose rise after reset the
-interface leaves free, rise a cycle later than they did with one reset.
+``um_regs``, before any register write can reach them. The AXI manager
+ready outputs ``m_axi_bready_o`` and ``m_axi_rready_o`` therefore rise at
+the second rising edge after ``rst_ni`` rises, as the interface
+specification gives under Reset, one edge later than ``m_axi_bready_o``
+rose with one reset. No other port behaviour changes.
 
 .. list-table:: Reset port of ``um_regs``
    :header-rows: 1
